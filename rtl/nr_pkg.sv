@@ -1010,7 +1010,8 @@ package nr_pkg;
     GRANT_NO_RECORD  = 3'd3,
     GRANT_RESTARTING = 3'd4,
     GRANT_STOPPED    = 3'd5,
-    GRANT_PSN_WINDOW = 3'd6
+    GRANT_PSN_WINDOW = 3'd6,
+    GRANT_RNR_WAIT   = 3'd7
   } nr_grant_reason_e;
 
   typedef struct packed {
@@ -1019,11 +1020,13 @@ package nr_pkg;
     nr_grant_reason_e reason;
   } nr_grant_ret_t;
 
-  typedef enum logic [1:0] {
-    WAKE_CREDIT  = 2'd0,
-    WAKE_RECORD  = 2'd1,
-    WAKE_RESTART = 2'd2,
-    WAKE_WINDOW  = 2'd3
+  // WAKE_RNR_EXPIRED ends the RNR wait that a GRANT_RNR_WAIT return parked
+  typedef enum logic [2:0] {
+    WAKE_CREDIT      = 3'd0,
+    WAKE_RECORD      = 3'd1,
+    WAKE_RESTART     = 3'd2,
+    WAKE_WINDOW      = 3'd3,
+    WAKE_RNR_EXPIRED = 3'd4
   } nr_wake_reason_e;
 
   typedef struct packed {
@@ -1091,11 +1094,20 @@ package nr_pkg;
     nr_rec_hdr_t hdr;
   } nr_rec_rd_rsp_t;
 
-  // Restart from PSN psn inside record rec
+  // A go-back-N restart resends from PSN psn inside record rec. An RNR rewind
+  // drops every record of the slot and sets the fetch index to wqe_index and
+  // the next PSN to psn, so the WQEs are fetched again after the backoff.
+  typedef enum logic {
+    RESTART_GO_BACK = 1'b0,
+    RESTART_REWIND  = 1'b1
+  } nr_restart_kind_e;
+
   typedef struct packed {
-    nr_slot_t slot;
-    nr_rec_t  rec;
-    nr_psn_t  psn;
+    nr_slot_t         slot;
+    nr_restart_kind_e kind;
+    nr_rec_t          rec;
+    nr_idx_t          wqe_index;
+    nr_psn_t          psn;
   } nr_restart_t;
 
   // Packet handed to nr_pkt, for the ACK timer and the window

@@ -209,7 +209,9 @@ module nr_rtx_loop
         if (s.list_valid) begin
           restart_push          = 1'b1;
           restart_data.slot     = lp.slot;
+          restart_data.kind     = RESTART_GO_BACK;
           restart_data.rec      = nr_rec_t'(s.head);
+          restart_data.wqe_index = '0;
           restart_data.psn      = action_psn;
           wake_push             = 1'b1;
           wake_data.slot        = lp.slot;
