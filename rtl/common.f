@@ -1,3 +1,4 @@
+rtl/nr_pkg.sv
 rtl/common/nr_fifo.sv
 rtl/common/nr_skid.sv
 rtl/common/nr_prio_arb.sv

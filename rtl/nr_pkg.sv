@@ -1239,4 +1239,96 @@ package nr_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // ---------------------------------------------------------------------------
+  // ASAP7 RAM macros
+  // ---------------------------------------------------------------------------
+
+  // Macro tables for the nr_ram wrappers. Single-port wrappers choose among
+  // the fakeram macros, two-port wrappers among the fakeregfile macros.
+  function automatic int unsigned ram_macro_count(bit two_port);
+    return two_port ? 3 : 9;
+  endfunction
+
+  function automatic int unsigned ram_macro_depth(bit two_port, int unsigned macro);
+    if (two_port) begin
+      case (macro)
+        0:       return 128;
+        1:       return 64;
+        default: return 32;
+      endcase
+    end
+    case (macro)
+      0:       return 2048;
+      1:       return 256;
+      2:       return 64;
+      3:       return 128;
+      4:       return 256;
+      5:       return 256;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_macro_width(bit two_port, int unsigned macro);
+    if (two_port) begin
+      case (macro)
+        0:       return 64;
+        1:       return 64;
+        default: return 46;
+      endcase
+    end
+    case (macro)
+      0:       return 39;
+      1:       return 256;
+      2:       return 256;
+      3:       return 64;
+      4:       return 34;
+      5:       return 32;
+      6:       return 28;
+      7:       return 25;
+      default: return 21;
+    endcase
+  endfunction
+
+  // Footprints in square micrometres from the kit LEF, each with a 2 um
+  // placement halo, so that many small macros do not beat one large one
+  function automatic int unsigned ram_macro_footprint(bit two_port, int unsigned macro);
+    if (two_port) begin
+      case (macro)
+        0:       return 465;
+        1:       return 396;
+        default: return 210;
+      endcase
+    end
+    case (macro)
+      0:       return 4151;
+      1:       return 3278;
+      2:       return 1892;
+      3:       return 530;
+      4:       return 595;
+      5:       return 569;
+      6:       return 186;
+      7:       return 171;
+      default: return 145;
+    endcase
+  endfunction
+
+  // Smallest total footprint that tiles depth by width
+  function automatic int unsigned ram_macro_pick(bit two_port, int unsigned depth,
+                                                 int unsigned width);
+    int unsigned best_cost = '1;
+    int unsigned best = 0;
+    for (int unsigned macro = 0; macro < ram_macro_count(two_port); macro++) begin
+      int unsigned tile_depth = ram_macro_depth(two_port, macro);
+      int unsigned tile_width = ram_macro_width(two_port, macro);
+      int unsigned tile_rows = (depth + tile_depth - 1) / tile_depth;
+      int unsigned tile_columns = (width + tile_width - 1) / tile_width;
+      int unsigned cost = tile_rows * tile_columns * ram_macro_footprint(two_port, macro);
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best      = macro;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage

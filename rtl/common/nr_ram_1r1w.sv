@@ -21,6 +21,7 @@ module nr_ram_1r1w #(
   localparam int unsigned AddrWidth = unsigned'($clog2(Depth));
   localparam int unsigned FlopLimit = 4096;
   localparam bit UseMacro = (Depth * Width > FlopLimit);
+  localparam bit TwoPort = 1'b1;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -30,63 +31,14 @@ module nr_ram_1r1w #(
   end
 
   // ---------------------------------------------------------------------------
-  // Macro choice
-  // ---------------------------------------------------------------------------
-
-`ifdef NR_ASAP7
-  localparam int unsigned MacroCount = 3;
-
-  function automatic int unsigned macro_depth(int unsigned macro);
-    case (macro)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned macro);
-    case (macro)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprints in square micrometres from the kit LEF, each with a 2 um
-  // placement halo.
-  function automatic int unsigned macro_footprint(int unsigned macro);
-    case (macro)
-      0:       return 465;
-      1:       return 396;
-      default: return 210;
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro(int unsigned depth, int unsigned width);
-    int unsigned best_cost = '1;
-    int unsigned best = 0;
-    for (int unsigned macro = 0; macro < MacroCount; macro++) begin
-      int unsigned rows = (depth + macro_depth(macro) - 1) / macro_depth(macro);
-      int unsigned columns = (width + macro_width(macro) - 1) / macro_width(macro);
-      int unsigned cost = rows * columns * macro_footprint(macro);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best      = macro;
-      end
-    end
-    return best;
-  endfunction
-`endif
-
-  // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
 
   if (UseMacro) begin : g_macro
 `ifdef NR_ASAP7
-    localparam int unsigned Macro = pick_macro(Depth, Width);
-    localparam int unsigned MacroDepth = macro_depth(Macro);
-    localparam int unsigned MacroWidth = macro_width(Macro);
+    localparam int unsigned Macro = nr_pkg::ram_macro_pick(TwoPort, Depth, Width);
+    localparam int unsigned MacroDepth = nr_pkg::ram_macro_depth(TwoPort, Macro);
+    localparam int unsigned MacroWidth = nr_pkg::ram_macro_width(TwoPort, Macro);
     localparam int unsigned MacroAddrWidth = unsigned'($clog2(MacroDepth));
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
