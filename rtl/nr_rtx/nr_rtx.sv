@@ -159,9 +159,12 @@ module nr_rtx
     nr_psn_t         restart_psn;
     nr_psn_t         recovery_psn;
     logic            rnr_wait;
+    logic            rnr_woken;
+    logic            dropping;
+    nr_idx_t         rnr_index;
     logic            ack_armed;
     logic            exc_wait;
-    nr_rtx_exc_e     exc_kind;
+    logic [7:0]      flush_status;
     logic            halted;
     logic            flushing;
     logic [PD_W-1:0] pd;
@@ -530,14 +533,19 @@ module nr_rtx
   // ---------------------------------------------------------------------------
 
   // A record retired while nr_req may still read it for a restart of its
-  // slot keeps its index and SGEs until that read is over.
+  // slot keeps its index and SGEs until that read is over. A rewind reads no
+  // record.
+  logic walk_start;
+
+  assign walk_start = restart_push && restart_data.kind == RESTART_GO_BACK;
+
   nr_rtx_defer #(
       .Cfg      (Cfg),
       .WalkDepth(WalkDepth)
   ) u_defer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .walk_start   (restart_push),
+      .walk_start   (walk_start),
       .walk_slot    (restart_data.slot),
       .walk_end     (walk_end),
       .walk_count   (walk_count),

@@ -122,8 +122,11 @@ module nr_rtx_decide
   typedef nr_rtx_exc_e exc_kind_e;
 
   slice_t s;
-  logic   read_rsp;
-  logic   atomic_ack;
+  logic read_rsp;
+  logic atomic_ack;
+  logic fatal_nak;
+  logic [7:0] fatal_status;
+  logic resend_start;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -211,6 +214,20 @@ module nr_rtx_decide
   assign aeth_type = rx_head.desc.syndrome[6:5];
   assign aeth_code = rx_head.desc.syndrome[4:0];
   assign quiet = s.restart_pending || s.rnr_wait;
+  assign resend_start = s.rnr_wait && alloc_head.first_psn == s.restart_psn &&
+      alloc_head.wqe_index == s.rnr_index;
+
+  // Fatal NAK codes and the completion status they give
+  always_comb begin
+    fatal_nak    = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_NAK;
+    fatal_status = WC_REM_OP_ERR;
+    case (aeth_code)
+      NAK_INVALID_REQUEST, NAK_INVALID_RD_REQUEST: fatal_status = WC_REM_INV_REQ_ERR;
+      NAK_REMOTE_ACCESS:                           fatal_status = WC_REM_ACCESS_ERR;
+      NAK_REMOTE_OP:                               fatal_status = WC_REM_OP_ERR;
+      default:                                     fatal_nak = 1'b0;
+    endcase
+  end
   assign read_rsp      = (rx_head.desc.opcode >= OP_READ_RSP_FIRST &&
       rx_head.desc.opcode <= OP_READ_RSP_ONLY) || rx_head.desc.opcode == OP_ATOMIC_ACK;
 
@@ -350,13 +367,21 @@ module nr_rtx_decide
               end
               if (slice_head.mask[ATTR_PATH_MIG_STATE]) begin
                 ns.mig = slice_head.qpc.attr.path_mig_state[1:0];
-                // Migrated after exhausted retries: go on with fresh counters
+                // Migrated after exhausted retries: go on with fresh counters.
+                // After an RNR rewind the resend starts from the saved index.
                 if (s.exc_wait && ns.mig == MIG_MIGRATED && !s.flushing && !s.halted) begin
-                  ns.exc_wait   = 1'b0;
-                  ns.exc_kind   = EXC_NONE;
-                  ns.retry_left = ns.retry_limit;
-                  ns.rnr_left   = ns.rnr_limit;
-                  start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0);
+                  ns.exc_wait     = 1'b0;
+                  ns.flush_status = WC_SUCCESS;
+                  ns.retry_left   = ns.retry_limit;
+                  ns.rnr_left     = ns.rnr_limit;
+                  if (s.rnr_wait) begin
+                    ns.rnr_woken     = 1'b1;
+                    wake_push        = 1'b1;
+                    wake_data.slot   = op.slot;
+                    wake_data.reason = WAKE_RNR_EXPIRED;
+                  end else begin
+                    start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0);
+                  end
                 end
               end
               if (slice_head.mask[ATTR_STATE]) begin
@@ -375,7 +400,8 @@ module nr_rtx_decide
 
         // -------------------------------------------------------------------
         SRC_SENT: begin
-          if (s.valid && psn_ge(sent_head.psn, s.sent_psn)) begin
+          // Packets of released records may still leave during an RNR wait
+          if (s.valid && !s.rnr_wait && psn_ge(sent_head.psn, s.sent_psn)) begin
             ns.sent_psn = sent_head.psn;
           end
           if (s.valid && s.list_valid && !s.ack_armed && !s.rnr_wait && !s.exc_wait &&
@@ -394,17 +420,34 @@ module nr_rtx_decide
               count_up[CntTimeouts] = 1'b1;
               start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0, EXC_RETRY);
             end
-          end else if (!expiry_stale && expiry_head.kind == TMR_RNR && s.rnr_wait && !s.halted &&
-                       !s.flushing && !s.exc_wait) begin
-            ns.rnr_wait = 1'b0;
-            start_loop(LOOP_ACK, s.restart_psn - 1'b1, END_RESTART, s.restart_psn, '0);
+          end else if (!expiry_stale && expiry_head.kind == TMR_RNR && s.rnr_wait &&
+                       !s.rnr_woken && !s.halted && !s.flushing && !s.exc_wait) begin
+            // The QP becomes ready again, and RNR wait ends with the resend
+            ns.rnr_woken     = 1'b1;
+            wake_push        = 1'b1;
+            wake_data.slot   = op.slot;
+            wake_data.reason = WAKE_RNR_EXPIRED;
           end
         end
 
         // -------------------------------------------------------------------
         SRC_RX: begin
-          if (!s.valid || s.flushing || s.halted || s.exc_wait) begin
+          if (!s.valid || s.flushing || s.halted || (s.exc_wait && !s.rnr_wait)) begin
             count_up[CntIgnored] = 1'b1;
+          end else if (s.rnr_wait) begin
+            // During an RNR wait only a fatal NAK acts. Its status goes to the
+            // NAKed WR, which is the first one nr_req fetches again.
+            count_up[CntRnrNaks] = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_RNR;
+            count_up[CntNaks] = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_NAK;
+            if (fatal_nak && !s.exc_wait && psn_ge(rx_psn, s.restart_psn)) begin
+              uevent_push      = 1'b1;
+              uevent_data.kind = UEV_QP_ERROR;
+              uevent_data.slot = op.slot;
+              uevent_data.qpn  = s.qpn;
+              uevent_data.cqn  = s.scq;
+              ns.halted        = 1'b1;
+              ns.flush_status  = fatal_status;
+            end
           end else if (!rx_current) begin
             // Stale responses are dropped silently, unexpected ones counted
             count_up[CntIgnored] = !rx_stale;
@@ -487,7 +530,12 @@ module nr_rtx_decide
           rxb_push         = !placed_inline;
           rxb_data         = placed_span;
           ns.place_pending = s.place_pending - 1'b1;
-          if (!s.flushing && !s.halted) begin
+          if (s.dropping && !s.flushing) begin
+            // Released records wait for the last placement of the slot
+            if (s.place_pending == 6'd1) begin
+              start_loop(LOOP_RNR_DROP, s.una, END_NONE, s.una, '0);
+            end
+          end else if (!s.flushing && !s.halted) begin
             set_error     = placed_error;
             set_resp_done = placed_read_done;
             resp_done_rec = placed_rec;
@@ -505,7 +553,7 @@ module nr_rtx_decide
           rsp_push      = 1'b1;
           rsp_data.slot = alloc_head.slot;
           plan_push     = (alloc_head.num_sge != '0);
-          if ((s.flushing || alloc_head.flush) && s.list_valid) begin
+          if ((s.flushing || alloc_head.flush || resend_start) && s.list_valid) begin
             // Records still to be flushed complete first, so try again later
             src_pop[SRC_ALLOC]   = 1'b0;
             src_retry[SRC_ALLOC] = 1'b1;
@@ -514,16 +562,19 @@ module nr_rtx_decide
           end else if (s.flushing || alloc_head.flush) begin
             // Flush records complete at once, behind the records already
             // flushed, and take no record.
-            rsp_data.status       = REC_OK;
-            cq_push               = 1'b1;
-            cq_data.cqn           = s.scq;
-            cq_data.cqe.wr_id     = alloc_head.wr_id;
-            cq_data.cqe.status    = WC_WR_FLUSH_ERR;
-            cq_data.cqe.opcode    = wc_opcode_of(alloc_head.opcode);
-            cq_data.cqe.qpn       = 32'(s.qpn);
+            rsp_data.status = REC_OK;
+            cq_push = 1'b1;
+            cq_data.cqn = s.scq;
+            cq_data.cqe.wr_id = alloc_head.wr_id;
+            cq_data.cqe.status = (s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR;
+            ns.flush_status = WC_SUCCESS;
+            cq_data.cqe.opcode = wc_opcode_of(alloc_head.opcode);
+            cq_data.cqe.qpn = 32'(s.qpn);
             cq_data.cqe.wqe_index = alloc_head.wqe_index;
-            count_up[CntCqes]     = 1'b1;
-          end else if (!s.valid || s.state != QPS_RTS || s.halted || s.exc_wait) begin
+            count_up[CntCqes] = 1'b1;
+          end else if (!s.valid || s.state != QPS_RTS || s.halted || s.exc_wait ||
+                       (s.rnr_wait && !resend_start)) begin
+            // During an RNR wait only the resend of the saved message is taken
             rsp_data.status = REC_STOPPED;
           end else if (!rec_pool_valid ||
                        32'(sge_available) < 32'(alloc_head.num_sge) + 32'(sges_promised)) begin
@@ -540,6 +591,8 @@ module nr_rtx_decide
           end else begin
             rsp_data.status = REC_OK;
             rsp_data.rec = nr_rec_t'(rec_pool_index);
+            ns.rnr_wait = 1'b0;
+            ns.rnr_woken = 1'b0;
             rec_pool_take = 1'b1;
             hdr_we = 1'b1;
             plan_store = 1'b1;

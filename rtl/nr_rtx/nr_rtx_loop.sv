@@ -78,12 +78,10 @@ module nr_rtx_loop
   // Record pop and timers
   // ---------------------------------------------------------------------------
 
-  // Pop of the head record: completion, free, Read credit and queue
-  task automatic pop_head(input logic [7:0] status_in);
-    logic [7:0] status;
-    status = (status_in == WC_SUCCESS && head_error) ? WC_LOC_PROT_ERR : status_in;
+  // Release of the head record: free, Read credit and queue
+  task automatic release_head(input logic wake_credit);
     rec_free_index = s.head;
-    release_count = m.num_sge;
+    release_count  = m.num_sge;
     if (head_walked) begin
       defer_push = 1'b1;
     end else begin
@@ -97,7 +95,7 @@ module nr_rtx_loop
     ns.head = next_rec;
     if (head_is_read) begin
       ns.rd_out = s.rd_out - 1'b1;
-      if (s.credit_wait) begin
+      if (s.credit_wait && wake_credit) begin
         ns.credit_wait   = 1'b0;
         wake_push        = 1'b1;
         wake_data.slot   = lp.slot;
@@ -109,6 +107,13 @@ module nr_rtx_loop
         ns.rd_fresh = 1'b1;
       end
     end
+  endtask
+
+  // Pop of the head record with its completion
+  task automatic pop_head(input logic [7:0] status_in);
+    logic [7:0] status;
+    status = (status_in == WC_SUCCESS && head_error) ? WC_LOC_PROT_ERR : status_in;
+    release_head(1'b1);
     if (m.signaled || s.sig_all || status != WC_SUCCESS) begin
       cq_push               = 1'b1;
       cq_data.cqn           = s.scq;
@@ -139,6 +144,30 @@ module nr_rtx_loop
       tmr_data.code   = s.timeout;
       ns.ack_armed    = 1'b1;
     end
+  endtask
+
+  // RNR rewind: the NAKed message and every later one are released, and
+  // nr_req fetches them again from the saved SQ index and PSN.
+  task automatic rnr_rewind();
+    restart_push           = 1'b1;
+    restart_data.slot      = lp.slot;
+    restart_data.kind      = RESTART_REWIND;
+    restart_data.rec       = nr_rec_t'(s.head);
+    restart_data.wqe_index = m.wqe_index;
+    restart_data.psn       = m.first;
+    ns.rnr_wait            = 1'b1;
+    ns.rnr_woken           = 1'b0;
+    ns.dropping            = 1'b1;
+    ns.rnr_index           = m.wqe_index;
+    ns.restart_psn         = m.first;
+    ns.restart_pending     = 1'b0;
+    ns.window_wait         = 1'b0;
+    ns.una                 = m.first;
+    ns.sent_psn            = m.first - 1'b1;
+    ns.next_psn            = m.first;
+    loop_push              = 1'b1;
+    loop_data              = lp;
+    loop_data.mode         = LOOP_RNR_DROP;
   endtask
 
   // End of an acknowledge loop: partial acknowledge, then the end action
@@ -207,20 +236,20 @@ module nr_rtx_loop
     case (action)
       END_RESTART: begin
         if (s.list_valid) begin
-          restart_push          = 1'b1;
-          restart_data.slot     = lp.slot;
-          restart_data.kind     = RESTART_GO_BACK;
-          restart_data.rec      = nr_rec_t'(s.head);
+          restart_push           = 1'b1;
+          restart_data.slot      = lp.slot;
+          restart_data.kind      = RESTART_GO_BACK;
+          restart_data.rec       = nr_rec_t'(s.head);
           restart_data.wqe_index = '0;
-          restart_data.psn      = action_psn;
-          wake_push             = 1'b1;
-          wake_data.slot        = lp.slot;
-          wake_data.reason      = WAKE_RESTART;
-          ns.restart_pending    = 1'b1;
-          ns.restart_psn        = action_psn;
-          ns.recovery_psn       = s.next_psn;
-          ns.window_wait        = 1'b0;
-          count_up[CntRestarts] = 1'b1;
+          restart_data.psn       = action_psn;
+          wake_push              = 1'b1;
+          wake_data.slot         = lp.slot;
+          wake_data.reason       = WAKE_RESTART;
+          ns.restart_pending     = 1'b1;
+          ns.restart_psn         = action_psn;
+          ns.recovery_psn        = s.next_psn;
+          ns.window_wait         = 1'b0;
+          count_up[CntRestarts]  = 1'b1;
           if (s.rd_valid && s.rd_rec == s.head) begin
             ns.rd_epsn  = action_psn;
             ns.rd_fresh = 1'b0;
@@ -233,15 +262,14 @@ module nr_rtx_loop
         end
       end
       END_RNR: begin
-        tmr_push           = 1'b1;
-        tmr_data.slot      = lp.slot;
-        tmr_data.kind      = TMR_RNR;
-        tmr_data.cancel    = 1'b0;
-        tmr_data.code      = lp.status[4:0];
-        ns.rnr_wait        = 1'b1;
-        ns.restart_psn     = action_psn;
-        ns.restart_pending = 1'b0;
-        ns.ack_armed       = 1'b0;
+        tmr_push        = 1'b1;
+        tmr_data.slot   = lp.slot;
+        tmr_data.kind   = TMR_RNR;
+        tmr_data.cancel = 1'b0;
+        tmr_data.code   = lp.status[4:0];
+        if (s.list_valid) begin
+          rnr_rewind();
+        end
       end
       END_FATAL: begin
         if (s.list_valid) begin
@@ -266,11 +294,16 @@ module nr_rtx_loop
         uevent_data.qpn    = s.qpn;
         uevent_data.cqn    = s.scq;
         ns.exc_wait        = 1'b1;
-        ns.exc_kind        = exc;
+        ns.flush_status    = (exc == EXC_RNR) ? WC_RNR_RETRY_EXC_ERR : WC_RETRY_EXC_ERR;
         ns.restart_pending = 1'b0;
-        ns.ack_armed       = 1'b0;
-        if (s.ack_armed) begin
-          cancel_timer(TMR_ACK);
+        if (exc == EXC_RNR && s.list_valid) begin
+          // The drop pass cancels the ACK timer
+          rnr_rewind();
+        end else begin
+          ns.ack_armed = 1'b0;
+          if (s.ack_armed) begin
+            cancel_timer(TMR_ACK);
+          end
         end
       end
       default: begin
@@ -337,12 +370,20 @@ module nr_rtx_loop
           loop_data          = lp;
           loop_data.mode     = LOOP_FLUSH;
         end
-        LOOP_FLUSH: begin
-          if (s.list_valid && s.place_pending == '0) begin
-            pop_head(
-                (s.exc_kind == EXC_RETRY) ? WC_RETRY_EXC_ERR :
-                     (s.exc_kind == EXC_RNR) ? WC_RNR_RETRY_EXC_ERR : WC_WR_FLUSH_ERR);
-            ns.exc_kind = EXC_NONE;
+        LOOP_FLUSH, LOOP_RNR_DROP: begin
+          // Records released by an RNR rewind complete through the flush
+          // records that nr_req fetches again, so they are dropped here.
+          if (lp.mode == LOOP_RNR_DROP && s.ack_armed) begin
+            cancel_timer(TMR_ACK);
+            ns.ack_armed = 1'b0;
+          end
+          if (s.list_valid && s.place_pending == '0 && (lp.mode == LOOP_FLUSH || !s.flushing)) begin
+            if (s.dropping) begin
+              release_head(1'b0);
+            end else begin
+              pop_head((s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR);
+              ns.flush_status = WC_SUCCESS;
+            end
             if (s.head != s.tail) begin
               loop_push = 1'b1;
               loop_data = lp;
@@ -352,6 +393,7 @@ module nr_rtx_loop
             ns.rd_valid    = 1'b0;
             ns.rd_out      = '0;
             ns.credit_wait = 1'b0;
+            ns.dropping    = 1'b0;
           end
         end
         default: begin
@@ -385,7 +427,10 @@ module nr_rtx_loop
   else $error("nr_rtx_loop restart with no record outstanding");
 
   una_only_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> psn_ge(ns.una, s.una))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && !(restart_push && restart_data.kind == RESTART_REWIND) |-> psn_ge(
+      ns.una, s.una
+  ))
   else $error("nr_rtx_loop oldest unacknowledged PSN moved back");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -77,11 +77,12 @@ package nr_rtx_pkg;
     END_EXHAUST = 3'd4
   } nr_rtx_end_e;
 
-  typedef enum logic [1:0] {
-    LOOP_ACK       = 2'd0,
-    LOOP_FLUSH_ACK = 2'd1,
-    LOOP_FLUSH_RNR = 2'd2,
-    LOOP_FLUSH     = 2'd3
+  typedef enum logic [2:0] {
+    LOOP_ACK       = 3'd0,
+    LOOP_FLUSH_ACK = 3'd1,
+    LOOP_FLUSH_RNR = 3'd2,
+    LOOP_FLUSH     = 3'd3,
+    LOOP_RNR_DROP  = 3'd4
   } nr_rtx_mode_e;
 
   // A loop pops one record per pass and runs its end action once no more

@@ -211,7 +211,7 @@ module nr_rtx_tb;
       if (wake_valid && wake_ready) seen_wake.push_back(wake);
       if (restart_valid && restart_ready) begin
         seen_restart.push_back(restart);
-        walk_queue.push_back(restart);
+        if (restart.kind == RESTART_GO_BACK) walk_queue.push_back(restart);
       end
       if (tmr_req_valid && tmr_req_ready) seen_tmr.push_back(tmr_req);
       if (uevent_valid && uevent_ready) seen_uevent.push_back(uevent);
@@ -441,6 +441,7 @@ module nr_rtx_tb;
 
   typedef struct {
     nr_rec_t     rec;
+    nr_idx_t     wqe_index;
     logic [63:0] wr_id;
     logic [7:0]  opcode;
     logic        signaled;
@@ -451,6 +452,7 @@ module nr_rtx_tb;
   } wr_t;
 
   wr_t     posted   [$];
+  wr_t     released [$];
   nr_psn_t next_psn;
   logic    sig_all;
 
@@ -552,14 +554,15 @@ module nr_rtx_tb;
     drive_alloc(header, sges);
     wait_for_rsp(slot, expect_status, rec);
     if (expect_status == REC_OK) begin
-      wr.rec      = rec;
-      wr.wr_id    = header.wr_id;
-      wr.opcode   = opcode;
-      wr.signaled = signaled;
-      wr.first    = next_psn;
-      wr.count    = packets;
-      wr.length   = header.length;
-      wr.sges     = sges;
+      wr.rec       = rec;
+      wr.wqe_index = header.wqe_index;
+      wr.wr_id     = header.wr_id;
+      wr.opcode    = opcode;
+      wr.signaled  = signaled;
+      wr.first     = next_psn;
+      wr.count     = packets;
+      wr.length    = header.length;
+      wr.sges      = sges;
       posted.push_back(wr);
       next_psn = next_psn + nr_psn_t'(packets);
     end
@@ -744,6 +747,86 @@ module nr_rtx_tb;
       check(posted.size() > 0 && got.rec == posted[0].rec, "restart names the wrong record");
     end
     expect_wake(slot, WAKE_RESTART);
+  endtask
+
+  // An RNR NAK releases the WR it names and every later one. They move to
+  // the released list, from which nr_req would fetch them again.
+  task automatic release_from(int unsigned index);
+    released.delete();
+    while (posted.size() > index) released.push_back(posted.pop_back());
+    released.reverse();
+    if (released.size() > 0) next_psn = released[0].first;
+  endtask
+
+  task automatic expect_rewind(nr_slot_t slot);
+    check(seen_restart.size() == 1, $sformatf(
+          "%0d restarts, expected one rewind", seen_restart.size()));
+    if (seen_restart.size() > 0 && released.size() > 0) begin
+      nr_restart_t got;
+      got = seen_restart.pop_front();
+      check(got.slot == slot && got.kind == RESTART_REWIND, "restart is not a rewind");
+      check(got.wqe_index == released[0].wqe_index && got.psn == released[0].first, $sformatf(
+            "rewind to index %0d PSN %0h, expected %0d PSN %0h",
+            got.wqe_index,
+            got.psn,
+            released[0].wqe_index,
+            released[0].first
+            ));
+    end
+    seen_restart.delete();
+  endtask
+
+  // The header nr_req writes for a WR it fetched
+  task automatic drive_wr(nr_slot_t slot, wr_t wr, logic flush);
+    nr_rec_hdr_t header;
+    header           = '0;
+    header.slot      = slot;
+    header.wr_id     = wr.wr_id;
+    header.wqe_index = wr.wqe_index;
+    header.opcode    = wr.opcode;
+    header.signaled  = wr.signaled;
+    header.flush     = flush;
+    header.length    = 32'(wr.length);
+    header.first_psn = wr.first;
+    header.num_psn   = nr_psn_t'(wr.count);
+    header.num_sge   = 5'(wr.sges.size());
+    drive_alloc(header, wr.sges);
+  endtask
+
+  // Resend after the RNR wait: the released WRs are taken again in order
+  task automatic repost_released(nr_slot_t slot);
+    while (released.size() > 0) begin
+      wr_t     wr;
+      nr_rec_t rec;
+      wr = released.pop_front();
+      drive_wr(slot, wr, 1'b0);
+      wait_for_rsp(slot, REC_OK, rec);
+      wr.rec = rec;
+      posted.push_back(wr);
+      next_psn = wr.first + nr_psn_t'(wr.count);
+    end
+  endtask
+
+  // Flush from the saved index: the first WR takes the given status
+  task automatic flush_released(nr_slot_t slot, logic [7:0] first_status);
+    logic [7:0] status;
+    status = first_status;
+    while (released.size() > 0) begin
+      wr_t     wr;
+      nr_rec_t rec;
+      wr = released.pop_front();
+      drive_wr(slot, wr, 1'b1);
+      wait_for_rsp(slot, REC_OK, rec);
+      settle(10);
+      expect_cqe(wr, status);
+      status = WC_WR_FLUSH_ERR;
+    end
+  endtask
+
+  // Every record is back in the pool
+  task automatic expect_pool_full(string name);
+    check(32'(u_dut.rec_available) == Cfg.num_records, $sformatf(
+          "%s: %0d records free, expected %0d", name, u_dut.rec_available, Cfg.num_records));
   endtask
 
   task automatic expect_wake(nr_slot_t slot, nr_wake_reason_e reason);
@@ -958,8 +1041,9 @@ module nr_rtx_tb;
     expect_quiet("retry exhaust");
   endtask
 
-  // RNR NAKs with rnr_retry 7 never run out, then a move to Error while
-  // waiting on the RNR timer flushes everything.
+  // RNR NAKs with rnr_retry 7 never run out. Every RNR NAK releases the
+  // records and rewinds nr_req, and a move to Error during the backoff
+  // flushes from the saved index.
   task automatic case_rnr_forever(nr_slot_t slot);
     nr_rec_t rec;
     fill(slot, 24'h000200, 2, 7, 4);
@@ -972,27 +1056,39 @@ module nr_rtx_tb;
     for (int unsigned round = 0; round < 12; round++) begin
       nak(slot, posted[0].first, AETH_TYPE_RNR, 5'(round + 3));
       settle();
+      release_from(0);
+      expect_rewind(slot);
       expect_timer(slot, TMR_RNR, 1'b0, 5'(round + 3));
+      expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+      expect_pool_full("rnr forever");
+      check(hold[slot[5:0]], "hold low during the RNR wait");
       // An ACK timeout during the backoff is ignored
       if (round == 2) drive_expiry(slot, TMR_ACK);
       drive_expiry(slot, TMR_RNR);
       settle();
-      expect_restart(slot, posted[0].first);
+      expect_wake(slot, WAKE_RNR_EXPIRED);
+      repost_released(slot);
+      send_all(slot);
+      settle();
       expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     end
     check(seen_uevent.size() == 0, "RNR retry 7 ran out");
     nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd9);
     settle();
+    release_from(0);
+    expect_rewind(slot);
     expect_timer(slot, TMR_RNR, 1'b0, 5'd9);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     modify_state(slot, QPS_ERR);
     settle();
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
-    expect_completions(3, WC_WR_FLUSH_ERR);
+    check(seen_cq.size() == 0, "released records completed by the tracker");
+    flush_released(slot, WC_WR_FLUSH_ERR);
     // The late RNR expiry is dropped
     drive_expiry(slot, TMR_RNR);
     settle();
-    check(seen_restart.size() == 0, "restart after the flush");
+    check(seen_restart.size() == 0 && seen_wake.size() == 0, "RNR expiry acted after the flush");
     // A flush record written later completes the same way
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
     settle();
@@ -1372,8 +1468,11 @@ module nr_rtx_tb;
   // During the RNR wait a sequence-error NAK neither restarts nor counts,
   // and a second RNR NAK is ignored. The RNR expiry restarts.
   task automatic case_rnr_quiet(nr_slot_t slot);
-    nr_rec_t rec;
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    nr_sge_t     sges    [$];
     int unsigned retries;
+    int unsigned ignored;
     fill(slot, 24'h000b00, 1, 3, 4);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
@@ -1381,18 +1480,50 @@ module nr_rtx_tb;
     settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     retries = counters[0];
+    ignored = counters[5];
     nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd5);
     settle();
+    release_from(0);
+    expect_rewind(slot);
     expect_timer(slot, TMR_RNR, 1'b0, 5'd5);
-    nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
-    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd6);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    // Packets already in flight draw a sequence-error NAK, a repeated RNR
+    // NAK and an ACK. A late sent report and the allocation of a WQE fetched
+    // before the rewind arrive too.
+    nak(slot, released[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
+    nak(slot, released[0].first, AETH_TYPE_RNR, 5'd6);
+    ack(slot, released[1].first);
+    drive_sent(slot, released[1].first);
+    header           = '0;
+    header.slot      = slot;
+    header.wr_id     = 64'h5eed;
+    header.wqe_index = released[1].wqe_index + 1'b1;
+    header.opcode    = WQE_SEND;
+    header.length    = 32'd8;
+    header.first_psn = released[1].first + 1'b1;
+    header.num_psn   = 24'd1;
+    header.num_sge   = 5'd1;
+    sges.push_back('{lkey: 32'h21, addr: 64'h1000_0000, length: 32'd8});
+    drive_alloc(header, sges);
+    wait_for_rsp(slot, REC_STOPPED, rec);
     settle();
     check(seen_restart.size() == 0, "NAK restarted the QP during the RNR wait");
-    check(seen_tmr.size() == 0, "RNR NAK during the RNR wait re-armed a timer");
+    check(seen_tmr.size() == 0, "response during the RNR wait moved a timer");
+    check(seen_cq.size() == 0, "completion during the RNR wait");
+    check(counters[0] == retries, "retry counted during the RNR wait");
+    check(counters[5] == ignored, "response during the RNR wait counted as unexpected");
     seen_tmr.delete();
     drive_expiry(slot, TMR_RNR);
     settle();
-    expect_restart(slot, posted[0].first);
+    expect_wake(slot, WAKE_RNR_EXPIRED);
+    // A second expiry before the resend wakes nothing
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    check(seen_wake.size() == 0, "second wake before the resend");
+    repost_released(slot);
+    send_all(slot);
+    settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
 
     // The retry is still there for the ACK timer
@@ -1407,6 +1538,85 @@ module nr_rtx_tb;
     expect_completions(2);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("rnr quiet");
+  endtask
+
+  // rnr_retry 1: a repeated RNR NAK during the wait is not counted, and the
+  // RNR NAK after the resend runs the count out. The NAKed WR completes with
+  // RNR_RETRY_EXC_ERR ahead of the flushed ones.
+  task automatic case_rnr_exhaust(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'hfffffe, 3, 1, 4);
+    post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    // The RNR NAK on the Send acknowledges the Write before it
+    nak(slot, posted[1].first, AETH_TYPE_RNR, 5'd4);
+    settle();
+    expect_completions(1);
+    release_from(0);
+    expect_rewind(slot);
+    expect_timer(slot, TMR_RNR, 1'b0, 5'd4);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    nak(slot, released[0].first, AETH_TYPE_RNR, 5'd4);
+    settle();
+    check(seen_uevent.size() == 0 && seen_tmr.size() == 0, "repeated RNR NAK counted");
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    expect_wake(slot, WAKE_RNR_EXPIRED);
+    repost_released(slot);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd4);
+    settle();
+    release_from(0);
+    expect_uevent(slot, UEV_RETRY_EXC);
+    expect_rewind(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_pool_full("rnr exhaust");
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    flush_released(slot, WC_RNR_RETRY_EXC_ERR);
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("rnr exhaust");
+  endtask
+
+  // A fatal NAK during the RNR wait stops the QP, and its status goes to the
+  // NAKed WR in the flush.
+  task automatic case_rnr_fatal(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h000c00, 3, 7, 4);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd7);
+    settle();
+    release_from(0);
+    expect_rewind(slot);
+    expect_timer(slot, TMR_RNR, 1'b0, 5'd7);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    nak(slot, released[0].first, AETH_TYPE_NAK, NAK_REMOTE_ACCESS);
+    settle();
+    expect_uevent(slot, UEV_QP_ERROR);
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    check(seen_wake.size() == 0, "RNR expiry woke a stopped QP");
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    flush_released(slot, WC_REM_ACCESS_ERR);
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("rnr fatal");
   endtask
 
   // Response PSNs: stale ones are dropped silently, unexpected ones counted
@@ -1698,6 +1908,8 @@ module nr_rtx_tb;
       case_implicit_counted(nr_slot_t'(16 + pass));
       case_second_ack(nr_slot_t'(18 + pass));
       case_rnr_quiet(nr_slot_t'(22 + pass));
+      case_rnr_exhaust(nr_slot_t'(28 + pass));
+      case_rnr_fatal(nr_slot_t'(38 + pass));
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
