@@ -69,11 +69,13 @@ var
   -- requester
   send_psn          : psn_t;
   next_psn          : psn_t;
+  sent_high         : psn_t;
   unacked_psn       : psn_t;
   completed         : wr_count_t;
   restart_pending   : boolean;
   recovery_psn      : psn_t;
   rnr_wait          : boolean;
+  rnr_woken         : boolean;
   rnr_infinite      : boolean;
   retry_left        : 0..RETRY_LIMIT;
   rnr_left          : 0..RNR_LIMIT;
@@ -99,7 +101,9 @@ var
 
   -- checker only
   faults_used       : 0..FAULT_BUDGET;
-  counted_failures  : 0..FAULT_BUDGET;
+  wait_losses       : 0..FAULT_BUDGET;
+  wait_lost         : boolean;
+  counted_failures  : 0..2 * FAULT_BUDGET;
   retries_in_a_row  : 0..RETRY_LIMIT;
   rnr_in_a_row      : 0..RNR_LIMIT;
 
@@ -240,7 +244,8 @@ function CanSend() : boolean;
 var
   w : wr_t;
 begin
-  if qp_error | rnr_wait | request_count = CHANNEL_DEPTH | send_psn = PSN_COUNT then
+  if qp_error | (rnr_wait & !rnr_woken) | request_count = CHANNEL_DEPTH |
+     send_psn = PSN_COUNT then
     return false;
   end;
   w := WrOf(send_psn);
@@ -274,6 +279,7 @@ begin
   completed := WR_COUNT;
   undefine send_psn;
   undefine next_psn;
+  undefine sent_high;
   undefine unacked_psn;
   undefine retry_left;
   undefine rnr_left;
@@ -281,6 +287,8 @@ begin
   undefine rnr_in_a_row;
   EndPending();
   rnr_wait := false;
+  rnr_woken := false;
+  wait_lost := false;
 end;
 
 -- Every advance reloads both counters
@@ -319,7 +327,7 @@ end;
 -- Timeout, sequence-error NAK or implicit NAK
 procedure RetryFailure();
 begin
-  assert counted_failures < faults_used "retry counted without a fault";
+  assert counted_failures < faults_used + wait_losses "retry counted without a fault";
   counted_failures := counted_failures + 1;
   if retry_left = 0 then
     assert retries_in_a_row = RETRY_LIMIT "Error before the programmed retries";
@@ -332,6 +340,22 @@ begin
   end;
 end;
 
+-- An RNR NAK releases the NAKed message and every later one. The requester
+-- keeps only the message's first PSN, sends from it again after the wait,
+-- and holds nothing outstanding meanwhile.
+procedure Rewind();
+var
+  first : psn_t;
+begin
+  first := FirstOf(WrOf(unacked_psn));
+  send_psn := first;
+  next_psn := first;
+  unacked_psn := first;
+  rnr_wait := true;
+  rnr_woken := false;
+  wait_lost := false;
+end;
+
 procedure RnrFailure();
 begin
   if restart_pending then
@@ -340,7 +364,7 @@ begin
   end;
   if rnr_infinite then
     cover true "RNR wait with infinite retries";
-    rnr_wait := true;
+    Rewind();
   elsif rnr_left = 0 then
     assert rnr_in_a_row = RNR_LIMIT "Error before the programmed RNR retries";
     cover true "Error after the last RNR retry";
@@ -348,7 +372,7 @@ begin
   else
     rnr_left := rnr_left - 1;
     rnr_in_a_row := rnr_in_a_row + 1;
-    rnr_wait := true;
+    Rewind();
   end;
 end;
 
@@ -383,9 +407,36 @@ begin
     return;
   end;
 
-  -- classify against the outstanding span
+  -- During the RNR wait every response is dropped. The rule variant lets a
+  -- sequence-error NAK of a packet sent before the rewind restart the QP.
+  -- A response to a request the responder executed is lost to the requester
+  -- as if dropped, once per wait. It can only follow a fault that let a
+  -- copy of the NAKed request through.
+  if rnr_wait then
+    cover m.kind = NAK_RNR "repeated RNR NAK during the RNR wait";
+    if m.kind != NAK_RNR & m.kind != NAK_SEQUENCE & m.psn >= unacked_psn & !wait_lost then
+      cover true "response of an executed request dropped in the RNR wait";
+      wait_lost := true;
+      if wait_losses < FAULT_BUDGET then
+        wait_losses := wait_losses + 1;
+      end;
+    end;
+    if m.kind = NAK_SEQUENCE & !RNR_DROPS_NAKS then
+      RetryFailure();
+    end;
+    return;
+  end;
+
+  -- classify against the outstanding span. Only a packet sent before an RNR
+  -- rewind draws a response past the next new PSN, and it is dropped.
   distance := Distance(Wire(m.psn), Wire(unacked_psn));
   outstanding := Distance(Wire(next_psn), Wire(unacked_psn));
+  if m.psn >= next_psn then
+    assert m.psn < sent_high "response beyond every PSN sent";
+    assert distance >= outstanding "response to a released packet read as current";
+    cover true "response to a packet sent before the RNR rewind";
+    return;
+  end;
   if distance < outstanding then
     p := unacked_psn + distance;
     assert p = m.psn "stale response read as current";
@@ -412,17 +463,17 @@ begin
     RetireBelow(p, blocked);
   end;
 
-  -- While a restart is pending or the RNR timer runs, sequence-error and
-  -- implicit NAKs only acknowledge, because go-back-N resends those PSNs.
+  -- While a restart is pending, sequence-error and implicit NAKs only
+  -- acknowledge, because go-back-N resends those PSNs.
   if blocked | m.kind = NAK_SEQUENCE then
     cover blocked & m.kind = ACK "implicit NAK from an ACK";
     cover blocked & m.kind = READ_RESPONSE "implicit NAK from a read-response gap";
     cover restart_pending "NAK dropped while a restart is pending";
-    if !(restart_pending | (rnr_wait & RNR_DROPS_NAKS)) then
+    if !restart_pending then
       RetryFailure();
     end;
   elsif m.kind = NAK_RNR then
-    if !rnr_wait & !(restart_pending & PENDING_DROPS_RNR) then
+    if !(restart_pending & PENDING_DROPS_RNR) then
       RnrFailure();
     end;
   elsif m.kind = READ_RESPONSE then
@@ -665,10 +716,14 @@ begin
   return request_count = 0 & response_count = 0 & queue_count = 0 & !CanSend();
 end;
 
+-- The rule variant keeps the ACK timer of the released messages running
+-- through the RNR wait.
 function AckTimerArmed() : boolean;
 begin
-  if qp_error | (rnr_wait & RNR_STOPS_TIMER) then
+  if qp_error then
     return false;
+  elsif rnr_wait then
+    return !RNR_STOPS_TIMER & !rnr_woken;
   end;
   return unacked_psn < next_psn;
 end;
@@ -685,11 +740,13 @@ ruleset rnr_mode : 0..1 do
     infinite := rnr_mode = 0;
     send_psn := 0;
     next_psn := 0;
+    sent_high := 0;
     unacked_psn := 0;
     completed := 0;
     restart_pending := false;
     undefine recovery_psn;
     rnr_wait := false;
+    rnr_woken := false;
     rnr_infinite := infinite;
     retry_left := RETRY_LIMIT;
     rnr_left := RNR_LIMIT;
@@ -714,6 +771,8 @@ ruleset rnr_mode : 0..1 do
     response_count := 0;
 
     faults_used := 0;
+    wait_losses := 0;
+    wait_lost := false;
     counted_failures := 0;
     retries_in_a_row := 0;
     rnr_in_a_row := 0;
@@ -739,6 +798,13 @@ begin
   m.kind := RequestKind(send_psn);
   m.psn := send_psn;
   PushRequest(m);
+  -- The RNR wait ends when the resend starts
+  if rnr_wait then
+    cover true "resend after the RNR wait";
+    rnr_wait := false;
+    rnr_woken := false;
+    wait_lost := false;
+  end;
   if OpOf(w) = READ then
     send_psn := LastOf(w) + 1;
   else
@@ -746,6 +812,9 @@ begin
   end;
   if send_psn > next_psn then
     next_psn := send_psn;
+  end;
+  if send_psn > sent_high then
+    sent_high := send_psn;
   end;
 end;
 
@@ -764,21 +833,21 @@ begin
   RetryFailure();
 end;
 
+-- The expiry makes the QP ready again. Responses are still dropped until the
+-- resend starts.
 rule "RNR timer"
-  rnr_wait & Quiet()
+  rnr_wait & !rnr_woken & Quiet()
 ==>
 begin
-  rnr_wait := false;
-  GoBack();
+  rnr_woken := true;
 end;
 
 rule "RNR timer early"
-  rnr_wait & !Quiet() & faults_used < FAULT_BUDGET
+  rnr_wait & !rnr_woken & !Quiet() & faults_used < FAULT_BUDGET
 ==>
 begin
   faults_used := faults_used + 1;
-  rnr_wait := false;
-  GoBack();
+  rnr_woken := true;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -894,6 +963,9 @@ invariant "no WR completes ahead of its acknowledgement"
 
 invariant "requester never passes the responder"
   !qp_error -> unacked_psn <= expected_psn;
+
+invariant "a QP in the RNR wait holds nothing outstanding"
+  rnr_wait -> (unacked_psn = next_psn & send_psn = next_psn);
 
 invariant "infinite RNR retry fails only on more faults than retries"
   (rnr_infinite & qp_error) -> faults_used > RETRY_LIMIT;
