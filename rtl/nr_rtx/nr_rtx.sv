@@ -334,8 +334,6 @@ module nr_rtx
   logic                                      rec_pool_valid;
   logic                                      rec_pool_take;
   rec_t                                      rec_pool_index;
-  logic                                      rec_free_push;
-  rec_t                                      rec_free_index;
   logic         [  $clog2(NumRecords+1)-1:0] rec_available;
   logic                                      hdr_we;
   logic                                      link_valid;
@@ -422,6 +420,8 @@ module nr_rtx
       .release_count   (store_release_count),
       .release_room    (release_room),
       .release_spare   (release_spare),
+      .rec_free_valid  (pool_free_valid),
+      .rec_free_index  (pool_free_index),
       .sge_stored      (sge_stored),
       .place_rd_valid  (place_rd_valid),
       .place_rd_ready  (place_rd_ready),
@@ -552,7 +552,7 @@ module nr_rtx
       .query_slot   (s2_q.slot),
       .query_walking(head_walked),
       .defer_valid  (defer_push),
-      .defer_rec    (rec_free_index),
+      .defer_rec    (release_rec),
       .defer_sges   (release_count),
       .release_valid(deferred_valid),
       .release_ready(deferred_take),
@@ -560,11 +560,10 @@ module nr_rtx
       .release_sges (deferred_sges)
   );
 
-  // Deferred releases take the free ports in cycles the pipeline leaves idle
-  assign deferred_take = deferred_valid && !rec_free_push && !release_push && release_spare;
-  assign pool_free_valid = rec_free_push || deferred_take;
-  assign pool_free_index = rec_free_push ? rec_free_index : deferred_rec;
-  assign store_release_valid = release_push || (deferred_take && deferred_sges != '0);
+  // Deferred releases join the release queue in cycles the pipeline leaves
+  // idle. Records return to the pool from the release walk.
+  assign deferred_take = deferred_valid && !release_push && release_spare;
+  assign store_release_valid = release_push || deferred_take;
   assign store_release_rec = release_push ? release_rec : deferred_rec;
   assign store_release_count = release_push ? release_count : deferred_sges;
 
@@ -659,8 +658,6 @@ module nr_rtx
       .loop_push       (loop_push),
       .loop_data       (loop_data),
       .job_push        (job_push),
-      .rec_free_push   (rec_free_push),
-      .rec_free_index  (rec_free_index),
       .defer_push      (defer_push),
       .release_push    (release_push),
       .release_rec     (release_rec),

@@ -89,8 +89,6 @@ module nr_rtx_decide
     output logic           job_push,
 
     // Record pool, store and flags
-    output logic                                       rec_free_push,
-    output logic         [$clog2(Cfg.num_records)-1:0] rec_free_index,
     output logic                                       defer_push,
     output logic                                       release_push,
     output logic         [$clog2(Cfg.num_records)-1:0] release_rec,
@@ -148,8 +146,6 @@ module nr_rtx_decide
   nr_uevent_t                   loop_uevent_data;
   logic                         loop_again;
   loop_t                        loop_next;
-  logic                         loop_free_push;
-  rec_t                         loop_free_index;
   logic                         loop_defer_push;
   logic                         loop_release_push;
   rec_t                         loop_release_rec;
@@ -189,8 +185,6 @@ module nr_rtx_decide
       .uevent_data   (loop_uevent_data),
       .loop_push     (loop_again),
       .loop_data     (loop_next),
-      .rec_free_push (loop_free_push),
-      .rec_free_index(loop_free_index),
       .defer_push    (loop_defer_push),
       .release_push  (loop_release_push),
       .release_rec   (loop_release_rec),
@@ -284,50 +278,48 @@ module nr_rtx_decide
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    ns             = s;
-    src_pop        = '0;
-    src_retry      = '0;
-    job_push       = 1'b0;
-    set_error      = 1'b0;
-    cq_push        = 1'b0;
-    cq_data        = '0;
-    wake_push      = 1'b0;
-    wake_data      = '0;
-    tmr_push       = 1'b0;
-    tmr_data       = '0;
-    restart_push   = 1'b0;
-    restart_data   = '0;
-    uevent_push    = 1'b0;
-    uevent_data    = '0;
-    rsp_push       = 1'b0;
-    rsp_data       = '0;
-    rxb_push       = 1'b0;
-    rxb_data       = '0;
-    loop_push      = 1'b0;
-    loop_data      = '0;
-    rec_free_push  = 1'b0;
-    rec_free_index = '0;
-    defer_push     = 1'b0;
-    release_push   = 1'b0;
-    release_rec    = '0;
-    release_count  = '0;
-    rec_pool_take  = 1'b0;
-    hdr_we         = 1'b0;
-    link_valid     = 1'b0;
-    link_prev      = s.tail;
-    plan_push      = 1'b0;
-    plan_store     = 1'b0;
-    meta_we        = 1'b0;
-    meta_wdata     = '0;
-    new_rec        = rec_pool_index;
-    next_we        = 1'b0;
-    next_waddr     = s.tail;
-    rd_next_we     = 1'b0;
-    rd_next_waddr  = s.rd_tail;
-    set_resp_done  = 1'b0;
-    resp_done_rec  = s.rd_rec;
-    waiter_push    = 1'b0;
-    count_up       = '0;
+    ns            = s;
+    src_pop       = '0;
+    src_retry     = '0;
+    job_push      = 1'b0;
+    set_error     = 1'b0;
+    cq_push       = 1'b0;
+    cq_data       = '0;
+    wake_push     = 1'b0;
+    wake_data     = '0;
+    tmr_push      = 1'b0;
+    tmr_data      = '0;
+    restart_push  = 1'b0;
+    restart_data  = '0;
+    uevent_push   = 1'b0;
+    uevent_data   = '0;
+    rsp_push      = 1'b0;
+    rsp_data      = '0;
+    rxb_push      = 1'b0;
+    rxb_data      = '0;
+    loop_push     = 1'b0;
+    loop_data     = '0;
+    defer_push    = 1'b0;
+    release_push  = 1'b0;
+    release_rec   = '0;
+    release_count = '0;
+    rec_pool_take = 1'b0;
+    hdr_we        = 1'b0;
+    link_valid    = 1'b0;
+    link_prev     = s.tail;
+    plan_push     = 1'b0;
+    plan_store    = 1'b0;
+    meta_we       = 1'b0;
+    meta_wdata    = '0;
+    new_rec       = rec_pool_index;
+    next_we       = 1'b0;
+    next_waddr    = s.tail;
+    rd_next_we    = 1'b0;
+    rd_next_waddr = s.rd_tail;
+    set_resp_done = 1'b0;
+    resp_done_rec = s.rd_rec;
+    waiter_push   = 1'b0;
+    count_up      = '0;
 
     if (valid) begin
       if (op.src != SRC_LOOP) begin
@@ -641,26 +633,24 @@ module nr_rtx_decide
 
         // -------------------------------------------------------------------
         default: begin
-          ns             = loop_ns;
-          cq_push        = loop_cq_push;
-          cq_data        = loop_cq_data;
-          wake_push      = loop_wake_push;
-          wake_data      = loop_wake_data;
-          tmr_push       = loop_tmr_push;
-          tmr_data       = loop_tmr_data;
-          restart_push   = loop_restart_push;
-          restart_data   = loop_restart_data;
-          uevent_push    = loop_uevent_push;
-          uevent_data    = loop_uevent_data;
-          loop_push      = loop_again;
-          loop_data      = loop_next;
-          rec_free_push  = loop_free_push;
-          rec_free_index = loop_free_index;
-          defer_push     = loop_defer_push;
-          release_push   = loop_release_push;
-          release_rec    = loop_release_rec;
-          release_count  = loop_release_count;
-          count_up       = loop_count_up;
+          ns            = loop_ns;
+          cq_push       = loop_cq_push;
+          cq_data       = loop_cq_data;
+          wake_push     = loop_wake_push;
+          wake_data     = loop_wake_data;
+          tmr_push      = loop_tmr_push;
+          tmr_data      = loop_tmr_data;
+          restart_push  = loop_restart_push;
+          restart_data  = loop_restart_data;
+          uevent_push   = loop_uevent_push;
+          uevent_data   = loop_uevent_data;
+          loop_push     = loop_again;
+          loop_data     = loop_next;
+          defer_push    = loop_defer_push;
+          release_push  = loop_release_push;
+          release_rec   = loop_release_rec;
+          release_count = loop_release_count;
+          count_up      = loop_count_up;
         end
       endcase
     end

@@ -47,8 +47,6 @@ module nr_rtx_loop
     output nr_rtx_loop_t loop_data,
 
     // Retired records
-    output logic                               rec_free_push,
-    output logic [$clog2(Cfg.num_records)-1:0] rec_free_index,
     output logic                               defer_push,
     output logic                               release_push,
     output logic [$clog2(Cfg.num_records)-1:0] release_rec,
@@ -80,14 +78,12 @@ module nr_rtx_loop
 
   // Release of the head record: free, Read credit and queue
   task automatic release_head(input logic wake_credit);
-    rec_free_index = s.head;
-    release_count  = m.num_sge;
+    release_rec   = s.head;
+    release_count = m.num_sge;
     if (head_walked) begin
       defer_push = 1'b1;
     end else begin
-      rec_free_push = 1'b1;
-      release_push  = m.num_sge != '0;
-      release_rec   = s.head;
+      release_push = 1'b1;
     end
     if (s.head == s.tail) begin
       ns.list_valid = 1'b0;
@@ -330,26 +326,24 @@ module nr_rtx_loop
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    ns             = s;
-    cq_push        = 1'b0;
-    cq_data        = '0;
-    wake_push      = 1'b0;
-    wake_data      = '0;
-    tmr_push       = 1'b0;
-    tmr_data       = '0;
-    restart_push   = 1'b0;
-    restart_data   = '0;
-    uevent_push    = 1'b0;
-    uevent_data    = '0;
-    loop_push      = 1'b0;
-    loop_data      = '0;
-    rec_free_push  = 1'b0;
-    rec_free_index = '0;
-    defer_push     = 1'b0;
-    release_push   = 1'b0;
-    release_rec    = '0;
-    release_count  = '0;
-    count_up       = '0;
+    ns            = s;
+    cq_push       = 1'b0;
+    cq_data       = '0;
+    wake_push     = 1'b0;
+    wake_data     = '0;
+    tmr_push      = 1'b0;
+    tmr_data      = '0;
+    restart_push  = 1'b0;
+    restart_data  = '0;
+    uevent_push   = 1'b0;
+    uevent_data   = '0;
+    loop_push     = 1'b0;
+    loop_data     = '0;
+    defer_push    = 1'b0;
+    release_push  = 1'b0;
+    release_rec   = '0;
+    release_count = '0;
+    count_up      = '0;
 
     if (valid) begin
       case (lp.mode)
@@ -419,7 +413,7 @@ module nr_rtx_loop
   // verilator lint_off SYNCASYNCNET
   pop_from_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_free_push || defer_push |-> valid && s.list_valid)
+      release_push || defer_push |-> valid && s.list_valid)
   else $error("nr_rtx_loop record retired from an empty list");
 
   restart_with_records :

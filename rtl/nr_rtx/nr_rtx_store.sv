@@ -29,13 +29,15 @@ module nr_rtx_store
     output logic                               plan_room,
     output logic [ $clog2(Cfg.num_sges+1)-1:0] sge_available,
 
-    // SGE chains of retired records
+    // Retired records and their SGE chains, and records back to the pool
     input  logic                               release_valid,
     output logic                               release_ready,
     input  logic [$clog2(Cfg.num_records)-1:0] release_rec,
     input  logic [                        4:0] release_count,
     output logic                               release_room,
     output logic                               release_spare,
+    output logic                               rec_free_valid,
+    output logic [$clog2(Cfg.num_records)-1:0] rec_free_index,
     output logic                               sge_stored,
 
     // SGE beats from nr_req
@@ -69,7 +71,7 @@ module nr_rtx_store
   localparam int unsigned RecW = $clog2(NumRecords);
   localparam int unsigned SgeW = $clog2(NumSges);
   localparam int unsigned PlanDepth = 8;
-  localparam int unsigned ReleaseDepth = 8;
+  localparam int unsigned ReleaseDepth = 16;
 
   typedef logic [RecW-1:0] rec_t;
   typedef logic [SgeW-1:0] sge_t;
@@ -397,24 +399,22 @@ module nr_rtx_store
     logic [4:0] count;
   } release_t;
 
-  typedef enum logic [2:0] {
-    REL_IDLE  = 3'd0,
-    REL_FIRST = 3'd1,
-    REL_GOT   = 3'd2,
-    REL_WALK  = 3'd3,
-    REL_LINK  = 3'd4
-  } rel_state_e;
-
-  logic                                    rel_head_valid;
-  release_t                                rel_head;
-  logic                                    rel_pop;
-  rel_state_e                              rel_state_q;
-  logic       [                       4:0] rel_left_q;
-  sge_t                                    rel_cur_q;
-  logic                                    rel_read;
-  logic                                    rd_reads_first;
-  logic                                    rd_reads_chain;
-  logic       [$clog2(ReleaseDepth+1)-1:0] release_fill;
+  logic                                  rel_head_valid;
+  release_t                              rel_head;
+  logic                                  rel_pop;
+  logic     [$clog2(ReleaseDepth+1)-1:0] release_fill;
+  logic                                  chain_valid_q;
+  logic                                  chain_first_q;
+  logic                                  chain_link_q;
+  sge_t                                  chain_cur_q;
+  logic     [                       4:0] chain_left_q;
+  sge_t                                  chain_cur;
+  logic                                  chain_step;
+  logic                                  chain_last;
+  logic                                  chain_done;
+  logic                                  rel_start;
+  logic                                  rd_reads_first;
+  logic                                  rd_reads_chain;
 
   nr_fifo #(
       .T    (release_t),
@@ -439,58 +439,64 @@ module nr_rtx_store
   // Port use: the retransmission walk first, the release walk otherwise
   assign rd_reads_first = (rd_state_q == RD_HEADER);
   assign rd_reads_chain = (rd_state_q == RD_SGE);
-  assign rel_read       = (rel_state_q == REL_FIRST) ? !rd_reads_first :
-      (rel_state_q == REL_WALK) ? !rd_reads_chain : 1'b0;
+
+  // The current SGE of a chain comes from the RAM read of the cycle before,
+  // or from a register after a stall.
+  assign chain_cur = chain_first_q ? first_rdata : chain_link_q ? chain_rdata : chain_cur_q;
+  assign chain_last = (chain_left_q == 5'd1);
+
+  // One SGE per cycle. An SGE with a successor is freed in the cycle its
+  // link is read, and the last one without a read. The freed index cannot
+  // be written again before the writer takes it from the pool, which is
+  // after this read.
+  assign chain_step = chain_valid_q && (chain_last || !rd_reads_chain);
+  assign chain_done = chain_step && chain_last;
+
+  // A record is freed in the cycle its first-SGE pointer is read, and a
+  // record without SGEs at once, so a new owner never sees its old chain.
+  assign rel_start = rel_head_valid && (!chain_valid_q || chain_done) &&
+      (rel_head.count == '0 || !rd_reads_first);
+  assign rel_pop = rel_start;
+
+  assign rec_free_valid = rel_start;
+  assign rec_free_index = rel_head.rec;
+  assign free_push = chain_step;
+  assign free_index = chain_cur;
 
   always_comb begin
-    first_re    = rd_reads_first || (rel_read && rel_state_q == REL_FIRST);
+    first_re    = rd_reads_first || (rel_start && rel_head.count != '0);
     first_raddr = rd_reads_first ? rec_t'(rd_req_q.rec) : rel_head.rec;
-    chain_re    = rd_reads_chain || (rel_read && rel_state_q == REL_WALK);
-    chain_raddr = rd_reads_chain ? rd_cur_q : rel_cur_q;
+    chain_re    = rd_reads_chain || (chain_step && !chain_last);
+    chain_raddr = rd_reads_chain ? rd_cur_q : chain_cur;
     sge_re      = rd_reads_chain;
     sge_raddr   = rd_cur_q;
   end
 
-  // An index is returned to the pool only after its link has been read,
-  // because the writer may take it again at once.
-  assign rel_pop    = (rel_state_q == REL_LINK) && (rel_left_q == 5'd1);
-  assign free_push  = (rel_state_q == REL_LINK);
-  assign free_index = rel_cur_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_state_q <= REL_IDLE;
-      rel_left_q  <= '0;
-      rel_cur_q   <= '0;
+      chain_valid_q <= 1'b0;
+      chain_first_q <= 1'b0;
+      chain_link_q  <= 1'b0;
+      chain_cur_q   <= '0;
+      chain_left_q  <= '0;
     end else begin
-      case (rel_state_q)
-        REL_IDLE: begin
-          if (rel_head_valid) begin
-            rel_left_q  <= rel_head.count;
-            rel_state_q <= REL_FIRST;
-          end
+      chain_cur_q <= chain_cur;
+      if (rel_start && rel_head.count != '0) begin
+        chain_valid_q <= 1'b1;
+        chain_first_q <= 1'b1;
+        chain_link_q  <= 1'b0;
+        chain_left_q  <= rel_head.count;
+      end else if (chain_done) begin
+        chain_valid_q <= 1'b0;
+        chain_first_q <= 1'b0;
+        chain_link_q  <= 1'b0;
+      end else if (chain_valid_q) begin
+        chain_first_q <= 1'b0;
+        chain_link_q  <= chain_step;
+        if (chain_step) begin
+          chain_left_q <= chain_left_q - 1'b1;
         end
-        REL_FIRST: begin
-          if (rel_read) begin
-            rel_state_q <= REL_GOT;
-          end
-        end
-        REL_GOT: begin
-          rel_cur_q   <= first_rdata;
-          rel_state_q <= REL_WALK;
-        end
-        REL_WALK: begin
-          if (rel_read) begin
-            rel_state_q <= REL_LINK;
-          end
-        end
-        REL_LINK: begin
-          rel_cur_q   <= chain_rdata;
-          rel_left_q  <= rel_left_q - 1'b1;
-          rel_state_q <= (rel_left_q == 5'd1) ? REL_IDLE : REL_WALK;
-        end
-        default: rel_state_q <= REL_IDLE;
-      endcase
+      end
     end
   end
 

@@ -1214,6 +1214,44 @@ module nr_rtx_tb;
     expect_quiet("pool");
   endtask
 
+  // Records popped while the pool is empty are taken again at once, while
+  // the release walk is still behind. Their new SGE chains must survive the
+  // release of the old ones.
+  task automatic case_pool_low(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h000f00, 3, 3, 16);
+    for (int unsigned taken = 0; taken < Cfg.num_records; taken++) begin
+      post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    end
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    for (int unsigned round = 0; round < 4; round++) begin
+      ack(slot, posted[7].first);
+      for (int unsigned index = 0; index < 8; index++) begin
+        while (u_dut.rec_available == '0) @(negedge clk);
+        post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+      end
+      settle();
+      expect_completions(8);
+      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      send_all(slot);
+      settle();
+      // Every live record still reads back with its own SGEs
+      for (int unsigned index = 0; index + 1 < posted.size(); index++) begin
+        rec_read_back(slot, posted[index]);
+      end
+    end
+    ack(slot, posted[posted.size()-1].first);
+    settle(Settle + 12 * Cfg.num_records);
+    expect_completions(posted.size());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_pool_full("pool low");
+    check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
+          "pool low: %0d SGEs free, expected %0d", u_dut.sge_available, Cfg.num_sges));
+    expect_quiet("pool low");
+  endtask
+
   // Record reads are captured at the edge, where their handshakes happen
   nr_rec_rd_rsp_t seen_rec_rsp[$];
   nr_sge_beat_t   seen_rec_sge[$];
@@ -1910,6 +1948,7 @@ module nr_rtx_tb;
       case_rnr_quiet(nr_slot_t'(22 + pass));
       case_rnr_exhaust(nr_slot_t'(28 + pass));
       case_rnr_fatal(nr_slot_t'(38 + pass));
+      case_pool_low(nr_slot_t'(42 + pass));
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
