@@ -215,6 +215,8 @@ module nr_rtx
   nr_rxb_span_t                    rxb_data;
   logic                            loop_push;
   loop_t                           loop_data;
+  logic                            loop_continue;
+  loop_t                           loop_next;
   logic                            loop_head_valid;
   loop_t                           loop_head;
   logic                            loop_pop;
@@ -508,6 +510,8 @@ module nr_rtx
       .loop_pop       (loop_pop),
       .rx_psn         (rx_head.desc.psn),
       .rx_read_data   (rx_read_data),
+      .loop_continue  (s2_valid_q && loop_continue),
+      .loop_next      (loop_next),
       .s2_valid_q     (s2_valid_q),
       .s2_q           (s2_q),
       .s2_slice_q     (s2_slice_q),
@@ -657,6 +661,8 @@ module nr_rtx
       .rxb_data        (rxb_data),
       .loop_push       (loop_push),
       .loop_data       (loop_data),
+      .loop_continue   (loop_continue),
+      .loop_next       (loop_next),
       .job_push        (job_push),
       .defer_push      (defer_push),
       .release_push    (release_push),
@@ -705,7 +711,7 @@ module nr_rtx
 
   always_comb begin
     hold_next = ns.list_valid || ns.restart_pending || ns.rnr_wait || ns.exc_wait ||
-        ns.halted || loop_push || (ns.place_pending != '0);
+        ns.halted || loop_push || loop_continue || (ns.place_pending != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

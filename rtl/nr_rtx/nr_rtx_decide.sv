@@ -86,6 +86,8 @@ module nr_rtx_decide
     output nr_rxb_span_t   rxb_data,
     output logic           loop_push,
     output nr_rtx_loop_t   loop_data,
+    output logic           loop_continue,
+    output nr_rtx_loop_t   loop_next,
     output logic           job_push,
 
     // Record pool, store and flags
@@ -144,8 +146,8 @@ module nr_rtx_decide
   restart_t                     loop_restart_data;
   logic                         loop_uevent_push;
   nr_uevent_t                   loop_uevent_data;
-  logic                         loop_again;
-  loop_t                        loop_next;
+  logic                         loop_queue;
+  loop_t                        loop_queued;
   logic                         loop_defer_push;
   logic                         loop_release_push;
   rec_t                         loop_release_rec;
@@ -183,8 +185,10 @@ module nr_rtx_decide
       .restart_data  (loop_restart_data),
       .uevent_push   (loop_uevent_push),
       .uevent_data   (loop_uevent_data),
-      .loop_push     (loop_again),
-      .loop_data     (loop_next),
+      .loop_push     (loop_queue),
+      .loop_data     (loop_queued),
+      .loop_continue (loop_continue),
+      .loop_next     (loop_next),
       .defer_push    (loop_defer_push),
       .release_push  (loop_release_push),
       .release_rec   (loop_release_rec),
@@ -644,8 +648,8 @@ module nr_rtx_decide
           restart_data  = loop_restart_data;
           uevent_push   = loop_uevent_push;
           uevent_data   = loop_uevent_data;
-          loop_push     = loop_again;
-          loop_data     = loop_next;
+          loop_push     = loop_queue;
+          loop_data     = loop_queued;
           defer_push    = loop_defer_push;
           release_push  = loop_release_push;
           release_rec   = loop_release_rec;

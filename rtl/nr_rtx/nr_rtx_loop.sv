@@ -45,6 +45,8 @@ module nr_rtx_loop
     output nr_uevent_t   uevent_data,
     output logic         loop_push,
     output nr_rtx_loop_t loop_data,
+    output logic         loop_continue,
+    output nr_rtx_loop_t loop_next,
 
     // Retired records
     output logic                               defer_push,
@@ -339,6 +341,8 @@ module nr_rtx_loop
     uevent_data   = '0;
     loop_push     = 1'b0;
     loop_data     = '0;
+    loop_continue = 1'b0;
+    loop_next     = '0;
     defer_push    = 1'b0;
     release_push  = 1'b0;
     release_rec   = '0;
@@ -350,9 +354,9 @@ module nr_rtx_loop
         LOOP_FLUSH_ACK: begin
           cancel_timer(TMR_ACK);
           ns.ack_armed = 1'b0;
-          loop_push    = 1'b1;
-          loop_data    = lp;
-          loop_data.mode = LOOP_FLUSH_RNR;
+          loop_continue    = 1'b1;
+          loop_next    = lp;
+          loop_next.mode = LOOP_FLUSH_RNR;
         end
         LOOP_FLUSH_RNR: begin
           cancel_timer(TMR_RNR);
@@ -360,9 +364,9 @@ module nr_rtx_loop
           ns.restart_pending = 1'b0;
           ns.exc_wait        = 1'b0;
           ns.halted          = 1'b0;
-          loop_push          = 1'b1;
-          loop_data          = lp;
-          loop_data.mode     = LOOP_FLUSH;
+          loop_continue      = 1'b1;
+          loop_next          = lp;
+          loop_next.mode     = LOOP_FLUSH;
         end
         LOOP_FLUSH, LOOP_RNR_DROP: begin
           // Records released by an RNR rewind complete through the flush
@@ -379,8 +383,8 @@ module nr_rtx_loop
               ns.flush_status = WC_SUCCESS;
             end
             if (s.head != s.tail) begin
-              loop_push = 1'b1;
-              loop_data = lp;
+              loop_continue = 1'b1;
+              loop_next = lp;
             end
           end
           if (!ns.list_valid) begin
@@ -394,9 +398,9 @@ module nr_rtx_loop
           if (head_poppable && !s.flushing) begin
             pop_head(WC_SUCCESS);
             ns.una             = m.last + 1'b1;
-            loop_push          = 1'b1;
-            loop_data          = lp;
-            loop_data.progress = 1'b1;
+            loop_continue      = 1'b1;
+            loop_next          = lp;
+            loop_next.progress = 1'b1;
           end else begin
             loop_end();
           end

@@ -25,6 +25,10 @@ module nr_rtx_pipe
     input  nr_psn_t                       rx_psn,
     input  logic                          rx_read_data,
 
+    // Whether the loop pass in stage 2 goes on, its next pass and its slice
+    input logic         loop_continue,
+    input nr_rtx_loop_t loop_next,
+
     // Operation in stage 2 and what stages 0 and 1 read for it
     output logic                                          s2_valid_q,
     output nr_rtx_op_t                                    s2_q,
@@ -66,11 +70,21 @@ module nr_rtx_pipe
   // Issue
   // ---------------------------------------------------------------------------
 
-  logic                  s1_valid_q;
-  op_t                   s1_q;
-  logic [NumSources-1:0] src_busy_q;
-  logic                  issue_valid;
-  op_t                   issue_op;
+  logic                          s1_valid_q;
+  op_t                           s1_q;
+  logic                          s1_cont_q;
+  logic                          s2_cont_q;
+  op_t                           s2_op_q;
+  slice_t                        s2_ram_q;
+  logic         [NumSources-1:0] src_busy_q;
+  logic                          issue_valid;
+  logic                          issue_cont;
+  op_t                           issue_op;
+  logic                          cont_active_q;
+  nr_slot_t                      cont_slot_q;
+  slice_t                        fwd_slice_q;
+  nr_rtx_loop_t                  fwd_loop_q;
+  logic                          loop_end;
 
   function automatic logic slot_busy(nr_slot_t slot, logic v1, nr_slot_t slot1, logic v2,
                                      nr_slot_t slot2);
@@ -78,13 +92,21 @@ module nr_rtx_pipe
   endfunction
 
   // Loop passes go first and alone, so a slot's loop is never overtaken
-  // by a later operation of the same slot.
+  // by a later operation of the same slot. Once a loop has issued its first
+  // pass, one pass issues every cycle on the guess that the pass ahead pops
+  // its record. The passes behind a pass that ends the loop are dropped.
   always_comb begin
     issue_valid = 1'b0;
+    issue_cont  = 1'b0;
     issue_op    = '0;
     loop_pop    = 1'b0;
     if (room_ok) begin
-      if (loop_head_valid) begin
+      if (cont_active_q) begin
+        issue_valid   = 1'b1;
+        issue_cont    = 1'b1;
+        issue_op.src  = SRC_LOOP;
+        issue_op.slot = cont_slot_q;
+      end else if (loop_head_valid) begin
         if (!slot_busy(loop_head.slot, s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot)) begin
           issue_valid   = 1'b1;
           issue_op.src  = SRC_LOOP;
@@ -111,7 +133,32 @@ module nr_rtx_pipe
   // Slice and record RAMs
   // ---------------------------------------------------------------------------
 
-  slice_t slice_rdata;
+  slice_t                               slice_rdata;
+  slice_t                               s2_slice;
+  logic   [$clog2(Cfg.num_records)-1:0] head_raddr;
+  logic   [$clog2(Cfg.num_records)-1:0] rd_raddr;
+  logic                                 s2_pops;
+
+  // A pass that goes on either popped its head record or moved between the
+  // flush steps, which pop nothing.
+  assign s2_pops = s2_q.loop.mode != LOOP_FLUSH_ACK && s2_q.loop.mode != LOOP_FLUSH_RNR;
+
+  // Record addresses of stage 1. A pass right behind a pass of its loop
+  // follows the next pointers that pass has just read.
+  always_comb begin
+    head_raddr = slice_rdata.head;
+    rd_raddr   = slice_rdata.rd_rec;
+    if (s1_cont_q) begin
+      if (s2_valid_q && s2_q.src == SRC_LOOP) begin
+        head_raddr = s2_pops ? next_rdata : s2_slice.head;
+        rd_raddr   = (s2_pops && s2_slice.rd_valid && s2_slice.rd_rec == s2_slice.head) ?
+            rd_next_rdata : s2_slice.rd_rec;
+      end else begin
+        head_raddr = fwd_slice_q.head;
+        rd_raddr   = fwd_slice_q.rd_rec;
+      end
+    end
+  end
 
   nr_ram_1r1w #(
       .Depth(NumSlots),
@@ -138,7 +185,7 @@ module nr_rtx_pipe
       .waddr(new_rec),
       .wdata(meta_wdata),
       .re   (s1_valid_q),
-      .raddr(slice_rdata.head),
+      .raddr(head_raddr),
       .rdata(meta_rdata)
   );
 
@@ -152,7 +199,7 @@ module nr_rtx_pipe
       .waddr(new_rec),
       .wdata({meta_wdata.first, meta_wdata.last}),
       .re   (s1_valid_q),
-      .raddr(slice_rdata.rd_rec),
+      .raddr(rd_raddr),
       .rdata(rd_meta_rdata)
   );
 
@@ -166,7 +213,7 @@ module nr_rtx_pipe
       .waddr(next_waddr),
       .wdata(new_rec),
       .re   (s1_valid_q),
-      .raddr(slice_rdata.head),
+      .raddr(head_raddr),
       .rdata(next_rdata)
   );
 
@@ -180,7 +227,7 @@ module nr_rtx_pipe
       .waddr(rd_next_waddr),
       .wdata(new_rec),
       .re   (s1_valid_q),
-      .raddr(slice_rdata.rd_rec),
+      .raddr(rd_raddr),
       .rdata(rd_next_rdata)
   );
 
@@ -200,25 +247,57 @@ module nr_rtx_pipe
   assign rx_within_sent = psn_ge(slice_rdata.sent_psn, rx_psn);
   assign rx_before_next = psn_diff(rx_psn, slice_rdata.next_psn) [PSN_W-1];
 
+  // A continuing pass takes the slice and loop state its predecessor left
+  assign s2_slice = s2_cont_q ? fwd_slice_q : s2_ram_q;
+
+  always_comb begin
+    s2_q = s2_op_q;
+    if (s2_cont_q) begin
+      s2_q.loop = fwd_loop_q;
+    end
+  end
+
+  assign s2_slice_q = s2_slice;
+  assign loop_end   = s2_valid_q && s2_q.src == SRC_LOOP && !loop_continue;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q   <= 1'b0;
-      s1_q         <= '0;
-      s2_valid_q   <= 1'b0;
-      s2_q         <= '0;
-      s2_slice_q   <= '0;
-      src_busy_q   <= '0;
-      rx_current_q <= 1'b0;
-      rx_stale_q   <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s1_q          <= '0;
+      s1_cont_q     <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s2_op_q       <= '0;
+      s2_cont_q     <= 1'b0;
+      s2_ram_q      <= '0;
+      src_busy_q    <= '0;
+      rx_current_q  <= 1'b0;
+      rx_stale_q    <= 1'b0;
+      cont_active_q <= 1'b0;
+      cont_slot_q   <= '0;
+      fwd_slice_q   <= '0;
+      fwd_loop_q    <= '0;
     end else begin
-      s1_valid_q <= issue_valid;
+      // Passes issued behind the end of their loop are dropped
+      s1_valid_q <= issue_valid && !(loop_end && issue_cont);
+      s1_cont_q  <= issue_cont;
       if (issue_valid) begin
         s1_q <= issue_op;
       end
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !(loop_end && s1_cont_q);
+      s2_cont_q  <= s1_cont_q;
+      if (loop_end) begin
+        cont_active_q <= 1'b0;
+      end else if (issue_valid && issue_op.src == SRC_LOOP) begin
+        cont_active_q <= 1'b1;
+        cont_slot_q   <= issue_op.slot;
+      end
+      if (s2_valid_q && s2_q.src == SRC_LOOP) begin
+        fwd_slice_q <= slice_wdata;
+        fwd_loop_q  <= loop_next;
+      end
       if (s1_valid_q) begin
-        s2_q         <= s1_q;
-        s2_slice_q   <= slice_rdata;
+        s2_op_q      <= s1_q;
+        s2_ram_q     <= slice_rdata;
         // A Read request is one packet, so the newest sent PSN falls short of
         // its later responses. Read responses are bounded by the next new PSN.
         rx_current_q <= rx_past_una && (rx_read_data ? rx_before_next : rx_within_sent);
@@ -242,8 +321,13 @@ module nr_rtx_pipe
   // verilator lint_off SYNCASYNCNET
   one_op_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid_q && s2_valid_q |-> s1_q.slot != s2_q.slot)
+      s1_valid_q && s2_valid_q && !s1_cont_q |-> s1_q.slot != s2_q.slot)
   else $error("nr_rtx_pipe two operations of one slot in flight");
+
+  loop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cont_active_q && s2_valid_q |-> s2_q.src == SRC_LOOP && s2_q.slot == cont_slot_q)
+  else $error("nr_rtx_pipe operation issued inside a running loop");
 
   source_busy_issue :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -523,21 +523,26 @@ module nr_rtx_tb;
 
   // Post one WR: header and SGEs, and the expected allocation result
   task automatic post(nr_slot_t slot, logic [7:0] opcode, int unsigned packets, logic signaled,
-                      nr_rec_status_e expect_status, output nr_rec_t rec);
+                      nr_rec_status_e expect_status, output nr_rec_t rec,
+                      input int unsigned sge_count = 0);
     nr_rec_hdr_t header;
     nr_sge_t     sges   [$];
     wr_t         wr;
     int unsigned count;
-    count = 1 + next_random() % 3;
+    count = (sge_count != 0) ? sge_count : 1 + next_random() % 3;
     begin
       int unsigned left;
       left = packets * 1024;
       for (int index = 0; index < count; index++) begin
         nr_sge_t sge;
-        sge.lkey   = 32'h21 + index;
-        sge.length = (index == count - 1) ? left : 1 + next_random() % (left / 2 + 1);
-        left       = left - sge.length;
-        sge.addr   = 64'h1000_0000 + 64'(next_random() % 64) * 4096 + 64'h0f3c;
+        sge.lkey = 32'h21 + index;
+        if (sge_count != 0) begin
+          sge.length = (index == count - 1) ? left : packets * 1024 / count;
+        end else begin
+          sge.length = (index == count - 1) ? left : 1 + next_random() % (left / 2 + 1);
+        end
+        left     = left - sge.length;
+        sge.addr = 64'h1000_0000 + 64'(next_random() % 64) * 4096 + 64'h0f3c;
         sges.push_back(sge);
       end
     end
@@ -1220,17 +1225,21 @@ module nr_rtx_tb;
   task automatic case_pool_low(nr_slot_t slot);
     nr_rec_t rec;
     fill(slot, 24'h000f00, 3, 3, 16);
-    for (int unsigned taken = 0; taken < Cfg.num_records; taken++) begin
-      post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    // Eight records of 12 SGEs keep the release walk busy behind their pop
+    for (int unsigned taken = 0; taken < 8; taken++) begin
+      post(slot, WQE_WRITE, 4, 1'b1, REC_OK, rec, 12);
+    end
+    for (int unsigned taken = 8; taken < Cfg.num_records; taken++) begin
+      post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 1);
     end
     send_all(slot);
     settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    for (int unsigned round = 0; round < 4; round++) begin
-      ack(slot, posted[7].first);
+    for (int unsigned round = 0; round < 3; round++) begin
+      ack(slot, posted[7].first + posted[7].count - 1);
       for (int unsigned index = 0; index < 8; index++) begin
         while (u_dut.rec_available == '0) @(negedge clk);
-        post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+        post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 1 + round);
       end
       settle();
       expect_completions(8);
@@ -1250,6 +1259,40 @@ module nr_rtx_tb;
     check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
           "pool low: %0d SGEs free, expected %0d", u_dut.sge_available, Cfg.num_sges));
     expect_quiet("pool low");
+  endtask
+
+  // Pop rate: one coalesced ACK retires 32 records of one SGE, then 48 of
+  // three SGEs. Without backpressure the first must take one record per
+  // cycle after the first pass, and the second one per three cycles once
+  // the release queue is full.
+  task automatic case_pop_rate(nr_slot_t slot);
+    nr_rec_t rec;
+    longint  start;
+    longint  took;
+    for (int unsigned sges = 1; sges <= 3; sges += 2) begin
+      int unsigned count;
+      count = (sges == 1) ? 32 : 48;
+      fill(slot, 24'h001000, 3, 3, 16);
+      for (int unsigned taken = 0; taken < count; taken++) begin
+        post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec, sges);
+      end
+      send_all(slot);
+      settle();
+      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      ack(slot, posted[count-1].first);
+      start = cycle;
+      while (seen_cq.size() < int'(count) && cycle < start + 2000) @(negedge clk);
+      took = cycle - start;
+      $display("nr_rtx_tb: %0d records of %0d SGEs retired in %0d cycles", count, sges, took);
+      if (stall_percent == 0) begin
+        check(took <= longint'(count * sges) + 12, $sformatf(
+              "%0d records of %0d SGEs took %0d cycles", count, sges, took));
+      end
+      settle();
+      expect_completions(count);
+      expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+      expect_quiet("pop rate");
+    end
   endtask
 
   // Record reads are captured at the edge, where their handshakes happen
@@ -1949,6 +1992,7 @@ module nr_rtx_tb;
       case_rnr_exhaust(nr_slot_t'(28 + pass));
       case_rnr_fatal(nr_slot_t'(38 + pass));
       case_pool_low(nr_slot_t'(42 + pass));
+      case_pop_rate(nr_slot_t'(44 + pass));
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
