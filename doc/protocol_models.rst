@@ -28,6 +28,13 @@ sequence-error NAKs, RNR NAKs, implicit NAKs, the ACK timer, the RNR timer, the
 restart-pending flag with its recovery PSN, and the retry and RNR counters. An
 RNR retry count of 7 is modelled as a flag, and both settings are start states.
 
+An RNR NAK rewinds the requester. The NAKed message and every later one are
+released, and the oldest unacknowledged PSN, the next new PSN and the resend
+pointer all move to the first PSN of the NAKed message, so the requester holds
+nothing outstanding during the RNR wait. The RNR timer expiry only lets the
+requester send again, and the wait ends when the first packet of the resend
+leaves. Every response that arrives during the wait is dropped.
+
 The responder classifies each request PSN against its ePSN, executes Send,
 Write and Atomic, keeps the NAK-sent flag and an opcode-sequence state, and
 holds one receive WQE that the driver may post at any time. Its responses pass
@@ -104,7 +111,8 @@ The model runs at the sizes in the following table.
 The model reports an error in any of the following cases:
 
 * a packet that its receiver does not expect in its state (Write Last outside
-  a Write, a new message inside a Write, a response beyond every PSN sent, a
+  a Write, a new message inside a Write, a response beyond every PSN ever sent,
+  a response to a packet sent before an RNR rewind that is read as current, a
   read response for a PSN that is not a Read, an atomic acknowledge for a PSN
   that is not an Atomic, a duplicate Atomic with no saved result, or a
   duplicate Read that ends elsewhere than the Read in progress)
@@ -114,7 +122,9 @@ The model reports an error in any of the following cases:
 * an Atomic that returns a value other than that of its one execution
 * a retry counted without a fault of its own, which means every counted
   timeout, sequence-error NAK or implicit NAK must be matched by a separate
-  drop, duplicate or early expiry
+  drop, duplicate or early expiry, or by an RNR wait in which a response of a
+  request the responder had executed was dropped (section 4.7)
+* an RNR wait in which the requester holds an outstanding PSN
 * Error entered after other than the programmed number of retries since the
   oldest unacknowledged PSN last advanced, or entered with infinite RNR retry
   after no more faults than the retry count
@@ -124,9 +134,11 @@ The model reports an error in any of the following cases:
 
 Completions leave in posting order by construction, because the requester
 completes WRs from one counter as the oldest unacknowledged PSN passes them.
-Fifteen cover properties show that the run reaches the cases the rules are
+Nineteen cover properties show that the run reaches the cases the rules are
 about, among them Error after the last retry and after the last RNR retry, an
-RNR wait with infinite retry, an RNR NAK ending a pending restart, restarts
+RNR wait with infinite retry, a repeated RNR NAK during the wait, the resend
+after the wait, a response to a packet sent before the rewind, an RNR NAK
+ending a pending restart, restarts
 inside a Write and inside a Read, implicit NAKs from an ACK and from a gap in
 read responses, a duplicate Read restarting a Read in progress, a duplicate
 Atomic after a later Atomic, and the window holding a message back.
@@ -138,8 +150,12 @@ The model leaves out the following:
 
 * MSN, so ACKs are matched by PSN only (the pipeline model checks MSN)
 * fatal NAKs and the max_dest_rd_atomic limit, so the rule that a fatal NAK
-  ends a pending restart is stated but not checked
-* Read/Atomic credits, the tracker record pool and the SGE walk
+  ends a pending restart or acts during an RNR wait is stated but not checked
+* Read/Atomic credits, the tracker record pool and the SGE walk, so the
+  release of records at an RNR NAK is modelled only as the rewind of the three
+  PSN pointers
+* an RNR NAK inside a message, because the only Send is one packet
+* allocations of WQEs fetched before the rewind, which ``nr_rtx`` refuses
 * multi-packet Sends and messages of more than two packets
 * reordering in the link
 * path migration, a driver move to Error, and timer durations
@@ -250,29 +266,29 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - Time
    * - ``nr_retry``
      - No error
-     - 4,000,358
-     - 14,158,202
-     - 36 s
+     - 6,429,904
+     - 22,378,558
+     - 161 s
    * - ``nr_rsp_pipe``
      - No error
      - 826,656
      - 9,403,968
-     - 49 s
+     - 127 s
    * - ``retry_drop_rnr``
      - Retry counted without a fault
-     - 6,251
-     - 15,292
+     - 4,968
+     - 12,006
      - 0 s
    * - ``retry_end_at_p``
      - Retry counted without a fault
-     - 105,591
-     - 292,074
-     - 1 s
+     - 113,659
+     - 309,391
+     - 3 s
    * - ``retry_end_on_ack``
      - Retry counted without a fault
-     - 17,252
-     - 42,263
-     - 1 s
+     - 22,605
+     - 55,002
+     - 0 s
    * - ``retry_rnr_timer``
      - Retry counted without a fault
      - 204
@@ -280,26 +296,27 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - 0 s
    * - ``retry_rnr_naks``
      - Retry counted without a fault
-     - 1,451
-     - 2,912
+     - 1,378
+     - 2,749
      - 0 s
    * - ``retry_wide_window``
      - Reissued Read classed as out of sequence
-     - 338,534
-     - 974,354
-     - 3 s
+     - 478,583
+     - 1,358,615
+     - 8 s
    * - ``pipe_no_issue_hold``
      - RAM read and written in the same cycle
-     - 556
-     - 761
-     - 0 s
+     - 631
+     - 1,803
+     - 1 s
    * - ``pipe_no_s3_forward``
      - Pipeline response differs from the sequential responder
-     - 14,142
-     - 43,141
-     - 0 s
+     - 3,068
+     - 10,702
+     - 1 s
 
-The complete run, compilation included, took 2 min 9 s. Every variant runs
+The complete run, compilation included, took about 5 min on a loaded host,
+with ``nr_retry`` at 161 s of its five-minute limit. Every variant runs
 with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
 directed test. None of those tests exists yet.
@@ -361,7 +378,27 @@ the packets behind a refused Send as out of sequence. When the RNR NAK does
 not set the NAK-sent flag and the requester acts on sequence-error NAKs during
 the RNR wait (``retry_rnr_naks``), the NAK for the next packet counts a retry
 as well. Either measure alone passes. Both are required, because each end may
-face a peer that lacks the other.
+face a peer that lacks the other. With the records released at the RNR NAK,
+the requester drops every response during the wait, not only NAKs.
+
+A response to a packet sent before the rewind can still arrive after the
+resend has started, when the RNR timer expired early. Its PSN can lie past the
+next new PSN, and it must then be dropped as unexpected, never read as
+current. The first run of the rewound model stopped on such a read response.
+
+4.7 Responses lost in the RNR wait
+----------------------------------
+
+A fault can let a copy of the NAKed request through. In the counterexample an
+early ACK timeout resends the Send, the first copy draws the RNR NAK, the
+driver posts a receive, and the second copy and the Read behind it execute.
+The requester rewinds on the RNR NAK and drops the ACK and the three read
+responses that follow. After the resend, the responder answers the duplicate
+Send with an ACK for its newest PSN, which covers the Read, and the requester
+counts an implicit NAK. One fault thus costs two retries. This follows from
+the rule that the RNR wait drops every response. The checker counts one such
+loss per wait in which a response of an executed request was dropped, and the
+case stays a known cost of the rule.
 
 4.5 Issue into S0
 -----------------
@@ -403,10 +440,10 @@ cycle at this issue rate. It is more than needed and can be left out.
    record is an implicit NAK from that record's first missing PSN.
 4. A restart resends from P, the oldest unacknowledged PSN, sets
    restart-pending and records the recovery PSN, which is the next new PSN at
-   that moment. The RNR timer expiry is such a restart.
-5. While restart-pending is set or the RNR timer runs, sequence-error NAKs and
-   implicit NAKs still retire what they acknowledge but neither restart nor
-   count. Only the ACK timer restarts a QP while restart-pending is set.
+   that moment.
+5. While restart-pending is set, sequence-error NAKs and implicit NAKs still
+   retire what they acknowledge but neither restart nor count. Only the ACK
+   timer restarts a QP while restart-pending is set.
 6. Restart-pending ends when the oldest unacknowledged PSN reaches the recovery
    PSN, or when an RNR NAK or a fatal NAK is processed. RNR NAKs and fatal NAKs
    are always processed.
@@ -414,8 +451,13 @@ cycle at this issue rate. It is more than needed and can be left out.
    NAK that restarts the QP. The RNR counter counts each RNR NAK acted on,
    except with rnr_retry 7. Both reload whenever the oldest unacknowledged PSN
    advances. A failure that finds its counter at zero moves the QP to Error.
-8. The ACK timer is stopped from an RNR NAK until the RNR timer expires. An RNR
-   NAK that arrives while the RNR timer runs is ignored.
+8. An RNR NAK acted on releases the NAKed message and every later one, and
+   moves the oldest unacknowledged PSN, the next new PSN and the resend pointer
+   to the first PSN of the NAKed message. It stops the ACK timer and starts the
+   RNR wait.
+9. During the RNR wait every ACK, read response, sequence-error NAK and RNR
+   NAK is dropped and counts nothing. The RNR timer expiry lets the QP send
+   again, and the wait ends when the first packet of the resend leaves.
 
 5.2 Responder
 -------------

@@ -586,8 +586,8 @@ module nr_rtx
   logic                      waiter_push;
   logic                      waiter_push_ready;
   logic    [CNT_RTX_NUM-1:0] count_up;
-  // verilator lint_off UNUSEDSIGNAL
   // Placement and slice READ use a few fields here, the decision module the rest.
+  // verilator lint_off UNUSEDSIGNAL
   slice_t                    s;
   // verilator lint_on UNUSEDSIGNAL
   slice_t                    ns;
@@ -755,8 +755,8 @@ module nr_rtx
       .pop_valid (waiter_valid),
       .pop_ready (waiter_pop),
       .pop_data  (waiter_slot),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -893,6 +893,7 @@ module nr_rtx
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   plan_room_held :
   assert property (@(posedge clk) disable iff (!rst_n) plan_push |-> plan_ready)

@@ -71,8 +71,8 @@ module nr_rtx_decide
     output cq_req_t        cq_data,
     output logic           wake_push,
     output wake_t          wake_data,
-    // verilator lint_off MULTIDRIVEN
     // Set by tasks called only from the decision block, which lint counts as a second process.
+    // verilator lint_off MULTIDRIVEN
     output logic           tmr_push,
     // verilator lint_on MULTIDRIVEN
     output tmr_req_t       tmr_data,
@@ -255,8 +255,8 @@ module nr_rtx_decide
   endtask
 
   // Image to slice on FILL
-  // verilator lint_off UNUSEDSIGNAL
   // Only the attribute and path lines of the image are loaded.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic slice_t slice_of(nr_qpc_t qpc);
     slice_t result;
     result             = '0;
@@ -665,6 +665,7 @@ module nr_rtx_decide
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   restart_outside_rnr_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -178,6 +178,7 @@ module nr_rtx_defer
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   walk_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)

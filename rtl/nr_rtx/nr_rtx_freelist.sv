@@ -132,6 +132,7 @@ module nr_rtx_freelist #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   no_overfill :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> 32'(stored_q) < Depth)

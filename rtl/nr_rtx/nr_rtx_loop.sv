@@ -414,6 +414,7 @@ module nr_rtx_loop
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   pop_from_list :
   assert property (@(posedge clk) disable iff (!rst_n)

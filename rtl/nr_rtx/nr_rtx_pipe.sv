@@ -318,6 +318,7 @@ module nr_rtx_pipe
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   one_op_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,8 +37,8 @@ module nr_rtx_place
     output nr_xlat_req_t    xlat_req,
     input  logic            xlat_rsp_valid,
     output logic            xlat_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Pieces return in request order, so their slot and tag are not needed.
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t    xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
     output logic            wr_req_valid,
@@ -48,8 +48,8 @@ module nr_rtx_place
     input  logic            wr_data_ready,
     output nr_dma_wr_data_t wr_data,
     input  logic            wr_done_valid,
-    // verilator lint_off UNUSEDSIGNAL
     // Write completions return in issue order and are only counted.
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_wr_done_t wr_done,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -197,8 +197,8 @@ module nr_rtx_place
       .pop_valid (xlat_req_valid),
       .pop_ready (xlat_req_ready),
       .pop_data  (xlat_req),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -233,8 +233,8 @@ module nr_rtx_place
       .pop_valid (mid_valid),
       .pop_ready (mid_pop),
       .pop_data  (mid_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -354,8 +354,8 @@ module nr_rtx_place
       .pop_valid (tail_valid),
       .pop_ready (tail_pop),
       .pop_data  (tail_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -382,6 +382,7 @@ module nr_rtx_place
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   job_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_push_ready)

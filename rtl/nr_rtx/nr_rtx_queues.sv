@@ -108,8 +108,8 @@ module nr_rtx_queues
       .pop_valid (slice_head_valid),
       .pop_ready (slice_pop),
       .pop_data  (slice_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -126,8 +126,8 @@ module nr_rtx_queues
       .pop_valid (rx_head_valid),
       .pop_ready (rx_pop),
       .pop_data  (rx_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -144,8 +144,8 @@ module nr_rtx_queues
       .pop_valid (sent_head_valid),
       .pop_ready (sent_pop),
       .pop_data  (sent_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -162,8 +162,8 @@ module nr_rtx_queues
       .pop_valid (alloc_head_valid),
       .pop_ready (alloc_pop),
       .pop_data  (alloc_head),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -299,6 +299,7 @@ module nr_rtx_queues
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   cq_room :
   assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> out_ready[0])

@@ -505,6 +505,7 @@ module nr_rtx_store
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

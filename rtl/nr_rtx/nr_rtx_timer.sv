@@ -39,8 +39,8 @@ module nr_rtx_timer
   localparam int unsigned PointerW = $clog2(Depth);
   localparam int unsigned ExpiryDepth = 2;
 
-  // verilator lint_off UNUSEDSIGNAL
   // Only the slot and kind of a request name its timer.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic same_timer(tmr_req_t request, tmr_expiry_t fired);
     return request.slot == fired.slot && request.kind == fired.kind;
   endfunction
@@ -194,6 +194,7 @@ module nr_rtx_timer
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   req_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 32'(req_count_q) < Depth)

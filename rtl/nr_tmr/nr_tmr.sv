@@ -13,8 +13,8 @@ module nr_tmr
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the two tick lengths of the register block are used here.
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t    csr,
     // verilator lint_on UNUSEDSIGNAL
     input logic       tbl_wr_valid,
@@ -819,6 +819,7 @@ module nr_tmr
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   logic  [NumEntries-1:0] replay_mask;
   time_t [           1:0] backlog;
