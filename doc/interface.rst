@@ -613,6 +613,17 @@ retry count limits RNR NAKs (7 means no limit). When a limit is reached the
 QP migrates to its alternate path if its migration state is Armed, and enters
 Error otherwise.
 
+An RNR NAK releases the engine's state for the NAKed WR and every later one.
+The QP waits for the RNR timer of the NAK's code without sending, and then
+reads those WQEs again from the SQ and sends from the first PSN of the NAKed
+WR. Every ACK, read response and sequence-error or RNR NAK that arrives during
+the wait is ignored and counts no retry. A fatal NAK during the wait moves
+the QP to Error. A move to Error during the wait, or an RNR retry count that
+runs out, completes the NAKed WR and every later one in posting order. The
+NAKed WR then carries ``RNR_RETRY_EXC_ERR`` when the count ran out, the
+status of the fatal NAK when one arrived, and ``WR_FLUSH_ERR`` otherwise, and
+every later WR carries ``WR_FLUSH_ERR``.
+
 10. Errors
 ==========
 

@@ -10,10 +10,11 @@ completed. The records of a QP form a FIFO list in PSN order, held in a pool of
 ``Cfg.num_records`` records with their SGEs in a pool of ``Cfg.num_sges``
 entries. Each slot has a tracker slice with the list head and tail, the oldest
 unacknowledged PSN, the newest sent PSN, the next new PSN, the restart-pending
-flag with its restart and recovery PSNs, the retry and RNR counters and
-limits, the outstanding Read/Atomic count and ``max_rd_atomic``, the
-credit-wait and window-wait flags, PMTU, ACK timeout code, migration state,
-SCQ, signaling mode, PD, QPN and state.
+flag with its restart and recovery PSNs, the RNR-wait, expiry and drop flags
+with the saved SQ index, the status kept for the first WR of a flush, the
+retry and RNR counters and limits, the outstanding Read/Atomic count and
+``max_rd_atomic``, the credit-wait and window-wait flags, PMTU, ACK timeout
+code, migration state, SCQ, signaling mode, PD, QPN and state.
 
 The unit is built from the modules in the following table.
 
@@ -22,13 +23,14 @@ Module               Contents
 ==================== ==========================================================
 ``nr_rtx``           Ports, waiter queue, holds, slice READ, counters, wiring
 ``nr_rtx_queues``    Input queues and output queues with their room check
-``nr_rtx_pipe``      Issue, slice and record RAMs, stages 0 and 1
+``nr_rtx_pipe``      Issue, loop forwarding, slice and record RAMs, stages 0
+                     and 1
 ``nr_rtx_decide``    Stage 2 for slice, expiry, response, sent, allocation and
                      placement operations
 ``nr_rtx_loop``      Stage 2 for loop passes: pops, flush and end actions
 ``nr_rtx_timer``     Timer request queue and stale expiry filter
 ``nr_rtx_defer``     Record release held back behind retransmission reads
-``nr_rtx_store``     Record headers, SGE chains, record reads
+``nr_rtx_store``     Record headers, SGE chains, record reads, release walk
 ``nr_rtx_freelist``  Free index lists of the record and SGE pools
 ``nr_rtx_place``     Read-response and atomic placement
 ``nr_rtx_pkg``       Operation, loop and record types shared by these modules
@@ -51,11 +53,17 @@ Issue Pick one source whose head operation is not in flight and whose slot is
 ===== =======================================================================
 
 A source keeps its operation at the head of its input queue until stage 2
-commits it. An acknowledge that covers several records runs as a loop: every
-pass pops one record and queues the next pass, which issues ahead of every
-other source. The last pass applies the end action (restart, RNR wait, fatal
-completion or retry exhaustion), re-arms or cancels the ACK timer and sends
-``WAKE_WINDOW`` when the window had refused a record.
+commits it. An acknowledge that covers several records runs as a loop of
+passes, each of which pops one record. The first pass is queued and issues
+ahead of every other source. From then on the next pass of the same loop
+issues every cycle, on the guess that the pass ahead pops its head record.
+Stage 1 reads the head record through the next pointer that the pass ahead
+has just read, and stage 2 takes the slice and loop state that pass leaves
+from forwarding registers. The passes behind a pass that ends the loop are
+dropped, and no other operation issues while a loop runs. The last pass
+applies the end action (restart, RNR rewind, fatal completion or retry
+exhaustion), re-arms or cancels the ACK timer and sends ``WAKE_WINDOW`` when
+the window had refused a record.
 
 2 Operation
 ===========
@@ -68,8 +76,10 @@ An allocation is answered in order with one of the following statuses.
 ================== ===========================================================
 Status             Condition
 ================== ===========================================================
-``REC_STOPPED``    The slice is not in RTS, or the QP is halted after a fatal
-                   NAK or waiting after exhausted retries.
+``REC_STOPPED``    The slice is not in RTS, the QP is halted after a fatal
+                   NAK or waiting after exhausted retries, or the QP is in
+                   the RNR wait and the record is not the resend of the
+                   saved message (section 2.5).
 ``REC_NO_RECORD``  No free record, or fewer free SGEs than the message needs.
                    The slot joins a waiter queue and receives ``WAKE_RECORD``
                    once a record is free.
@@ -139,8 +149,8 @@ per piece with ``keep`` set for the bytes of that piece.
 
 A restart resends from a PSN *P* inside the head record. A sequence-error NAK
 for PSN *q* acknowledges up to *q* - 1 and restarts from *q*. An ACK timeout
-and the RNR timer expiry restart from the oldest unacknowledged PSN, and an
-implicit NAK from the first missing response PSN of the Read. A restart sends
+restarts from the oldest unacknowledged PSN, and an implicit NAK from the
+first missing response PSN of the Read. A restart sends
 ``restart`` (slot, head record, *P*) to ``nr_req`` and ``WAKE_RESTART`` to
 ``nr_sched``, sets restart-pending and records the recovery PSN, which is the
 next new PSN at that moment (the last PSN of the newest record plus one).
@@ -150,37 +160,78 @@ The rules of *Protocol Models*, section 5.1, apply as follows.
 * Restart-pending ends when the oldest unacknowledged PSN reaches the
   recovery PSN, or when an RNR NAK or a fatal NAK is processed. An ACK that
   makes progress short of the recovery PSN leaves it set.
-* While restart-pending is set or the RNR timer runs, sequence-error NAKs
-  and implicit NAKs retire what they acknowledge but neither restart nor
-  count. Only the ACK timer restarts a QP while restart-pending is set.
+* While restart-pending is set, sequence-error NAKs and implicit NAKs retire
+  what they acknowledge but neither restart nor count. Only the ACK timer
+  restarts a QP while restart-pending is set.
 * The retry counter counts every ACK timeout, sequence-error NAK and
   implicit NAK that restarts the QP. The RNR counter counts every RNR NAK
   acted on, except with ``rnr_retry`` 7. Both reload whenever the oldest
   unacknowledged PSN advances, before the event's own count is taken.
-* An RNR NAK arms ``TMR_RNR`` with the timer code of the AETH and stops the
-  ACK timer until the RNR expiry. The ACK entry in ``nr_tmr`` is not
-  cancelled, because one timer request is pushed per operation. Its expiry
-  is dropped, and the RNR expiry arms it again. An RNR NAK that arrives
-  while the RNR timer runs is ignored.
 
 When a counter is already zero, the event raises ``UEV_RETRY_EXC`` instead,
 and the QP waits without retransmitting. A MODIFY that sets the migration
 state to Migrated while waiting refills the counters and restarts from the
 oldest unacknowledged PSN. A move to Error then completes the head WR with
-``WC_RETRY_EXC_ERR`` or ``WC_RNR_RETRY_EXC_ERR`` and the rest with
-``WC_WR_FLUSH_ERR``.
+``WC_RETRY_EXC_ERR`` and the rest with ``WC_WR_FLUSH_ERR``. An exhausted RNR
+count is handled as section 2.5 describes.
 
 A NAK for an invalid request, remote access or remote operational error
 completes the WR at its PSN with ``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR``
 or ``WC_REM_OP_ERR``, raises ``UEV_QP_ERROR`` and halts the QP until the move
 to Error.
 
-2.5 Timers, flush and hold
+2.5 RNR wait
+------------
+
+An RNR NAK acted on first retires the records its PSN acknowledges, so the
+head record is the NAKed message. Its SQ index and first PSN are saved in the
+slice. ``restart`` is sent with kind ``RESTART_REWIND``, the saved index in
+``wqe_index`` and the saved PSN in ``psn`` (``rec`` names the head record
+and carries no meaning for a rewind). ``TMR_RNR`` is armed with the AETH
+timer code and the RNR-wait flag is set. The oldest unacknowledged PSN and
+the next new PSN move back to the saved PSN, and the newest sent PSN to the
+PSN before it. Drop passes then release the records and SGEs of the NAKed
+message and every later one without completions, and the first of them
+cancels the ACK timer. Records that still have a placement in flight are
+released after the last placement of the slot. A QP in the RNR wait therefore
+holds no record.
+
+During the wait the slot's inputs act as the following table gives.
+
+=============================== ==============================================
+Input                           Effect
+=============================== ==============================================
+ACK, read response, atomic      Dropped. RNR NAKs and NAKs are counted as
+acknowledge, sequence-error     received (counters 1 and 2) and nowhere else.
+NAK, RNR NAK                    The RX buffer span is freed.
+Fatal NAK at or past the saved  ``UEV_QP_ERROR``, the QP halts, and the NAK's
+PSN                             completion status is kept for the first WR of
+                                the flush.
+Sent report, ACK timer expiry   Dropped.
+RNR timer expiry                ``WAKE_RNR_EXPIRED`` to ``nr_sched``, once.
+Allocation with the saved PSN   Taken as in section 2.1 once the drop passes
+and SQ index                    are done. ``REC_OK`` ends the wait.
+Other allocation                ``REC_STOPPED``. No record or SGE is kept.
+Move to SQE or Error            Flush (section 2.6). The list is empty, so the
+                                WRs complete through the flush records that
+                                ``nr_req`` fetches from the saved index.
+=============================== ==============================================
+
+When the RNR count is already zero, the RNR NAK releases the records and
+rewinds ``nr_req`` in the same way, but arms no timer, raises
+``UEV_RETRY_EXC`` and keeps ``WC_RNR_RETRY_EXC_ERR`` for the first WR of the
+flush. A MODIFY to Migrated in this state refills the counters and sends
+``WAKE_RNR_EXPIRED``, and the resend ends the wait as after an expiry. A
+kept status goes to the first flush record only, and later ones complete
+with ``WC_WR_FLUSH_ERR``.
+
+2.6 Timers, flush and hold
 --------------------------
 
 The ACK timer (``TMR_ACK`` with the slice's timeout code, none for code 0) is
 armed by the first sent packet while records are outstanding, re-armed on
-progress and on a restart, and cancelled when the list empties.
+progress and on a restart, and cancelled when the list empties and by the
+first drop pass of an RNR rewind.
 
 An expiry acts only if no later request for its timer could have replaced the
 arm it fired for. ``nr_tmr`` withdraws expiries it fired before it accepted a
@@ -200,21 +251,28 @@ the image, and a READ returns ``retry_cnt``, ``rnr_retry``, ``max_rd_atomic``,
 wait, an exhausted or halted state, a loop pass or a placement in flight, and
 from the cycle a record is accepted.
 
-2.6 Record release behind retransmission reads
-----------------------------------------------
+2.7 Record release
+------------------
 
-``nr_req`` reads the records of a restart (``rec_rd``) from the named record
-through its successors, so a record popped by an acknowledge may still be
-read. Every restart sent adds its slot to a walk table of 16 entries, and the
-record read that returns a record with no successor, with its last SGE, ends
-the oldest walk. A record popped while its slot is in the walk table keeps its
+Every retired record enters the release queue of 16 records. The release walk
+returns the record index to the pool in the cycle it reads the record's
+first-SGE pointer, or at once for a record without SGEs, so a record taken
+again never has its new chain freed by the walk of its old one. It then frees
+one SGE per cycle. An SGE index is freed in the cycle its chain link is read,
+and the SGE writer can take it again only from the pool after that read.
+
+``nr_req`` reads the records of a go-back restart (``rec_rd``) from the named
+record through its successors, so a record popped by an acknowledge may still
+be read. Every go-back restart sent adds its slot to a walk table of 16
+entries, and the record read that returns a record with no successor, with its
+last SGE, ends the oldest walk. A rewind starts no walk. A record popped while its slot is in the walk table keeps its
 index and SGEs. It enters a deferred queue, tagged with the number of walks
-started so far, and is returned to the pools once that many walks have ended.
-Records of other slots are returned at once. This relies on ``nr_req`` running
+started so far, and joins the release queue once that many walks have ended.
+Records of other slots join it at once. This relies on ``nr_req`` running
 one walk at a time in the order of the restarts, with exactly one walk per
 restart.
 
-2.7 Counters
+2.8 Counters
 ------------
 
 The counters are read through the counter block at ``CNT_RTX_BASE``.
@@ -252,6 +310,7 @@ SGE words        4,096 x 128 bits 1r1w RAM 1 read, 1 write
 Free lists       1,024 x 10,      1r1w RAM 1 read, 1 write each
                  4,096 x 12
 Deferred records 1,024 x 21 bits  1r1w RAM 1 read, 1 write
+Release queue    16 x 15 bits     flops    1 push, 1 pop
 Walk table       16 x 11 bits     flops    compared with the stage 2 slot
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
 Flags            4,096 bits       flops    response done, placement error, hold,
@@ -269,21 +328,34 @@ The pipeline issues one operation per cycle. The following limits apply.
 
 * A source has one operation in flight, so each source runs at one every
   three cycles, and two operations of one slot are three cycles apart.
-* A loop pass takes four cycles, so an acknowledge pops one record every four
-  cycles, where *Nanning-RDMA Architecture*, section 5.1, asks for one per
-  cycle. The sequence-error NAK budget of section 9 assumes 16 pops at one per
-  cycle and is exceeded by about 48 cycles at this rate.
+* Loop passes issue one per cycle, so an acknowledge pops one record per
+  cycle from its first pass on. A loop holds the pipeline, and every other
+  operation waits until it ends.
+* The pop rate is held to the release walk once the release queue is full.
+  The sustained rate is one record per cycle for records of at most one SGE
+  and one record per *n* cycles for records of *n* SGEs, while ``nr_cq``
+  takes a CQE every cycle and no record read uses the chain RAM.
 * Operations wait while any output queue has fewer than three free entries.
 * A record read for retransmission returns the header after three cycles and
   one SGE every two cycles. Placement uses the same engine behind it and
   re-reads the whole SGE list for every response.
-* The SGE release walk frees one SGE every two cycles in cycles the record
-  reads leave free, and record pops wait when its queue is full.
-* Deferred records are returned one every three cycles, in cycles in which
-  stage 2 returns no record itself and the SGE release queue has four free
-  entries.
+* The release walk uses the first-SGE and chain RAMs only in cycles the
+  record reads leave free.
+* Deferred records join the release queue in cycles in which stage 2
+  releases no record itself and the queue has four free entries.
 * Operations also wait while the walk table has fewer than three free
   entries.
+
+The following rates were measured by the testbench without backpressure
+(``make test TEST=nr_rtx SEED=1``), from the acceptance of one coalesced ACK
+to the last CQE.
+
+=========================== ========
+Records retired             Cycles
+=========================== ========
+32 records of one SGE       38
+48 records of three SGEs    110
+=========================== ========
 
 5 Verification
 ==============
@@ -310,9 +382,13 @@ Read gap            Gap in the middle of a five-packet Read response,
 Retry exhaustion    Error after exactly the programmed count (3 and 4),
                     migration with fresh counters, second exhaustion, flush
                     with ``WC_RETRY_EXC_ERR`` first.
-RNR forever         Twelve RNR NAKs with ``rnr_retry`` 7, ACK timeout dropped
-                    during the backoff, move to Error while waiting, late
-                    RNR expiry dropped, flush record after the flush.
+RNR forever         Twelve RNR NAKs with ``rnr_retry`` 7, each releasing
+                    every record (pool full again) with a rewind to the
+                    NAKed WR, RNR arm and ACK cancel, ACK timeout dropped
+                    during the backoff, ``WAKE_RNR_EXPIRED``, resend. Move
+                    to Error during the backoff: no CQE from the released
+                    records, flush records from the saved index complete in
+                    order, late RNR expiry dropped.
 Credit              ``REC_NO_CREDIT`` then ``WAKE_CREDIT`` at the Read's
                     retirement, no wake when the Read retires first, and the
                     atomic original value written inline.
@@ -329,9 +405,23 @@ Implicit counted    With a retry count of 1, an implicit NAK restart takes
                     the retry and the next ACK timeout exhausts it.
 Second ACK          An ACK past a Read missing responses restarts it once,
                     and a second such ACK during the resend does not.
-RNR wait            A sequence-error NAK and a second RNR NAK during the RNR
-                    wait have no effect, the RNR expiry restarts, and the
-                    retry is still there for the ACK timer.
+RNR wait            A sequence-error NAK, a second RNR NAK, an ACK and a sent
+                    report during the RNR wait have no effect and count no
+                    retry, an allocation of a later WQE is refused, a second
+                    expiry wakes nothing, and after the resend the retry is
+                    still there for the ACK timer.
+RNR exhaust         ``rnr_retry`` 1: a repeated RNR NAK in the wait is not
+                    counted, the RNR NAK after the resend runs the count
+                    out with a rewind, and the flush completes the NAKed WR
+                    with ``WC_RNR_RETRY_EXC_ERR`` first.
+RNR fatal           A remote access NAK in the wait halts the QP, the RNR
+                    expiry wakes nothing, and the flush completes the NAKed
+                    WR with ``WC_REM_ACCESS_ERR`` first.
+Pool low            With every record taken, eight records of 12 SGEs are
+                    popped and taken again at once by one-SGE records.
+                    Every live record reads back with its own SGEs, and both
+                    pools are full at the end.
+Pop rate            The retirement times of section 4.
 Response classes    Stale ACKs are not counted, unexpected ACK, NAK and
                     read response are counted, and none acts.
 Stale expiry        An ACK expiry arriving while requests for its timer
@@ -353,30 +443,40 @@ Reset               Reset with records and a placement outstanding: every
 
 The counters are compared with the counts the cases produce. The seven cases
 from Recovery PSN to Record reuse fail on the tracker as it was before the
-rules of section 2.4 and the release of section 2.6 were built. Two Reads and
-Read gap fail on the tracker as it was when read responses were bounded by the
-newest sent PSN. Seeds 1 to 12 pass with random initial state
-(``--x-initial unique``, ``+verilator+rand+reset+2``).
+rules of section 2.4 and the deferred release of section 2.7 were built. Two
+Reads and Read gap fail on the tracker as it was when read responses were
+bounded by the newest sent PSN. The RNR cases fail on the tracker that kept
+its records through the RNR wait, and the testbench fails on the release
+order that returned a record before its first-SGE pointer was read (Pool low
+in seed 3, later cases in seeds 1 and 2). Seeds 1 to 3 pass with random
+initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 6 Not built
 ===========
 
-* An acknowledge pops one record every four cycles, where *Nanning-RDMA
-  Architecture*, section 5.1, asks for one per cycle (section 4).
 * Placement assumes write completions of ``DMA_WR_RPLACE`` return in issue
   order. A translation error completes the WR with an error but raises no
   event.
 * The record waiter queue holds 64 slots. More slots refused at once overflow
   it, which an assertion reports.
-* A popped record is returned to the pool before the SGE release walk has
-  read its first-SGE pointer. If the pool is nearly empty, the record can be
-  taken again and its new first SGE written before that read, so the walk
-  would free the new chain. No test reaches this.
-* The walk table assumes that ``nr_req`` walks every restart exactly once, in
-  order. The testbench models this, but the pair has not run together in the
-  top-level test.
+* The walk table assumes that ``nr_req`` walks every go-back restart exactly
+  once, in order, including one that an RNR rewind overtakes. The testbench
+  models this, but the pair has not run together in the top-level test.
+* During the RNR wait an allocation other than the resend is answered
+  ``REC_STOPPED``. ``nr_req`` must not roll its fetch index back on that
+  answer, because the rewind has already set it.
+* A fatal NAK during the RNR wait is taken at any PSN at or past the saved
+  PSN, and its status goes to the saved WR whichever packet it names.
+* Around an RNR wait one fault can cost two retries (*Protocol Models*,
+  section 4.7).
+* The sequence-error NAK budget of *Nanning-RDMA Architecture*, section 9, has
+  not been measured again at the top level since pops run at one per cycle.
+* A coalesced ACK over many records holds the pipeline for one cycle per
+  record, so other slots' responses wait behind it.
 * Timing at 400 MHz has not been checked. Stage 2 holds the whole decision in
   one cycle, and stage 1 puts three parallel 24-bit compares and a mux for
-  the response class behind the slice RAM read.
+  the response class behind the slice RAM read. A continuing loop pass
+  addresses the record RAMs from the next-pointer RAM output through a mux,
+  and the release walk addresses the chain RAM from its own output.
 * The first access after reset is a FILL. A record allocation in that cycle
   would be refused, because the pools are still filling.
