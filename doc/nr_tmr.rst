@@ -125,11 +125,25 @@ The following stalls apply.
   pipeline and blocks other work for about six cycles.
 * A walk waits when the expiry queue has no room for the entries in flight.
 
-A bucket of N entries takes about N cycles to walk, so an entry can fire up
-to N cycles after the start of its step. The one-tick bound holds while the
-entries drained in one step fit in one tick. At the shipped slot count and a
-tick of 4.096 us (1,638 cycles) this holds unless most of the 4,096 entries
-share a bucket.
+A bucket of *N* entries takes about *N* cycles to walk, so an entry can fire
+up to *N* cycles after the start of its step, and a step whose walks take
+longer than a tick leaves the cursor behind the tick count. The one-tick bound
+therefore holds only while the entries drained in one step fit in one tick.
+In general the lateness is bounded as follows. While steps are pending, no
+request issues, so no entry is linked. Every linked entry moves only to finer
+levels until it fires or is dropped, so it is walked at most once per level.
+A step costs at most 3 *L* + 2 cycles besides its walks (start, one detach
+per level and the pipeline refill behind each). With the expiry output ready
+every cycle and a tick *T* of at least 2 (3 *L* + 2) cycles, the backlog of
+steps shrinks by at least half a step per tick, and an entry fires at most
+
+    *T* + 2 (*L* *A* + 3 *L* + 2) cycles
+
+after its deadline, where *L* is the number of levels and *A* the number of
+entries linked in both wheels (at most 2 x ``Cfg.num_slots``). At the shipped
+sizes (*L* = 4, *A* = 4,096) this is one tick plus 32,796 cycles (82 us at
+400 MHz), about 20 ACK ticks of 4.096 us. A slow expiry consumer adds its own
+delay, because the wheel stops firing while the expiry queue is full.
 
 5 Verification
 ==============
@@ -156,6 +170,9 @@ Past the span             Durations of span + 3, 5 x span and more fire within
                           one tick.
 Random, 24 armed at most  Never early, at most one tick plus 24 cycles late, hold
                           covers every armed slot, hold low when idle.
+Full buckets              Every entry of both kinds armed for one duration
+                          within a few ticks. Never early, no loss, every
+                          expiry within the bound of section 4.
 Random, no cap            Never early, no loss, at most 16 ticks late.
 Expiry backpressure       Never early, no loss.
 Reset in mid-traffic      No handshake during reset, an arm presented in the first
@@ -163,9 +180,13 @@ Reset in mid-traffic      No handshake during reset, an arm presented in the fir
 ========================= ========================================================
 
 Ticks of 32 to 64 cycles are used so that a run finishes in about half a
-minute. Seeds 1 to 4 pass. With at most 24 entries armed, the latest expiry
+minute. Seeds 1 to 3 pass. With at most 24 entries armed, the latest expiry
 came 70 cycles after the earliest allowed time at a tick of 64 cycles, and
-117 cycles without the cap.
+117 cycles without the cap. With every entry armed within a few ticks, the
+latest expiry at seed 1 came 1,083 cycles after its deadline in the shipped
+build (bound 32,860 with a 64-cycle tick), 50 in the reduced build (bound
+1,100) and 87 in the two-level wheel (bound 568), measured by
+``make test TEST=nr_tmr SEED=1``.
 
 6 Not built
 ===========

@@ -33,6 +33,13 @@ module nr_tmr_check
   localparam longint Slack = 24;
 
   localparam int unsigned MaxTickCycles = (AckTick > RnrTick) ? AckTick : RnrTick;
+  localparam int unsigned Levels = Cfg.tmr_levels;
+
+  // Lateness bound of the datasheet past one tick: every linked entry is
+  // walked at most once per level, a step costs at most 3 * Levels + 2
+  // cycles of its own, and a tick of at least twice that keeps the backlog
+  // of steps within a factor of two.
+  localparam longint DrainBound = 2 * (longint'(Levels) * NumEntries + 3 * Levels + 2);
   localparam longint MaxTick = longint'(MaxTickCycles);
 
   logic                          rst_n;
@@ -82,6 +89,7 @@ module nr_tmr_check
   longint      worst_late;
   longint      heavy_late;
   longint      strict_late;
+  longint      full_late;
   int unsigned span_fired;
   longint      armed_ticks   [NumEntries];
   longint      slack_now;
@@ -360,6 +368,33 @@ module nr_tmr_check
     worst_late = late_before;
   endtask
 
+  // Every entry of both kinds is armed for one duration within a few ticks,
+  // so a few buckets of each wheel hold them all. Every expiry must come
+  // within one tick plus the drain bound of its deadline.
+  task automatic directed_full_bucket();
+    longint late_before;
+    longint limit;
+    bit     busy;
+    late_before = worst_late;
+    worst_late  = 0;
+    slack_now   = DrainBound;
+    for (int unsigned slot = 0; slot < SlotSpan; slot++) begin
+      request(slot, 1'b0, 10);
+      request(NumSlots + slot, 1'b0, 10);
+    end
+    limit = cycle + longint'(table_ticks[0][10] + table_ticks[1][10] + 4) * MaxTick + DrainBound;
+    do begin
+      idle_cycle();
+      busy = 1'b0;
+      for (int unsigned entry = 0; entry < NumEntries; entry++) busy |= armed[entry];
+    end while (busy && cycle < limit);
+    if (busy) fail("timers of a full bucket never fired");
+    check_overdue();
+    full_late  = worst_late;
+    worst_late = late_before;
+    slack_now  = Slack;
+  endtask
+
   // Durations past the wheel span park at the top level until in range
   task automatic directed_span();
     int unsigned entry;
@@ -445,6 +480,7 @@ module nr_tmr_check
     span_fired    = 0;
     heavy_late    = 0;
     strict_late   = 0;
+    full_late     = 0;
     errors        = 0;
     cycle         = 0;
     fired         = 0;
@@ -479,6 +515,7 @@ module nr_tmr_check
     directed_span();
     random_traffic(NumOps, 50, 24);
     drain_all();
+    directed_full_bucket();
 
     // Heavy load: every entry can be armed, so cascades of whole buckets
     // delay firing past the one-tick bound. Order, loss and never-early are
@@ -541,8 +578,9 @@ module nr_tmr_check
     if (relinks == 0) fail("no arm ever moved a linked entry earlier");
     if (Span < MaxDur && span_fired == 0) fail("no timer past the wheel span fired");
     $display(
-        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load), longest request wait %0d",
-        Name, arms, cancels, relinks, fired, span_fired, worst_late, heavy_late, wait_cycles);
+        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load, %0d with every entry in a few buckets, bound %0d), longest request wait %0d",
+        Name, arms, cancels, relinks, fired, span_fired, worst_late, heavy_late, full_late,
+        MaxTick + DrainBound, wait_cycles);
     done = 1'b1;
   end
 

@@ -102,7 +102,7 @@ issues, never here.
 | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass, except `nr_rdat_reduced` | `make test` |
 | Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
-| rumur retry-protocol model, 4,000,358 states | No error | `make model` |
+| rumur retry-protocol model, 6,429,904 states | No error | `make model` |
 | rumur responder-pipeline model, 826,656 states | No error | `make model` |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_mpt` cover task fails | `make formal` |
 | Line and branch coverage of the unit testbenches (35 of 75 RTL files) | 89.4 % lines, 94.4 % branches | `make coverage` |
@@ -129,15 +129,13 @@ Design:
 - An RDMA Read longer than the 16 KB response payload buffer is never answered, because `nr_rdat` waits for room for the whole Read before it sends. The 70,000-byte Read of the example driver sequence hangs (`read_basic`).
 - A duplicate Read inside a Read that is queued but not yet sending is executed again in full after the original, instead of restarting it in place.
 - A translation error that follows good pieces of one Read in `nr_rdat` is not handled (an assertion flags it).
-- An RNR NAK keeps the QP's tracker records through every backoff, so QPs in endless RNR retry can hold the whole record pool (review case DR-20, not built).
 - `DEREG_MR` waits for page walks under the key, but not for host accesses that other units issue with pieces translated before the command.
-- `nr_rtx` returns a popped record to the pool before its SGE release walk has read the record's first-SGE pointer. With the pool nearly empty the record can be reallocated first (found by reading, not tested).
-- `nr_rtx` pops one acknowledged record every 4 cycles, not one per cycle, so the NAK-to-retransmission budget of the stated case is expected to be missed by about 48 cycles (not measured at the top level).
+- Around an RNR wait, one fault can cost two retries, because the wait drops responses of requests that a duplicate let through (retry-protocol model, not in the RTL tests).
 - A send WR whose lkey check fails is completed through a flush record, so its CQE carries `WR_FLUSH_ERR` and wr_id 0 instead of `LOC_PROT_ERR`.
 - Host error responses are ignored by `nr_ctx`, by `nr_rsp` payload writes and by `nr_req` WQE reads, and `LOC_QP_OP_ERR` is never written. `nr_cmd` does not report a failed ring clear or alternate-path write, does not check that a new QP's CQs exist, and drops `UEV_FLUSH_DONE`.
 - `nr_req` keeps one record request per QP in flight, so 64-byte Writes with three WQEs queued per QP took 3.67 cycles per packet in its own bench (target 3). Not measured at the top level.
 - `nr_pkt` drops `tvalid` inside a frame when a lane delivers payload more than 3 beats late, which an assertion reports (seen in `loss_random` seed 3).
-- `nr_tmr` fires within one tick of the deadline only while the buckets of one step drain within a tick.
+- `nr_tmr` fires within one tick of the deadline only while the buckets of one step drain within a tick. Otherwise the lateness is bounded by one tick plus 2 (L A + 3 L + 2) cycles (`doc/nr_tmr.rst`, section 4).
 - `nr_ctx` keeps one pipeline for requests and responses, so a stalled response output also holds back requests.
 - `nr_cq` drives `cq_cmd_ready` and `ev_msix_ready` high during reset. No transfer can happen, because both senders are in reset too.
 
@@ -159,4 +157,4 @@ Verification:
 
 Style:
 
-- `nr_ctx.sv` (about 700 lines of logic) and `nr_req_gather.sv` are past the split size. `nr_rtx` uses a private package `nr_rtx_pkg` beside `nr_pkg`.
+- `nr_ctx.sv` (about 700 lines of logic), `nr_req_gather.sv`, `nr_rtx.sv` (784) and `nr_tmr.sv` (703) are past the split size. `nr_rtx` uses a private package `nr_rtx_pkg` beside `nr_pkg`.
