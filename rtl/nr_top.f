@@ -16,16 +16,22 @@ rtl/nr_ctx/nr_ctx_outq.sv
 rtl/nr_ctx/nr_ctx_park.sv
 rtl/nr_ctx/nr_ctx_wb.sv
 rtl/nr_ctx/nr_ctx.sv
+rtl/nr_sched/nr_sq_slice.sv
 rtl/nr_sched/nr_sched_grant.sv
 rtl/nr_sched/nr_sched_list.sv
 rtl/nr_sched/nr_sched_pace.sv
 rtl/nr_sched/nr_sched.sv
+rtl/nr_req/nr_req_pkg.sv
 rtl/nr_req/nr_req_fetch.sv
+rtl/nr_req/nr_req_flags.sv
 rtl/nr_req/nr_req_gather.sv
 rtl/nr_req/nr_req_lanes.sv
 rtl/nr_req/nr_req_ram_fifo.sv
+rtl/nr_req/nr_req_pipe.sv
+rtl/nr_req/nr_req_rec.sv
 rtl/nr_req/nr_req_restart.sv
 rtl/nr_req/nr_req_seg.sv
+rtl/nr_req/nr_req_txbuf.sv
 rtl/nr_req/nr_req.sv
 rtl/nr_rtx/nr_rtx_pkg.sv
 rtl/nr_rtx/nr_rtx_freelist.sv

@@ -5,6 +5,7 @@
 
 module nr_req_fetch
   import nr_pkg::*;
+  import nr_req_pkg::*;
 #(
     parameter type         batch_t       = logic,
     parameter type         wqe_t         = logic,
@@ -23,9 +24,8 @@ module nr_req_fetch
     output nr_dma_rd_req_t  rd_req,
     input  logic            rd_data_valid,
     output logic            rd_data_ready,
+    // Reads return in order, so the tag is not needed
     // verilator lint_off UNUSEDSIGNAL
-    // Reads return in order, so the tag is not needed. A WQE read error is
-    // left to the record that the damaged WQE produces.
     input  nr_dma_rd_data_t rd_data,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -41,7 +41,6 @@ module nr_req_fetch
 
   localparam int unsigned BeatBytes = DATA_W / 8;
   localparam int unsigned SgeBytes = $bits(nr_sge_t) / 8;
-  localparam int unsigned MaxBatch = 8;
 
   // ---------------------------------------------------------------------------
   // Address generation
@@ -162,6 +161,7 @@ module nr_req_fetch
   logic           [        2:0] tail_beat_q;
   logic           [        2:0] tail_beats;
   logic           [       31:0] tail_sum_q;
+  logic                         tail_error_q;
   logic           [       31:0] beat_sum;
   logic                         out_valid_q;
   wqe_t                         out_q;
@@ -181,14 +181,14 @@ module nr_req_fetch
   assign atomic = nr_wqe_atomic_t'(rd_data.data[383:256]);
   assign sge0 = nr_sge_t'(rd_data.data[511:384]);
   assign is_atomic = !infl.tail && ((ctrl.opcode == WQE_CMP_SWAP) || (ctrl.opcode == WQE_FETCH_ADD));
-  assign is_multi = !infl.flush && (ctrl.num_sge > 8'd1) && !is_atomic;
+  assign is_multi = !infl.flush && !rd_data.error && (ctrl.num_sge > 8'd1) && !is_atomic;
   assign last_beat = infl.tail ? (tail_beat_q == tail_beats - 1'b1) :
       (32'(beat_k_q) == 32'(infl.count) - 1);
   assign quantum_now = (beat_k_q == '0) ? 33'(infl.quantum) : quantum_q;
   assign out_free = !out_valid_q || wqe_ready;
 
   // Tail beats hold four SGEs each, after the one in the first beat
-  assign tail_beats = 3'((32'(infl.num_sge) - 1 + 3) / 4);
+  assign tail_beats = 3'((32'(infl.num_sge) + 2) >> 2);
 
   // A multi-SGE WQE that finds the park taken is handed on marked for a
   // later read, which ends its grant. Waiting here instead could deadlock,
@@ -241,6 +241,7 @@ module nr_req_fetch
       tail_beat_q    <= '0;
       tail_sum_q     <= '0;
       tail_req_valid <= 1'b0;
+      tail_error_q   <= 1'b0;
     end else begin
       if (wqe_ready) begin
         out_valid_q <= 1'b0;
@@ -253,8 +254,9 @@ module nr_req_fetch
       end
 
       if (beat_fire && infl.tail) begin
-        tail_beat_q <= last_beat ? '0 : tail_beat_q + 1'b1;
-        tail_sum_q  <= last_beat ? '0 : tail_sum_q + beat_sum;
+        tail_beat_q  <= last_beat ? '0 : tail_beat_q + 1'b1;
+        tail_sum_q   <= last_beat ? '0 : tail_sum_q + beat_sum;
+        tail_error_q <= !last_beat && (tail_error_q || rd_data.error);
         if (last_beat) begin
           out_valid_q <= 1'b1;
         end
@@ -276,7 +278,7 @@ module nr_req_fetch
             tail_sum_q     <= sge0.length;
           end else begin
             out_valid_q <= 1'b1;
-            if (quantum_next <= 0 && !infl.flush) begin
+            if ((quantum_next <= 0 && !infl.flush) || rd_data.error) begin
               stopped_q <= 1'b1;
             end
           end
@@ -326,12 +328,14 @@ module nr_req_fetch
         out_q.refetch    <= 1'b0;
         out_q.batch_last <= 1'b1;
         out_q.end_grant  <= (infl.quantum <= 0) && ((infl.index + 1'b1) != infl.gpi);
+        out_q.rd_error   <= tail_error_q || rd_data.error;
       end
     end else if (beat_fire && live && is_multi && !park_free) begin
       out_q.batch       <= infl;
       out_q.batch.index <= infl.index + 16'(beat_k_q);
       out_q.multi       <= 1'b0;
       out_q.refetch     <= 1'b1;
+      out_q.rd_error    <= 1'b0;
     end else if (beat_fire && live && !is_multi) begin
       out_q.batch         <= infl;
       out_q.batch.index   <= infl.index + 16'(beat_k_q);
@@ -344,8 +348,9 @@ module nr_req_fetch
       out_q.num_psn       <= infl.flush ? '0 : num_psn;
       out_q.multi         <= 1'b0;
       out_q.refetch       <= 1'b0;
-      out_q.end_grant     <= !infl.flush && (quantum_next <= 0) && more_after;
-      out_q.batch_last    <= last_beat || (!infl.flush && quantum_next <= 0);
+      out_q.end_grant     <= !infl.flush && (quantum_next <= 0) && more_after && !rd_data.error;
+      out_q.batch_last    <= last_beat || (!infl.flush && quantum_next <= 0) || rd_data.error;
+      out_q.rd_error      <= rd_data.error;
     end
   end
 
@@ -358,9 +363,9 @@ module nr_req_fetch
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   rd_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(

@@ -231,8 +231,8 @@ module nr_req_lanes
   logic                        rtx_error_valid;
   logic                        rtx_error_pop;
   logic     [SLOT_W+PSN_W-1:0] rtx_error_head;
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic     [ $clog2(8+1)-1:0] errors_count_unused;
   logic     [ $clog2(8+1)-1:0] rtx_errors_count_unused;
   // verilator lint_on UNUSEDSIGNAL
@@ -286,8 +286,8 @@ module nr_req_lanes
   logic           rtx_commit_ready;
   logic     [4:0] rtx_commit_count;
   logic           rtx_done;
-  // verilator lint_off UNUSEDSIGNAL
   // The restart engine serves one slot at a time
+  // verilator lint_off UNUSEDSIGNAL
   nr_slot_t       rtx_done_slot;
   // verilator lint_on UNUSEDSIGNAL
   logic           rtx_sent_valid;
@@ -396,9 +396,9 @@ module nr_req_lanes
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   error_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       (normal_error |-> errors_ready) and (rtx_error |-> rtx_errors_ready))

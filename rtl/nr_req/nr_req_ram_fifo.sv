@@ -108,9 +108,9 @@ module nr_req_ram_fifo #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> 32'(stored_q) < Depth)
   else $error("nr_req_ram_fifo push while full");

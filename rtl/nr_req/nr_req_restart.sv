@@ -32,8 +32,8 @@ module nr_req_restart
     output rec_rd_req_t  rec_rd,
     input  logic         rec_rd_rsp_valid,
     output logic         rec_rd_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // One record read is outstanding, so its slot and index are known
+    // verilator lint_off UNUSEDSIGNAL
     input  rec_rd_rsp_t  rec_rd_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input  logic         rec_sge_valid,
@@ -76,8 +76,8 @@ module nr_req_restart
   logic        [        2:0]             pmtu_q;
   logic        [   PD_W-1:0]             pd_q;
   logic        [ EpochW-1:0]             epoch_q;
-  // verilator lint_off UNUSEDSIGNAL
   // Completion fields of the record are for nr_rtx only
+  // verilator lint_off UNUSEDSIGNAL
   nr_rec_hdr_t                           hdr_q;
   // verilator lint_on UNUSEDSIGNAL
   nr_rec_t                               next_q;
@@ -300,9 +300,9 @@ module nr_req_restart
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> state_q == RS_IDLE)
   else $error("nr_req_restart started while busy");

@@ -24,10 +24,11 @@ module nr_req_seg
 );
 
   localparam int unsigned RowBytes = 2 * DATA_W / 8;
+  localparam int unsigned RowShift = $clog2(RowBytes);
 
   logic                 busy_q;
-  // verilator lint_off UNUSEDSIGNAL
   // The epoch and PD are for the lane and the gather, not the packet
+  // verilator lint_off UNUSEDSIGNAL
   msg_t                 cur_q;
   // verilator lint_on UNUSEDSIGNAL
   logic    [MLEN_W-1:0] offset_q;
@@ -111,7 +112,7 @@ module nr_req_seg
     pkt.desc.syndrome = '0;
     pkt.desc.msn      = '0;
     pkt.epoch         = cur_q.epoch;
-    pkt.rows          = 7'((32'(pay_len) + RowBytes - 1) / RowBytes);
+    pkt.rows          = 7'((32'(pay_len) + RowBytes - 1) >> RowShift);
     pkt.msg_last      = last;
   end
 
@@ -151,9 +152,9 @@ module nr_req_seg
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   pkt_stable :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_valid && !pkt_ready |=> $stable(pkt))
   else $error("nr_req_seg packet changed under stall");

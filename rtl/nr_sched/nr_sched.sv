@@ -16,8 +16,8 @@ module nr_sched
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the pacing tick applies here
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t    csr,
     // verilator lint_on UNUSEDSIGNAL
     input logic       tbl_wr_valid,
@@ -81,7 +81,8 @@ module nr_sched
   typedef enum logic [1:0] {
     WAIT_CREDIT,
     WAIT_RECORD,
-    WAIT_WINDOW
+    WAIT_WINDOW,
+    WAIT_RNR
   } wait_e;
 
   localparam logic [1:0] ModeStop = 2'd0;
@@ -97,6 +98,7 @@ module nr_sched
     logic       restart_pending;
     logic       credit_woken;
     logic       window_woken;
+    logic       rnr_woken;
     wait_e      wait_kind;
   } slice_t;
 
@@ -211,8 +213,8 @@ module nr_sched
   op_t                                         op_head;
   logic                                        lookup_valid;
   logic                                        lookup_pop;
-  // verilator lint_off UNUSEDSIGNAL
   // The slot names the QP from here on, not the QPN
+  // verilator lint_off UNUSEDSIGNAL
   nr_db_lookup_rsp_t                           lookup_head;
   // verilator lint_on UNUSEDSIGNAL
   logic                                        ret_valid;
@@ -222,8 +224,8 @@ module nr_sched
   logic                                        wake_pop;
   wake_t                                       wake_head;
 
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic              [$clog2(FifoDepth+1)-1:0] ops_count_unused;
   logic              [$clog2(FifoDepth+1)-1:0] lookups_count_unused;
   logic              [$clog2(FifoDepth+1)-1:0] rets_count_unused;
@@ -326,8 +328,8 @@ module nr_sched
   logic       u1_valid_q;
   event_e     u1_event_q;
   nr_slot_t   u1_slot_q;
-  // verilator lint_off UNUSEDSIGNAL
   // The slot of each event is carried separately
+  // verilator lint_off UNUSEDSIGNAL
   op_t        u1_op_q;
   grant_ret_t u1_ret_q;
   wake_t      u1_wake_q;
@@ -419,46 +421,23 @@ module nr_sched
   // Slice RAM
   // ---------------------------------------------------------------------------
 
-  slice_t   row_ram;
-  slice_t   row_in;
-  slice_t   row_out;
-  logic     row_we;
-  logic     wb_valid_q;
-  nr_slot_t wb_slot_q;
-  slice_t   wb_row_q;
+  slice_t row_in;
+  slice_t row_out;
+  logic   row_we;
 
-  nr_ram_1r1w #(
-      .Depth(NumSlots),
-      .Width($bits(slice_t))
+  nr_sq_slice #(
+      .row_t   (slice_t),
+      .NumSlots(NumSlots)
   ) u_slices (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (row_we),
-      .waddr(slot_index(u1_slot_q)),
-      .wdata(row_out),
-      .re   (u0_valid),
-      .raddr(slot_index(u0_slot)),
-      .rdata(row_ram)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_valid (u0_valid),
+      .read_slot  (u0_slot),
+      .slot       (u1_slot_q),
+      .row        (row_in),
+      .write_valid(row_we),
+      .write_row  (row_out)
   );
-
-  // The write of the previous cycle is not yet in the RAM's read data
-  assign row_in = (wb_valid_q && wb_slot_q == u1_slot_q) ? wb_row_q : row_ram;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-      wb_slot_q  <= '0;
-    end else begin
-      wb_valid_q <= row_we;
-      wb_slot_q  <= u1_slot_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_we) begin
-      wb_row_q <= row_out;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Update pipeline: second stage
@@ -529,6 +508,9 @@ module nr_sched
               end
               if (u1_op_q.set_state) begin
                 row_out.state = u1_op_q.state;
+                if (u1_op_q.state != QPS_RTS && u1_op_q.state != QPS_SQD) begin
+                  row_out.rnr_woken = 1'b0;
+                end
                 if (u1_op_q.state == QPS_RESET) begin
                   row_out.pi       = '0;
                   row_out.returned = '0;
@@ -537,13 +519,16 @@ module nr_sched
               end
               cfg_valid = u1_op_q.set_path || u1_op_q.set_state;
               mode      = mode_of(row_out.state);
+              // A flush always takes one grant, because an RNR rewind may
+              // have moved the fetch index back behind the last return
               if (phase == PHASE_IDLE) begin
-                queue_now = mode != ModeStop && row_out.pi != row_out.returned;
+                queue_now = (u1_op_q.set_state && mode == ModeFlush) ||
+                    (mode != ModeStop && row_out.pi != row_out.returned);
               end else if (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD) begin
                 // A flush does not wait for credits, and a stopped QP
-                // waits for nothing
+                // waits only for the end of an RNR backoff
                 queue_now = mode == ModeFlush;
-                phase_we  = mode == ModeStop;
+                phase_we  = mode == ModeStop && row_in.wait_kind != WAIT_RNR;
                 phase_new = PHASE_IDLE;
               end else if (phase == PHASE_WAITING) begin
                 // Re-examine the QPs waiting for records
@@ -570,10 +555,23 @@ module nr_sched
           row_out.window_woken = 1'b0;
           phase_we             = 1'b1;
           phase_new            = PHASE_IDLE;
+          if (u1_ret_q.reason == GRANT_RNR_WAIT) begin
+            row_out.rnr_woken = 1'b0;
+          end
           if (mode == ModeFlush) begin
             queue_now = row_in.pi != u1_ret_q.fetch_index;
+          end else if (mode == ModeStop && u1_ret_q.reason == GRANT_RNR_WAIT) begin
+            // An RNR backoff outlasts SQD
+            queue_now = row_in.rnr_woken;
+            wait_now  = !row_in.rnr_woken;
+            wait_kind = WAIT_RNR;
           end else if (mode == ModeRun) begin
             unique case (u1_ret_q.reason)
+              GRANT_RNR_WAIT: begin
+                queue_now = row_in.rnr_woken;
+                wait_now  = !row_in.rnr_woken;
+                wait_kind = WAIT_RNR;
+              end
               GRANT_RD_LIMIT: begin
                 queue_now = row_in.credit_woken;
                 wait_now  = !row_in.credit_woken;
@@ -595,7 +593,8 @@ module nr_sched
               default: begin
                 // Re-queue whenever the producer index moved past what was
                 // fetched, so a doorbell during the grant is not lost
-                queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending;
+                queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending ||
+                    row_in.rnr_woken;
               end
             endcase
           end
@@ -620,6 +619,18 @@ module nr_sched
               end else if (phase == PHASE_GRANTED) begin
                 row_we               = 1'b1;
                 row_out.window_woken = 1'b1;
+              end
+            end
+            WAKE_RNR_EXPIRED: begin
+              // The wake can pass the RNR-wait return, so it is kept until
+              // that return arrives. An idle QP takes one grant to collect it.
+              if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_RNR) begin
+                queue_now = 1'b1;
+              end else begin
+                row_we = 1'b1;
+                row_out.rnr_woken = 1'b1;
+                queue_now         = (phase == PHASE_IDLE && mode == ModeRun) ||
+                    (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD);
               end
             end
             default: begin
@@ -825,9 +836,9 @@ module nr_sched
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   return_of_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       u1_valid_q && u1_event_q == EV_RET |-> phase == PHASE_GRANTED)

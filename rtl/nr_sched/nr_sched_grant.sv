@@ -182,8 +182,8 @@ module nr_sched_grant
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic [2:0] recwake_count_unused;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -259,8 +259,8 @@ module nr_sched_grant
   logic                    g3_write;
   pace_t                   g3_row;
 
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic     [         2:0] cfg_count_unused;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -466,9 +466,9 @@ module nr_sched_grant
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_ready |=> grant_valid && $stable(

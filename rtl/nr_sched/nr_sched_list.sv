@@ -144,9 +144,9 @@ module nr_sched_list
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   no_pop_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> count_q[pop_list] != '0)
   else $error("nr_sched_list pop of empty list %0d", pop_list);

@@ -146,9 +146,9 @@ module nr_sched_pace
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   due_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       due_valid && !due_ready |=> due_valid && $stable(

@@ -1,0 +1,206 @@
+// =============================================================================
+// nr_req_flags.sv
+// Requester per-slot grant, request and message flags
+// =============================================================================
+
+module nr_req_flags
+  import nr_pkg::*;
+#(
+    parameter int unsigned NumSlots = 2048,
+    parameter int unsigned CountW   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Grant taken from nr_sched
+    input logic     grant_accept,
+    input nr_slot_t grant_slot,
+
+    // Changes from the second stage of the slice pipeline
+    input logic     p1_valid,
+    input nr_slot_t p1_slot,
+    input logic     return_p1,
+    input logic     clear_granted_p1,
+    input logic     set_active_p1,
+    input logic     set_busy_p1,
+    input logic     clear_busy_p1,
+    input logic     set_restarting_p1,
+    input logic     clear_restarting_p1,
+    input logic     set_rnr_wait_p1,
+    input logic     clear_rnr_wait_p1,
+
+    // Changes from the record responses and the request lane
+    input logic     clear_granted_h,
+    input logic     clear_busy_h,
+    input nr_slot_t slot_h,
+    input logic     msg_inc,
+    input nr_slot_t msg_inc_slot,
+    input logic     msg_dec,
+    input nr_slot_t msg_dec_slot,
+
+    // Flags read by the slice pipeline
+    output logic [NumSlots-1:0] alloc_busy,
+    output logic                live_at_p1,
+    output logic                restarting_at_p1,
+    output logic                rnr_wait_at_p1,
+    output logic [  CountW-1:0] msg_count_at_p1,
+
+    output logic [NumSlots-1:0] hold
+);
+
+  localparam int unsigned SlotIdxW = $clog2(NumSlots);
+
+  function automatic logic [SlotIdxW-1:0] slot_index(nr_slot_t slot);
+    return SlotIdxW'(slot);
+  endfunction
+
+  logic [NumSlots-1:0]             granted_q;
+  logic [NumSlots-1:0]             active_q;
+  logic [NumSlots-1:0]             alloc_busy_q;
+  logic [NumSlots-1:0]             restarting_q;
+  logic [NumSlots-1:0]             rnr_wait_q;
+  logic [NumSlots-1:0][CountW-1:0] msg_count_q;
+
+  assign alloc_busy       = alloc_busy_q;
+  assign live_at_p1       = active_q[slot_index(p1_slot)];
+  assign restarting_at_p1 = restarting_q[slot_index(p1_slot)];
+  assign rnr_wait_at_p1   = rnr_wait_q[slot_index(p1_slot)];
+  assign msg_count_at_p1  = msg_count_q[slot_index(p1_slot)];
+
+  logic [NumSlots-1:0] msg_inc_at;
+  logic [NumSlots-1:0] msg_dec_at;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      msg_inc_at[s] = msg_inc && slot_index(msg_inc_slot) == SlotIdxW'(s);
+      msg_dec_at[s] = msg_dec && slot_index(msg_dec_slot) == SlotIdxW'(s);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q    <= '0;
+      active_q     <= '0;
+      alloc_busy_q <= '0;
+      restarting_q <= '0;
+      rnr_wait_q   <= '0;
+      msg_count_q  <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (grant_accept && slot_index(grant_slot) == SlotIdxW'(s)) begin
+          granted_q[s] <= 1'b1;
+        end else if ((clear_granted_p1 && slot_index(
+                p1_slot
+            ) == SlotIdxW'(s)) || (clear_granted_h && slot_index(
+                slot_h
+            ) == SlotIdxW'(s))) begin
+          granted_q[s] <= 1'b0;
+        end
+
+        // A grant returned by the event that accepted it is not live
+        if (set_active_p1 && !clear_granted_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          active_q[s] <= 1'b1;
+        end else if ((clear_granted_p1 && slot_index(
+                p1_slot
+            ) == SlotIdxW'(s)) || (clear_granted_h && slot_index(
+                slot_h
+            ) == SlotIdxW'(s))) begin
+          active_q[s] <= 1'b0;
+        end
+
+        if (set_busy_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          alloc_busy_q[s] <= 1'b1;
+        end else if ((clear_busy_p1 && slot_index(
+                p1_slot
+            ) == SlotIdxW'(s)) || (clear_busy_h && slot_index(
+                slot_h
+            ) == SlotIdxW'(s))) begin
+          alloc_busy_q[s] <= 1'b0;
+        end
+
+        if (set_restarting_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          restarting_q[s] <= 1'b1;
+        end else if (clear_restarting_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          restarting_q[s] <= 1'b0;
+        end
+
+        if (set_rnr_wait_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          rnr_wait_q[s] <= 1'b1;
+        end else if (clear_rnr_wait_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          rnr_wait_q[s] <= 1'b0;
+        end
+
+        if (msg_inc_at[s] && !msg_dec_at[s]) begin
+          msg_count_q[s] <= msg_count_q[s] + 1'b1;
+        end else if (msg_dec_at[s] && !msg_inc_at[s]) begin
+          msg_count_q[s] <= msg_count_q[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      hold[s] = granted_q[s] || alloc_busy_q[s] || restarting_q[s] || rnr_wait_q[s] ||
+          (msg_count_q[s] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Lint reports the reset sampled by these assertions as a synchronous use
+  // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
+  one_grant_per_qp :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_accept |-> !granted_q[slot_index(
+      grant_slot
+  )])
+  else $error("nr_req_flags second grant for slot %0d", grant_slot);
+
+  one_record_request_per_qp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_busy_p1 && p1_valid |-> !alloc_busy_q[slot_index(
+      p1_slot
+  )])
+  else $error("nr_req_flags second record request for slot %0d", p1_slot);
+
+  message_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_inc |-> msg_count_q[slot_index(
+      msg_inc_slot
+  )] != '1)
+  else $error("nr_req_flags message count overflow");
+
+  message_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_dec |-> msg_count_q[slot_index(
+      msg_dec_slot
+  )] != '0 || msg_inc)
+  else $error("nr_req_flags message count underflow");
+
+  return_of_accepted_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (return_p1 |-> granted_q[slot_index(
+      p1_slot
+  )]) and(clear_granted_h |-> granted_q[slot_index(
+      slot_h
+  )]))
+  else $error("nr_req_flags grant return for a slot with no grant");
+
+  one_return_per_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_p1 && clear_granted_h |-> slot_h != p1_slot)
+  else $error("nr_req_flags two returns for the grant of slot %0d", slot_h);
+
+
+  live_grant_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid && active_q[slot_index(
+      p1_slot
+  )] |-> granted_q[slot_index(
+      p1_slot
+  )])
+  else $error("nr_req_flags live grant on slot %0d with no grant accepted", p1_slot);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
