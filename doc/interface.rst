@@ -613,6 +613,15 @@ retry count limits RNR NAKs (7 means no limit). When a limit is reached the
 QP migrates to its alternate path if its migration state is Armed, and enters
 Error otherwise.
 
+An RNR NAK is not a go-back-N restart. The requester drops every packet of
+the NAKed message and of later messages that it has not yet sent, waits for
+the RNR timer of the NAK's code, and then reads the NAKed WQE and every later
+one again from the send queue in host memory, starting at the NAKed message's
+first PSN. A WQE changed in host memory after it was first posted is
+therefore sent as it reads at the resend. A move to Error during the backoff
+completes the NAKed WR and every later WR with ``WR_FLUSH_ERR`` in posting
+order.
+
 10. Errors
 ==========
 
@@ -645,8 +654,11 @@ remote-operational NAK received              ``REM_INV_REQ_ERR`` or ``REM_OP_ERR
 Retry count exhausted                        Migration if Armed, else ``RETRY_EXC_ERR``, QP to Error
 RNR retry count exhausted                    Migration if Armed, else ``RNR_RETRY_EXC_ERR``, QP to
                                              Error
-Host memory error response                   The owning WR completes with ``LOC_QP_OP_ERR``
-                                             (requester) or the QP moves to Error (responder)
+Host memory error response on a WQE read     That WR completes with ``LOC_QP_OP_ERR``, QP to
+                                             Error, later WRs flushed
+Host memory error response on a gather or    The WR completes with ``LOC_PROT_ERR``, QP to Error,
+page-table read of a send WR                 later WRs flushed
+Host memory error response elsewhere         The QP moves to Error (responder)
 CQ overrun                                   CQ to error, ``CQ_ERROR`` event, CQEs dropped
 Event FIFO full                              Event dropped, counted
 Command queue full                           Submit ignored, ``STATUS[0]`` set
@@ -672,8 +684,11 @@ Doorbell for a QP whose cache set is pinned      Written to the QP's image and a
 Command for a QP whose cache set is pinned       Completes with ``BUSY``
 MODIFY_QP while packets of the QP are in         Takes effect in each unit's pipeline order: packets
 flight                                           accepted earlier finish under the old attributes
-Move to Error while an RNR or ACK timer is       Timers cancelled, WRs flushed, the slot released
-armed
+Move to Error while an RNR or ACK timer is       Timers cancelled, WRs flushed, the slot released.
+armed                                            During an RNR backoff the flush starts with the
+                                                 NAKed WR
+Doorbell during an RNR backoff                   Kept; the new WQEs are sent after the NAKed WR
+                                                 once the backoff ends
 Completion of a Read while the grant that        The wake is kept; the QP is scheduled again
 reported the Read limit is returning
 Duplicate request while the original is still    Duplicate Send/Write: acknowledged, not executed.

@@ -1,6 +1,6 @@
-=========================================
+==========================================
 nr_req: WQE Fetch, Gather and Segmentation
-=========================================
+==========================================
 
 1 Design
 ========
@@ -17,17 +17,26 @@ The unit is built from the modules below.
 ===================== ===========================================================
 Module                Role
 ===================== ===========================================================
-``nr_req``            Slice pipeline, grant handling, record requests and
-                      responses, per-slot flags, holds
+``nr_req``            Input queues, WQE batch queues, sub-block wiring
+``nr_req_pipe``       Slice pipeline (event select, slice read, decision,
+                      write back), record request count
+``nr_req_flags``      Per-slot grant, record request, restart, RNR-wait and
+                      message flags, holds
+``nr_req_rec``        Record headers and SGEs to ``nr_rtx``, record responses,
+                      refusals, grant continuations and grant returns
 ``nr_req_fetch``      WQE address generation, WQE reads in flight, parsing,
                       quantum accounting, the multi-SGE park
 ``nr_req_lanes``      Request and retransmission lanes, epoch copies, error
                       queues, restart engine
 ``nr_req_restart``    Record walk of a restart, SGE search, resend setup
 ``nr_req_gather``     SGE walk, translation, piece cutting, payload reads,
-                      packing, TX payload buffer and one transmit lane
+                      packing
+``nr_req_txbuf``      TX payload buffer, packet issue and payload out of one
+                      transmit lane
 ``nr_req_seg``        Message to packet segmentation (opcodes, PSNs, AckReq)
 ``nr_req_ram_fifo``   Deep FIFO on a RAM with a prefetch buffer
+``nr_req_pkg``        Record request kinds and WQE batch sizing
+``nr_sq_slice``       Slice RAM with write forwarding, shared with ``nr_sched``
 ===================== ===========================================================
 
 1.1 Slice pipeline
@@ -45,12 +54,14 @@ Event        Work
 Slice op     FILL, MODIFY, READ, FREE from ``nr_ctx``
 Refusal      Roll the fetch index and next PSN back to a refused WQE, return the
              grant with the matching reason
-Restart      Bump the epoch, park a live grant, start the restart engine
+Restart      Go-back-N: bump the epoch, park a live grant, start the restart
+             engine. RNR rewind: see 1.7
 Error        Translation error: bump the epoch, move the slice to Error, write
              the error record, return the grant
 Resume       Restart finished: clear restarting, start a parked grant
 WQE          Allocate one parsed WQE: record header, SGEs, PSNs, fetch index
-Grant        New grant: first WQE read batch, or an immediate return
+Grant        New grant: first WQE read batch, or an immediate return (empty
+             queue, stopped QP, RNR wait)
 ============ =====================================================================
 
 WQE and grant events alternate when both wait. An event whose slot has a
@@ -140,7 +151,11 @@ slot. It is offered to ``nr_pkt`` only when its payload is complete, and a
 descriptor once offered stays offered. A packet whose epoch is stale, or one
 that carries a translation error, is dropped and its rows skipped. The
 payload is read two beats at a time and sent straight from the RAM output,
-whose data holds until the next read. A ``sent`` report (slot, PSN, AckReq)
+whose data holds until the next read. The read of the next row is issued in
+the cycle the last beat of the current row leaves and takes the RAM port
+ahead of a waiting row write, so once a frame has started every remaining
+beat is offered in consecutive cycles. The assertion ``frame_without_gap``
+checks this rule. A ``sent`` report (slot, PSN, AckReq)
 goes to ``nr_rtx`` for every descriptor handed over, the retransmission lane
 first when both have one.
 
@@ -159,15 +174,35 @@ address advanced and its length reduced by the offset. The engine follows
 lane (``XLAT_RESTART``, ``DMA_RD_RESTART``), waits for the lane to retire
 them and then resumes the parked grant.
 
-A walk can outlast the restart that follows it, for example when an RNR
-timer shorter than the walk expires during a resend. The resume of a
+A walk can outlast the restart that follows it, for example when an ACK
+timeout expires during a long resend. The resume of a
 finished walk is therefore taken before the next restart, so the parked
 grant is returned or started first and the next restart parks any grant
 that arrives during its own walk. A grant that is returned by the event that
 accepted it (empty queue or stopped QP) does not count as live, so a later
 restart parks and returns only a grant that ``nr_sched`` has outstanding.
 
-1.7 Flush and errors
+1.7 RNR rewind
+--------------
+
+An RNR NAK releases the tracker records of the NAKed message and of every
+later one, so ``nr_rtx`` sends a restart of kind ``RESTART_REWIND`` that
+carries the SQ index (``wqe_index``) and first PSN (``psn``) of the NAKed
+message. Like a go-back-N restart it waits until the slot has no record
+request outstanding, so a refusal is rolled back before the rewind. It then
+bumps the epoch, which drops every packet of the slot still in the request
+lane and every WQE read still in flight, and sets the slice's fetch index
+and next PSN to the saved values. The restart engine is not used.
+
+A live grant is returned at once with ``GRANT_RNR_WAIT`` and the saved index.
+Without a live grant the slot's RNR-wait flag is set (in RTS or SQD), and the
+next grant of the slot is returned with ``GRANT_RNR_WAIT`` by the event that
+accepts it, which clears the flag. ``nr_sched`` holds the QP until the RNR
+timer expires, so the WQEs are read again from host memory from the saved
+index only after the backoff. A move to SQ Error, Error or Reset clears the
+flag, and the flush then reads from the saved index.
+
+1.8 Flush and errors
 --------------------
 
 A MODIFY to SQ Error or Error bumps the epoch and returns a live grant with
@@ -183,14 +218,22 @@ epoch, moves the slice to Error and writes an error record: ``flush`` set,
 failed message. The record asks ``nr_rtx`` to complete the record that holds
 that PSN with the status in ``imm``. A slice already stopped writes no error
 record. WQEs after the failed one are flushed as above once ``nr_cmd`` moves
-the QP to Error.
+the QP to Error. A host error response on a gather read marks the packet
+like a translation error, so it ends the same way with ``WC_LOC_PROT_ERR``.
 
-1.8 Holds
+A host error response on a WQE read (``SLVERR`` or ``DECERR`` on any of its
+beats) ends the grant with ``GRANT_STOPPED``, bumps the epoch, moves the
+slice to Error and writes an error record for that WQE: ``flush`` set,
+``wqe_index`` of the WQE, ``imm`` holding ``WC_LOC_QP_OP_ERR``, no SGEs and no
+PSNs. The fetch index moves past the WQE, so the flush that follows starts
+with the next one. The rest of the read batch is dropped.
+
+1.9 Holds
 ---------
 
 A slot is held while it has a grant (accepted or parked), a record request
-outstanding, a restart in progress, or messages in the request lane. The
-message count is four bits per slot. A WQE that finds 14 messages of its QP
+outstanding, a restart in progress, the RNR-wait flag, or messages in the
+request lane. The message count is four bits per slot. A WQE that finds 14 messages of its QP
 in flight ends the grant with ``GRANT_QUANTUM`` and is read again later.
 
 2 RAMs and rates
@@ -217,7 +260,11 @@ Retransmission lane    64 x 1,024       sp      as above, 8 KB
 
 The slice pipeline takes one event per cycle. A 64-byte Write costs two
 events (grant and WQE) when each QP has one WQE per grant, and one event per
-WQE otherwise. The TX payload buffer has one port. A row read is needed at
+WQE otherwise, so the pipeline sustains one 64-byte Write every two cycles
+across many QPs. One QP has at most one record request in flight, so the
+WQEs of one QP are accepted no faster than one per record round trip (grant
+or WQE event, the record request to ``nr_rtx`` and its response, then the
+refusal or continuation event). Section 3 gives the measured rates. The TX payload buffer has one port. A row read is needed at
 most every other cycle and takes priority, and row writes use the cycles
 between, so both streams run at one beat per cycle.
 
@@ -262,16 +309,21 @@ order.
 4 Not built and open points
 ===========================
 
-* The error record needs ``nr_rtx`` to treat a flush record with
-  ``WC_LOC_PROT_ERR`` in ``imm`` as an error report for the record holding
-  ``first_psn``. Until it does, the report completes as a separate flush
-  completion.
-* A host read error on a WQE read is ignored, and one on a payload read is
-  reported as a translation error (``WC_LOC_PROT_ERR``, not
-  ``WC_LOC_QP_OP_ERR``).
+* Error records (translation, gather read and WQE read errors) complete in
+  ``nr_rtx`` as flush records with ``WC_WR_FLUSH_ERR``. Completing the
+  record that holds ``first_psn``, or the error record itself for a WQE read
+  error, with the status in ``imm`` and raising the QP error are not built in
+  ``nr_rtx``, so an lkey failure still completes with ``WR_FLUSH_ERR`` and
+  wr_id 0, and nothing moves the QP to Error outside ``nr_req``.
+* One record request per QP is in flight (below), which keeps one QP with
+  many queued 64-byte Writes under the target of one packet every three
+  cycles. Several requests and WQE reads in flight per QP are not built.
 * A ``num_sge`` above 16 is not rejected.
 * Back-to-back WQEs of one QP are limited by the record request round trip
   (about six cycles with an immediate response).
+* An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
+  ``nr_sched``. A flush already under way from the old index can then
+  complete later WRs before the rewound ones.
 * Restarts are served one at a time, and a second restart of the same QP
   waits for the first walk to end.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an

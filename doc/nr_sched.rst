@@ -23,6 +23,7 @@ Module                Role
 ``nr_sched_list``     FIFO lists linked over slots (16 SL lists and the record
                       wait list)
 ``nr_sched_pace``     Pacing calendar of linked buckets
+``nr_sq_slice``       Slice RAM with write forwarding, shared with ``nr_req``
 ===================== ===========================================================
 
 Each slot is in one of four phases, kept in two flops per slot. The hold bit
@@ -35,7 +36,8 @@ Phase      Meaning
 Idle       Nothing to send, or the QP cannot be granted
 Queued     On a ready list or in the pacing calendar
 Granted    In the grant pipeline or holding a grant in ``nr_req``
-Waiting    Refused and waiting for a wake (credit, record or window)
+Waiting    Refused and waiting for a wake (credit, record or window), or
+           parked until its RNR backoff ends
 ========== ==================================================================
 
 1.1 Doorbells
@@ -55,8 +57,8 @@ producer index was written to the host image and arrives with the FILL.
 Every change to a slot's scheduler slice passes through one two-stage
 pipeline, with the write of stage 1 forwarded to the next event on the same
 slot. The slice holds the producer index, the last returned fetch index, SL,
-static rate code, state, the restart-pending flag, the credit and window wake
-flags and the wait kind. The events, in priority order, are the following.
+static rate code, state, the restart-pending flag, the credit, window and RNR
+wake flags and the wait kind. The events, in priority order, are the following.
 
 ============ =====================================================================
 Event        Work
@@ -80,8 +82,9 @@ idle, so the two writers never meet on one slot.
 1.3 Grant returns
 -----------------
 
-A return records the fetch index and clears both wake flags. In RTS the QP is
-queued again as follows (DR-01 and DR-02).
+A return records the fetch index and clears the credit and window wake flags.
+The RNR wake flag is cleared only by a ``GRANT_RNR_WAIT`` return. In RTS the
+QP is queued again as follows (DR-01, DR-02 and DR-22).
 
 ==================== ===========================================================
 Reason               Outcome
@@ -95,19 +98,32 @@ Reason               Outcome
                      for one otherwise
 ``GRANT_NO_RECORD``  Queued when a record wake came in the last 1,023 cycles,
                      otherwise waiting on the record wait list
+``GRANT_RNR_WAIT``   Queued when the RNR wake came before the return, waiting
+                     for it otherwise
 ``GRANT_STOPPED``    Idle until a state change
 ==================== ===========================================================
 
-In SQ Error or Error a QP is queued while its producer index differs from
-the fetch index, so ``nr_req`` can flush every posted WQE. In any other state
-it goes idle.
+The other reasons also queue the QP when its RNR wake flag is set, so the
+grant that collects the RNR wait is issued. In SQ Error or Error a QP is
+queued while its producer index differs from the fetch index, so ``nr_req``
+can flush every posted WQE. In SQD a ``GRANT_RNR_WAIT`` return parks the QP
+as in RTS, because the backoff outlasts the state. In any other state the QP
+goes idle.
+
+A MODIFY into SQ Error or Error queues an idle QP even when its producer
+index equals the last returned fetch index. An RNR rewind that found no live
+grant moves the fetch index of ``nr_req`` back without a return, so only a
+grant in flush mode can tell whether WQEs remain.
 
 1.4 Wakes
 ---------
 
 ``WAKE_CREDIT`` and ``WAKE_WINDOW`` queue a QP waiting for them and set the
 matching wake flag of a QP that still holds its grant, so a wake that arrives
-before the return is kept. ``WAKE_RESTART`` queues an idle or waiting QP and
+before the return is kept. ``WAKE_RNR_EXPIRED`` queues a QP parked for its
+RNR backoff. In any other phase it sets the RNR wake flag, and it also queues
+an idle QP in RTS and a QP waiting for credits or the window, because the
+``GRANT_RNR_WAIT`` return it ends may still be ahead of it in ``nr_req``. ``WAKE_RESTART`` queues an idle or waiting QP and
 sets restart-pending on a granted one. ``WAKE_RECORD`` is global. It drains
 as many QPs from the record wait list as the list held at that moment, one
 per cycle, and each is queued again. A refusal can be reported after the
@@ -152,7 +168,7 @@ The RAMs of the unit and their accesses per cycle are listed below.
 =================== ============= ======= ==========================================
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
-Slice               2,048 x 50    1r1w    1 read, 1 write per update event
+Slice               2,048 x 51    1r1w    1 read, 1 write per update event
 Producer index copy 2,048 x 16    1r1w    1 write per update, 1 read per grant
 Pacing state        2,048 x 40    1r1w    1 read per grant, 1 write per paced grant
                                           or configuration change
@@ -160,9 +176,12 @@ List links          2,048 x 11    1r1w    1 write per append, 1 read per pop
 Calendar links      2,048 x 11    1r1w    1 write per insert, 1 read per due slot
 =================== ============= ======= ==========================================
 
-The grant pipeline issues one grant per cycle. The update pipeline takes one
-event per cycle, so a doorbell, a return and a queue append per grant fit
-within the rate of one 64-byte packet every three cycles.
+The sustained rate of the unit is one grant per cycle from the grant
+pipeline and one event per cycle in the update pipeline. A grant costs one
+return event, and a doorbell one more, so with one WQE per grant the update
+pipeline limits the unit to one grant every two cycles, within the rate of
+one 64-byte packet every three cycles. These rates follow from the pipeline
+structure and were not measured at the top level.
 
 The conflict stalls are the following.
 
