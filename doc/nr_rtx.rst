@@ -422,6 +422,10 @@ Pool low            With every record taken, eight records of 12 SGEs are
                     Every live record reads back with its own SGEs, and both
                     pools are full at the end.
 Pop rate            The retirement times of section 4.
+RNR placing         An RNR NAK right behind the first response of a Read
+                    (its placement writes take 5 to 45 cycles) rewinds to
+                    the Read, completes nothing, and leaves both pools full.
+                    Move to Error, flush from the saved index.
 Response classes    Stale ACKs are not counted, unexpected ACK, NAK and
                     read response are counted, and none acts.
 Stale expiry        An ACK expiry arriving while requests for its timer

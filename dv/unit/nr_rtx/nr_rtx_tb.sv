@@ -1261,6 +1261,40 @@ module nr_rtx_tb;
     expect_quiet("pool low");
   endtask
 
+  // An RNR NAK behind a Read whose first response is still being placed
+  // rewinds to the Read, and its records are released only after the
+  // placement is done.
+  task automatic case_rnr_placing(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h000d80, 3, 7, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    nak(slot, posted[1].first, AETH_TYPE_RNR, 5'd6);
+    settle();
+    release_from(0);
+    expect_rewind(slot);
+    expect_timer(slot, TMR_RNR, 1'b0, 5'd6);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(seen_cq.size() == 0, "completion for a record released by the RNR NAK");
+    expect_pool_full("rnr placing");
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    expect_wake(slot, WAKE_RNR_EXPIRED);
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    flush_released(slot, WC_WR_FLUSH_ERR);
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("rnr placing");
+  endtask
+
   // Pop rate: one coalesced ACK retires 32 records of one SGE, then 48 of
   // three SGEs. Without backpressure the first must take one record per
   // cycle after the first pass, and the second one per three cycles once
@@ -1993,6 +2027,7 @@ module nr_rtx_tb;
       case_rnr_fatal(nr_slot_t'(38 + pass));
       case_pool_low(nr_slot_t'(42 + pass));
       case_pop_rate(nr_slot_t'(44 + pass));
+      case_rnr_placing(nr_slot_t'(46 + pass));
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
