@@ -219,7 +219,7 @@ M10  nr_rsp   ``nr_rsp_check.sv`` 249   ``plus_to_minus``     killed
 M12  nr_ctx   ``nr_ctx.sv`` 184         ``swap_bit_const``    killed
 M16  nr_tmr   ``nr_tmr.sv`` 278         ``invert_condition``  killed
 M17  nr_rdat  ``nr_rdat_exec.sv`` 312   ``plus_to_minus``     not-judged
-M19  nr_rtx   ``nr_rtx_decide.sv`` 355  ``swap_bit_const``    killed
+M19  nr_rtx   ``nr_rtx_decide.sv`` 369  ``swap_bit_const``    killed
 M22  nr_rsp   ``nr_rsp_place.sv`` 747   ``and_to_or``         killed
 M24  nr_ctx   ``nr_ctx.sv`` 977         ``swap_bit_const``    killed
 M28  nr_tmr   ``nr_tmr.sv`` 773         ``swap_bit_const``    killed
