@@ -449,10 +449,11 @@ The counters are compared with the counts the cases produce. The seven cases
 from Recovery PSN to Record reuse fail on the tracker as it was before the
 rules of section 2.4 and the deferred release of section 2.7 were built. Two
 Reads and Read gap fail on the tracker as it was when read responses were
-bounded by the newest sent PSN. The RNR cases fail on the tracker that kept
-its records through the RNR wait, and the testbench fails on the release
-order that returned a record before its first-SGE pointer was read (Pool low
-in seed 3, later cases in seeds 1 and 2). Seeds 1 to 3 pass with random
+bounded by the newest sent PSN. The RNR cases expect a rewind, which the
+tracker that kept its records through the RNR wait never sent (found by
+reading, not run). The testbench fails on the release order that returned a
+record before its first-SGE pointer was read (Pool low in seed 3, later cases
+in seeds 1 and 2). Seeds 1 to 3 pass with random
 initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 6 Not built
