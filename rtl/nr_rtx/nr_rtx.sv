@@ -159,9 +159,12 @@ module nr_rtx
     nr_psn_t         restart_psn;
     nr_psn_t         recovery_psn;
     logic            rnr_wait;
+    logic            rnr_woken;
+    logic            dropping;
+    nr_idx_t         rnr_index;
     logic            ack_armed;
     logic            exc_wait;
-    nr_rtx_exc_e     exc_kind;
+    logic [7:0]      flush_status;
     logic            halted;
     logic            flushing;
     logic [PD_W-1:0] pd;
@@ -212,6 +215,8 @@ module nr_rtx
   nr_rxb_span_t                    rxb_data;
   logic                            loop_push;
   loop_t                           loop_data;
+  logic                            loop_continue;
+  loop_t                           loop_next;
   logic                            loop_head_valid;
   loop_t                           loop_head;
   logic                            loop_pop;
@@ -331,8 +336,6 @@ module nr_rtx
   logic                                      rec_pool_valid;
   logic                                      rec_pool_take;
   rec_t                                      rec_pool_index;
-  logic                                      rec_free_push;
-  rec_t                                      rec_free_index;
   logic         [  $clog2(NumRecords+1)-1:0] rec_available;
   logic                                      hdr_we;
   logic                                      link_valid;
@@ -419,6 +422,8 @@ module nr_rtx
       .release_count   (store_release_count),
       .release_room    (release_room),
       .release_spare   (release_spare),
+      .rec_free_valid  (pool_free_valid),
+      .rec_free_index  (pool_free_index),
       .sge_stored      (sge_stored),
       .place_rd_valid  (place_rd_valid),
       .place_rd_ready  (place_rd_ready),
@@ -505,6 +510,8 @@ module nr_rtx
       .loop_pop       (loop_pop),
       .rx_psn         (rx_head.desc.psn),
       .rx_read_data   (rx_read_data),
+      .loop_continue  (s2_valid_q && loop_continue),
+      .loop_next      (loop_next),
       .s2_valid_q     (s2_valid_q),
       .s2_q           (s2_q),
       .s2_slice_q     (s2_slice_q),
@@ -530,21 +537,26 @@ module nr_rtx
   // ---------------------------------------------------------------------------
 
   // A record retired while nr_req may still read it for a restart of its
-  // slot keeps its index and SGEs until that read is over.
+  // slot keeps its index and SGEs until that read is over. A rewind reads no
+  // record.
+  logic walk_start;
+
+  assign walk_start = restart_push && restart_data.kind == RESTART_GO_BACK;
+
   nr_rtx_defer #(
       .Cfg      (Cfg),
       .WalkDepth(WalkDepth)
   ) u_defer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .walk_start   (restart_push),
+      .walk_start   (walk_start),
       .walk_slot    (restart_data.slot),
       .walk_end     (walk_end),
       .walk_count   (walk_count),
       .query_slot   (s2_q.slot),
       .query_walking(head_walked),
       .defer_valid  (defer_push),
-      .defer_rec    (rec_free_index),
+      .defer_rec    (release_rec),
       .defer_sges   (release_count),
       .release_valid(deferred_valid),
       .release_ready(deferred_take),
@@ -552,11 +564,10 @@ module nr_rtx
       .release_sges (deferred_sges)
   );
 
-  // Deferred releases take the free ports in cycles the pipeline leaves idle
-  assign deferred_take = deferred_valid && !rec_free_push && !release_push && release_spare;
-  assign pool_free_valid = rec_free_push || deferred_take;
-  assign pool_free_index = rec_free_push ? rec_free_index : deferred_rec;
-  assign store_release_valid = release_push || (deferred_take && deferred_sges != '0);
+  // Deferred releases join the release queue in cycles the pipeline leaves
+  // idle. Records return to the pool from the release walk.
+  assign deferred_take = deferred_valid && !release_push && release_spare;
+  assign store_release_valid = release_push || deferred_take;
   assign store_release_rec = release_push ? release_rec : deferred_rec;
   assign store_release_count = release_push ? release_count : deferred_sges;
 
@@ -575,8 +586,8 @@ module nr_rtx
   logic                      waiter_push;
   logic                      waiter_push_ready;
   logic    [CNT_RTX_NUM-1:0] count_up;
-  // verilator lint_off UNUSEDSIGNAL
   // Placement and slice READ use a few fields here, the decision module the rest.
+  // verilator lint_off UNUSEDSIGNAL
   slice_t                    s;
   // verilator lint_on UNUSEDSIGNAL
   slice_t                    ns;
@@ -650,9 +661,9 @@ module nr_rtx
       .rxb_data        (rxb_data),
       .loop_push       (loop_push),
       .loop_data       (loop_data),
+      .loop_continue   (loop_continue),
+      .loop_next       (loop_next),
       .job_push        (job_push),
-      .rec_free_push   (rec_free_push),
-      .rec_free_index  (rec_free_index),
       .defer_push      (defer_push),
       .release_push    (release_push),
       .release_rec     (release_rec),
@@ -700,7 +711,7 @@ module nr_rtx
 
   always_comb begin
     hold_next = ns.list_valid || ns.restart_pending || ns.rnr_wait || ns.exc_wait ||
-        ns.halted || loop_push || (ns.place_pending != '0);
+        ns.halted || loop_push || loop_continue || (ns.place_pending != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -744,8 +755,8 @@ module nr_rtx
       .pop_valid (waiter_valid),
       .pop_ready (waiter_pop),
       .pop_data  (waiter_slot),
-      // verilator lint_off PINCONNECTEMPTY
       // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -882,6 +893,7 @@ module nr_rtx
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   plan_room_held :
   assert property (@(posedge clk) disable iff (!rst_n) plan_push |-> plan_ready)

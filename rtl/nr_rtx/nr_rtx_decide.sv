@@ -71,8 +71,8 @@ module nr_rtx_decide
     output cq_req_t        cq_data,
     output logic           wake_push,
     output wake_t          wake_data,
-    // verilator lint_off MULTIDRIVEN
     // Set by tasks called only from the decision block, which lint counts as a second process.
+    // verilator lint_off MULTIDRIVEN
     output logic           tmr_push,
     // verilator lint_on MULTIDRIVEN
     output tmr_req_t       tmr_data,
@@ -86,11 +86,11 @@ module nr_rtx_decide
     output nr_rxb_span_t   rxb_data,
     output logic           loop_push,
     output nr_rtx_loop_t   loop_data,
+    output logic           loop_continue,
+    output nr_rtx_loop_t   loop_next,
     output logic           job_push,
 
     // Record pool, store and flags
-    output logic                                       rec_free_push,
-    output logic         [$clog2(Cfg.num_records)-1:0] rec_free_index,
     output logic                                       defer_push,
     output logic                                       release_push,
     output logic         [$clog2(Cfg.num_records)-1:0] release_rec,
@@ -122,8 +122,11 @@ module nr_rtx_decide
   typedef nr_rtx_exc_e exc_kind_e;
 
   slice_t s;
-  logic   read_rsp;
-  logic   atomic_ack;
+  logic read_rsp;
+  logic atomic_ack;
+  logic fatal_nak;
+  logic [7:0] fatal_status;
+  logic resend_start;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -143,10 +146,8 @@ module nr_rtx_decide
   restart_t                     loop_restart_data;
   logic                         loop_uevent_push;
   nr_uevent_t                   loop_uevent_data;
-  logic                         loop_again;
-  loop_t                        loop_next;
-  logic                         loop_free_push;
-  rec_t                         loop_free_index;
+  logic                         loop_queue;
+  loop_t                        loop_queued;
   logic                         loop_defer_push;
   logic                         loop_release_push;
   rec_t                         loop_release_rec;
@@ -184,10 +185,10 @@ module nr_rtx_decide
       .restart_data  (loop_restart_data),
       .uevent_push   (loop_uevent_push),
       .uevent_data   (loop_uevent_data),
-      .loop_push     (loop_again),
-      .loop_data     (loop_next),
-      .rec_free_push (loop_free_push),
-      .rec_free_index(loop_free_index),
+      .loop_push     (loop_queue),
+      .loop_data     (loop_queued),
+      .loop_continue (loop_continue),
+      .loop_next     (loop_next),
       .defer_push    (loop_defer_push),
       .release_push  (loop_release_push),
       .release_rec   (loop_release_rec),
@@ -211,6 +212,20 @@ module nr_rtx_decide
   assign aeth_type = rx_head.desc.syndrome[6:5];
   assign aeth_code = rx_head.desc.syndrome[4:0];
   assign quiet = s.restart_pending || s.rnr_wait;
+  assign resend_start = s.rnr_wait && alloc_head.first_psn == s.restart_psn &&
+      alloc_head.wqe_index == s.rnr_index;
+
+  // Fatal NAK codes and the completion status they give
+  always_comb begin
+    fatal_nak    = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_NAK;
+    fatal_status = WC_REM_OP_ERR;
+    case (aeth_code)
+      NAK_INVALID_REQUEST, NAK_INVALID_RD_REQUEST: fatal_status = WC_REM_INV_REQ_ERR;
+      NAK_REMOTE_ACCESS:                           fatal_status = WC_REM_ACCESS_ERR;
+      NAK_REMOTE_OP:                               fatal_status = WC_REM_OP_ERR;
+      default:                                     fatal_nak = 1'b0;
+    endcase
+  end
   assign read_rsp      = (rx_head.desc.opcode >= OP_READ_RSP_FIRST &&
       rx_head.desc.opcode <= OP_READ_RSP_ONLY) || rx_head.desc.opcode == OP_ATOMIC_ACK;
 
@@ -240,8 +255,8 @@ module nr_rtx_decide
   endtask
 
   // Image to slice on FILL
-  // verilator lint_off UNUSEDSIGNAL
   // Only the attribute and path lines of the image are loaded.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic slice_t slice_of(nr_qpc_t qpc);
     slice_t result;
     result             = '0;
@@ -267,50 +282,48 @@ module nr_rtx_decide
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    ns             = s;
-    src_pop        = '0;
-    src_retry      = '0;
-    job_push       = 1'b0;
-    set_error      = 1'b0;
-    cq_push        = 1'b0;
-    cq_data        = '0;
-    wake_push      = 1'b0;
-    wake_data      = '0;
-    tmr_push       = 1'b0;
-    tmr_data       = '0;
-    restart_push   = 1'b0;
-    restart_data   = '0;
-    uevent_push    = 1'b0;
-    uevent_data    = '0;
-    rsp_push       = 1'b0;
-    rsp_data       = '0;
-    rxb_push       = 1'b0;
-    rxb_data       = '0;
-    loop_push      = 1'b0;
-    loop_data      = '0;
-    rec_free_push  = 1'b0;
-    rec_free_index = '0;
-    defer_push     = 1'b0;
-    release_push   = 1'b0;
-    release_rec    = '0;
-    release_count  = '0;
-    rec_pool_take  = 1'b0;
-    hdr_we         = 1'b0;
-    link_valid     = 1'b0;
-    link_prev      = s.tail;
-    plan_push      = 1'b0;
-    plan_store     = 1'b0;
-    meta_we        = 1'b0;
-    meta_wdata     = '0;
-    new_rec        = rec_pool_index;
-    next_we        = 1'b0;
-    next_waddr     = s.tail;
-    rd_next_we     = 1'b0;
-    rd_next_waddr  = s.rd_tail;
-    set_resp_done  = 1'b0;
-    resp_done_rec  = s.rd_rec;
-    waiter_push    = 1'b0;
-    count_up       = '0;
+    ns            = s;
+    src_pop       = '0;
+    src_retry     = '0;
+    job_push      = 1'b0;
+    set_error     = 1'b0;
+    cq_push       = 1'b0;
+    cq_data       = '0;
+    wake_push     = 1'b0;
+    wake_data     = '0;
+    tmr_push      = 1'b0;
+    tmr_data      = '0;
+    restart_push  = 1'b0;
+    restart_data  = '0;
+    uevent_push   = 1'b0;
+    uevent_data   = '0;
+    rsp_push      = 1'b0;
+    rsp_data      = '0;
+    rxb_push      = 1'b0;
+    rxb_data      = '0;
+    loop_push     = 1'b0;
+    loop_data     = '0;
+    defer_push    = 1'b0;
+    release_push  = 1'b0;
+    release_rec   = '0;
+    release_count = '0;
+    rec_pool_take = 1'b0;
+    hdr_we        = 1'b0;
+    link_valid    = 1'b0;
+    link_prev     = s.tail;
+    plan_push     = 1'b0;
+    plan_store    = 1'b0;
+    meta_we       = 1'b0;
+    meta_wdata    = '0;
+    new_rec       = rec_pool_index;
+    next_we       = 1'b0;
+    next_waddr    = s.tail;
+    rd_next_we    = 1'b0;
+    rd_next_waddr = s.rd_tail;
+    set_resp_done = 1'b0;
+    resp_done_rec = s.rd_rec;
+    waiter_push   = 1'b0;
+    count_up      = '0;
 
     if (valid) begin
       if (op.src != SRC_LOOP) begin
@@ -350,13 +363,21 @@ module nr_rtx_decide
               end
               if (slice_head.mask[ATTR_PATH_MIG_STATE]) begin
                 ns.mig = slice_head.qpc.attr.path_mig_state[1:0];
-                // Migrated after exhausted retries: go on with fresh counters
+                // Migrated after exhausted retries: go on with fresh counters.
+                // After an RNR rewind the resend starts from the saved index.
                 if (s.exc_wait && ns.mig == MIG_MIGRATED && !s.flushing && !s.halted) begin
-                  ns.exc_wait   = 1'b0;
-                  ns.exc_kind   = EXC_NONE;
-                  ns.retry_left = ns.retry_limit;
-                  ns.rnr_left   = ns.rnr_limit;
-                  start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0);
+                  ns.exc_wait     = 1'b0;
+                  ns.flush_status = WC_SUCCESS;
+                  ns.retry_left   = ns.retry_limit;
+                  ns.rnr_left     = ns.rnr_limit;
+                  if (s.rnr_wait) begin
+                    ns.rnr_woken     = 1'b1;
+                    wake_push        = 1'b1;
+                    wake_data.slot   = op.slot;
+                    wake_data.reason = WAKE_RNR_EXPIRED;
+                  end else begin
+                    start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0);
+                  end
                 end
               end
               if (slice_head.mask[ATTR_STATE]) begin
@@ -375,7 +396,8 @@ module nr_rtx_decide
 
         // -------------------------------------------------------------------
         SRC_SENT: begin
-          if (s.valid && psn_ge(sent_head.psn, s.sent_psn)) begin
+          // Packets of released records may still leave during an RNR wait
+          if (s.valid && !s.rnr_wait && psn_ge(sent_head.psn, s.sent_psn)) begin
             ns.sent_psn = sent_head.psn;
           end
           if (s.valid && s.list_valid && !s.ack_armed && !s.rnr_wait && !s.exc_wait &&
@@ -394,17 +416,34 @@ module nr_rtx_decide
               count_up[CntTimeouts] = 1'b1;
               start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0, EXC_RETRY);
             end
-          end else if (!expiry_stale && expiry_head.kind == TMR_RNR && s.rnr_wait && !s.halted &&
-                       !s.flushing && !s.exc_wait) begin
-            ns.rnr_wait = 1'b0;
-            start_loop(LOOP_ACK, s.restart_psn - 1'b1, END_RESTART, s.restart_psn, '0);
+          end else if (!expiry_stale && expiry_head.kind == TMR_RNR && s.rnr_wait &&
+                       !s.rnr_woken && !s.halted && !s.flushing && !s.exc_wait) begin
+            // The QP becomes ready again, and RNR wait ends with the resend
+            ns.rnr_woken     = 1'b1;
+            wake_push        = 1'b1;
+            wake_data.slot   = op.slot;
+            wake_data.reason = WAKE_RNR_EXPIRED;
           end
         end
 
         // -------------------------------------------------------------------
         SRC_RX: begin
-          if (!s.valid || s.flushing || s.halted || s.exc_wait) begin
+          if (!s.valid || s.flushing || s.halted || (s.exc_wait && !s.rnr_wait)) begin
             count_up[CntIgnored] = 1'b1;
+          end else if (s.rnr_wait) begin
+            // During an RNR wait only a fatal NAK acts. Its status goes to the
+            // NAKed WR, which is the first one nr_req fetches again.
+            count_up[CntRnrNaks] = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_RNR;
+            count_up[CntNaks] = rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_NAK;
+            if (fatal_nak && !s.exc_wait && psn_ge(rx_psn, s.restart_psn)) begin
+              uevent_push      = 1'b1;
+              uevent_data.kind = UEV_QP_ERROR;
+              uevent_data.slot = op.slot;
+              uevent_data.qpn  = s.qpn;
+              uevent_data.cqn  = s.scq;
+              ns.halted        = 1'b1;
+              ns.flush_status  = fatal_status;
+            end
           end else if (!rx_current) begin
             // Stale responses are dropped silently, unexpected ones counted
             count_up[CntIgnored] = !rx_stale;
@@ -487,7 +526,12 @@ module nr_rtx_decide
           rxb_push         = !placed_inline;
           rxb_data         = placed_span;
           ns.place_pending = s.place_pending - 1'b1;
-          if (!s.flushing && !s.halted) begin
+          if (s.dropping && !s.flushing) begin
+            // Released records wait for the last placement of the slot
+            if (s.place_pending == 6'd1) begin
+              start_loop(LOOP_RNR_DROP, s.una, END_NONE, s.una, '0);
+            end
+          end else if (!s.flushing && !s.halted) begin
             set_error     = placed_error;
             set_resp_done = placed_read_done;
             resp_done_rec = placed_rec;
@@ -505,7 +549,7 @@ module nr_rtx_decide
           rsp_push      = 1'b1;
           rsp_data.slot = alloc_head.slot;
           plan_push     = (alloc_head.num_sge != '0);
-          if ((s.flushing || alloc_head.flush) && s.list_valid) begin
+          if ((s.flushing || alloc_head.flush || resend_start) && s.list_valid) begin
             // Records still to be flushed complete first, so try again later
             src_pop[SRC_ALLOC]   = 1'b0;
             src_retry[SRC_ALLOC] = 1'b1;
@@ -514,16 +558,19 @@ module nr_rtx_decide
           end else if (s.flushing || alloc_head.flush) begin
             // Flush records complete at once, behind the records already
             // flushed, and take no record.
-            rsp_data.status       = REC_OK;
-            cq_push               = 1'b1;
-            cq_data.cqn           = s.scq;
-            cq_data.cqe.wr_id     = alloc_head.wr_id;
-            cq_data.cqe.status    = WC_WR_FLUSH_ERR;
-            cq_data.cqe.opcode    = wc_opcode_of(alloc_head.opcode);
-            cq_data.cqe.qpn       = 32'(s.qpn);
+            rsp_data.status = REC_OK;
+            cq_push = 1'b1;
+            cq_data.cqn = s.scq;
+            cq_data.cqe.wr_id = alloc_head.wr_id;
+            cq_data.cqe.status = (s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR;
+            ns.flush_status = WC_SUCCESS;
+            cq_data.cqe.opcode = wc_opcode_of(alloc_head.opcode);
+            cq_data.cqe.qpn = 32'(s.qpn);
             cq_data.cqe.wqe_index = alloc_head.wqe_index;
-            count_up[CntCqes]     = 1'b1;
-          end else if (!s.valid || s.state != QPS_RTS || s.halted || s.exc_wait) begin
+            count_up[CntCqes] = 1'b1;
+          end else if (!s.valid || s.state != QPS_RTS || s.halted || s.exc_wait ||
+                       (s.rnr_wait && !resend_start)) begin
+            // During an RNR wait only the resend of the saved message is taken
             rsp_data.status = REC_STOPPED;
           end else if (!rec_pool_valid ||
                        32'(sge_available) < 32'(alloc_head.num_sge) + 32'(sges_promised)) begin
@@ -540,6 +587,8 @@ module nr_rtx_decide
           end else begin
             rsp_data.status = REC_OK;
             rsp_data.rec = nr_rec_t'(rec_pool_index);
+            ns.rnr_wait = 1'b0;
+            ns.rnr_woken = 1'b0;
             rec_pool_take = 1'b1;
             hdr_we = 1'b1;
             plan_store = 1'b1;
@@ -588,26 +637,24 @@ module nr_rtx_decide
 
         // -------------------------------------------------------------------
         default: begin
-          ns             = loop_ns;
-          cq_push        = loop_cq_push;
-          cq_data        = loop_cq_data;
-          wake_push      = loop_wake_push;
-          wake_data      = loop_wake_data;
-          tmr_push       = loop_tmr_push;
-          tmr_data       = loop_tmr_data;
-          restart_push   = loop_restart_push;
-          restart_data   = loop_restart_data;
-          uevent_push    = loop_uevent_push;
-          uevent_data    = loop_uevent_data;
-          loop_push      = loop_again;
-          loop_data      = loop_next;
-          rec_free_push  = loop_free_push;
-          rec_free_index = loop_free_index;
-          defer_push     = loop_defer_push;
-          release_push   = loop_release_push;
-          release_rec    = loop_release_rec;
-          release_count  = loop_release_count;
-          count_up       = loop_count_up;
+          ns            = loop_ns;
+          cq_push       = loop_cq_push;
+          cq_data       = loop_cq_data;
+          wake_push     = loop_wake_push;
+          wake_data     = loop_wake_data;
+          tmr_push      = loop_tmr_push;
+          tmr_data      = loop_tmr_data;
+          restart_push  = loop_restart_push;
+          restart_data  = loop_restart_data;
+          uevent_push   = loop_uevent_push;
+          uevent_data   = loop_uevent_data;
+          loop_push     = loop_queue;
+          loop_data     = loop_queued;
+          defer_push    = loop_defer_push;
+          release_push  = loop_release_push;
+          release_rec   = loop_release_rec;
+          release_count = loop_release_count;
+          count_up      = loop_count_up;
         end
       endcase
     end
@@ -618,6 +665,7 @@ module nr_rtx_decide
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   restart_outside_rnr_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

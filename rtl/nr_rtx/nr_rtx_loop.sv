@@ -45,10 +45,10 @@ module nr_rtx_loop
     output nr_uevent_t   uevent_data,
     output logic         loop_push,
     output nr_rtx_loop_t loop_data,
+    output logic         loop_continue,
+    output nr_rtx_loop_t loop_next,
 
     // Retired records
-    output logic                               rec_free_push,
-    output logic [$clog2(Cfg.num_records)-1:0] rec_free_index,
     output logic                               defer_push,
     output logic                               release_push,
     output logic [$clog2(Cfg.num_records)-1:0] release_rec,
@@ -78,18 +78,14 @@ module nr_rtx_loop
   // Record pop and timers
   // ---------------------------------------------------------------------------
 
-  // Pop of the head record: completion, free, Read credit and queue
-  task automatic pop_head(input logic [7:0] status_in);
-    logic [7:0] status;
-    status = (status_in == WC_SUCCESS && head_error) ? WC_LOC_PROT_ERR : status_in;
-    rec_free_index = s.head;
+  // Release of the head record: free, Read credit and queue
+  task automatic release_head(input logic wake_credit);
+    release_rec   = s.head;
     release_count = m.num_sge;
     if (head_walked) begin
       defer_push = 1'b1;
     end else begin
-      rec_free_push = 1'b1;
-      release_push  = m.num_sge != '0;
-      release_rec   = s.head;
+      release_push = 1'b1;
     end
     if (s.head == s.tail) begin
       ns.list_valid = 1'b0;
@@ -97,7 +93,7 @@ module nr_rtx_loop
     ns.head = next_rec;
     if (head_is_read) begin
       ns.rd_out = s.rd_out - 1'b1;
-      if (s.credit_wait) begin
+      if (s.credit_wait && wake_credit) begin
         ns.credit_wait   = 1'b0;
         wake_push        = 1'b1;
         wake_data.slot   = lp.slot;
@@ -109,6 +105,13 @@ module nr_rtx_loop
         ns.rd_fresh = 1'b1;
       end
     end
+  endtask
+
+  // Pop of the head record with its completion
+  task automatic pop_head(input logic [7:0] status_in);
+    logic [7:0] status;
+    status = (status_in == WC_SUCCESS && head_error) ? WC_LOC_PROT_ERR : status_in;
+    release_head(1'b1);
     if (m.signaled || s.sig_all || status != WC_SUCCESS) begin
       cq_push               = 1'b1;
       cq_data.cqn           = s.scq;
@@ -139,6 +142,30 @@ module nr_rtx_loop
       tmr_data.code   = s.timeout;
       ns.ack_armed    = 1'b1;
     end
+  endtask
+
+  // RNR rewind: the NAKed message and every later one are released, and
+  // nr_req fetches them again from the saved SQ index and PSN.
+  task automatic rnr_rewind();
+    restart_push           = 1'b1;
+    restart_data.slot      = lp.slot;
+    restart_data.kind      = RESTART_REWIND;
+    restart_data.rec       = nr_rec_t'(s.head);
+    restart_data.wqe_index = m.wqe_index;
+    restart_data.psn       = m.first;
+    ns.rnr_wait            = 1'b1;
+    ns.rnr_woken           = 1'b0;
+    ns.dropping            = 1'b1;
+    ns.rnr_index           = m.wqe_index;
+    ns.restart_psn         = m.first;
+    ns.restart_pending     = 1'b0;
+    ns.window_wait         = 1'b0;
+    ns.una                 = m.first;
+    ns.sent_psn            = m.first - 1'b1;
+    ns.next_psn            = m.first;
+    loop_push              = 1'b1;
+    loop_data              = lp;
+    loop_data.mode         = LOOP_RNR_DROP;
   endtask
 
   // End of an acknowledge loop: partial acknowledge, then the end action
@@ -207,20 +234,20 @@ module nr_rtx_loop
     case (action)
       END_RESTART: begin
         if (s.list_valid) begin
-          restart_push          = 1'b1;
-          restart_data.slot     = lp.slot;
-          restart_data.kind     = RESTART_GO_BACK;
-          restart_data.rec      = nr_rec_t'(s.head);
+          restart_push           = 1'b1;
+          restart_data.slot      = lp.slot;
+          restart_data.kind      = RESTART_GO_BACK;
+          restart_data.rec       = nr_rec_t'(s.head);
           restart_data.wqe_index = '0;
-          restart_data.psn      = action_psn;
-          wake_push             = 1'b1;
-          wake_data.slot        = lp.slot;
-          wake_data.reason      = WAKE_RESTART;
-          ns.restart_pending    = 1'b1;
-          ns.restart_psn        = action_psn;
-          ns.recovery_psn       = s.next_psn;
-          ns.window_wait        = 1'b0;
-          count_up[CntRestarts] = 1'b1;
+          restart_data.psn       = action_psn;
+          wake_push              = 1'b1;
+          wake_data.slot         = lp.slot;
+          wake_data.reason       = WAKE_RESTART;
+          ns.restart_pending     = 1'b1;
+          ns.restart_psn         = action_psn;
+          ns.recovery_psn        = s.next_psn;
+          ns.window_wait         = 1'b0;
+          count_up[CntRestarts]  = 1'b1;
           if (s.rd_valid && s.rd_rec == s.head) begin
             ns.rd_epsn  = action_psn;
             ns.rd_fresh = 1'b0;
@@ -233,15 +260,14 @@ module nr_rtx_loop
         end
       end
       END_RNR: begin
-        tmr_push           = 1'b1;
-        tmr_data.slot      = lp.slot;
-        tmr_data.kind      = TMR_RNR;
-        tmr_data.cancel    = 1'b0;
-        tmr_data.code      = lp.status[4:0];
-        ns.rnr_wait        = 1'b1;
-        ns.restart_psn     = action_psn;
-        ns.restart_pending = 1'b0;
-        ns.ack_armed       = 1'b0;
+        tmr_push        = 1'b1;
+        tmr_data.slot   = lp.slot;
+        tmr_data.kind   = TMR_RNR;
+        tmr_data.cancel = 1'b0;
+        tmr_data.code   = lp.status[4:0];
+        if (s.list_valid) begin
+          rnr_rewind();
+        end
       end
       END_FATAL: begin
         if (s.list_valid) begin
@@ -266,11 +292,16 @@ module nr_rtx_loop
         uevent_data.qpn    = s.qpn;
         uevent_data.cqn    = s.scq;
         ns.exc_wait        = 1'b1;
-        ns.exc_kind        = exc;
+        ns.flush_status    = (exc == EXC_RNR) ? WC_RNR_RETRY_EXC_ERR : WC_RETRY_EXC_ERR;
         ns.restart_pending = 1'b0;
-        ns.ack_armed       = 1'b0;
-        if (s.ack_armed) begin
-          cancel_timer(TMR_ACK);
+        if (exc == EXC_RNR && s.list_valid) begin
+          // The drop pass cancels the ACK timer
+          rnr_rewind();
+        end else begin
+          ns.ack_armed = 1'b0;
+          if (s.ack_armed) begin
+            cancel_timer(TMR_ACK);
+          end
         end
       end
       default: begin
@@ -297,35 +328,35 @@ module nr_rtx_loop
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    ns             = s;
-    cq_push        = 1'b0;
-    cq_data        = '0;
-    wake_push      = 1'b0;
-    wake_data      = '0;
-    tmr_push       = 1'b0;
-    tmr_data       = '0;
-    restart_push   = 1'b0;
-    restart_data   = '0;
-    uevent_push    = 1'b0;
-    uevent_data    = '0;
-    loop_push      = 1'b0;
-    loop_data      = '0;
-    rec_free_push  = 1'b0;
-    rec_free_index = '0;
-    defer_push     = 1'b0;
-    release_push   = 1'b0;
-    release_rec    = '0;
-    release_count  = '0;
-    count_up       = '0;
+    ns            = s;
+    cq_push       = 1'b0;
+    cq_data       = '0;
+    wake_push     = 1'b0;
+    wake_data     = '0;
+    tmr_push      = 1'b0;
+    tmr_data      = '0;
+    restart_push  = 1'b0;
+    restart_data  = '0;
+    uevent_push   = 1'b0;
+    uevent_data   = '0;
+    loop_push     = 1'b0;
+    loop_data     = '0;
+    loop_continue = 1'b0;
+    loop_next     = '0;
+    defer_push    = 1'b0;
+    release_push  = 1'b0;
+    release_rec   = '0;
+    release_count = '0;
+    count_up      = '0;
 
     if (valid) begin
       case (lp.mode)
         LOOP_FLUSH_ACK: begin
           cancel_timer(TMR_ACK);
           ns.ack_armed = 1'b0;
-          loop_push    = 1'b1;
-          loop_data    = lp;
-          loop_data.mode = LOOP_FLUSH_RNR;
+          loop_continue    = 1'b1;
+          loop_next    = lp;
+          loop_next.mode = LOOP_FLUSH_RNR;
         end
         LOOP_FLUSH_RNR: begin
           cancel_timer(TMR_RNR);
@@ -333,34 +364,43 @@ module nr_rtx_loop
           ns.restart_pending = 1'b0;
           ns.exc_wait        = 1'b0;
           ns.halted          = 1'b0;
-          loop_push          = 1'b1;
-          loop_data          = lp;
-          loop_data.mode     = LOOP_FLUSH;
+          loop_continue      = 1'b1;
+          loop_next          = lp;
+          loop_next.mode     = LOOP_FLUSH;
         end
-        LOOP_FLUSH: begin
-          if (s.list_valid && s.place_pending == '0) begin
-            pop_head(
-                (s.exc_kind == EXC_RETRY) ? WC_RETRY_EXC_ERR :
-                     (s.exc_kind == EXC_RNR) ? WC_RNR_RETRY_EXC_ERR : WC_WR_FLUSH_ERR);
-            ns.exc_kind = EXC_NONE;
+        LOOP_FLUSH, LOOP_RNR_DROP: begin
+          // Records released by an RNR rewind complete through the flush
+          // records that nr_req fetches again, so they are dropped here.
+          if (lp.mode == LOOP_RNR_DROP && s.ack_armed) begin
+            cancel_timer(TMR_ACK);
+            ns.ack_armed = 1'b0;
+          end
+          if (s.list_valid && s.place_pending == '0 && (lp.mode == LOOP_FLUSH || !s.flushing)) begin
+            if (s.dropping) begin
+              release_head(1'b0);
+            end else begin
+              pop_head((s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR);
+              ns.flush_status = WC_SUCCESS;
+            end
             if (s.head != s.tail) begin
-              loop_push = 1'b1;
-              loop_data = lp;
+              loop_continue = 1'b1;
+              loop_next = lp;
             end
           end
           if (!ns.list_valid) begin
             ns.rd_valid    = 1'b0;
             ns.rd_out      = '0;
             ns.credit_wait = 1'b0;
+            ns.dropping    = 1'b0;
           end
         end
         default: begin
           if (head_poppable && !s.flushing) begin
             pop_head(WC_SUCCESS);
             ns.una             = m.last + 1'b1;
-            loop_push          = 1'b1;
-            loop_data          = lp;
-            loop_data.progress = 1'b1;
+            loop_continue      = 1'b1;
+            loop_next          = lp;
+            loop_next.progress = 1'b1;
           end else begin
             loop_end();
           end
@@ -374,10 +414,11 @@ module nr_rtx_loop
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   pop_from_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_free_push || defer_push |-> valid && s.list_valid)
+      release_push || defer_push |-> valid && s.list_valid)
   else $error("nr_rtx_loop record retired from an empty list");
 
   restart_with_records :
@@ -385,7 +426,10 @@ module nr_rtx_loop
   else $error("nr_rtx_loop restart with no record outstanding");
 
   una_only_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> psn_ge(ns.una, s.una))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && !(restart_push && restart_data.kind == RESTART_REWIND) |-> psn_ge(
+      ns.una, s.una
+  ))
   else $error("nr_rtx_loop oldest unacknowledged PSN moved back");
   // verilator lint_on SYNCASYNCNET
 `endif
