@@ -153,19 +153,24 @@ Property                      Statement
 ``msix_after_response``       The tracked CQ's vector is requested on ``msix_*`` only while
                               a write response has returned for one of its CQEs that found
                               it armed, and one request is allowed per such response
+``event_kind``                Every event on ``uevent_*`` is an overrun or a CQE write error
 ``overrun_event_once``        An overrun event for the tracked CQ is offered only while the
                               model owes one, and the model never owes two
 ``overrun_event_offered``     An owed overrun event is offered on ``uevent_*`` from the
                               second cycle after the CQE that overran
-``command_status``            A create or destroy response for the tracked CQ comes only in
-                              the cycle after the command was accepted, with the status of
-                              the command table
+``error_event_owed``          A CQE write error event for the tracked CQ is offered only
+                              while a write to its ring has returned an error response whose
+                              event has not yet been taken
+``command_status``            A create, destroy or query response for the tracked CQ comes
+                              only in the cycle after the command was accepted, with the
+                              status of the command table
 ============================  ==============================================================
 
 The cover task checks that the proof depth reaches the events that the
 properties are about. Its statements are the tracked CQE's write request and
-data beat, a beat with the owner bit clear, a tracked MSI-X request taken and
-an overrun event taken.
+data beat, a beat with the owner bit clear, a tracked MSI-X request taken, an
+overrun event taken and a CQE write error event taken. Write responses carry
+an error flag chosen freely at every response.
 
 2.5 nr_mpt
 ----------
@@ -233,8 +238,8 @@ up to the stated number of cycles from reset and says nothing beyond it.
 ====================  =================  ==================  ========  ========
 Task                  Engine             Mode and depth      Result    Time (s)
 ====================  =================  ==================  ========  ========
-nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      69
-nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      76
+nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      83
+nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      364
 nr_fifo, Depth 1      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 2      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 3      abc pdr            unbounded           Pass      1
@@ -258,14 +263,18 @@ the script. The cover task still fails because it never reaches an answer to
 a marked request, so ``make formal`` exits non-zero. Before the fix,
 ``no_translation_after_dereg`` holds for all 14 cycles but is never reached (section
 4.4). The cover tasks reach their events at the following cycles: ``nr_cq``
-token request and beat 6, overrun 8, owner bit clear 10, MSI-X 11, ``nr_mpt``
-completed ``DEREG_MR`` 12, ``nr_tmr`` expiry 12 and expiry after a re-arm 13.
+token request and beat 7, overrun 9, owner bit clear 11, MSI-X and write
+error event 12, ``nr_mpt`` completed ``DEREG_MR`` 12, ``nr_tmr`` expiry 12 and
+expiry after a re-arm 13. The ``nr_cq`` rows come from a later run of its two
+tasks alone, after the query command, the CQE write error event and the
+reset gating of its readies were added. Its events come one cycle later than
+before, because the unit opens its ports one cycle after reset.
 
 The whole script, proofs and Verilator runs together, took 535 s. Run time
 depends on the load of the machine. With every core busy the
 ``nr_cq`` proof took 430 s at a depth of 14 cycles, so it was cut to 13,
-which still includes cycle 11, the first at which a tracked MSI-X request can
-be taken.
+which still includes cycle 12, the first at which a tracked MSI-X request or
+write error event can be taken.
 
 Every harness builds in Verilator with ``--assert``. The ``nr_fifo``,
 ``nr_skid``, ``nr_rr_arb`` and ``nr_cq`` harnesses run 200,000 random cycles

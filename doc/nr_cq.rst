@@ -20,7 +20,9 @@ alternates on each wrap. A CQ whose producer index would pass its consumer
 index plus its size enters the error state, sends ``UEV_CQ_OVERRUN`` to
 ``nr_cmd`` and drops every later CQE. An armed CQ is disarmed by its next CQE,
 and its vector is requested on ``msix_*`` after the write response of that
-CQE returns.
+CQE returns. A CQE write whose response is an error sends ``UEV_CQE_WR_ERR``
+with the CQN to ``nr_cmd``, which raises the CQ error event. The CQ itself
+stays usable.
 
 2 Interface
 ===========
@@ -30,11 +32,11 @@ The unit has the following ports besides ``clk`` and ``rst_n``.
 =====================  =====  ==========================================================
 Port                   Dir    Use
 =====================  =====  ==========================================================
-``cq_cmd``             in     Create, destroy and doorbell (consumer index, arm)
-``cq_cmd_rsp``         out    Status of create and destroy, no ready
+``cq_cmd``             in     Create, destroy, query and doorbell (consumer index, arm)
+``cq_cmd_rsp``         out    Status of create, destroy and query, no ready
 ``cq_req``             in     CQEs from ``nr_rtx`` and ``nr_rsp``, with the CQN
 ``cqe_wr_*``           out    CQE writes (client ``DMA_WR_CQE``)
-``uevent``             out    CQ overrun toward ``nr_cmd``
+``uevent``             out    CQ overrun and CQE write error toward ``nr_cmd``
 ``ev_msix``            in     Async event vector from ``nr_cmd``
 ``msix_*``             out    MSI-X requests of the block
 ``counters``           out    Counter words 40 to 43
@@ -51,9 +53,16 @@ Create      ``BAD_PARAM`` for a CQN beyond the table, a log2 size above 15 or a
 Destroy     ``BAD_PARAM`` for a CQN beyond the table, ``BAD_RESOURCE`` for a CQ
             that does not exist, otherwise the CQ is marked invalid. CQE writes
             already queued still complete
+Query       ``BAD_PARAM`` for a CQN beyond the table, ``BAD_RESOURCE`` for a CQ
+            that does not exist, otherwise ``OK``. Nothing changes. ``nr_cmd``
+            uses it to check the CQs of ``CREATE_QP``
 Doorbell    Sets the consumer index and, with ``arm``, arms the CQ. Ignored for a
             CQ that does not exist. No response
 ==========  ======================================================================
+
+``cq_cmd_ready``, ``ev_msix_ready`` and ``cq_req_ready`` are low in reset and
+rise one cycle after it. ``msix_valid`` is also gated by the reset level, so
+it is low in reset even before the first clock edge.
 
 The counters are assigned as follows.
 
@@ -81,27 +90,63 @@ write response of that tag returns. The MSI-X port takes the async event
 vector from ``nr_cmd`` first and CQ vectors after it, and holds each request
 in a register until ``msix_ready``.
 
+The CQN of each tag is written into a 256 x 10 ``nr_ram_1r1w`` when the CQE
+is accepted. A write error response sets the tag's bit in a 256-bit error
+map and leaves the tag counted as outstanding, so the tag is not reused and
+the map cannot overflow. The lowest set bit is taken, its CQN read from the
+RAM, and the ``UEV_CQE_WR_ERR`` event formed. An overrun event goes first on
+``uevent``. While an error event is formed or waits, no CQE starts, so no
+overrun can arise behind it and the event at the port never changes before
+``nr_cmd`` takes it. The error bit and the tag are released when the event
+is taken. An armed CQ's vector is still requested after an error response,
+because the response has returned.
+
 4 Rates and conflict stalls
 ===========================
 
 The context RAM allows one operation every two cycles, so CQEs are written at
-up to one every two cycles. A new CQE waits:
+up to one every two cycles. The rates needed by the performance targets of
+the requirements are compared with it below. The needed rates follow from
+the targets, and the unit rate from the structure above. Neither has been
+measured at the top level.
+
+=========================================  =====================  =====================
+Case                                       CQEs needed            Unit rate
+=========================================  =====================  =====================
+64-byte RDMA Writes, one packet every 3    At most one every 3    One every 2 cycles
+cycles, every WR signaled                  cycles per engine
+RDMA Write at PMTU 4096, 64 QPs            At most one per 65     One every 2 cycles
+                                           cycles
+=========================================  =====================  =====================
+
+Commands and doorbells take the same two cycles. With every WR signaled, the
+unit keeps one cycle in six for them at the rate of the first row. A write
+response latency of up to 756 cycles is covered by the 252 CQE writes that
+may be outstanding at one CQE every 3 cycles.
+
+A new CQE waits:
 
 * while a command or doorbell is waiting, because they go first;
 * while the write queue holds three entries or 252 CQE writes await their
-  response;
+  response (failed writes whose event has not been taken count as waiting);
 * while an overrun event has not been taken by ``nr_cmd``;
+* while a CQE write error event is formed or waits for ``nr_cmd``;
 * while four MSI-X requests are owed (parked, queued or at the port).
 
 5 Verification
 ==============
 
 The unit has no testbench of its own and is exercised by the top-level tests.
-No run of it is recorded here.
+The SymbiYosys harness of the formal document (section ``nr_cq``) covers the
+query command and the write error event. Both of its tasks pass at a depth
+of 13 cycles (``make formal``, run here with the ``nr_cq.sby`` tasks alone),
+and the cover task reaches a taken write error event at step 12.
 
 6 Not built
 ===========
 
-* A CQE write that ends with an error response is not reported.
 * Destroying a CQ does not wait for its CQE writes already queued.
+* Tags are reused in order, so an error bit is safe only while write
+  responses return in request order, as they do for the single write ID of
+  ``DMA_WR_CQE``.
 * Timing at 400 MHz has not been checked.

@@ -536,7 +536,8 @@ package nr_pkg;
     CMD_BAD_MASK      = 8'd3,
     CMD_BAD_PARAM     = 8'd4,
     CMD_BUSY          = 8'd5,
-    CMD_BAD_RESOURCE  = 8'd6
+    CMD_BAD_RESOURCE  = 8'd6,
+    CMD_HOST_ERROR    = 8'd7
   } nr_cmd_status_e;
 
   localparam int unsigned MAILBOX_WORDS = 32;
@@ -548,7 +549,8 @@ package nr_pkg;
     EV_SQ_DRAINED   = 4'd3,
     EV_CQ_ERROR     = 4'd4,
     EV_CMD_DONE     = 4'd5,
-    EV_PATH_MIG_ERR = 4'd6
+    EV_PATH_MIG_ERR = 4'd6,
+    EV_FLUSH_DONE   = 4'd7
   } nr_event_e;
 
   // ---------------------------------------------------------------------------
@@ -1185,7 +1187,8 @@ package nr_pkg;
   typedef enum logic [1:0] {
     CQCMD_CREATE  = 2'd0,
     CQCMD_DESTROY = 2'd1,
-    CQCMD_DOORBELL = 2'd2
+    CQCMD_DOORBELL = 2'd2,
+    CQCMD_QUERY    = 2'd3
   } nr_cq_cmd_op_e;
 
   typedef struct packed {
@@ -1209,7 +1212,8 @@ package nr_pkg;
     UEV_RETRY_EXC   = 3'd1,
     UEV_SQ_DRAINED  = 3'd2,
     UEV_CQ_OVERRUN  = 3'd3,
-    UEV_FLUSH_DONE  = 3'd4
+    UEV_FLUSH_DONE  = 3'd4,
+    UEV_CQE_WR_ERR  = 3'd5
   } nr_uevent_e;
 
   typedef struct packed {

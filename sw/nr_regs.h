@@ -83,7 +83,8 @@ enum nr_cmd_status {
   NR_CMD_BAD_MASK     = 3,
   NR_CMD_BAD_PARAM    = 4,
   NR_CMD_BUSY         = 5,
-  NR_CMD_BAD_RESOURCE = 6
+  NR_CMD_BAD_RESOURCE = 6,
+  NR_CMD_HOST_ERROR   = 7
 };
 
 enum nr_qp_state {
@@ -139,7 +140,8 @@ enum nr_event {
   NR_EV_SQ_DRAINED   = 3,
   NR_EV_CQ_ERROR     = 4,
   NR_EV_CMD_DONE     = 5,
-  NR_EV_PATH_MIG_ERR = 6
+  NR_EV_PATH_MIG_ERR = 6,
+  NR_EV_FLUSH_DONE   = 7
 };
 
 /* -----------------------------------------------------------------------------

@@ -173,6 +173,7 @@ module nr_cq_formal
   // write went to the tracked CQ for a CQE that found it armed.
   logic [TAG_W-1:0] tag_q         [TagDepth];
   logic             tag_armed_q   [TagDepth];
+  logic             tag_tracked_q [TagDepth];
   logic [      2:0] tag_head_q;
   logic [      2:0] tag_tail_q;
   logic [      3:0] tag_count_q;
@@ -198,6 +199,7 @@ module nr_cq_formal
       if (req_fire) begin
         tag_q[tag_tail_q]       <= cqe_wr_req.tag;
         tag_armed_q[tag_tail_q] <= in_region && request_armed;
+        tag_tracked_q[tag_tail_q] <= in_region;
         tag_tail_q              <= tag_tail_q + 1'b1;
       end
       if (cqe_wr_done_valid) begin
@@ -320,7 +322,7 @@ module nr_cq_formal
           CQCMD_CREATE: begin
             rsp_status_q <= !create_ok ? CMD_BAD_PARAM : model_valid_q ? CMD_BAD_RESOURCE : CMD_OK;
           end
-          CQCMD_DESTROY: begin
+          CQCMD_DESTROY, CQCMD_QUERY: begin
             rsp_status_q <= tracked_q >= CqnWidth'(Cfg.num_cqs) ? CMD_BAD_PARAM
                 : !model_valid_q ? CMD_BAD_RESOURCE : CMD_OK;
           end
@@ -415,23 +417,32 @@ module nr_cq_formal
   logic [3:0] msix_owed_q;
   logic [1:0] overrun_owed_q;
   logic       overrun_aged_q;
+  logic [3:0] error_owed_q;
   logic       vector_done;
   logic       vector_taken;
   logic       uevent_tracked;
+  logic       overrun_tracked;
+  logic       error_tracked;
+  logic       error_done;
 
   assign vector_done = cqe_wr_done_valid && tag_armed_q[tag_head_q];
   assign vector_taken = msix_valid && msix_ready && msix_vector == cq_vector(tracked_q);
   assign uevent_tracked = uevent_valid && uevent.cqn == 16'(tracked_q);
+  assign overrun_tracked = uevent_tracked && uevent.kind == UEV_CQ_OVERRUN;
+  assign error_tracked = uevent_tracked && uevent.kind == UEV_CQE_WR_ERR;
+  assign error_done = cqe_wr_done_valid && cqe_wr_done.error && tag_tracked_q[tag_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msix_owed_q    <= '0;
       overrun_owed_q <= '0;
       overrun_aged_q <= 1'b0;
+      error_owed_q   <= '0;
     end else begin
       msix_owed_q <= msix_owed_q + 4'(vector_done) - 4'(vector_taken);
-      overrun_owed_q <= overrun_owed_q + 2'(model_overruns) - 2'(uevent_tracked && uevent_ready);
-      overrun_aged_q <= overrun_owed_q != '0 && !(uevent_tracked && uevent_ready);
+      overrun_owed_q <= overrun_owed_q + 2'(model_overruns) - 2'(overrun_tracked && uevent_ready);
+      overrun_aged_q <= overrun_owed_q != '0 && !(overrun_tracked && uevent_ready);
+      error_owed_q <= error_owed_q + 4'(error_done) - 4'(error_tracked && uevent_ready);
     end
   end
 
@@ -463,9 +474,11 @@ module nr_cq_formal
               && cqe_wr_data.last));
       msix_after_response :
       assert (!(msix_valid && msix_vector == cq_vector(tracked_q)) || msix_owed_q != '0);
-      overrun_event_once :
-      assert (!uevent_tracked || (overrun_owed_q == 2'd1 && uevent.kind == UEV_CQ_OVERRUN));
-      overrun_event_offered : assert (!overrun_aged_q || uevent_tracked);
+      event_kind :
+      assert (!uevent_valid || uevent.kind == UEV_CQ_OVERRUN || uevent.kind == UEV_CQE_WR_ERR);
+      overrun_event_once : assert (!overrun_tracked || overrun_owed_q == 2'd1);
+      overrun_event_offered : assert (!overrun_aged_q || overrun_tracked);
+      error_event_owed : assert (!error_tracked || error_owed_q != '0);
       command_status :
       assert (!(cq_cmd_rsp_valid && cq_cmd_rsp.cqn == 16'(tracked_q))
           || (rsp_owed_q && cq_cmd_rsp.status == rsp_status_q));
@@ -479,7 +492,8 @@ module nr_cq_formal
       reach_token_beat : cover (token_beat);
       reach_owner_clear : cover (token_beat && !token_cqe_q.flags[CQE_FLAG_OWNER]);
       reach_msix : cover (vector_taken);
-      reach_overrun : cover (uevent_tracked && uevent_ready);
+      reach_overrun : cover (overrun_tracked && uevent_ready);
+      reach_write_error : cover (error_tracked && uevent_ready);
     end
   end
 `else
@@ -507,11 +521,15 @@ module nr_cq_formal
   assert property (@(posedge clk) disable iff (!rst_n) msix_valid && msix_vector == cq_vector(
       tracked_q
   ) |-> msix_owed_q != '0);
-  overrun_event_once :
+  event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uevent_tracked |-> overrun_owed_q == 2'd1 && uevent.kind == UEV_CQ_OVERRUN);
+      uevent_valid |-> uevent.kind == UEV_CQ_OVERRUN || uevent.kind == UEV_CQE_WR_ERR);
+  overrun_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_tracked |-> overrun_owed_q == 2'd1);
   overrun_event_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) overrun_aged_q |-> uevent_tracked);
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_aged_q |-> overrun_tracked);
+  error_event_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) error_tracked |-> error_owed_q != '0);
   command_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_cmd_rsp_valid && cq_cmd_rsp.cqn == 16'(tracked_q)
@@ -527,7 +545,9 @@ module nr_cq_formal
   reach_msix :
   cover property (@(posedge clk) disable iff (!rst_n) vector_taken);
   reach_overrun :
-  cover property (@(posedge clk) disable iff (!rst_n) uevent_tracked && uevent_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) overrun_tracked && uevent_ready);
+  reach_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) error_tracked && uevent_ready);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -34,12 +34,9 @@ module nr_cq
     input  logic            cqe_wr_data_ready,
     output nr_dma_wr_data_t cqe_wr_data,
     input  logic            cqe_wr_done_valid,
-    // A failed CQE write has no one to report to beyond the host error itself
-    /* verilator lint_off UNUSEDSIGNAL */
     input  nr_dma_wr_done_t cqe_wr_done,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // CQ overrun to nr_cmd
+    // CQ overrun and CQE write errors to nr_cmd
     output logic       uevent_valid,
     input  logic       uevent_ready,
     output nr_uevent_t uevent,
@@ -96,6 +93,14 @@ module nr_cq
   localparam int unsigned CntEvents = 2;
   localparam int unsigned CntDropped = 3;
 
+  // Ports open one cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // ---------------------------------------------------------------------------
   // Source selection
   // ---------------------------------------------------------------------------
@@ -115,6 +120,8 @@ module nr_cq
   cq_req_t                          stage_req;
   logic                             overrun_pending;
   logic                             event_room;
+  logic                             error_hold;
+  logic                             error_taken;
 
   nr_rr_arb #(
       .Width(NUM_CQ_SRC)
@@ -127,10 +134,10 @@ module nr_cq
       .grant_index(source_index)
   );
 
-  assign start_cmd = cq_cmd_valid && !stage_busy;
-  assign start_cqe = !cq_cmd_valid && !stage_busy && (|cq_req_valid) && write_queue_ready
-      && !overrun_pending && event_room;
-  assign cq_cmd_ready = !stage_busy;
+  assign start_cmd = live_q && cq_cmd_valid && !stage_busy;
+  assign start_cqe = live_q && !cq_cmd_valid && !stage_busy && (|cq_req_valid) && write_queue_ready
+      && !overrun_pending && event_room && !error_hold;
+  assign cq_cmd_ready = live_q && !stage_busy;
   assign cq_req_ready = start_cqe ? source_grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,6 +276,14 @@ module nr_cq
               write_back    = 1'b1;
             end
           end
+          CQCMD_QUERY: begin
+            cmd_rsp_fire = 1'b1;
+            if (!stage_cqn_ok) begin
+              cmd_status = CMD_BAD_PARAM;
+            end else if (!stage_valid) begin
+              cmd_status = CMD_BAD_RESOURCE;
+            end
+          end
           default: begin
             cmd_rsp_fire = 1'b1;
             cmd_status   = CMD_BAD_OPCODE;
@@ -335,6 +350,7 @@ module nr_cq
   // ---------------------------------------------------------------------------
 
   nr_uevent_t overrun_event;
+  logic       error_shown_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,13 +361,10 @@ module nr_cq
       overrun_event      <= '0;
       overrun_event.kind <= UEV_CQ_OVERRUN;
       overrun_event.cqn  <= stage_req.cqn;
-    end else if (uevent_ready) begin
+    end else if (uevent_ready && !error_shown_q) begin
       overrun_pending <= 1'b0;
     end
   end
-
-  assign uevent_valid = overrun_pending;
-  assign uevent       = overrun_event;
 
   // ---------------------------------------------------------------------------
   // CQE writes
@@ -464,7 +477,9 @@ module nr_cq
           outstanding
       ))'(cqe_accept) - ($bits(
           outstanding
-      ))'(cqe_wr_done_valid);
+      ))'(cqe_wr_done_valid && !cqe_wr_done.error) - ($bits(
+          outstanding
+      ))'(error_taken);
     end
   end
 
@@ -507,13 +522,92 @@ module nr_cq
   );
 
   // ---------------------------------------------------------------------------
+  // CQE write errors
+  // ---------------------------------------------------------------------------
+
+  // A failed CQE write keeps its tag, and stays counted as outstanding, until
+  // its CQ error event has been taken, so a bit per tag never overflows. The
+  // CQN of each tag sits in a small RAM read when the event is formed.
+  logic [OutstandingMax-1:0] error_tags_q;
+  logic [       TAG_W-1:0] error_tag;
+  logic                    error_pick;
+  logic                    error_read_q;
+  logic [       TAG_W-1:0] error_tag_q;
+  logic [        CqnW-1:0] error_cqn;
+  logic                    error_ready_q;
+  nr_uevent_t              error_event_q;
+  logic                    write_failed;
+
+  assign write_failed = cqe_wr_done_valid && cqe_wr_done.error;
+
+  always_comb begin
+    error_tag = '0;
+    for (int tag = OutstandingMax - 1; tag >= 0; tag--) begin
+      if (error_tags_q[tag]) error_tag = TAG_W'(tag);
+    end
+  end
+
+  nr_ram_1r1w #(
+      .Depth(OutstandingMax),
+      .Width(CqnW)
+  ) u_tag_cqn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (cqe_accept),
+      .waddr(next_tag),
+      .wdata(stage_cqn),
+      .re   (error_pick),
+      .raddr(error_tag),
+      .rdata(error_cqn)
+  );
+
+  // One error is formed at a time. Its event is shown only once no overrun
+  // is pending or on its way, and CQEs stop starting while it is formed, so
+  // the event at the port never changes before it is taken.
+  assign error_pick  = (error_tags_q != '0) && !error_read_q && !error_ready_q;
+  assign error_hold  = error_pick || error_read_q || error_ready_q;
+  assign error_taken = error_shown_q && uevent_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_tags_q  <= '0;
+      error_read_q  <= 1'b0;
+      error_tag_q   <= '0;
+      error_ready_q <= 1'b0;
+      error_shown_q <= 1'b0;
+      error_event_q <= '0;
+    end else begin
+      if (write_failed) error_tags_q[cqe_wr_done.tag] <= 1'b1;
+      if (error_taken) error_tags_q[error_tag_q] <= 1'b0;
+      error_read_q <= error_pick;
+      if (error_pick) error_tag_q <= error_tag;
+      if (error_read_q) begin
+        error_ready_q      <= 1'b1;
+        error_event_q      <= '0;
+        error_event_q.kind <= UEV_CQE_WR_ERR;
+        error_event_q.cqn  <= 16'(error_cqn);
+      end else if (error_taken) begin
+        error_ready_q <= 1'b0;
+      end
+      if (error_taken) begin
+        error_shown_q <= 1'b0;
+      end else if (error_ready_q && !overrun_pending && !raise_overrun && stage_op != OP_CQE) begin
+        error_shown_q <= 1'b1;
+      end
+    end
+  end
+
+  assign uevent_valid = overrun_pending || error_shown_q;
+  assign uevent       = error_shown_q ? error_event_q : overrun_event;
+
+  // ---------------------------------------------------------------------------
   // MSI-X arbitration
   // ---------------------------------------------------------------------------
 
   // Async events first, then CQ vectors. The request is held in a register
   // until the fabric takes it.
 
-  assign ev_msix_ready = !msix_busy;
+  assign ev_msix_ready = live_q && !msix_busy;
   assign vector_pop    = !msix_busy && !ev_msix_valid && vector_out_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -534,7 +628,9 @@ module nr_cq
     end
   end
 
-  assign msix_valid  = msix_busy;
+  // The request is gated by the reset level so that it is low in reset even
+  // before the first clock edge
+  assign msix_valid  = rst_n && msix_busy;
   assign msix_vector = msix_held;
 
   // ---------------------------------------------------------------------------
@@ -559,8 +655,8 @@ module nr_cq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset is asynchronous; the properties below are sampled on clk only.
+  // verilator lint_off SYNCASYNCNET
 
   a_wr_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -601,6 +697,32 @@ module nr_cq
 
   a_done_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) cqe_wr_done_valid |-> outstanding != 0);
+
+  // A tag is not reused while its write error is waiting for its event
+  a_error_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_accept |-> !error_tags_q[next_tag]);
+
+  a_error_event_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    error_shown_q && !uevent_ready |=> error_shown_q && !overrun_pending);
+
+  // A reset already low when simulation starts gives the flops no edge, so
+  // the internal handshakes are checked from the second edge of reset
+  // This flag watches the reset itself, so it starts from a declared value
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+  /* verilator lint_on PROCASSINIT */
+
+  no_msix_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !msix_valid)
+  else $error("nr_cq MSI-X request in reset");
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !cq_cmd_ready && !ev_msix_ready
+    && (cq_req_ready == '0) && !uevent_valid && !cqe_wr_req_valid)
+  else $error("nr_cq port active in reset");
 
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(start_cmd && start_cqe));
