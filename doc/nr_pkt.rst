@@ -88,8 +88,7 @@ the first beat passes the shifter, so it never waits on the payload.
 
 A fetch queue, written when a descriptor is taken, pulls each packet's payload
 beats from its lane into a four-beat staging queue. The assembler starts a
-frame when its header is built and three of its payload beats (or all of them,
-if fewer) are staged. It then produces one beat per cycle. Payload beats are
+frame by the rule of section 2.4 and then produces one beat per cycle. Payload beats are
 shifted into place behind the header by a two-stage shifter, bytes past
 ``pay_len`` are zeroed to form the pad, and the header bytes are merged in.
 
@@ -106,6 +105,63 @@ The whole assembly pipeline moves on the registered ready of the output skid
 buffer, so ``m_axis_tx_tready`` reaches no wide enable. From an idle unit the
 first beat of a frame leaves 15 cycles after its descriptor is offered.
 
+2.4 Frames without gaps
+-----------------------
+
+The MAC has no underrun recovery, so ``m_axis_tx_tvalid`` must stay high
+from the first beat of a frame to its last. A frame therefore starts only when
+its header is built, the first three of its payload beats (or all of them, if
+fewer) are staged, and either every payload beat is staged or the lane
+promises the rest at one beat per cycle. Each payload lane gives that promise
+on a signal of its own.
+
+======================  ===========  ==============================================
+Signal                  Lane         Driven by
+======================  ===========  ==============================================
+``tx_rtx_data_whole``   1            Retransmission lane of ``nr_req``
+``tx_rsp_data_whole``   2            Response lane of ``nr_rdat``
+``tx_req_data_whole``   3            Request lane of ``nr_req`` (TX payload buffer)
+======================  ===========  ==============================================
+
+A lane raises its signal only while every remaining beat of the packet at
+the head of its data port is held in the lane's buffer and the lane will
+present ``data_valid`` in every cycle in which ``data_ready`` is high, until
+that packet's last beat has been taken. The signal stays high until then. A
+lane whose buffer shares one RAM port between writes and reads must give the
+reads priority while such a packet is being taken, because ``nr_pkt`` keeps
+``data_ready`` high for the whole packet unless the MAC itself stalls. The
+staged beats cover the one-cycle latency of the staging queue, so a lane that
+keeps the promise never leaves the assembler without a beat.
+``lane_kept_pace`` names the lane that breaks it, a few cycles before the gap
+would reach the MAC, and ``tvalid_held_in_frame`` checks the MAC port itself.
+
+2.5 Rates
+---------
+
+The header build takes one descriptor per cycle while fewer than two
+packets wait for the assembler and no more than eight beats are owed. A
+header is ready five cycles after its descriptor is taken, and the next
+descriptor is taken one cycle after the assembler starts a frame. With two
+packets waiting, the header build therefore sustains one frame every three
+cycles, and frames of three or more beats follow each other without a gap.
+The rates needed by the performance targets of the requirements are compared
+with it below. They are derived from the pipeline above and have not been
+measured.
+
+==========================================  =====================  ====================
+Case                                        Frames needed          Unit rate
+==========================================  =====================  ====================
+64-byte RDMA Writes, one packet every 3     One 3-beat frame       One frame every 3
+cycles                                      every 3 cycles         cycles, no slack
+RDMA Write at PMTU 4096                     One 65-beat frame      One beat per cycle,
+                                            every 65 cycles        frames back to back
+ACKs and one-beat frames                    Not specified          One every 3 cycles
+==========================================  =====================  ====================
+
+The first row has no slack: one extra cycle of header latency, or a slice
+operation on the path slice RAM in the cycle of a lookup, costs a cycle of the
+three.
+
 3. Receive path
 ===============
 
@@ -113,7 +169,9 @@ first beat of a frame leaves 15 cycles after its descriptor is offered.
 ---------------------
 
 ``s_axis_rx_tready`` is a flop that goes high one cycle after reset and stays
-high. The first beat gives the layout (tag, EtherType) and the IP length, from
+high. It and ``m_axis_tx_tvalid`` are also gated by the reset level, so both
+are low in reset even before the first clock edge, and the first frame beat
+can be taken at the fourth clock edge after ``rst_n`` rises. The first beat gives the layout (tag, EtherType) and the IP length, from
 which the end of the packet is known before its last beat. The header is
 parsed from the first two beats over three stages. Each frame leaves three
 records, in frame order: the parsed header, the end-of-frame result (bad
@@ -293,9 +351,14 @@ combinational loop. The unit has not yet been run inside ``nr_top``.
 9. Limits
 =========
 
-* ``m_axis_tx_tvalid`` stays high through a frame only while its lane delivers
-  payload beats no more than three beats behind the assembler. A longer gap in
-  a lane's data opens a gap in the frame, which an assertion reports.
+* ``m_axis_tx_tvalid`` stays high through a frame only while its lane keeps
+  the promise of section 2.4. In ``nr_top`` the three promise signals are
+  tied high today. The request and retransmission lanes of ``nr_req`` keep
+  it, because they offer a packet only once its payload is in the TX payload
+  buffer and their reads go ahead of writes. The response lane of
+  ``nr_rdat`` delivers two beats every three cycles from its two-entry
+  output queue, so a response longer than about nine beats breaks it, which
+  ``lane_kept_pace`` reports.
 * A row held for a long time blocks the head when it comes round, and frames
   with payload are dropped for space until the head steps past it.
 * IPv4 options, IPv6 extension headers and fragments are not accepted.

@@ -38,6 +38,7 @@ module nr_pkt
     input  logic     tx_rtx_data_valid,
     output logic     tx_rtx_data_ready,
     input  nr_beat_t tx_rtx_data,
+    input  logic     tx_rtx_data_whole,
 
     // Response lane
     input  logic     tx_rsp_desc_valid,
@@ -46,6 +47,7 @@ module nr_pkt
     input  logic     tx_rsp_data_valid,
     output logic     tx_rsp_data_ready,
     input  nr_beat_t tx_rsp_data,
+    input  logic     tx_rsp_data_whole,
 
     // Request lane
     input  logic     tx_req_desc_valid,
@@ -54,6 +56,7 @@ module nr_pkt
     input  logic     tx_req_data_valid,
     output logic     tx_req_data_ready,
     input  nr_beat_t tx_req_data,
+    input  logic     tx_req_data_whole,
 
     // Frames to the MAC
     output logic [ DATA_W-1:0] m_axis_tx_tdata,
@@ -194,11 +197,12 @@ module nr_pkt
   logic     [3:0] desc_ready;
   tx_desc_t [3:0] desc;
   logic     [3:0] data_valid;
-  // verilator lint_off UNUSEDSIGNAL
   // Lane 0 carries ACK and NAK descriptors only, so it is never asked for data
+  // verilator lint_off UNUSEDSIGNAL
   logic     [3:0] data_ready;
   // verilator lint_on UNUSEDSIGNAL
   nr_beat_t [3:0] data;
+  logic     [3:0] data_whole;
   logic           fetch_valid;
   logic     [1:0] fetch_lane;
   logic     [6:0] fetch_beats;
@@ -209,6 +213,14 @@ module nr_pkt
   logic           frame_sent;
   logic     [1:0] frame_lane;
 
+  // The MAC stream handshakes are gated by the reset level, so they are
+  // quiet in reset even before the first clock edge
+  logic tx_tvalid;
+  logic rx_tready;
+
+  assign m_axis_tx_tvalid = rst_n && tx_tvalid;
+  assign s_axis_rx_tready = rst_n && rx_tready;
+
   assign desc_valid = {tx_req_desc_valid, tx_rsp_desc_valid, tx_rtx_desc_valid, tx_ack_desc_valid};
   assign desc = {tx_req_desc, tx_rsp_desc, tx_rtx_desc, tx_ack_desc};
   assign tx_ack_desc_ready = desc_ready[0];
@@ -218,6 +230,7 @@ module nr_pkt
 
   assign data_valid = {tx_req_data_valid, tx_rsp_data_valid, tx_rtx_data_valid, 1'b0};
   assign data = {tx_req_data, tx_rsp_data, tx_rtx_data, nr_beat_t'(0)};
+  assign data_whole = {tx_req_data_whole, tx_rsp_data_whole, tx_rtx_data_whole, 1'b0};
   assign tx_rtx_data_ready = data_ready[1];
   assign tx_rsp_data_ready = data_ready[2];
   assign tx_req_data_ready = data_ready[3];
@@ -262,6 +275,7 @@ module nr_pkt
       .data_valid        (data_valid),
       .data_ready        (data_ready),
       .data              (data),
+      .data_whole        (data_whole),
       .hdr_valid         (hdr_valid),
       .hdr_pop           (hdr_pop),
       .hdr               (hdr),
@@ -269,7 +283,7 @@ module nr_pkt
       .m_axis_tx_tdata   (m_axis_tx_tdata),
       .m_axis_tx_tkeep   (m_axis_tx_tkeep),
       .m_axis_tx_tlast   (m_axis_tx_tlast),
-      .m_axis_tx_tvalid  (m_axis_tx_tvalid),
+      .m_axis_tx_tvalid  (tx_tvalid),
       .m_axis_tx_tready  (m_axis_tx_tready),
       .frame_sent        (frame_sent),
       .frame_lane        (frame_lane)
@@ -324,7 +338,7 @@ module nr_pkt
       .s_axis_rx_tlast (s_axis_rx_tlast),
       .s_axis_rx_tuser (s_axis_rx_tuser),
       .s_axis_rx_tvalid(s_axis_rx_tvalid),
-      .s_axis_rx_tready(s_axis_rx_tready),
+      .s_axis_rx_tready(rx_tready),
       .store_valid     (store_valid),
       .store_sop       (store_sop),
       .store_last      (store_last),
@@ -452,12 +466,22 @@ module nr_pkt
     $error("nr_pkt counter block too small");
   end
 
-  // Checked from the second edge of reset: a reset already low when
-  // simulation starts gives the flops no edge before the first clock.
+  // A reset already low when simulation starts gives the flops no edge, so
+  // the internal descriptor valid is checked from the second edge of reset
+  // This flag watches the reset itself, so it starts from a declared value
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+  /* verilator lint_on PROCASSINIT */
+
   no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axis_rx_tready && !m_axis_tx_tvalid
-    && !rx_valid)
-  else $error("nr_pkt port active in reset");
+  assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready && !m_axis_tx_tvalid)
+  else $error("nr_pkt MAC port active in reset");
+
+  no_descriptor_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !rx_valid)
+  else $error("nr_pkt descriptor offered in reset");
   // verilator lint_on SYNCASYNCNET
 `endif
 

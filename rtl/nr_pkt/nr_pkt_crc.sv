@@ -244,6 +244,8 @@ module nr_pkt_crc
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Lint reports the reset sampled by these assertions as a synchronous use
+  // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
   tail_only_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_last |-> in_tail_bytes == '0)

@@ -12,8 +12,8 @@ module nr_pkt_rx_parse
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the local MAC is used here
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t                               csr,
     // verilator lint_on UNUSEDSIGNAL
     input logic    [Cfg.num_gids-1:0][15:0][7:0] gid,
@@ -109,8 +109,8 @@ module nr_pkt_rx_parse
   // Stage F: frame layout from the first beat
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
   // Only the EtherTypes and the IP length fields are read at the first beat
+  // verilator lint_off UNUSEDSIGNAL
   pair_bytes_t        in_bytes;
   // verilator lint_on UNUSEDSIGNAL
   logic               sop_vlan;
@@ -260,8 +260,8 @@ module nr_pkt_rx_parse
   // ---------------------------------------------------------------------------
 
   logic    [IPV6_HDR_LEN-1:0][7:0] ip_bytes;
-  // verilator lint_off UNUSEDSIGNAL
   // The UDP source port and checksum are not checked
+  // verilator lint_off UNUSEDSIGNAL
   logic    [            47:0][7:0] transport_bytes;
   // verilator lint_on UNUSEDSIGNAL
   logic    [            15:0][7:0] src_ip;

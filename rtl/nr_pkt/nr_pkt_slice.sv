@@ -22,8 +22,8 @@ module nr_pkt_slice
     // Transmit lookup, data the next cycle
     input  logic     lookup_valid,
     output logic     lookup_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // A reduced build indexes fewer slots than the slot number can name
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_slot_t lookup_slot,
     // verilator lint_on UNUSEDSIGNAL
     output nr_path_t lookup_path,
@@ -67,9 +67,9 @@ module nr_pkt_slice
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
-  // verilator lint_off UNUSEDSIGNAL
   // FILL and MODIFY carry the whole image, and the slice keeps the path
   // line and three attributes of it.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_t entry_from(nr_qpc_t qpc);
     entry_t entry;
     entry.migrated    = qpc.attr.path_mig_state == 8'(MIG_MIGRATED);
@@ -92,8 +92,8 @@ module nr_pkt_slice
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // verilator lint_off UNUSEDSIGNAL
   // The QPNs and migration flag of an entry are not part of the path line
+  // verilator lint_off UNUSEDSIGNAL
   function automatic nr_path_t path_from(entry_t entry);
     nr_path_t path;
     path             = '0;
@@ -168,8 +168,8 @@ module nr_pkt_slice
   logic                   write_back_q;
   logic                   yield_q;
   logic                   op_takes_ram;
-  // verilator lint_off UNUSEDSIGNAL
   // The held operation is read for its merge fields and slot only
+  // verilator lint_off UNUSEDSIGNAL
   op_t                    pending_q;
   // verilator lint_on UNUSEDSIGNAL
   logic                   read_rsp_q;

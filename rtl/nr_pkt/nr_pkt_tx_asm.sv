@@ -20,6 +20,7 @@ module nr_pkt_tx_asm
     input  logic     [3:0] data_valid,
     output logic     [3:0] data_ready,
     input  nr_beat_t [3:0] data,
+    input  logic     [3:0] data_whole,
 
     // Built headers
     input  logic          hdr_valid,
@@ -164,8 +165,8 @@ module nr_pkt_tx_asm
   // output skid buffer, so that the MAC's tready reaches no wide enable.
   logic                  advance;
   logic                  active_q;
-  // verilator lint_off UNUSEDSIGNAL
   // The beat estimate in a header is for the arbiter only
+  // verilator lint_off UNUSEDSIGNAL
   tx_hdr_t               entry_q;
   // verilator lint_on UNUSEDSIGNAL
   logic    [        6:0] beat_q;
@@ -189,14 +190,18 @@ module nr_pkt_tx_asm
   assign at_last = beat_q == entry_q.last_beat;
   assign stage_pop = produce && need_pay;
 
-  // A frame starts only when its first beats are staged, so that a short
-  // gap in the lane's data does not open a gap in the frame. The threshold
-  // is one short of the queue depth because a beat is usually arriving in
-  // the same cycle, and waiting for it would cost a cycle per frame.
+  // Start rule. A frame starts once its first beats are staged and the rest
+  // are either staged too or promised by the lane at one per cycle, because
+  // the MAC cannot take a gap inside a frame. The staged threshold is one
+  // short of the queue depth: a beat usually arrives in the same cycle, and
+  // waiting for it would cost a cycle per frame.
+  logic all_staged;
+
   assign stage_after = 3'(stage_count) - 3'(stage_pop);
   assign next_need = (hdr.pay_beats < 7'(StartBeats)) ? hdr.pay_beats : 7'(StartBeats);
+  assign all_staged = hdr.pay_beats <= 7'(stage_after);
   assign load        = advance && hdr_valid && (!active_q || (produce && at_last)) &&
-      7'(stage_after) >= next_need;
+      7'(stage_after) >= next_need && (all_staged || data_whole[hdr.lane]);
   assign hdr_pop = load;
 
   always_comb begin
@@ -442,8 +447,8 @@ module nr_pkt_tx_asm
   // ICRC insertion and output
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
   // The controls for the earlier stages ride along to the end unused
+  // verilator lint_off UNUSEDSIGNAL
   side_t            tail_side;
   // verilator lint_on UNUSEDSIGNAL
   logic      [31:0] icrc_q;
@@ -525,6 +530,12 @@ module nr_pkt_tx_asm
   tvalid_held_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) in_frame_q |-> m_axis_tx_tvalid)
   else $error("nr_pkt_tx_asm tvalid dropped inside a frame");
+
+  // The lane that broke its promise of one beat per cycle is named here,
+  // a few stages before the gap reaches the MAC
+  lane_kept_pace :
+  assert property (@(posedge clk) disable iff (!rst_n) !(advance && need_pay && !stage_valid))
+  else $error("nr_pkt_tx_asm lane %0d payload late inside a frame", entry_q.lane);
 
   tx_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

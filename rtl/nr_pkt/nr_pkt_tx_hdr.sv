@@ -13,8 +13,8 @@ module nr_pkt_tx_hdr
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the local MAC is used here
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t csr,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -291,12 +291,13 @@ module nr_pkt_tx_hdr
   end
 
   logic                 s4_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
   // The slot and the path fields kept for other units are not sent
+  // verilator lint_off UNUSEDSIGNAL
   tx_desc_t             s4_desc_q;
   // verilator lint_on UNUSEDSIGNAL
   logic     [ 1:0]      s4_lane_q;
   logic     [ 7:0]      s4_estimate_q;
+  // The last stage reads the path fields that go into the header bytes only
   // verilator lint_off UNUSEDSIGNAL
   nr_path_t             s4_path_q;
   // verilator lint_on UNUSEDSIGNAL
