@@ -73,11 +73,35 @@ frame, which is dropped and counted.
 
 While ``rst_n`` is low, and until the logic behind a port has left reset, that
 port accepts no transfer: every ``ready`` output is low and no ``valid``
-output is high. ``rst_n`` is synchronized inside the block by two flops.
-Outputs reach their reset values as soon as ``rst_n`` falls. The internal
-reset ends at the second rising edge of ``clk`` after ``rst_n`` rises, and the
-``ready`` outputs rise at the third. Reset ends with that third edge: a
-transfer offered in the cycle after it is accepted on every port.
+output is high, whatever the initial state of the registers. Outputs reach
+these values as soon as ``rst_n`` falls. ``rst_n`` is synchronized inside the
+block by two flops, so its release is seen on the following clock edges.
+
+The edges in the table below are the rising edges of ``clk`` after ``rst_n``
+rises, counted from 1.
+
+=====  ==================================================================
+Edge   Event
+=====  ==================================================================
+1      First synchronizer flop set
+2      Internal reset released
+3      Every ``ready`` output that is high when idle rises after this edge
+4      First edge at which any port can transfer
+=====  ==================================================================
+
+A transfer whose ``valid`` is high at edge 4, or at any later edge while the
+port is idle, is accepted at that edge. This holds on every port and for
+each AXI4-Lite channel on its own, so a write address and its write data
+offered together before edge 4 are both taken at edge 4. A master port of
+the block raises no ``valid`` before edge 4. ``s_axis_rx_tready`` is high from
+edge 4 on.
+
+A simulation that starts with ``rst_n`` already low gives the registers no
+reset edge, so a register may keep its initial value until the first rising
+edge of ``clk``. The port handshakes of ``s_axil_*``, ``s_axis_rx_*``,
+``m_axis_tx_*`` and ``msix_*`` are gated by the reset level and are quiet
+from time zero. ``m_axi_*`` and the internal handshakes are checked from the
+second rising edge of ``clk`` with ``rst_n`` low.
 
 Reset clears every register, table, counter, queue, cached context and key
 table entry. Host memory is not touched. A reset in the middle of traffic
@@ -202,9 +226,12 @@ Code   Name                  Meaning
                              ranges given in sections 4.2 and 4.3)
 5      ``BUSY``              The QP's cache set has no way free of in-flight work. Retry later
 6      ``BAD_RESOURCE``      The QP, CQ or key does not exist, or already exists on create
+7      ``HOST_ERROR``        A host memory write of the command got an error response
 =====  ====================  =================================================================
 
-A command that fails changes nothing.
+A command that fails changes nothing, except that a ``MODIFY_QP`` whose
+alternate path write fails leaves the QP without an alternate path loaded
+(section 4.3).
 
 4.2 Arguments
 -------------
@@ -217,10 +244,14 @@ log2 depth in [3:0], SQ log2 stride in 64-byte units in [7:4], RQ log2 depth
 in [11:8], RQ log2 stride in [15:12], and in [16] the flag that signals every
 send WR. Words 4 and 5 are the SQ base, words 6 and 7 the RQ base. The SQ
 stride must hold 48 bytes plus 16 per SGE (64 bytes for one SGE, 512 bytes
-for 16), and the RQ stride 16 bytes plus 16 per SGE. The engine clears the
-QP's Read/Atomic ring in host memory before it returns the result. A log2
-stride above 3 or a CQN of 1,024 or more returns ``BAD_PARAM``. The CQs are
-not checked for existence.
+for 16), and the RQ stride 16 bytes plus 16 per SGE. A log2 stride above 3
+or a CQN of 1,024 or more returns ``BAD_PARAM``. The engine then checks, in
+this order, that the QP does not exist (``BAD_RESOURCE``), that the send CQ
+and then the receive CQ exist (``BAD_RESOURCE``), clears the QP's Read/Atomic
+ring in host memory (``HOST_ERROR`` when the write gets an error response)
+and creates the QP (``BUSY`` when its cache set has no free way). The ring is
+cleared before the QP is created, so a failed ``CREATE_QP`` leaves no QP
+behind. Destroying a CQ does not check the QPs that name it.
 
 ``MODIFY_QP`` (2) changes state and attributes. Word 0 is the QPN and word 1
 the attribute mask (section 4.3). Word 2 holds the new state in [7:0], path
@@ -305,8 +336,12 @@ A ``MODIFY_QP`` is checked in the following order, and the first failure gives
 the status: the QPN range (``BAD_PARAM``), the QP's existence
 (``BAD_RESOURCE``), a busy cache set (``BUSY``), the transition, including a
 state code above 6 (``BAD_STATE``), the mask (``BAD_MASK``), ``CUR_STATE``
-(``BAD_STATE``) and the attribute ranges (``BAD_PARAM``). The alternate path
-is written to the host image only after the state change has been accepted.
+(``BAD_STATE``) and the attribute ranges (``BAD_PARAM``). With ``ALT_PATH``,
+the alternate path is then written to the host image, and the state and
+attributes change only after that write has its response. If the write gets
+an error response, the command returns ``HOST_ERROR``, the state and
+attributes are unchanged, and the QP has no alternate path loaded, because
+the host copy can no longer be trusted.
 
 A move to SQ Error or Error stops new packets for the QP at once, cancels its
 timers, and completes every posted send WR, fetched or not, with
@@ -536,13 +571,16 @@ average.
 
 Async events queue in a 16-entry FIFO read through ``EVENT``. The event types
 are QP error (1), path migrated (2), SQ drained (3), CQ error (4), command
-done (5) and path migration failed (6). When an event enters an empty FIFO
+done (5), path migration failed (6) and flush done (7). When an event enters an empty FIFO
 the engine requests ``EVENT_VECTOR``. An event that finds the FIFO full is
 dropped and counted in ``COUNTERS[52]``. MSI-X requests of CQs and of the
 event FIFO share ``msix_*``, and each request is held until ``msix_ready``.
 
 The event word holds the QPN for the QP events, the CQN for CQ error, and
-bits 23:0 of the command result for command done. A QP error is raised for
+bits 23:0 of the command result for command done. CQ error is raised for a
+CQ overrun and for every CQE write that gets an error response. Flush done
+is raised when a unit reports that the flush of a QP after its move to SQ
+Error or Error has completed the WRs it found. A QP error is raised for
 every move of a QP to Error, whether by ``MODIFY_QP`` or after a unit reports
 an error. Errors reported by units are executed as internal commands ahead of
 the next submitted command. One that finds the QP's cache set busy is retried
@@ -648,6 +686,12 @@ RNR retry count exhausted                    Migration if Armed, else ``RNR_RETR
 Host memory error response                   The owning WR completes with ``LOC_QP_OP_ERR``
                                              (requester) or the QP moves to Error (responder)
 CQ overrun                                   CQ to error, ``CQ_ERROR`` event, CQEs dropped
+CQE write error response                     ``CQ_ERROR`` event with the CQN. The CQ stays
+                                             usable and its producer index counts the lost
+                                             CQE. An armed CQ still requests its vector
+Ring clear error response on ``CREATE_QP``   ``HOST_ERROR``, the QP is not created
+Alternate path write error response on       ``HOST_ERROR``, state and attributes unchanged,
+``MODIFY_QP``                                no alternate path loaded
 Event FIFO full                              Event dropped, counted
 Command queue full                           Submit ignored, ``STATUS[0]`` set
 ===========================================  ========================================================

@@ -23,10 +23,12 @@ commands wait in the queue.
 A ``MODIFY_QP`` first sends ``CTXCMD_QUERY`` to learn the current state, checks
 the transition, mask, ``CUR_STATE`` and attribute ranges of the interface
 specification (section 4.3), and then sends ``CTXCMD_MODIFY`` with the mask.
-Only the fields under the mask are meaningful in the image it sends. The
-alternate path is written into the host image (byte 128, one 64-byte write)
-after ``nr_ctx`` has accepted the modify, so a refused command changes
-nothing.
+Only the fields under the mask are meaningful in the image it sends. With
+``ALT_PATH``, the alternate path is written into the host image (byte 128,
+one 64-byte write) after the checks and before ``CTXCMD_MODIFY``, so a write
+that gets an error response returns ``HOST_ERROR`` with the QP unchanged,
+apart from its alternate path, which the map then counts as not loaded.
+``CREATE_QP`` likewise clears the Read/Atomic ring before ``CTXCMD_CREATE``.
 
 2 Interface
 ===========
@@ -45,8 +47,8 @@ Port                  Dir    Use
 ``rq_db``             out    RQ doorbells to ``nr_ctx``
 ``ctx_cmd``           out    ``CTXCMD_CREATE``, ``QUERY``, ``MODIFY`` and ``DESTROY``
 ``ctx_cmd_rsp``       in     Status, slot and queried image
-``cq_cmd``            out    CQ create and destroy, and CQ doorbells
-``cq_cmd_rsp``        in     Status of CQ create and destroy
+``cq_cmd``            out    CQ create, destroy and query, and CQ doorbells
+``cq_cmd_rsp``        in     Status of CQ create, destroy and query
 ``mr_cmd``            out    Key table writes for ``REG_MR`` and ``DEREG_MR``
 ``mr_done``           in     Completion of a key command, with an error flag
 ``dma_rd_*``          out    Read of the alternate path line (client ``DMA_RD_CMD``)
@@ -56,10 +58,27 @@ Port                  Dir    Use
 ====================  =====  ==============================================================
 
 All ready outputs are low while ``rst_n`` is low. The register port readies
-rise one cycle after reset ends.
+rise one cycle after reset ends, so the first transfer on ``s_axil_*`` is at
+the fourth clock edge after the block's ``rst_n`` rises, on each channel
+independently. The register port handshakes are also gated by the reset
+level, so they are low in reset even before the first clock edge.
 
 3 Structure
 ===========
+
+The unit is split into the following modules.
+
+=====================  ===================================================================
+Module                 Function
+=====================  ===================================================================
+``nr_cmd``             Register port, registers, command, result and event queues
+``nr_cmd_doorbell``    SQ, RQ and CQ doorbell queues and the shared CQ command port
+``nr_cmd_exec``        Job selection and the sequencer of each command and unit event
+``nr_cmd_decode``      Argument ranges, transition table, mask and attribute checks, and
+                       the images sent to ``nr_ctx``, ``nr_cq`` and ``nr_mpt``
+``nr_cmd_map``         QP map RAM, its sweep after reset and its read-modify-write
+``nr_cmd_host``        Alternate path read, ring clear and alternate path writes
+=====================  ===================================================================
 
 3.1 Register port
 -----------------
@@ -109,11 +128,15 @@ command, as the following table gives.
 ================  ==========================================================================
 Command           Steps after the map check
 ================  ==========================================================================
-CREATE_QP         ``CTXCMD_CREATE`` with the initial image (attributes from the mailbox,
-                  state Reset, path zero), map write, 256-byte write of zeros at image
-                  byte 256, wait for the write response
-MODIFY_QP         ``CTXCMD_QUERY``, checks in two cycles, ``CTXCMD_MODIFY``, map write,
-                  with ``ALT_PATH`` a 64-byte write at image byte 128 and its response
+CREATE_QP         ``CQCMD_QUERY`` of the send CQ and then of the receive CQ
+                  (``BAD_RESOURCE`` unless both answer ``OK``), 256-byte write of zeros
+                  at image byte 256 and its response (``HOST_ERROR`` on an error
+                  response), ``CTXCMD_CREATE`` with the initial image (attributes from
+                  the mailbox, state Reset, path zero), map write
+MODIFY_QP         ``CTXCMD_QUERY``, checks in two cycles, with ``ALT_PATH`` a 64-byte
+                  write at image byte 128 and its response (``HOST_ERROR`` and a map
+                  write that clears the alternate path bit on an error response),
+                  ``CTXCMD_MODIFY``, map write
 QUERY_QP          ``CTXCMD_QUERY`` into ``QUERY_DATA``, and with an alternate path loaded
                   a 64-byte read of image byte 128 into bytes 128 to 191
 DESTROY_QP        ``CTXCMD_DESTROY``, map write
@@ -134,7 +157,10 @@ migration state is Armed, in which case the alternate path is read from the
 host image and sent as the primary path under ``ATTR_AV``, ``ATTR_PKEY_INDEX``,
 ``ATTR_TIMEOUT`` and ``ATTR_PATH_MIG_STATE`` with state Migrated, and the map
 marks the alternate path as no longer loaded. ``UEV_SQ_DRAINED`` and
-``UEV_CQ_OVERRUN`` only raise their events, and ``UEV_FLUSH_DONE`` is dropped.
+``UEV_CQ_OVERRUN`` only raise their events (SQ drained and CQ error).
+``UEV_CQE_WR_ERR`` raises CQ error with its CQN, and ``UEV_FLUSH_DONE`` raises
+flush done with its QPN. The events owed by a job are pushed in the order of
+their event codes, which is the order in which one job raises them.
 An event whose QP meets a busy set is put back into the unit event queue. It
 is picked again no earlier than 64 cycles later, and a waiting submitted
 command goes first.
@@ -216,12 +242,17 @@ attribute on SQ Error to RTS, a wrong ring offset) were both caught. The unit
 lints clean with Verilator ``-Wall`` and slang, elaborates in Yosys without
 latches or loops, and elaborates in the full top with slang.
 
+That bench was not run again after the split into the modules of section 3,
+the host write error statuses, the CQ existence check of ``CREATE_QP`` and the
+flush done event. Those were run only through the top-level tests
+``reset_idle``, ``reset_mid_traffic`` and ``reset_first_cycle`` (seed 1), in
+which every QP is created on existing CQs and no host write fails. No test yet
+creates a QP on a missing CQ, makes a ring clear or an alternate path write
+fail, or raises ``UEV_FLUSH_DONE``.
+
 7 Not built
 ===========
 
-* A host write error on the ring clear or the alternate path write is not
-  reported, because no command status names it. The command returns ``OK``.
-* CQ existence is not checked by ``CREATE_QP``.
 * The unit event queue holds eight entries. Units that raise more events at
   once wait on ``uevent_ready``, and a unit whose slice port depends on that
   wait could stall the executor's own ``nr_ctx`` command.

@@ -6,7 +6,11 @@ rtl/common/nr_rr_arb.sv
 rtl/common/nr_rst_sync.sv
 rtl/common/nr_ram_sp.sv
 rtl/common/nr_ram_1r1w.sv
+rtl/nr_cmd/nr_cmd_decode.sv
+rtl/nr_cmd/nr_cmd_host.sv
+rtl/nr_cmd/nr_cmd_map.sv
 rtl/nr_cmd/nr_cmd_exec.sv
+rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
 rtl/nr_ctx/nr_ctx_fetch.sv

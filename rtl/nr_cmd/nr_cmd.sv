@@ -110,7 +110,6 @@ module nr_cmd
   // ---------------------------------------------------------------------------
 
   localparam int unsigned JobWords = 25;
-  localparam int unsigned DoorbellDepth = 4;
   localparam int unsigned UeventDepth = 8;
   localparam int unsigned CmdDepth = Cfg.cmd_depth;
   localparam int unsigned CmdPtrW = $clog2(CmdDepth);
@@ -125,17 +124,13 @@ module nr_cmd
   } cmd_entry_t;
 
   typedef struct packed {
-    logic [CQN_W-1:0] cqn;
-    nr_idx_t          ci;
-    logic             arm;
-  } cq_db_t;
-
-  typedef struct packed {
     nr_event_e   kind;
     logic [23:0] id;
   } event_t;
 
-  // Ports open one cycle after reset
+  // Ports open one cycle after reset. The port handshakes are also gated
+  // by the reset level, so they are quiet in reset even before the first
+  // clock edge.
   logic live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,9 +152,9 @@ module nr_cmd
   logic                  write_ready;
   logic                  write_go;
 
-  assign s_axil_awready = live_q && !aw_held_q;
-  assign s_axil_wready  = live_q && !w_held_q;
-  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_awready = rst_n && live_q && !aw_held_q;
+  assign s_axil_wready  = rst_n && live_q && !w_held_q;
+  assign s_axil_bvalid  = rst_n && bvalid_q;
   assign s_axil_bresp   = 2'b00;
   assign write_go       = aw_held_q && w_held_q && !bvalid_q && write_ready;
 
@@ -345,112 +340,37 @@ module nr_cmd
   );
 
   // ---------------------------------------------------------------------------
-  // Doorbells
+  // Doorbells and the CQ command port
   // ---------------------------------------------------------------------------
 
-  logic                                    sq_db_push_ready;
-  logic                                    rq_db_push_ready;
-  logic                                    cq_db_push_ready;
-  nr_sq_db_t                               db_word;
-  cq_db_t                                  cq_db_in;
-  logic                                    cq_db_valid;
-  logic                                    cq_db_pop;
-  cq_db_t                                  cq_db_out;
-  // Doorbell queue occupancy is not needed beyond push_ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(DoorbellDepth+1)-1:0] sq_db_count;
-  logic      [$clog2(DoorbellDepth+1)-1:0] rq_db_count;
-  logic      [$clog2(DoorbellDepth+1)-1:0] cq_db_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A doorbell write waits only for room in its own queue
-  assign write_ready = !(wr_sq_db && !sq_db_push_ready) && !(wr_rq_db && !rq_db_push_ready)
-      && !(wr_cq_db && !cq_db_push_ready);
-
-  assign db_word.qpn = w_data_q[15:0];
-  assign db_word.pi = w_data_q[31:16];
-  assign cq_db_in.cqn = w_data_q[16+:CQN_W];
-  assign cq_db_in.ci = w_data_q[15:0];
-  assign cq_db_in.arm = w_data_q[31];
-
-  nr_fifo #(
-      .T    (nr_sq_db_t),
-      .Depth(DoorbellDepth)
-  ) u_sq_db (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(write_go && wr_sq_db),
-      .push_ready(sq_db_push_ready),
-      .push_data (db_word),
-      .pop_valid (sq_db_valid),
-      .pop_ready (sq_db_ready),
-      .pop_data  (sq_db),
-      .count     (sq_db_count)
-  );
-
-  nr_fifo #(
-      .T    (nr_sq_db_t),
-      .Depth(DoorbellDepth)
-  ) u_rq_db (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(write_go && wr_rq_db),
-      .push_ready(rq_db_push_ready),
-      .push_data (db_word),
-      .pop_valid (rq_db_valid),
-      .pop_ready (rq_db_ready),
-      .pop_data  (rq_db),
-      .count     (rq_db_count)
-  );
-
-  nr_fifo #(
-      .T    (cq_db_t),
-      .Depth(DoorbellDepth)
-  ) u_cq_db (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(write_go && wr_cq_db),
-      .push_ready(cq_db_push_ready),
-      .push_data (cq_db_in),
-      .pop_valid (cq_db_valid),
-      .pop_ready (cq_db_pop),
-      .pop_data  (cq_db_out),
-      .count     (cq_db_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // CQ command port
-  // ---------------------------------------------------------------------------
-
-  // Commands go ahead of doorbells, except that a doorbell already on the
-  // port stays there until nr_cq takes it.
   logic    exec_cq_valid;
   logic    exec_cq_ready;
   cq_cmd_t exec_cq;
-  logic    hold_db_q;
-  logic    select_exec;
 
-  assign select_exec   = exec_cq_valid && !hold_db_q;
-  assign cq_cmd_valid  = select_exec || cq_db_valid;
-  assign exec_cq_ready = select_exec && cq_cmd_ready;
-  assign cq_db_pop     = cq_db_valid && !select_exec && cq_cmd_ready;
-
-  always_comb begin
-    if (select_exec) begin
-      cq_cmd = exec_cq;
-    end else begin
-      cq_cmd     = '0;
-      cq_cmd.op  = CQCMD_DOORBELL;
-      cq_cmd.cqn = 16'(cq_db_out.cqn);
-      cq_cmd.ci  = cq_db_out.ci;
-      cq_cmd.arm = cq_db_out.arm;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_db_q <= 1'b0;
-    else hold_db_q <= cq_db_valid && !select_exec && !cq_cmd_ready;
-  end
+  nr_cmd_doorbell #(
+      .cq_cmd_t(cq_cmd_t)
+  ) u_doorbell (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write        (write_go),
+      .write_sq     (wr_sq_db),
+      .write_rq     (wr_rq_db),
+      .write_cq     (wr_cq_db),
+      .write_data   (w_data_q),
+      .write_ready  (write_ready),
+      .sq_db_valid  (sq_db_valid),
+      .sq_db_ready  (sq_db_ready),
+      .sq_db        (sq_db),
+      .rq_db_valid  (rq_db_valid),
+      .rq_db_ready  (rq_db_ready),
+      .rq_db        (rq_db),
+      .exec_cq_valid(exec_cq_valid),
+      .exec_cq_ready(exec_cq_ready),
+      .exec_cq      (exec_cq),
+      .cq_cmd_valid (cq_cmd_valid),
+      .cq_cmd_ready (cq_cmd_ready),
+      .cq_cmd       (cq_cmd)
+  );
 
   // ---------------------------------------------------------------------------
   // Unit events
@@ -659,8 +579,8 @@ module nr_cmd
   logic                  rd_event;
   logic                  rd_result;
 
-  assign s_axil_arready = live_q && !ar_held_q && !rvalid_q;
-  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_arready = rst_n && live_q && !ar_held_q && !rvalid_q;
+  assign s_axil_rvalid = rst_n && rvalid_q;
   assign s_axil_rdata = rdata_q;
   assign s_axil_rresp = 2'b00;
 
@@ -731,8 +651,8 @@ module nr_cmd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   bvalid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
@@ -744,13 +664,6 @@ module nr_cmd
       s_axil_rdata
   ))
   else $error("nr_cmd read data changed under stall");
-
-  cq_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cq_cmd_valid && !cq_cmd_ready |=> cq_cmd_valid && $stable(
-      cq_cmd
-  ))
-  else $error("nr_cmd CQ command changed under stall");
 
   msix_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -777,10 +690,6 @@ module nr_cmd
   assert property (@(posedge clk) disable iff (!rst_n) cmd_count_q <= CmdCountW'(CmdDepth))
   else $error("nr_cmd command count above depth");
 
-  doorbell_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_go |-> !(wr_sq_db && !sq_db_push_ready) && !(wr_cq_db && !cq_db_push_ready))
-  else $error("nr_cmd doorbell written into a full queue");
   // verilator lint_on SYNCASYNCNET
 `endif
 

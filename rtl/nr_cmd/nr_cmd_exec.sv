@@ -43,8 +43,7 @@ module nr_cmd_exec
 
     output nr_qpc_t query_data,
 
-    // Answers carry more than the executor needs (slot, CQN, key, tags). A
-    // failed image write has no command status to report it.
+    // Answers carry more than the executor needs (slot, CQN, key, tags)
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Context commands
@@ -90,75 +89,24 @@ module nr_cmd_exec
   // Types and constants
   // ---------------------------------------------------------------------------
 
-  // Two bits per QP in the map (exists, alternate path loaded)
-  localparam int unsigned QpsPerRow = 32;
-  localparam int unsigned MapRows = Cfg.num_qps / QpsPerRow;
-  localparam int unsigned MapRowW = $clog2(MapRows);
-  localparam int unsigned MapWidth = 2 * QpsPerRow;
-  localparam int unsigned RingBeats = CTX_BYTES / 64;
-  localparam int unsigned BeatW = $clog2(RingBeats + 1);
-  localparam int unsigned PortBit = 5;
-  localparam int unsigned MaxRdAtomic = 16;
-  localparam int unsigned RateCodes = 64;
-  localparam int unsigned TimeoutCodes = 32;
-  localparam int unsigned MaxCqLogSize = 15;
-  localparam int unsigned MaxLogStride = 3;
-  localparam int unsigned MaxRetry = 7;
   localparam int unsigned RetryDelay = 64;
   localparam int unsigned RetryW = $clog2(RetryDelay);
   localparam logic [8:0] AltPathOffset = 9'd128;
   localparam logic [8:0] RingOffset = 9'(CTX_RING_OFFSET);
 
-  // Mailbox words of CREATE_QP
-  localparam int unsigned WordPd = 1;
-  localparam int unsigned WordCqs = 2;
-  localparam int unsigned WordSizes = 3;
-  localparam int unsigned WordSqBase = 4;
-  localparam int unsigned WordRqBase = 6;
-
-  // Mailbox words of CREATE_CQ and of the key commands
-  localparam int unsigned WordCqn = 0;
-  localparam int unsigned WordCqLogSize = 1;
-  localparam int unsigned WordCqVector = 2;
-  localparam int unsigned WordCqBase = 3;
-  localparam int unsigned WordKey = 0;
-  localparam int unsigned WordMrPd = 1;
-  localparam int unsigned WordMrFlags = 2;
-  localparam int unsigned WordBaseVa = 3;
-  localparam int unsigned WordLength = 5;
-  localparam int unsigned WordPtBase = 7;
-
-  // Mailbox words of MODIFY_QP
+  // Mailbox words that the executor rewrites for a migration or an error
   localparam int unsigned WordQpn = 0;
   localparam int unsigned WordMask = 1;
-  localparam int unsigned WordScalars = 2;
-  localparam int unsigned WordDestQpn = 3;
-  localparam int unsigned WordSqPsn = 4;
-  localparam int unsigned WordRqPsn = 5;
   localparam int unsigned WordLimits = 6;
   localparam int unsigned WordPath = 7;
-  localparam int unsigned WordAltPath = 16;
   localparam int unsigned PathWords = 9;
-  localparam int unsigned PathPad = $bits(nr_path_t) - 32 * PathWords;
+  localparam int unsigned MigStateLsb = 24;
 
   localparam nr_attr_mask_t MaskState = nr_attr_mask_t'(1) << ATTR_STATE;
-  localparam nr_attr_mask_t MaskCur = nr_attr_mask_t'(1) << ATTR_CUR_STATE;
-  localparam nr_attr_mask_t MaskAccess = nr_attr_mask_t'(1) << ATTR_ACCESS_FLAGS;
   localparam nr_attr_mask_t MaskPkey = nr_attr_mask_t'(1) << ATTR_PKEY_INDEX;
-  localparam nr_attr_mask_t MaskPort = nr_attr_mask_t'(1) << PortBit;
   localparam nr_attr_mask_t MaskAv = nr_attr_mask_t'(1) << ATTR_AV;
-  localparam nr_attr_mask_t MaskMtu = nr_attr_mask_t'(1) << ATTR_PATH_MTU;
   localparam nr_attr_mask_t MaskTimeout = nr_attr_mask_t'(1) << ATTR_TIMEOUT;
-  localparam nr_attr_mask_t MaskRetry = nr_attr_mask_t'(1) << ATTR_RETRY_CNT;
-  localparam nr_attr_mask_t MaskRnrRetry = nr_attr_mask_t'(1) << ATTR_RNR_RETRY;
-  localparam nr_attr_mask_t MaskRqPsn = nr_attr_mask_t'(1) << ATTR_RQ_PSN;
-  localparam nr_attr_mask_t MaskMaxRd = nr_attr_mask_t'(1) << ATTR_MAX_QP_RD_ATOMIC;
-  localparam nr_attr_mask_t MaskAlt = nr_attr_mask_t'(1) << ATTR_ALT_PATH;
-  localparam nr_attr_mask_t MaskMinRnr = nr_attr_mask_t'(1) << ATTR_MIN_RNR_TIMER;
-  localparam nr_attr_mask_t MaskSqPsn = nr_attr_mask_t'(1) << ATTR_SQ_PSN;
-  localparam nr_attr_mask_t MaskMaxDest = nr_attr_mask_t'(1) << ATTR_MAX_DEST_RD_ATOMIC;
   localparam nr_attr_mask_t MaskMig = nr_attr_mask_t'(1) << ATTR_PATH_MIG_STATE;
-  localparam nr_attr_mask_t MaskDestQpn = nr_attr_mask_t'(1) << ATTR_DEST_QPN;
   localparam nr_attr_mask_t MaskMigrate = MaskAv | MaskPkey | MaskTimeout | MaskMig;
 
   typedef enum logic [4:0] {
@@ -184,54 +132,10 @@ module nr_cmd_exec
     ST_FINISH
   } state_e;
 
-  typedef struct packed {
-    logic [14:0] reserved;
-    logic        sig_all;
-    logic [3:0]  rq_log_stride;
-    logic [3:0]  rq_log_depth;
-    logic [3:0]  sq_log_stride;
-    logic [3:0]  sq_log_depth;
-  } sizes_word_t;
-
-  typedef struct packed {
-    logic [15:0] rcq;
-    logic [15:0] scq;
-  } cqs_word_t;
-
-  typedef struct packed {
-    logic [2:0] cur_state;
-    logic [4:0] min_rnr_timer;
-    logic [3:0] rnr_retry;
-    logic [3:0] retry_cnt;
-    logic [7:0] pmtu;
-    logic [7:0] state;
-  } scalars_word_t;
-
-  typedef struct packed {
-    logic [5:0] reserved;
-    logic [1:0] mig_state;
-    logic [7:0] access;
-    logic [7:0] max_dest_rd_atomic;
-    logic [7:0] max_rd_atomic;
-  } limits_word_t;
-
-  typedef struct packed {
-    logic [21:0] reserved;
-    logic [1:0] page_size;
-    logic [3:0] reserved_access;
-    logic [3:0] access;
-  } mr_flags_word_t;
-
-  // Events owed by the job, pushed one per cycle in this order
-  typedef enum int unsigned {
-    PEND_QP_ERROR = 0,
-    PEND_MIG_ERR  = 1,
-    PEND_PATH_MIG = 2,
-    PEND_DRAINED  = 3,
-    PEND_CQ_ERROR = 4,
-    PEND_CMD_DONE = 5,
-    PEND_KINDS    = 6
-  } pend_e;
+  // Events owed by the job, one bit per event code, pushed one per cycle in
+  // code order. Events that one job can owe together come out in the order
+  // the job raised them.
+  localparam int unsigned PendKinds = 1 << $bits(nr_event_e);
 
   // ---------------------------------------------------------------------------
   // Job registers
@@ -250,21 +154,16 @@ module nr_cmd_exec
   nr_qp_state_e                          new_state_q;
   nr_cmd_status_e                        status_q;
   logic                                  result_owed_q;
-  logic           [PEND_KINDS-1:0]       pend_q;
+  logic           [ PendKinds-1:0]       pend_q;
   logic                                  sw_turn_q;
   logic           [    ADDR_W-1:0]       addr_q;
   logic           [          32:0]       addr_low_q;
   logic                                  param_bad_q;
-  logic           [  MapWidth-1:0]       row_q;
   logic                                  map_alt_q;
   logic                                  new_exists_q;
   logic                                  new_alt_q;
-  logic                                  write_alt_q;
-  logic                                  write_after_q;
+  logic                                  cq_phase_q;
   logic                                  rd_for_query_q;
-  logic           [   MapRowW-1:0]       sweep_q;
-  logic                                  wr_req_sent_q;
-  logic           [     BeatW-1:0]       beats_sent_q;
   logic                                  chk_state_bad_q;
   logic                                  chk_mask_bad_q;
   logic                                  chk_cur_bad_q;
@@ -273,340 +172,111 @@ module nr_cmd_exec
 
   nr_lqpn_t                              qpn;
   nr_attr_mask_t                         mask;
-  logic           [   MapRowW-1:0]       map_row;
-  logic           [           4:0]       map_bit;
-
-  // Reserved bits of the mailbox words are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  sizes_word_t                           sizes;
-  cqs_word_t                             cqs;
-  scalars_word_t                         scalars;
-  limits_word_t                          limits;
-  mr_flags_word_t                        mr_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign sizes    = sizes_word_t'(words_q[WordSizes]);
-  assign cqs      = cqs_word_t'(words_q[WordCqs]);
-  assign scalars  = scalars_word_t'(words_q[WordScalars]);
-  assign limits   = limits_word_t'(words_q[WordLimits]);
-  assign mr_flags = mr_flags_word_t'(words_q[WordMrFlags]);
 
   assign qpn      = words_q[WordQpn][LQPN_W-1:0];
   assign mask     = words_q[WordMask];
-  assign map_row  = MapRowW'(qpn >> $clog2(QpsPerRow));
-  assign map_bit  = qpn[4:0];
 
   // ---------------------------------------------------------------------------
   // QP map
   // ---------------------------------------------------------------------------
 
-  // The RAM holds no reset state, so it is swept to zero after every reset
-  // before the first command runs.
-  logic                map_en;
-  logic                map_we;
-  logic [ MapRowW-1:0] map_addr;
-  logic [MapWidth-1:0] map_wdata;
-  logic [MapWidth-1:0] map_rdata;
-
-  always_comb begin
-    map_en    = 1'b0;
-    map_we    = 1'b0;
-    map_addr  = map_row;
-    map_wdata = row_q;
-    map_wdata[2*map_bit]   = new_exists_q;
-    map_wdata[2*map_bit+1] = new_alt_q;
-    unique case (state_q)
-      ST_SWEEP: begin
-        map_en    = 1'b1;
-        map_we    = 1'b1;
-        map_addr  = sweep_q;
-        map_wdata = '0;
-      end
-      ST_DECODE: map_en = 1'b1;
-      ST_MAP_WR: begin
-        map_en = 1'b1;
-        map_we = 1'b1;
-      end
-      default:   ;
-    endcase
-  end
-
-  nr_ram_sp #(
-      .Depth(MapRows),
-      .Width(MapWidth)
-  ) u_map (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (map_en),
-      .we   (map_we),
-      .addr (map_addr),
-      .wdata(map_wdata),
-      .rdata(map_rdata)
-  );
-
+  logic map_swept;
   logic map_exists;
   logic map_alt;
 
-  assign map_exists = map_rdata[2*map_bit];
-  assign map_alt    = map_rdata[2*map_bit+1];
+  nr_cmd_map #(
+      .Cfg(Cfg)
+  ) u_map (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep       (state_q == ST_SWEEP),
+      .swept       (map_swept),
+      .lookup      (state_q == ST_DECODE),
+      .update      (state_q == ST_MAP_WR),
+      .qpn         (qpn),
+      .found_exists(map_exists),
+      .found_alt   (map_alt),
+      .new_exists  (new_exists_q),
+      .new_alt     (new_alt_q)
+  );
 
   // ---------------------------------------------------------------------------
-  // Static argument checks
+  // Checks and command images
   // ---------------------------------------------------------------------------
 
-  logic qpn_bad;
-  logic args_bad;
+  logic         args_bad;
+  nr_qp_state_e target_state;
+  logic         state_bad;
+  logic         mask_bad;
+  logic         cur_bad;
+  logic         attr_bad;
+  nr_path_t     alt_path;
 
-  assign qpn_bad = (words_q[WordQpn] >= 32'(Cfg.num_qps)) || (words_q[WordQpn] < 32'd2);
-
-  always_comb begin
-    args_bad = 1'b0;
-    if (!internal_q) begin
-      unique case (opcode_q)
-        CMD_CREATE_QP: begin
-          args_bad = qpn_bad || (sizes.sq_log_stride > 4'(MaxLogStride))
-              || (sizes.rq_log_stride > 4'(MaxLogStride)) || (cqs.scq >= 16'(Cfg.num_cqs))
-              || (cqs.rcq >= 16'(Cfg.num_cqs));
-        end
-        CMD_MODIFY_QP, CMD_QUERY_QP, CMD_DESTROY_QP: args_bad = qpn_bad;
-        CMD_CREATE_CQ: begin
-          args_bad = (words_q[WordCqn] >= 32'(Cfg.num_cqs))
-              || (words_q[WordCqLogSize] > 32'(MaxCqLogSize))
-              || (words_q[WordCqVector] >= 32'(1 << VEC_W));
-        end
-        CMD_DESTROY_CQ: args_bad = (words_q[WordCqn] >= 32'(Cfg.num_cqs));
-        CMD_REG_MR: args_bad = (mr_flags.page_size > 2'(PAGE_1G));
-        default: ;
-      endcase
-    end else begin
-      args_bad = (uev_q.qpn >= QPN_W'(Cfg.num_qps));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Transition table
-  // ---------------------------------------------------------------------------
-
-  nr_qp_state_e  target_state;
-  logic          row_found;
-  nr_attr_mask_t row_required;
-  nr_attr_mask_t row_optional;
-
-  assign target_state = mask[ATTR_STATE] ? nr_qp_state_e'(scalars.state[2:0]) : cur_state_q;
-
-  always_comb begin
-    row_found    = 1'b1;
-    row_required = '0;
-    row_optional = '0;
-    if (target_state == QPS_RESET || target_state == QPS_ERR) begin
-      row_found = 1'b1;
-    end else begin
-      unique case ({
-        cur_state_q, target_state
-      })
-        {QPS_RESET, QPS_INIT} : row_required = MaskPkey | MaskAccess;
-        {QPS_INIT, QPS_INIT} : row_optional = MaskPkey | MaskAccess;
-        {
-          QPS_INIT, QPS_RTR
-        } : begin
-          row_required = MaskAv | MaskMtu | MaskDestQpn | MaskRqPsn | MaskMaxDest | MaskMinRnr;
-          row_optional = MaskAlt | MaskAccess | MaskPkey;
-        end
-        {
-          QPS_RTR, QPS_RTS
-        } : begin
-          row_required = MaskSqPsn | MaskMaxRd | MaskRetry | MaskRnrRetry | MaskTimeout;
-          row_optional = MaskCur | MaskAlt | MaskAccess | MaskMinRnr | MaskMig;
-        end
-        {QPS_RTS, QPS_RTS} : row_optional = MaskCur | MaskAccess | MaskAlt | MaskMig | MaskMinRnr;
-        {QPS_RTS, QPS_SQD} : ;
-        {
-          QPS_SQD, QPS_SQD
-        } : begin
-          row_optional = MaskAv | MaskAlt | MaskAccess | MaskPkey | MaskMinRnr | MaskMig
-              | MaskTimeout | MaskRetry | MaskRnrRetry | MaskMaxRd | MaskMaxDest;
-        end
-        {QPS_SQD, QPS_RTS} : row_optional = MaskCur | MaskAccess | MaskAlt | MaskMinRnr | MaskMig;
-        {QPS_SQE, QPS_RTS} : row_optional = MaskCur | MaskAccess;
-        default: row_found = 1'b0;
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Attribute range checks
-  // ---------------------------------------------------------------------------
-
-  nr_path_t path_in;
-  nr_path_t alt_in;
-  logic     attr_bad;
-
-  assign path_in = nr_path_t'({PathPad'(0), words_q[WordPath+:PathWords]});
-  assign alt_in  = nr_path_t'({PathPad'(0), words_q[WordAltPath+:PathWords]});
-
-  // Only the index and code fields of a path are range checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic path_bad(nr_path_t path, logic check_av, logic check_pkey,
-                                    logic check_timeout);
-    return (check_av && (path.sgid_index >= 8'(Cfg.num_gids) || path.static_rate >= 8'(RateCodes)))
-        || (check_pkey && path.pkey_index >= 16'(Cfg.num_pkeys))
-        || (check_timeout && path.timeout >= 8'(TimeoutCodes));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    logic [7:0] pmtu;
-    logic [7:0] max_rd;
-    logic [7:0] max_dest;
-    logic [1:0] mig;
-    pmtu = scalars.pmtu;
-    max_rd = limits.max_rd_atomic;
-    max_dest = limits.max_dest_rd_atomic;
-    mig = limits.mig_state;
-    attr_bad = (mask[ATTR_PATH_MTU] && (pmtu < 8'(MTU_256) || pmtu > 8'(MTU_4096)))
-        || (mask[ATTR_RETRY_CNT] && scalars.retry_cnt > 4'(MaxRetry))
-        || (mask[ATTR_RNR_RETRY] && scalars.rnr_retry > 4'(MaxRetry))
-        || (mask[ATTR_MAX_QP_RD_ATOMIC] && (max_rd == 8'd0 || max_rd > 8'(MaxRdAtomic)))
-        || (mask[ATTR_MAX_DEST_RD_ATOMIC] && (max_dest == 8'd0 || max_dest > 8'(MaxRdAtomic)))
-        || (mask[ATTR_PATH_MIG_STATE] && (mig > 2'(MIG_ARMED)))
-        || (mask[ATTR_PATH_MIG_STATE] && mig != 2'(MIG_MIGRATED) && !map_alt_q
-            && !mask[ATTR_ALT_PATH])
-        || path_bad(path_in, mask[ATTR_AV], mask[ATTR_PKEY_INDEX], mask[ATTR_TIMEOUT]) ||
-        (mask[ATTR_ALT_PATH] && path_bad(alt_in, 1'b1, 1'b1, 1'b1));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Images sent to nr_ctx
-  // ---------------------------------------------------------------------------
-
-  nr_qpc_t create_image;
-  nr_qpc_t modify_image;
-
-  always_comb begin
-    create_image                             = '0;
-    create_image.attr.qpn                    = QPN_W'(qpn);
-    create_image.attr.state                  = 8'(QPS_RESET);
-    create_image.attr.pd                     = words_q[WordPd];
-    create_image.attr.scq                    = cqs.scq;
-    create_image.attr.rcq                    = cqs.rcq;
-    create_image.attr.sq_log_depth           = sizes.sq_log_depth;
-    create_image.attr.sq_log_stride          = sizes.sq_log_stride;
-    create_image.attr.rq_log_depth           = sizes.rq_log_depth;
-    create_image.attr.rq_log_stride          = sizes.rq_log_stride;
-    create_image.attr.flags[QP_FLAG_SIG_ALL] = sizes.sig_all;
-    create_image.attr.sq_base                = {words_q[WordSqBase+1], words_q[WordSqBase]};
-    create_image.attr.rq_base                = {words_q[WordRqBase+1], words_q[WordRqBase]};
-  end
-
-  // Only the fields under the mask matter to the slice owners
-  always_comb begin
-    modify_image                         = '0;
-    modify_image.attr.qpn                = QPN_W'(qpn);
-    modify_image.attr.state              = 8'(new_state_q);
-    modify_image.attr.pmtu               = scalars.pmtu;
-    modify_image.attr.retry_cnt          = scalars.retry_cnt;
-    modify_image.attr.rnr_retry          = scalars.rnr_retry;
-    modify_image.attr.min_rnr_timer      = 8'(scalars.min_rnr_timer);
-    modify_image.attr.dest_qpn           = words_q[WordDestQpn][QPN_W-1:0];
-    modify_image.attr.sq_psn             = words_q[WordSqPsn][PSN_W-1:0];
-    modify_image.attr.rq_psn             = words_q[WordRqPsn][PSN_W-1:0];
-    modify_image.attr.max_rd_atomic      = limits.max_rd_atomic;
-    modify_image.attr.max_dest_rd_atomic = limits.max_dest_rd_atomic;
-    modify_image.attr.access             = limits.access;
-    modify_image.attr.path_mig_state     = 8'(limits.mig_state);
-    modify_image.path                    = path_in;
-    modify_image.path.reserved_fl        = '0;
-    modify_image.path.reserved_sl        = '0;
-    modify_image.alt_path                = alt_in;
-  end
-
-  always_comb begin
-    ctx_cmd       = '0;
-    ctx_cmd.op    = ctx_op_q;
-    ctx_cmd.qpn   = qpn;
-    ctx_cmd.rq_pi = '0;
-    if (ctx_op_q == CTXCMD_CREATE) begin
-      ctx_cmd.qpc = create_image;
-    end else if (ctx_op_q == CTXCMD_MODIFY) begin
-      ctx_cmd.qpc  = modify_image;
-      ctx_cmd.mask = mask & ~(MaskCur | MaskPort);
-    end
-  end
+  nr_cmd_decode #(
+      .Cfg          (Cfg),
+      .ctx_cmd_req_t(ctx_cmd_req_t),
+      .cq_cmd_t     (cq_cmd_t),
+      .mr_cmd_t     (mr_cmd_t),
+      .JobWords     (JobWords)
+  ) u_decode (
+      .internal    (internal_q),
+      .opcode      (opcode_q),
+      .words       (words_q),
+      .uev_qpn     (uev_q.qpn),
+      .cur_state   (cur_state_q),
+      .new_state   (new_state_q),
+      .map_alt     (map_alt_q),
+      .ctx_op      (ctx_op_q),
+      .cq_phase    (cq_phase_q),
+      .args_bad    (args_bad),
+      .target_state(target_state),
+      .state_bad   (state_bad),
+      .mask_bad    (mask_bad),
+      .cur_bad     (cur_bad),
+      .attr_bad    (attr_bad),
+      .ctx_cmd     (ctx_cmd),
+      .cq_cmd      (cq_cmd),
+      .mr_cmd      (mr_cmd),
+      .alt_path    (alt_path)
+  );
 
   assign ctx_cmd_valid = (state_q == ST_CTX_REQ);
-
-  // ---------------------------------------------------------------------------
-  // CQ and key commands
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    cq_cmd          = '0;
-    cq_cmd.op       = (opcode_q == CMD_CREATE_CQ) ? CQCMD_CREATE : CQCMD_DESTROY;
-    cq_cmd.cqn      = words_q[WordCqn][15:0];
-    cq_cmd.log_size = words_q[WordCqLogSize][4:0];
-    cq_cmd.vector   = words_q[WordCqVector][VEC_W-1:0];
-    cq_cmd.base     = {words_q[WordCqBase+1], words_q[WordCqBase]};
-  end
-
-  always_comb begin
-    mr_cmd                 = '0;
-    mr_cmd.op              = (opcode_q == CMD_REG_MR) ? MR_REG : MR_DEREG;
-    mr_cmd.key             = words_q[WordKey];
-    mr_cmd.entry.valid     = (opcode_q == CMD_REG_MR);
-    mr_cmd.entry.variant   = words_q[WordKey][7:0];
-    mr_cmd.entry.pd        = words_q[WordMrPd];
-    mr_cmd.entry.access    = mr_flags.access;
-    mr_cmd.entry.page_size = nr_page_size_e'(mr_flags.page_size);
-    mr_cmd.entry.base_va   = {words_q[WordBaseVa+1], words_q[WordBaseVa]};
-    mr_cmd.entry.length    = {words_q[WordLength+1], words_q[WordLength]};
-    mr_cmd.entry.pt_base   = {words_q[WordPtBase+1], words_q[WordPtBase]};
-  end
-
-  assign cq_cmd_valid      = (state_q == ST_CQ_REQ);
-  assign mr_cmd_valid      = (state_q == ST_MR_REQ);
+  assign cq_cmd_valid  = (state_q == ST_CQ_REQ);
+  assign mr_cmd_valid  = (state_q == ST_MR_REQ);
 
   // ---------------------------------------------------------------------------
   // Host image reads and writes
   // ---------------------------------------------------------------------------
 
-  // One read of the alternate path line, and one write of either the ring
-  // (four beats of zeros) or the alternate path line.
-  assign dma_rd_req_valid  = (state_q == ST_RD_REQ);
-  assign dma_rd_req.addr   = addr_q;
-  assign dma_rd_req.len    = PLEN_W'(64);
-  assign dma_rd_req.tag    = '0;
-  assign dma_rd_data_ready = (state_q == ST_RD_WAIT);
-
   logic ring_write;
-
-  assign ring_write          = !internal_q && opcode_q == CMD_CREATE_QP;
-
-  assign dma_wr_req_valid    = (state_q == ST_WR_REQ) && !wr_req_sent_q;
-  assign dma_wr_req.addr     = addr_q;
-  assign dma_wr_req.len      = ring_write ? PLEN_W'(CTX_BYTES) : PLEN_W'(64);
-  assign dma_wr_req.from_rxb = 1'b0;
-  assign dma_wr_req.rxb_addr = '0;
-  assign dma_wr_req.tag      = '0;
-
-  always_comb begin
-    logic [BeatW-1:0] beats;
-    beats             = ring_write ? BeatW'(RingBeats) : BeatW'(1);
-    dma_wr_data_valid = (state_q == ST_WR_REQ) && (beats_sent_q != beats);
-    dma_wr_data.data  = ring_write ? '0 : nr_data_t'(alt_in);
-    dma_wr_data.keep  = '1;
-    dma_wr_data.last  = (beats_sent_q == beats - 1'b1);
-  end
-
   logic wr_all_sent;
 
-  always_comb begin
-    logic req_done;
-    logic data_done;
-    req_done = wr_req_sent_q || dma_wr_req_ready;
-    data_done   = (beats_sent_q + BeatW'(dma_wr_data_valid && dma_wr_data_ready))
-        == (ring_write ? BeatW'(RingBeats) : BeatW'(1));
-    wr_all_sent = req_done && data_done;
-  end
+  assign ring_write = !internal_q && opcode_q == CMD_CREATE_QP;
+
+  nr_cmd_host u_host (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_issue         (state_q == ST_RD_REQ),
+      .rd_wait          (state_q == ST_RD_WAIT),
+      .wr_issue         (state_q == ST_WR_REQ),
+      .ring_write       (ring_write),
+      .addr             (addr_q),
+      .alt_path         (alt_path),
+      .wr_all_sent      (wr_all_sent),
+      .dma_rd_req_valid (dma_rd_req_valid),
+      .dma_rd_req_ready (dma_rd_req_ready),
+      .dma_rd_req       (dma_rd_req),
+      .dma_rd_data_valid(dma_rd_data_valid),
+      .dma_rd_data_ready(dma_rd_data_ready),
+      .dma_rd_data_last (dma_rd_data.last),
+      .dma_wr_req_valid (dma_wr_req_valid),
+      .dma_wr_req_ready (dma_wr_req_ready),
+      .dma_wr_req       (dma_wr_req),
+      .dma_wr_data_valid(dma_wr_data_valid),
+      .dma_wr_data_ready(dma_wr_data_ready),
+      .dma_wr_data      (dma_wr_data),
+      .dma_wr_done_valid(dma_wr_done_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Job selection
@@ -639,19 +309,18 @@ module nr_cmd_exec
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  pend_e pend_next;
+  nr_event_e pend_next;
 
   always_comb begin
-    pend_next = PEND_QP_ERROR;
-    for (int i = PEND_KINDS - 1; i >= 0; i--) begin
-      if (pend_q[i]) pend_next = pend_e'(i);
+    pend_next = EV_QP_ERROR;
+    for (int i = PendKinds - 1; i > 0; i--) begin
+      if (pend_q[i]) pend_next = nr_event_e'(i);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= ST_SWEEP;
-      sweep_q         <= '0;
       internal_q      <= 1'b0;
       opcode_q        <= '0;
       token_q         <= '0;
@@ -669,15 +338,11 @@ module nr_cmd_exec
       addr_q          <= '0;
       addr_low_q      <= '0;
       param_bad_q     <= 1'b0;
-      row_q           <= '0;
       map_alt_q       <= 1'b0;
       new_exists_q    <= 1'b0;
       new_alt_q       <= 1'b0;
-      write_alt_q     <= 1'b0;
-      write_after_q   <= 1'b0;
+      cq_phase_q      <= 1'b0;
       rd_for_query_q  <= 1'b0;
-      wr_req_sent_q   <= 1'b0;
-      beats_sent_q    <= '0;
       chk_state_bad_q <= 1'b0;
       chk_mask_bad_q  <= 1'b0;
       chk_cur_bad_q   <= 1'b0;
@@ -688,22 +353,20 @@ module nr_cmd_exec
 
         // Map clear
         ST_SWEEP: begin
-          sweep_q <= sweep_q + 1'b1;
-          if (sweep_q == MapRowW'(MapRows - 1)) state_q <= ST_IDLE;
+          if (map_swept) state_q <= ST_IDLE;
         end
 
         // Pick a job
         ST_IDLE: begin
           migrate_q      <= 1'b0;
           modify_phase_q <= 1'b0;
-          write_alt_q    <= 1'b0;
-          write_after_q  <= 1'b0;
+          cq_phase_q     <= 1'b0;
           status_q       <= CMD_OK;
           if (pick_sw) begin
             internal_q            <= 1'b0;
             result_owed_q         <= 1'b1;
             pend_q                <= '0;
-            pend_q[PEND_CMD_DONE] <= 1'b1;
+            pend_q[EV_CMD_DONE] <= 1'b1;
             sw_turn_q             <= 1'b0;
             state_q               <= ST_LOAD;
           end else if (pick_uev) begin
@@ -717,11 +380,15 @@ module nr_cmd_exec
             unique case (uev.kind)
               UEV_QP_ERROR, UEV_RETRY_EXC: state_q <= ST_DECODE;
               UEV_SQ_DRAINED: begin
-                pend_q[PEND_DRAINED] <= 1'b1;
+                pend_q[EV_SQ_DRAINED] <= 1'b1;
                 state_q <= ST_FINISH;
               end
-              UEV_CQ_OVERRUN: begin
-                pend_q[PEND_CQ_ERROR] <= 1'b1;
+              UEV_CQ_OVERRUN, UEV_CQE_WR_ERR: begin
+                pend_q[EV_CQ_ERROR] <= 1'b1;
+                state_q <= ST_FINISH;
+              end
+              UEV_FLUSH_DONE: begin
+                pend_q[EV_FLUSH_DONE] <= 1'b1;
                 state_q <= ST_FINISH;
               end
               default: state_q <= ST_FINISH;
@@ -746,7 +413,6 @@ module nr_cmd_exec
         end
 
         ST_VALIDATE: begin
-          row_q        <= map_rdata;
           map_alt_q    <= map_alt;
           new_exists_q <= map_exists;
           new_alt_q    <= map_alt;
@@ -766,7 +432,7 @@ module nr_cmd_exec
                   status_q <= CMD_BAD_RESOURCE;
                   state_q  <= ST_FINISH;
                 end else begin
-                  state_q <= ST_CTX_REQ;
+                  state_q <= ST_CQ_REQ;
                 end
               end
               CMD_MODIFY_QP, CMD_QUERY_QP, CMD_DESTROY_QP: begin
@@ -816,19 +482,17 @@ module nr_cmd_exec
               end else if (mask[ATTR_ALT_PATH]) begin
                 new_alt_q <= 1'b1;
               end
-              write_alt_q <= !internal_q && mask[ATTR_ALT_PATH];
               if (new_state_q == QPS_ERR && cur_state_q != QPS_ERR) begin
-                pend_q[PEND_QP_ERROR] <= 1'b1;
+                pend_q[EV_QP_ERROR] <= 1'b1;
               end
-              if (migrate_q) pend_q[PEND_PATH_MIG] <= 1'b1;
+              if (migrate_q) pend_q[EV_PATH_MIG] <= 1'b1;
               state_q <= ST_MAP_WR;
             end else begin
               unique case (ctx_op_q)
                 CTXCMD_CREATE: begin
-                  new_exists_q  <= 1'b1;
-                  new_alt_q     <= 1'b0;
-                  write_after_q <= 1'b1;
-                  state_q       <= ST_MAP_WR;
+                  new_exists_q <= 1'b1;
+                  new_alt_q    <= 1'b0;
+                  state_q      <= ST_MAP_WR;
                 end
                 CTXCMD_DESTROY: begin
                   new_exists_q <= 1'b0;
@@ -866,10 +530,9 @@ module nr_cmd_exec
 
         // Transition, mask and range checks
         ST_CHECK: begin
-          chk_state_bad_q <= !row_found || (mask[ATTR_STATE] && scalars.state > 8'(QPS_ERR));
-          chk_mask_bad_q  <= ((mask & ~(row_required | row_optional | MaskState | MaskPort)) != '0)
-              || ((mask & row_required) != row_required);
-          chk_cur_bad_q <= mask[ATTR_CUR_STATE] && (scalars.cur_state != 3'(cur_state_q));
+          chk_state_bad_q <= state_bad;
+          chk_mask_bad_q  <= mask_bad;
+          chk_cur_bad_q   <= cur_bad;
           chk_param_bad_q <= attr_bad;
           new_state_q <= target_state;
           state_q <= ST_CHECK_DONE;
@@ -888,6 +551,8 @@ module nr_cmd_exec
           end else if (chk_param_bad_q) begin
             status_q <= CMD_BAD_PARAM;
             state_q  <= ST_FINISH;
+          end else if (mask[ATTR_ALT_PATH]) begin
+            state_q <= ST_WR_REQ;
           end else begin
             ctx_op_q       <= CTXCMD_MODIFY;
             modify_phase_q <= 1'b1;
@@ -913,10 +578,10 @@ module nr_cmd_exec
                 // Without a readable alternate path the QP cannot migrate
                 words_q[WordMask]    <= 32'(MaskState);
                 new_state_q          <= QPS_ERR;
-                pend_q[PEND_MIG_ERR] <= 1'b1;
+                pend_q[EV_PATH_MIG_ERR] <= 1'b1;
               end else begin
                 words_q[WordMask] <= 32'(MaskMigrate);
-                words_q[WordLimits] <= 32'(limits_word_t'{mig_state: MIG_MIGRATED, default: '0});
+                words_q[WordLimits] <= 32'(MIG_MIGRATED) << MigStateLsb;
                 words_q[WordPath+:PathWords] <= dma_rd_data.data[32*PathWords-1:0];
                 new_state_q <= cur_state_q;
                 migrate_q <= 1'b1;
@@ -925,21 +590,27 @@ module nr_cmd_exec
           end
         end
 
-        ST_MAP_WR: begin
-          wr_req_sent_q <= 1'b0;
-          beats_sent_q  <= '0;
-          state_q       <= (write_after_q || write_alt_q) ? ST_WR_REQ : ST_FINISH;
-        end
+        ST_MAP_WR: state_q <= ST_FINISH;
 
-        // Ring clear after CREATE_QP, alternate path after MODIFY_QP
+        // Ring clear of CREATE_QP, alternate path of MODIFY_QP
         ST_WR_REQ: begin
-          if (dma_wr_req_valid && dma_wr_req_ready) wr_req_sent_q <= 1'b1;
-          if (dma_wr_data_valid && dma_wr_data_ready) beats_sent_q <= beats_sent_q + 1'b1;
           if (wr_all_sent) state_q <= ST_WR_WAIT;
         end
 
+        // A failed alternate path write leaves the host line untrusted, so
+        // the map stops counting the path as loaded.
         ST_WR_WAIT: begin
-          if (dma_wr_done_valid) state_q <= ST_FINISH;
+          if (dma_wr_done_valid) begin
+            if (dma_wr_done.error) begin
+              status_q  <= CMD_HOST_ERROR;
+              new_alt_q <= 1'b0;
+              state_q   <= ring_write ? ST_FINISH : ST_MAP_WR;
+            end else begin
+              ctx_op_q       <= ring_write ? CTXCMD_CREATE : CTXCMD_MODIFY;
+              modify_phase_q <= !ring_write;
+              state_q        <= ST_CTX_REQ;
+            end
+          end
         end
 
         ST_CQ_REQ: begin
@@ -948,8 +619,18 @@ module nr_cmd_exec
 
         ST_CQ_WAIT: begin
           if (cq_cmd_rsp_valid) begin
-            status_q <= cq_cmd_rsp.status;
-            state_q  <= ST_FINISH;
+            if (opcode_q != CMD_CREATE_QP) begin
+              status_q <= cq_cmd_rsp.status;
+              state_q  <= ST_FINISH;
+            end else if (cq_cmd_rsp.status != CMD_OK) begin
+              status_q <= CMD_BAD_RESOURCE;
+              state_q  <= ST_FINISH;
+            end else if (!cq_phase_q) begin
+              cq_phase_q <= 1'b1;
+              state_q    <= ST_CQ_REQ;
+            end else begin
+              state_q <= ST_WR_REQ;
+            end
           end
         end
 
@@ -972,7 +653,7 @@ module nr_cmd_exec
           if (pend_q != '0) begin
             pend_q[pend_next] <= 1'b0;
           end
-          if ((pend_q & ~(PEND_KINDS'(1) << pend_next)) == '0) begin
+          if ((pend_q & ~(PendKinds'(1) << pend_next)) == '0) begin
             state_q <= ST_IDLE;
           end
         end
@@ -992,31 +673,14 @@ module nr_cmd_exec
   assign event_valid  = (state_q == ST_FINISH) && (pend_q != '0);
   assign query_data   = query_q;
 
+  assign event_type = pend_next;
+
   always_comb begin
-    event_type = EV_CMD_DONE;
-    event_id   = {status_q, token_q, opcode_q};
     unique case (pend_next)
-      PEND_QP_ERROR: begin
-        event_type = EV_QP_ERROR;
-        event_id   = 24'(qpn);
-      end
-      PEND_MIG_ERR: begin
-        event_type = EV_PATH_MIG_ERR;
-        event_id   = 24'(qpn);
-      end
-      PEND_PATH_MIG: begin
-        event_type = EV_PATH_MIG;
-        event_id   = 24'(qpn);
-      end
-      PEND_DRAINED: begin
-        event_type = EV_SQ_DRAINED;
-        event_id   = uev_q.qpn;
-      end
-      PEND_CQ_ERROR: begin
-        event_type = EV_CQ_ERROR;
-        event_id   = 24'(uev_q.cqn);
-      end
-      default: ;
+      EV_CMD_DONE:                  event_id = {status_q, token_q, opcode_q};
+      EV_CQ_ERROR:                  event_id = 24'(uev_q.cqn);
+      EV_SQ_DRAINED, EV_FLUSH_DONE: event_id = uev_q.qpn;
+      default:                      event_id = 24'(qpn);
     endcase
   end
 
@@ -1025,8 +689,8 @@ module nr_cmd_exec
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   ctx_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_cmd_valid && !ctx_cmd_ready |=> ctx_cmd_valid && $stable(
@@ -1048,27 +712,6 @@ module nr_cmd_exec
   ))
   else $error("nr_cmd_exec key command changed under stall");
 
-  dma_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_rd_req_valid && !dma_rd_req_ready |=> dma_rd_req_valid && $stable(
-      dma_rd_req
-  ))
-  else $error("nr_cmd_exec DMA read changed under stall");
-
-  dma_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_req_valid && !dma_wr_req_ready |=> dma_wr_req_valid && $stable(
-      dma_wr_req
-  ))
-  else $error("nr_cmd_exec DMA write changed under stall");
-
-  dma_wr_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_data_valid && !dma_wr_data_ready |=> dma_wr_data_valid && $stable(
-      dma_wr_data
-  ))
-  else $error("nr_cmd_exec DMA write data changed under stall");
-
   // Each answer arrives only while its request is outstanding
   ctx_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_cmd_rsp_valid |-> state_q == ST_CTX_WAIT)
@@ -1086,11 +729,6 @@ module nr_cmd_exec
   assert property (@(posedge clk) disable iff (!rst_n) dma_wr_done_valid |-> state_q == ST_WR_WAIT)
   else $error("nr_cmd_exec unexpected write response");
 
-  rd_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_rd_data_valid |-> state_q == ST_RD_WAIT && dma_rd_data.last)
-  else $error("nr_cmd_exec unexpected read data");
-
   one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) !(sw_take && uev_take))
   else $error("nr_cmd_exec took two jobs at once");
@@ -1099,6 +737,12 @@ module nr_cmd_exec
   result_owner :
   assert property (@(posedge clk) disable iff (!rst_n) result_owed_q |-> !internal_q)
   else $error("nr_cmd_exec result owed by an internal job");
+
+  // A CQ is looked up only after its number has passed the range check
+  cq_query_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_cmd_valid && cq_cmd.op == CQCMD_QUERY |-> cq_cmd.cqn < 16'(Cfg.num_cqs))
+  else $error("nr_cmd_exec CQ lookup out of range");
   // verilator lint_on SYNCASYNCNET
 `endif
 
