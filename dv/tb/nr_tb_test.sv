@@ -623,9 +623,9 @@ module nr_tb_test;
     nr_tb_qp qb;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b0);
-    qa.max_rd = 1;
-    env.drivers[0].modify_ok(qa, AttrMaxQpRdAtomic, QpsRts, "RTS");
+    // max_rd_atomic is set on the move to RTS, because RTS to RTS may not
+    // change it
+    pair(qa, qb, 3, 1'b0, 2, 1'b0, 0, 1'b1, 7, 7, 14, 1);
     for (int i = 0; i < 12; i++) begin
       message(qa, qb, i % 3 == 2 ? WqeFetchAdd : WqeRead, env.rng.range(1, 3000), 1, i == 11);
     end
@@ -705,14 +705,13 @@ module nr_tb_test;
   // Resets
   // ---------------------------------------------------------------------------
 
-  // Checks that engine A accepts a transfer on its register port and its
-  // receive stream in the first cycle after leaving reset. rst_n rises a
-  // quarter period after edge 0, the block leaves reset at edge 2, and the
-  // transfers must be taken at edge 3. The BFM raises both valids after
-  // edge 1 when run with +axil_delay_max=0.
+  // Checks the first-cycle rule of the interface specification on engine A.
   // Edges are counted from the first rising edge after rst_n rises. The
-  // internal reset ends at edge 2 and the readies rise at edge 3, so the
-  // first handshake of a transfer already offered is sampled at edge 4.
+  // internal reset ends at edge 2 and the readies rise after edge 3, so a
+  // transfer whose valid is high at edge 4 or later must be taken at the
+  // first such edge. The register BFM may hold a channel back by a random
+  // delay, so each channel is expected at the later of edge 4 and the first
+  // edge at which its valid is high.
   task automatic check_first_cycle();
     localparam int FirstEdge = 4;
     localparam int WatchEdges = 12;
@@ -721,16 +720,25 @@ module nr_tb_test;
     int read_edge;
     int write_edge;
     int data_edge;
+    int read_offer;
+    int write_offer;
+    int data_offer;
     @(posedge nr_tb_top.u_node_a.rst_n);
     edges = 0;
     ready_edge = 0;
     read_edge = 0;
     write_edge = 0;
     data_edge = 0;
+    read_offer = 0;
+    write_offer = 0;
+    data_offer = 0;
     while (edges < WatchEdges) begin
       @(posedge nr_tb_top.clk);
       edges++;
       if (ready_edge == 0 && nr_tb_top.u_node_a.s_axis_rx_tready) ready_edge = edges;
+      if (read_offer == 0 && nr_tb_top.u_node_a.s_axil_arvalid) read_offer = edges;
+      if (write_offer == 0 && nr_tb_top.u_node_a.s_axil_awvalid) write_offer = edges;
+      if (data_offer == 0 && nr_tb_top.u_node_a.s_axil_wvalid) data_offer = edges;
       if (read_edge == 0 && nr_tb_top.u_node_a.s_axil_arvalid && nr_tb_top.u_node_a.s_axil_arready)
         read_edge = edges;
       if (write_edge == 0 && nr_tb_top.u_node_a.s_axil_awvalid && nr_tb_top.u_node_a.s_axil_awready)
@@ -738,25 +746,25 @@ module nr_tb_test;
       if (data_edge == 0 && nr_tb_top.u_node_a.s_axil_wvalid && nr_tb_top.u_node_a.s_axil_wready)
         data_edge = edges;
     end
-    $display("[test] after reset: rx_tready at edge %0d, AR taken at edge %0d, AW %0d, W %0d",
-             ready_edge, read_edge, write_edge, data_edge);
-    if (ready_edge == 0 || ready_edge > FirstEdge) begin
+    $display("[test] after reset: rx_tready at edge %0d, AR offered %0d taken %0d, AW %0d %0d, W %0d %0d",
+             ready_edge, read_offer, read_edge, write_offer, write_edge, data_offer, data_edge);
+    if (ready_edge != FirstEdge) begin
       fail(
           $sformatf(
           "s_axis_rx_tready first high at edge %0d after reset, expected %0d", ready_edge, FirstEdge
           ));
     end
-    if (read_edge == 0 || read_edge > FirstEdge) begin
-      fail($sformatf(
-           "AXI4-Lite read taken at edge %0d after reset, expected %0d", read_edge, FirstEdge));
+    if (read_offer == 0 || read_edge != (read_offer > FirstEdge ? read_offer : FirstEdge)) begin
+      fail($sformatf("AXI4-Lite read offered at edge %0d and taken at edge %0d after reset",
+                     read_offer, read_edge));
     end
-    if (write_edge == 0 || write_edge > FirstEdge || data_edge == 0 || data_edge > FirstEdge) begin
-      fail($sformatf(
-           "AXI4-Lite write address and data taken at edges %0d and %0d, expected %0d",
-           write_edge,
-           data_edge,
-           FirstEdge
-           ));
+    if (write_offer == 0 || write_edge != (write_offer > FirstEdge ? write_offer : FirstEdge)) begin
+      fail($sformatf("AXI4-Lite write address offered at edge %0d and taken at edge %0d after reset",
+                     write_offer, write_edge));
+    end
+    if (data_offer == 0 || data_edge != (data_offer > FirstEdge ? data_offer : FirstEdge)) begin
+      fail($sformatf("AXI4-Lite write data offered at edge %0d and taken at edge %0d after reset",
+                     data_offer, data_edge));
     end
   endtask
 

@@ -116,11 +116,10 @@ still run in `make test` and are reported as known failures.
 Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 
 - `read_basic`: the 70,000-byte Read is never answered (first design item below).
-- `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and seed 3 trips the `nr_pkt` frame assertion below.
+- `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and on seed 3 a Read response frame runs out of payload (response lane below).
 - `send_write_sweep`: seed 1 leaves 2,213 wrong bytes in host memory (not analysed), and seed 2 does not finish in time.
-- `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
+- `dr02_credit_wake_race`: a Read response frame runs out of payload (response lane below).
 - `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
-- `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
 - `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
@@ -134,12 +133,11 @@ Design:
 - `nr_rtx` returns a popped record to the pool before its SGE release walk has read the record's first-SGE pointer. With the pool nearly empty the record can be reallocated first (found by reading, not tested).
 - `nr_rtx` pops one acknowledged record every 4 cycles, not one per cycle, so the NAK-to-retransmission budget of the stated case is expected to be missed by about 48 cycles (not measured at the top level).
 - A send WR whose lkey check fails is completed through a flush record, so its CQE carries `WR_FLUSH_ERR` and wr_id 0 instead of `LOC_PROT_ERR`.
-- Host error responses are ignored by `nr_ctx`, by `nr_rsp` payload writes and by `nr_req` WQE reads, and `LOC_QP_OP_ERR` is never written. `nr_cmd` does not report a failed ring clear or alternate-path write, does not check that a new QP's CQs exist, and drops `UEV_FLUSH_DONE`.
+- Host error responses are ignored by `nr_ctx`, by `nr_rsp` payload writes and by `nr_req` WQE reads, and `LOC_QP_OP_ERR` is never written. No unit raises `UEV_FLUSH_DONE` yet, so the flush done event is never seen.
 - `nr_req` keeps one record request per QP in flight, so 64-byte Writes with three WQEs queued per QP took 3.67 cycles per packet in its own bench (target 3). Not measured at the top level.
-- `nr_pkt` drops `tvalid` inside a frame when a lane delivers payload more than 3 beats late, which an assertion reports (seen in `loss_random` seed 3).
+- The response lane of `nr_rdat` delivers two payload beats every three cycles from its two-entry output queue, so it breaks the whole-packet promise that `nr_pkt` needs to keep `tvalid` high through a frame. A response of more than about nine beats runs the frame dry, which the `nr_pkt` assertion `lane_kept_pace` reports (`loss_random` seed 3, `dr02_credit_wake_race`). The promise signals are tied high in `nr_top` until the lanes drive them.
 - `nr_tmr` fires within one tick of the deadline only while the buckets of one step drain within a tick.
 - `nr_ctx` keeps one pipeline for requests and responses, so a stalled response output also holds back requests.
-- `nr_cq` drives `cq_cmd_ready` and `ev_msix_ready` high during reset. No transfer can happen, because both senders are in reset too.
 
 Targets and sign-off:
 
