@@ -346,7 +346,19 @@ A fault placed on purpose in the ICRC mask (BTH byte 5 instead of byte 4)
 made the testbench and both Python checks fail on every frame.
 
 Lint with ``verilator -Wall`` and slang is clean for both configurations. Yosys reads the unit with no latch or
-combinational loop. The unit has not yet been run inside ``nr_top``.
+combinational loop.
+
+Inside ``nr_top``, the start rule of section 2.4 and the reset gating were
+run in the top-level tests ``reset_idle``, ``reset_mid_traffic``,
+``dr02_credit_wake_race`` and ``loss_random`` (seed 3), seed 1 where not
+stated. The reset tests pass. The other two stop on ``lane_kept_pace`` for
+lane 2, the response lane, whose output queue delivers two beats every three
+cycles. With that queue made three entries deep and read ahead by three
+beats, in a copy of the design that was not committed,
+``dr02_credit_wake_race``, ``write_basic`` and ``send_basic`` pass, including
+the packet check, and ``loss_random`` seed 3 keeps every frame whole until it
+stops on an unexpected ``RETRY_EXC_ERR`` completion of a Compare and Swap, a
+failure outside this unit that was not analysed.
 
 9. Limits
 =========
