@@ -197,10 +197,10 @@ module nr_cq_formal
       tag_count_q <= '0;
     end else begin
       if (req_fire) begin
-        tag_q[tag_tail_q]       <= cqe_wr_req.tag;
-        tag_armed_q[tag_tail_q] <= in_region && request_armed;
+        tag_q[tag_tail_q]         <= cqe_wr_req.tag;
+        tag_armed_q[tag_tail_q]   <= in_region && request_armed;
         tag_tracked_q[tag_tail_q] <= in_region;
-        tag_tail_q              <= tag_tail_q + 1'b1;
+        tag_tail_q                <= tag_tail_q + 1'b1;
       end
       if (cqe_wr_done_valid) begin
         tag_head_q <= tag_head_q + 1'b1;

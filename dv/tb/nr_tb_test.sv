@@ -746,8 +746,9 @@ module nr_tb_test;
       if (data_edge == 0 && nr_tb_top.u_node_a.s_axil_wvalid && nr_tb_top.u_node_a.s_axil_wready)
         data_edge = edges;
     end
-    $display("[test] after reset: rx_tready at edge %0d, AR offered %0d taken %0d, AW %0d %0d, W %0d %0d",
-             ready_edge, read_offer, read_edge, write_offer, write_edge, data_offer, data_edge);
+    $display(
+        "[test] after reset: rx_tready at edge %0d, AR offered %0d taken %0d, AW %0d %0d, W %0d %0d",
+        ready_edge, read_offer, read_edge, write_offer, write_edge, data_offer, data_edge);
     if (ready_edge != FirstEdge) begin
       fail(
           $sformatf(
@@ -755,16 +756,25 @@ module nr_tb_test;
           ));
     end
     if (read_offer == 0 || read_edge != (read_offer > FirstEdge ? read_offer : FirstEdge)) begin
-      fail($sformatf("AXI4-Lite read offered at edge %0d and taken at edge %0d after reset",
-                     read_offer, read_edge));
+      fail($sformatf(
+           "AXI4-Lite read offered at edge %0d and taken at edge %0d after reset",
+           read_offer,
+           read_edge
+           ));
     end
     if (write_offer == 0 || write_edge != (write_offer > FirstEdge ? write_offer : FirstEdge)) begin
-      fail($sformatf("AXI4-Lite write address offered at edge %0d and taken at edge %0d after reset",
-                     write_offer, write_edge));
+      fail($sformatf(
+           "AXI4-Lite write address offered at edge %0d and taken at edge %0d after reset",
+           write_offer,
+           write_edge
+           ));
     end
     if (data_offer == 0 || data_edge != (data_offer > FirstEdge ? data_offer : FirstEdge)) begin
-      fail($sformatf("AXI4-Lite write data offered at edge %0d and taken at edge %0d after reset",
-                     data_offer, data_edge));
+      fail($sformatf(
+           "AXI4-Lite write data offered at edge %0d and taken at edge %0d after reset",
+           data_offer,
+           data_edge
+           ));
     end
   endtask
 

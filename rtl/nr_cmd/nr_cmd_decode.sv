@@ -13,18 +13,18 @@ module nr_cmd_decode
     parameter int unsigned JobWords = 25
 ) (
     // Job held by the executor
-    input logic                           internal,
-    input logic           [          7:0] opcode,
+    input logic                                internal,
+    input logic           [         7:0]       opcode,
     // Reserved bits of the mailbox words are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input logic           [JobWords-1:0][31:0] words,
     /* verilator lint_on UNUSEDSIGNAL */
-    input nr_qpn_t                        uev_qpn,
-    input nr_qp_state_e                   cur_state,
-    input nr_qp_state_e                   new_state,
-    input logic                           map_alt,
-    input nr_ctx_cmd_op_e                 ctx_op,
-    input logic                           cq_phase,
+    input nr_qpn_t                             uev_qpn,
+    input nr_qp_state_e                        cur_state,
+    input nr_qp_state_e                        new_state,
+    input logic                                map_alt,
+    input nr_ctx_cmd_op_e                      ctx_op,
+    input logic                                cq_phase,
 
     // Checks
     output logic         args_bad,
@@ -133,14 +133,14 @@ module nr_cmd_decode
     logic [7:0] max_rd_atomic;
   } limits_word_t;
 
-  nr_lqpn_t      qpn;
-  nr_attr_mask_t mask;
-  sizes_word_t   sizes;
-  cqs_word_t     cqs;
-  scalars_word_t scalars;
-  limits_word_t  limits;
-  logic    [3:0] mr_access;
-  logic    [1:0] mr_page_size;
+  nr_lqpn_t            qpn;
+  nr_attr_mask_t       mask;
+  sizes_word_t         sizes;
+  cqs_word_t           cqs;
+  scalars_word_t       scalars;
+  limits_word_t        limits;
+  logic          [3:0] mr_access;
+  logic          [1:0] mr_page_size;
 
   assign qpn          = words[WordQpn][LQPN_W-1:0];
   assign mask         = words[WordMask];
@@ -235,7 +235,7 @@ module nr_cmd_decode
   assign state_bad = !row_found || (mask[ATTR_STATE] && scalars.state > 8'(QPS_ERR));
   assign mask_bad  = ((mask & ~(row_required | row_optional | MaskState | MaskPort)) != '0)
       || ((mask & row_required) != row_required);
-  assign cur_bad   = mask[ATTR_CUR_STATE] && (scalars.cur_state != 3'(cur_state));
+  assign cur_bad = mask[ATTR_CUR_STATE] && (scalars.cur_state != 3'(cur_state));
 
   // ---------------------------------------------------------------------------
   // Attribute range checks

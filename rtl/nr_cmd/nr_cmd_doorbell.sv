@@ -67,10 +67,10 @@ module nr_cmd_doorbell
   assign write_ready = !(write_sq && !sq_db_push_ready) && !(write_rq && !rq_db_push_ready)
       && !(write_cq && !cq_db_push_ready);
 
-  assign db_word.qpn  = write_data[15:0];
-  assign db_word.pi   = write_data[31:16];
+  assign db_word.qpn = write_data[15:0];
+  assign db_word.pi = write_data[31:16];
   assign cq_db_in.cqn = write_data[16+:CQN_W];
-  assign cq_db_in.ci  = write_data[15:0];
+  assign cq_db_in.ci = write_data[15:0];
   assign cq_db_in.arm = write_data[31];
 
   nr_fifo #(

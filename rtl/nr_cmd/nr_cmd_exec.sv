@@ -141,40 +141,40 @@ module nr_cmd_exec
   // Job registers
   // ---------------------------------------------------------------------------
 
-  state_e                                state_q;
-  logic                                  internal_q;
-  logic           [           7:0]       opcode_q;
-  logic           [           7:0]       token_q;
-  logic           [  JobWords-1:0][31:0] words_q;
-  nr_uevent_t                            uev_q;
-  nr_ctx_cmd_op_e                        ctx_op_q;
-  logic                                  modify_phase_q;
-  logic                                  migrate_q;
-  nr_qp_state_e                          cur_state_q;
-  nr_qp_state_e                          new_state_q;
-  nr_cmd_status_e                        status_q;
-  logic                                  result_owed_q;
-  logic           [ PendKinds-1:0]       pend_q;
-  logic                                  sw_turn_q;
-  logic           [    ADDR_W-1:0]       addr_q;
-  logic           [          32:0]       addr_low_q;
-  logic                                  param_bad_q;
-  logic                                  map_alt_q;
-  logic                                  new_exists_q;
-  logic                                  new_alt_q;
-  logic                                  cq_phase_q;
-  logic                                  rd_for_query_q;
-  logic                                  chk_state_bad_q;
-  logic                                  chk_mask_bad_q;
-  logic                                  chk_cur_bad_q;
-  logic                                  chk_param_bad_q;
-  nr_qpc_t                               query_q;
+  state_e                               state_q;
+  logic                                 internal_q;
+  logic           [          7:0]       opcode_q;
+  logic           [          7:0]       token_q;
+  logic           [ JobWords-1:0][31:0] words_q;
+  nr_uevent_t                           uev_q;
+  nr_ctx_cmd_op_e                       ctx_op_q;
+  logic                                 modify_phase_q;
+  logic                                 migrate_q;
+  nr_qp_state_e                         cur_state_q;
+  nr_qp_state_e                         new_state_q;
+  nr_cmd_status_e                       status_q;
+  logic                                 result_owed_q;
+  logic           [PendKinds-1:0]       pend_q;
+  logic                                 sw_turn_q;
+  logic           [   ADDR_W-1:0]       addr_q;
+  logic           [         32:0]       addr_low_q;
+  logic                                 param_bad_q;
+  logic                                 map_alt_q;
+  logic                                 new_exists_q;
+  logic                                 new_alt_q;
+  logic                                 cq_phase_q;
+  logic                                 rd_for_query_q;
+  logic                                 chk_state_bad_q;
+  logic                                 chk_mask_bad_q;
+  logic                                 chk_cur_bad_q;
+  logic                                 chk_param_bad_q;
+  nr_qpc_t                              query_q;
 
-  nr_lqpn_t                              qpn;
-  nr_attr_mask_t                         mask;
+  nr_lqpn_t                             qpn;
+  nr_attr_mask_t                        mask;
 
-  assign qpn      = words_q[WordQpn][LQPN_W-1:0];
-  assign mask     = words_q[WordMask];
+  assign qpn  = words_q[WordQpn][LQPN_W-1:0];
+  assign mask = words_q[WordMask];
 
   // ---------------------------------------------------------------------------
   // QP map
@@ -363,12 +363,12 @@ module nr_cmd_exec
           cq_phase_q     <= 1'b0;
           status_q       <= CMD_OK;
           if (pick_sw) begin
-            internal_q            <= 1'b0;
-            result_owed_q         <= 1'b1;
-            pend_q                <= '0;
+            internal_q          <= 1'b0;
+            result_owed_q       <= 1'b1;
+            pend_q              <= '0;
             pend_q[EV_CMD_DONE] <= 1'b1;
-            sw_turn_q             <= 1'b0;
-            state_q               <= ST_LOAD;
+            sw_turn_q           <= 1'b0;
+            state_q             <= ST_LOAD;
           end else if (pick_uev) begin
             internal_q       <= 1'b1;
             result_owed_q    <= 1'b0;
@@ -531,8 +531,8 @@ module nr_cmd_exec
         // Transition, mask and range checks
         ST_CHECK: begin
           chk_state_bad_q <= state_bad;
-          chk_mask_bad_q  <= mask_bad;
-          chk_cur_bad_q   <= cur_bad;
+          chk_mask_bad_q <= mask_bad;
+          chk_cur_bad_q <= cur_bad;
           chk_param_bad_q <= attr_bad;
           new_state_q <= target_state;
           state_q <= ST_CHECK_DONE;
@@ -576,8 +576,8 @@ module nr_cmd_exec
               state_q        <= ST_CTX_REQ;
               if (dma_rd_data.error) begin
                 // Without a readable alternate path the QP cannot migrate
-                words_q[WordMask]    <= 32'(MaskState);
-                new_state_q          <= QPS_ERR;
+                words_q[WordMask]       <= 32'(MaskState);
+                new_state_q             <= QPS_ERR;
                 pend_q[EV_PATH_MIG_ERR] <= 1'b1;
               end else begin
                 words_q[WordMask] <= 32'(MaskMigrate);
@@ -673,7 +673,7 @@ module nr_cmd_exec
   assign event_valid  = (state_q == ST_FINISH) && (pend_q != '0);
   assign query_data   = query_q;
 
-  assign event_type = pend_next;
+  assign event_type   = pend_next;
 
   always_comb begin
     unique case (pend_next)

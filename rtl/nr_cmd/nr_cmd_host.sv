@@ -49,25 +49,25 @@ module nr_cmd_host
   logic [BeatW-1:0] beats_sent_q;
   logic [BeatW-1:0] beats;
 
-  assign dma_rd_req_valid    = rd_issue;
-  assign dma_rd_req.addr     = addr;
-  assign dma_rd_req.len      = PLEN_W'(64);
-  assign dma_rd_req.tag      = '0;
-  assign dma_rd_data_ready   = rd_wait;
+  assign dma_rd_req_valid = rd_issue;
+  assign dma_rd_req.addr = addr;
+  assign dma_rd_req.len = PLEN_W'(64);
+  assign dma_rd_req.tag = '0;
+  assign dma_rd_data_ready = rd_wait;
 
-  assign beats               = ring_write ? BeatW'(RingBeats) : BeatW'(1);
+  assign beats = ring_write ? BeatW'(RingBeats) : BeatW'(1);
 
-  assign dma_wr_req_valid    = wr_issue && !wr_req_sent_q;
-  assign dma_wr_req.addr     = addr;
-  assign dma_wr_req.len      = ring_write ? PLEN_W'(CTX_BYTES) : PLEN_W'(64);
+  assign dma_wr_req_valid = wr_issue && !wr_req_sent_q;
+  assign dma_wr_req.addr = addr;
+  assign dma_wr_req.len = ring_write ? PLEN_W'(CTX_BYTES) : PLEN_W'(64);
   assign dma_wr_req.from_rxb = 1'b0;
   assign dma_wr_req.rxb_addr = '0;
-  assign dma_wr_req.tag      = '0;
+  assign dma_wr_req.tag = '0;
 
-  assign dma_wr_data_valid   = wr_issue && (beats_sent_q != beats);
-  assign dma_wr_data.data    = ring_write ? '0 : nr_data_t'(alt_path);
-  assign dma_wr_data.keep    = '1;
-  assign dma_wr_data.last    = (beats_sent_q == beats - 1'b1);
+  assign dma_wr_data_valid = wr_issue && (beats_sent_q != beats);
+  assign dma_wr_data.data = ring_write ? '0 : nr_data_t'(alt_path);
+  assign dma_wr_data.keep = '1;
+  assign dma_wr_data.last = (beats_sent_q == beats - 1'b1);
 
   assign wr_all_sent = (wr_req_sent_q || dma_wr_req_ready)
       && (beats_sent_q + BeatW'(dma_wr_data_valid && dma_wr_data_ready)) == beats;

@@ -55,12 +55,12 @@ module nr_cmd_map
   // before the first command runs. An update writes back the row read by
   // the lookup of the same job with the QP's two bits replaced.
   always_comb begin
-    en                 = sweep || lookup || update;
-    we                 = sweep || update;
-    addr               = sweep ? sweep_q : row;
-    wdata              = row_q;
-    wdata[2*column]    = new_exists;
-    wdata[2*column+1]  = new_alt;
+    en                = sweep || lookup || update;
+    we                = sweep || update;
+    addr              = sweep ? sweep_q : row;
+    wdata             = row_q;
+    wdata[2*column]   = new_exists;
+    wdata[2*column+1] = new_alt;
     if (sweep) wdata = '0;
   end
 

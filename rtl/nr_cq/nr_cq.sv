@@ -528,15 +528,15 @@ module nr_cq
   // A failed CQE write keeps its tag, and stays counted as outstanding, until
   // its CQ error event has been taken, so a bit per tag never overflows. The
   // CQN of each tag sits in a small RAM read when the event is formed.
-  logic [OutstandingMax-1:0] error_tags_q;
-  logic [       TAG_W-1:0] error_tag;
-  logic                    error_pick;
-  logic                    error_read_q;
-  logic [       TAG_W-1:0] error_tag_q;
-  logic [        CqnW-1:0] error_cqn;
-  logic                    error_ready_q;
-  nr_uevent_t              error_event_q;
-  logic                    write_failed;
+  logic       [OutstandingMax-1:0] error_tags_q;
+  logic       [         TAG_W-1:0] error_tag;
+  logic                            error_pick;
+  logic                            error_read_q;
+  logic       [         TAG_W-1:0] error_tag_q;
+  logic       [          CqnW-1:0] error_cqn;
+  logic                            error_ready_q;
+  nr_uevent_t                      error_event_q;
+  logic                            write_failed;
 
   assign write_failed = cqe_wr_done_valid && cqe_wr_done.error;
 
@@ -597,8 +597,8 @@ module nr_cq
     end
   end
 
-  assign uevent_valid = overrun_pending || error_shown_q;
-  assign uevent       = error_shown_q ? error_event_q : overrun_event;
+  assign uevent_valid  = overrun_pending || error_shown_q;
+  assign uevent        = error_shown_q ? error_event_q : overrun_event;
 
   // ---------------------------------------------------------------------------
   // MSI-X arbitration

@@ -215,8 +215,8 @@ module nr_pkt
 
   // The MAC stream handshakes are gated by the reset level, so they are
   // quiet in reset even before the first clock edge
-  logic tx_tvalid;
-  logic rx_tready;
+  logic           tx_tvalid;
+  logic           rx_tready;
 
   assign m_axis_tx_tvalid = rst_n && tx_tvalid;
   assign s_axis_rx_tready = rst_n && rx_tready;
