@@ -111,7 +111,8 @@ as in RTS, because the backoff outlasts the state. In any other state the QP
 goes idle.
 
 A MODIFY into SQ Error or Error queues an idle QP even when its producer
-index equals the last returned fetch index. An RNR rewind that found no live
+index equals the last returned fetch index, and so does a MODIFY into RTS of
+an idle QP whose RNR wake flag is set. An RNR rewind that found no live
 grant moves the fetch index of ``nr_req`` back without a return, so only a
 grant in flush mode can tell whether WQEs remain.
 

@@ -180,7 +180,8 @@ module nr_req_fetch
   assign remote = nr_wqe_remote_t'(rd_data.data[255:128]);
   assign atomic = nr_wqe_atomic_t'(rd_data.data[383:256]);
   assign sge0 = nr_sge_t'(rd_data.data[511:384]);
-  assign is_atomic = !infl.tail && ((ctrl.opcode == WQE_CMP_SWAP) || (ctrl.opcode == WQE_FETCH_ADD));
+  assign is_atomic = !infl.tail &&
+      ((ctrl.opcode == WQE_CMP_SWAP) || (ctrl.opcode == WQE_FETCH_ADD));
   assign is_multi = !infl.flush && !rd_data.error && (ctrl.num_sge > 8'd1) && !is_atomic;
   assign last_beat = infl.tail ? (tail_beat_q == tail_beats - 1'b1) :
       (32'(beat_k_q) == 32'(infl.count) - 1);

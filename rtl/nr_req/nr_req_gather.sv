@@ -583,7 +583,8 @@ module nr_req_gather
   // Stage one shifts the beat up by the bytes already in the accumulator
   always_ff @(posedge clk) begin
     if (s1_advance && beat_take) begin
-      s1_wide_q    <= {{DATA_W{1'b0}}, (rinfo.skip ? {DATA_W{1'b0}} : rd_data.data)} << {fill_q, 3'b000};
+      s1_wide_q <= {{DATA_W{1'b0}}, (rinfo.skip ? {DATA_W{1'b0}} : rd_data.data)} <<
+          {fill_q, 3'b000};
       s1_bytes_q <= beat_bytes;
       s1_fill_q <= fill_q;
       s1_pkt_end_q <= beat_last_of_entry && rinfo.pkt_end;

@@ -519,10 +519,12 @@ module nr_sched
               end
               cfg_valid = u1_op_q.set_path || u1_op_q.set_state;
               mode      = mode_of(row_out.state);
-              // A flush always takes one grant, because an RNR rewind may
-              // have moved the fetch index back behind the last return
+              // A flush always takes one grant, and so does a QP whose RNR
+              // backoff ended in SQD, because an RNR rewind may have moved
+              // the fetch index back behind the last return
               if (phase == PHASE_IDLE) begin
                 queue_now = (u1_op_q.set_state && mode == ModeFlush) ||
+                    (mode == ModeRun && row_out.rnr_woken) ||
                     (mode != ModeStop && row_out.pi != row_out.returned);
               end else if (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD) begin
                 // A flush does not wait for credits, and a stopped QP

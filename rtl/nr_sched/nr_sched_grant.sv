@@ -226,6 +226,7 @@ module nr_sched_grant
   logic     [  BeatsW-1:0] g2_beats_q;
   logic     [        31:0] g2_quantum_q;
   logic     [        31:0] g2_ahead_q;
+  logic     [ 31+BeatsW:0] g2_product;
   logic                    g3_valid_q;
   nr_slot_t                g3_slot_q;
   nr_idx_t                 g3_pi_q;
@@ -339,6 +340,8 @@ module nr_sched_grant
   assign g2_free = !g2_valid_q || g3_free;
   assign g1_free = !g1_valid_q || g2_free;
 
+  assign g2_product = g2_cycles_q * g2_beats_q;
+
   // Stage one: table reads and the time compare
   // Stage two: charge for the quantum
   // Stage three: grant, put in the calendar, or drop a stopped QP
@@ -396,14 +399,12 @@ module nr_sched_grant
       g2_mode_q <= cfg_head_mode;
     end
     if (g3_free && g2_valid_q) begin
-      logic [31+BeatsW:0] product;
-      product = g2_cycles_q * g2_beats_q;
       g3_slot_q <= g2_slot_q;
       g3_pi_q <= g2_pi_q;
       g3_mode_q <= g2_mode_q;
       g3_rate_q <= g2_rate_q;
       g3_quantum_q <= g2_quantum_q;
-      g3_charge_q <= (product >= (32 + BeatsW)'(StaleAhead)) ? StaleAhead - 1 : 32'(product);
+      g3_charge_q <= (g2_product >= (32 + BeatsW)'(StaleAhead)) ? StaleAhead - 1 : 32'(g2_product);
       g3_paced_q <= (g2_mode_q == ModeRun) && (g2_cycles_q != '0);
       g3_wait_q    <= (g2_mode_q == ModeRun) && (g2_cycles_q != '0) &&
           (g2_ahead_q != '0) && (g2_ahead_q < StaleAhead) && !g2_ahead_q[31];
