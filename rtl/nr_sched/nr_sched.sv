@@ -444,6 +444,7 @@ module nr_sched
   // ---------------------------------------------------------------------------
 
   phase_e   [NumSlots-1:0] phase_q;
+  logic     [NumSlots-1:0] busy_q;
   phase_e                  phase;
   logic                    append_valid;
   logic     [         4:0] append_list;
@@ -708,18 +709,24 @@ module nr_sched
   // The update pipeline never writes a queued slot's phase and the grant
   // side writes only queued or granted slots it holds, so the writers never
   // meet on one slot
+  // Writes go lowest priority first, so the later one wins on a shared slot.
+  // busy_q mirrors phase_q != PHASE_IDLE so the hold vector needs no scan.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '{default: PHASE_IDLE};
+      busy_q  <= '0;
     end else begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (phase_we && slot_index(u1_slot_q) == SlotIdxW'(s)) begin
-          phase_q[s] <= phase_new;
-        end else if (popped_valid && slot_index(popped_slot) == SlotIdxW'(s)) begin
-          phase_q[s] <= PHASE_GRANTED;
-        end else if (settled_valid && slot_index(settled_slot) == SlotIdxW'(s)) begin
-          phase_q[s] <= settled_queued ? PHASE_QUEUED : PHASE_IDLE;
-        end
+      if (settled_valid) begin
+        phase_q[slot_index(settled_slot)] <= settled_queued ? PHASE_QUEUED : PHASE_IDLE;
+        busy_q[slot_index(settled_slot)]  <= settled_queued;
+      end
+      if (popped_valid) begin
+        phase_q[slot_index(popped_slot)] <= PHASE_GRANTED;
+        busy_q[slot_index(popped_slot)]  <= 1'b1;
+      end
+      if (phase_we) begin
+        phase_q[slot_index(u1_slot_q)] <= phase_new;
+        busy_q[slot_index(u1_slot_q)]  <= phase_new != PHASE_IDLE;
       end
     end
   end
@@ -779,17 +786,21 @@ module nr_sched
   always_comb begin
     tracked = '0;
     for (int i = 0; i < FifoDepth; i++) begin
-      tracked = tracked | (NumSlots'(db_track_q[i].valid) << slot_index(db_track_q[i].slot));
-      tracked = tracked | (NumSlots'(op_track_q[i].valid) << slot_index(op_track_q[i].slot));
+      if (db_track_q[i].valid) begin
+        tracked[slot_index(db_track_q[i].slot)] = 1'b1;
+      end
+      if (op_track_q[i].valid) begin
+        tracked[slot_index(op_track_q[i].slot)] = 1'b1;
+      end
     end
-    tracked = tracked | (NumSlots'(u1_tracked) << slot_index(u1_slot_q));
+    if (u1_tracked) begin
+      tracked[slot_index(u1_slot_q)] = 1'b1;
+    end
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked[s];
-    end
-  end
+  assign hold = busy_q | tracked;
+
+
 
   // ---------------------------------------------------------------------------
   // Lists, round robin, pacing and grants
