@@ -48,10 +48,7 @@ module nr_rsp_place
     input  logic            place_wr_req_ready,
     output nr_dma_wr_req_t  place_wr_req,
     input  logic            place_wr_done_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // A write error is reported by nr_dma itself and not retried here
     input  nr_dma_wr_done_t place_wr_done,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic         rxb_free_valid,
     input  logic         rxb_free_ready,
@@ -83,7 +80,8 @@ module nr_rsp_place
   typedef enum logic [1:0] {
     PLACE_OK     = 2'd0,
     PLACE_ACCESS = 2'd1,
-    PLACE_LENGTH = 2'd2
+    PLACE_LENGTH = 2'd2,
+    PLACE_HOST   = 2'd3
   } nr_rsp_place_err_e;
 
   // Fields read by the acknowledgement stage
@@ -423,7 +421,10 @@ module nr_rsp_place
   // ---------------------------------------------------------------------------
 
   // A1 reads the entry at the acknowledgement pointer once its translations
-  // are all answered, A2 sends its response obligation and error event.
+  // are all answered and its payload writes have their responses, A2 sends
+  // its response obligation and error event. Entries are acknowledged in
+  // queue order, so the writes of every earlier packet of the QP have their
+  // responses too, and an ACK never covers a write that can still fail.
   logic             a2_valid_q;
   nr_rsp_index_t    a2_index_q;
   logic             a2_rsp_sent_q;
@@ -466,7 +467,7 @@ module nr_rsp_place
   );
 
   assign resolved = valid_q[ack_q] && !acked_q[ack_q] && xlat_done_q[ack_q] &&
-      (xlat_out_q[ack_q] == '0);
+      (xlat_out_q[ack_q] == '0) && (write_out_q[ack_q] == '0);
   assign a1_read = resolved && (!a2_valid_q || a2_finish);
 
   assign a2_error = (error_q[a2_index_q] != PLACE_OK);
@@ -530,13 +531,13 @@ module nr_rsp_place
     // A placement error turns the acknowledgement into a NAK of the packet.
     // The MSN is that of the last message completed before it.
     if (a2_error) begin
-      rsp_op.op = RSPOP_NAK;
-      rsp_op.syndrome = {
-        1'b0,
-        AETH_TYPE_NAK,
-        (error_q[a2_index_q] == PLACE_ACCESS) ? NAK_REMOTE_ACCESS : NAK_INVALID_REQUEST
-      };
+      rsp_op.op  = RSPOP_NAK;
       rsp_op.msn = ack_rdata.msg_end ? ack_rdata.msn - 1'b1 : ack_rdata.msn;
+      unique case (error_q[a2_index_q])
+        PLACE_ACCESS: rsp_op.syndrome = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS};
+        PLACE_HOST:   rsp_op.syndrome = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_OP};
+        default:      rsp_op.syndrome = {1'b0, AETH_TYPE_NAK, NAK_INVALID_REQUEST};
+      endcase
     end
   end
 
@@ -670,9 +671,12 @@ module nr_rsp_place
     cq.cqe.opcode              = done_rdata.cqe_rdma_imm ? WC_OP_RECV_RDMA_IMM : WC_OP_RECV;
     cq.cqe.status              = WC_SUCCESS;
     cq.cqe.flags[CQE_FLAG_IMM] = done_rdata.imm_valid;
-    if (c2_error) begin
-      cq.cqe.status = (error_q[c2_index_q] == PLACE_ACCESS) ? WC_LOC_PROT_ERR : WC_LOC_LEN_ERR;
-    end
+    unique case (error_q[c2_index_q])
+      PLACE_ACCESS: cq.cqe.status = WC_LOC_PROT_ERR;
+      PLACE_LENGTH: cq.cqe.status = WC_LOC_LEN_ERR;
+      PLACE_HOST:   cq.cqe.status = WC_LOC_QP_OP_ERR;
+      default:      ;
+    endcase
     if (poison_q[c2_index_q] || done_rdata.flush) begin
       cq.cqe.status = WC_WR_FLUSH_ERR;
     end
@@ -758,6 +762,12 @@ module nr_rsp_place
       end
       if (piece_fire && !piece_ok && error_q[piece_index] == PLACE_OK) begin
         error_q[piece_index] <= PLACE_ACCESS;
+      end
+
+      // A write error response is kept unless the entry already failed
+      if (place_wr_done_valid && place_wr_done.error &&
+          error_q[place_wr_done.tag[IndexW-1:0]] == PLACE_OK) begin
+        error_q[place_wr_done.tag[IndexW-1:0]] <= PLACE_HOST;
       end
 
       if (x_finish) begin

@@ -992,6 +992,9 @@ module nr_rsp_tb;
         slice_busy = 1'b1;
         q          = error_moves.pop_front();
         slice_command(SLICE_MODIFY, q);
+        // The MODIFY sets hold only when it reaches S3, so the drain check
+        // waits out the pipeline before it looks at hold again
+        repeat (8) @(posedge clk);
         slice_busy = 1'b0;
       end
     end
@@ -1167,7 +1170,11 @@ module nr_rsp_tb;
     nr_tag_t     tag;
   } tb_write_t;
 
-  tb_write_t writes_open[$];
+  tb_write_t       writes_open             [$];
+
+  // Host error injection: the write to this address answers SLVERR late
+  bit              fail_write_armed = 1'b0;
+  longint unsigned fail_write_addr;
 
   always @(posedge clk) begin
     if (rst_n && cq_valid && cq_ready) begin
@@ -1306,7 +1313,9 @@ module nr_rsp_tb;
     nr_tag_t         tag;
     longint unsigned due;
     int unsigned     index;
+    bit              error;
   } tb_done_t;
+
 
   tb_read_t              reads     [     $];
   int unsigned           read_beat;
@@ -1412,7 +1421,12 @@ module nr_rsp_tb;
           end
           writes_open.push_back('{q, exp_owner.exists(wr_req.addr) ? exp_owner[wr_req.addr] : 0,
                                 wr_req.tag});
-          dones.push_back('{wr_req.tag, cycle + 5 + $urandom % (perf_mode ? 20 : 80), 0});
+          if (fail_write_armed && wr_req.addr == fail_write_addr) begin
+            dones.push_back('{wr_req.tag, cycle + 400, 0, 1});
+            fail_write_armed = 1'b0;
+          end else begin
+            dones.push_back('{wr_req.tag, cycle + 5 + $urandom % (perf_mode ? 20 : 80), 0, 0});
+          end
         end
       end
       if (dones.size() != 0) begin
@@ -1427,7 +1441,7 @@ module nr_rsp_tb;
         if (dones[pick].due <= cycle) begin
           wr_done_valid <= 1'b1;
           wr_done.tag   <= dones[pick].tag;
-          wr_done.error <= 1'b0;
+          wr_done.error <= dones[pick].error;
           // The oldest open write with this tag is the one answered
           foreach (writes_open[i]) begin
             if (writes_open[i].tag == dones[pick].tag) begin
@@ -1574,6 +1588,13 @@ module nr_rsp_tb;
     rdat_error_case();
     repeat (20) @(posedge clk);
 
+    // Payload write error: six Writes of QP 0, each asking for an ACK. The
+    // write of one of them answers SLVERR after every later write has its
+    // response. The packets before it are acknowledged, it is answered with
+    // a remote operational error NAK, and nothing after it is acknowledged.
+    write_error_case();
+    repeat (20) @(posedge clk);
+
     // Slice reads against the model
     for (int q = 0; q < NumQps; q++) begin
       read_order.push_back(q);
@@ -1626,6 +1647,48 @@ module nr_rsp_tb;
     if (got_events[0] != exp_events[0]) fail("nr_rdat error not raised on uevent");
   endtask
 
+  task automatic write_error_case();
+    int unsigned        bad;
+    logic        [23:0] msn;
+    nr_psn_t            psn;
+    slice_command(SLICE_FILL, 0);
+    mq[0]       = '{dead: 0, default: '0};
+    mq[0].epsn  = qp[0].start_psn;
+    mq[0].rq_pi = 2;
+    repeat (40) @(posedge clk);
+    bad = $urandom % 6;
+    psn = qp[0].start_psn;
+    msn = mq[0].msn;
+    fail_write_addr = qp[0].region + 64'(64 * bad);
+    fail_write_armed = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      nr_rx_desc_t d;
+      d         = base_desc(0, OP_WRITE_ONLY, psn + 24'(i), 64);
+      d.ack_req = 1'b1;
+      d.va      = qp[0].region + 64'(64 * i);
+      d.rkey    = qp[0].rkey;
+      d.dma_len = 64;
+      push_packet(0, d);
+    end
+    // The model acknowledges all six; keep the ACKs before the failed write
+    while (exp_rsp[0].size() > bad) void'(exp_rsp[0].pop_back());
+    exp_rsp[0].push_back(plain_rsp(
+                         RSPOP_NAK, psn + 24'(bad), AETH_TYPE_NAK, NAK_REMOTE_OP, msn + 24'(bad)));
+    exp_events[0]++;
+    model_kill(0);
+    begin
+      longint unsigned start;
+      start = cycle;
+      while ((stream_index < stream.size() || !drained()) && cycle - start < Timeout) begin
+        @(posedge clk);
+      end
+      if (!drained()) fail("responder did not drain after the write error");
+    end
+    if (fail_write_armed) fail("the failing write was never issued");
+    if (exp_rsp[0].size() != 0) fail("write error: NAK remote operational error not sent");
+    if (got_events[0] != exp_events[0]) fail("write error not raised on uevent");
+  endtask
+
   // Nothing may move on any port while the unit is in reset
   bit check_quiet = 1'b0;
 
@@ -1668,6 +1731,7 @@ module nr_rsp_tb;
     if (hold != '0) return 0;
     if (accepted != stream.size()) return 0;
     if (writes_open.size() != 0) return 0;
+    foreach (exp_cqe[q]) if (exp_cqe[q].size() != 0) return 0;
     return 1;
   endfunction
 
