@@ -233,19 +233,37 @@ each good piece becomes one ``DMA_WR_PLACE`` write from the RX buffer.
 4.2 Acknowledgements and errors
 -------------------------------
 
-A2 sends an entry's response obligation once every translation of the entry
-has answered, so a packet is acknowledged only after its access check has
-passed. An ACK is sent for every accepted packet with AckReq set and for
-every duplicate Send or Write.
+A1 takes the entry at the acknowledgement pointer once every translation of
+the entry has answered and every payload write of it has its write response.
+A2 then sends the entry's response obligation. A packet is therefore
+acknowledged only after its access check has passed and its data is in host
+memory. Entries are acknowledged in queue order, which is pipeline order, so
+the writes of every earlier packet of the QP have their responses as well,
+and an ACK never covers data that a later write error response loses. An ACK
+is sent for every accepted packet with AckReq set and for every duplicate
+Send or Write. Reads and Atomics wait behind the same pointer, which also
+gives the rule that a Read or Atomic reaches host memory only after every
+earlier payload write of its QP has its response.
 
-A translation error, a receive WQE whose SGEs end before the packet, or a
-WQE with more than 16 SGEs turns the entry's response into a NAK at the
-packet PSN (remote access, or invalid request for a short buffer), with the
-MSN of the last message completed before the packet. A2 then raises
-``UEV_QP_ERROR`` and latches an error bit for the slot. The latch drops every
-later packet of the slot in S2. The entries of the slot already in the
-queue lose their responses, and complete only a receive WQE they consumed,
-with a flush error. The latch is cleared by FILL and by a MODIFY to Reset.
+A translation error, a receive WQE whose SGEs end before the packet, a WQE
+with more than 16 SGEs, or an error write response (SLVERR or DECERR) on a
+payload write turns the entry's response into a NAK at the packet PSN, with
+the MSN of the last message completed before the packet. The following table
+gives the NAK code and the status of the receive CQE for each error. An entry
+keeps the first error it records.
+
+=============================================  ==================  ======================
+Error                                          NAK code            Receive CQE status
+=============================================  ==================  ======================
+Translation failure                            Remote access       ``WC_LOC_PROT_ERR``
+Receive buffer too short, or over 16 SGEs      Invalid request     ``WC_LOC_LEN_ERR``
+Error response on a payload write              Remote operational  ``WC_LOC_QP_OP_ERR``
+=============================================  ==================  ======================
+
+A2 then raises ``UEV_QP_ERROR`` and latches an error bit for the slot. The
+latch drops every later packet of the slot in S2. The entries of the slot
+already in the queue lose their responses, and complete only a receive WQE
+they consumed, with a flush error. The latch is cleared by FILL and by a MODIFY to Reset.
 
 An error from ``nr_rdat`` is raised on ``uevent`` unchanged and sets the same
 latch, so packets of the slot that reach S2 afterwards are dropped. Entries
@@ -257,9 +275,8 @@ never changes under stall.
 4.3 Completions and releases
 ----------------------------
 
-C1 takes the oldest entry once it is acknowledged and every payload write
-of it has its write response. Because C1 retires in order, every earlier
-payload write of the QP has its response too. C2 writes the receive CQE of
+C1 takes the oldest entry once it is acknowledged, which implies that every
+payload write of it and of the entries before it has its write response. C2 writes the receive CQE of
 the last packet of a Send (``WC_OP_RECV``) or of a Write with Immediate
 (``WC_OP_RECV_RDMA_IMM``) and frees the packet's RX span. An entry with a
 placement error and a receive WQE completes with ``WC_LOC_PROT_ERR`` or
@@ -325,6 +342,17 @@ no more than two cycles each, and measures 392 cycles. When the write model
 picked a random open write instead, the placement queue filled on a few
 seeds and the rate check failed for lack of write responses.
 
+Waiting for write responses before the ACK does not change the occupancy of
+the placement queue, because an entry already stayed until C1, and C1 has
+always waited for the write responses. It adds the host write latency to the
+time from a request to its ACK at the requester. In the 64-byte Write case of
+the stated targets (one packet every 3 cycles over 1,024 QPs), the ACK comes
+about 110 cycles later with the 100-cycle write latency of the testbench host
+model (write issue, one data beat and the write response), so the
+requester holds about 37 more tracker records, 487 instead of about 450 of the
+pool of 1,024. The pool covers a write latency of up to about 1,700 cycles at
+that rate. This is a calculation and has not been measured.
+
 After the rate run, an ``nr_rdat`` error for one QP is offered with a
 Write of the same QP right behind it. The testbench checks that the event is
 raised once, that the Write is neither acknowledged nor placed, and that the
@@ -333,7 +361,22 @@ obligation is also checked for its ring number and window against the
 model. With the latch not set by ``nr_rdat`` errors, this case failed on
 seeds 1 to 3.
 
-Seeds 1 to 90 pass. Four deliberate faults were each caught (no NAK-sent
+A write error case follows. QP 0 is reloaded and sent six 64-byte Writes,
+each with AckReq. The write of one of them, chosen by the seed, is answered
+with an error response 400 cycles after its request, long after the writes
+of the later packets have their responses. The testbench checks that only
+the packets before it are acknowledged, that it draws a NAK remote
+operational error with the MSN before it, that the error event is raised
+once, and that nothing after it is acknowledged. With the acknowledgement
+taken before the write responses, this case failed on seeds 1 and 2 with an
+ACK at the failing packet's PSN.
+
+The drain check waits for every expected CQE and for 8 cycles after a move
+to Error, because the flush work of the MODIFY raises ``hold`` only when it
+reaches S3. Without that wait a flush could still run into the rate run.
+
+Seeds 1 to 6 pass after the write-response change (seeds 1 to 90 passed
+before it). Four deliberate faults were each caught (no NAK-sent
 flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
 early).
 
@@ -347,7 +390,7 @@ early).
   others.
 * RX spans are freed after the write responses rather than when the writes
   are issued.
-* A payload write that returns an error response is not acted on, so the QP
-  does not move to Error.
+* A write error on a Send's payload is not reached by the testbench, so the
+  ``WC_LOC_QP_OP_ERR`` completion is checked by reading only.
 * The flush completion of a stopped packet entry that consumed a WQE is not
   reached by the testbench stimulus.

@@ -175,6 +175,19 @@ The FIFO never looks at a descriptor, so a descriptor's contents are chosen as
 it leaves the FIFO for S0. This gives every order and spacing of descriptors
 with far fewer states.
 
+Every packet that leaves S3 takes an entry of the placement queue. An
+executed Send carries one payload write, whose response may return at any
+time, in any order across entries, and at most once in the run with an error.
+The acknowledgement stage takes the oldest entry not yet acknowledged once
+its write has its response, so an ACK waits for the writes of its packet and
+of every earlier packet. An entry whose write failed sends a NAK instead,
+latches the error for its QP and poisons the later entries of the QP, and
+S2 drops every packet of a latched QP. An entry retires as soon as it is
+acknowledged and its write answered. S0 issues only while the placement queue
+has more free entries than there are packets in S1 to S3. Write responses and
+acknowledgements are rules of their own between clock cycles, so they take
+every spacing against the pipeline.
+
 2.2 Sizes
 ---------
 
@@ -199,6 +212,10 @@ The model runs at the sizes in the following table.
      - 1 bit each, ring of one WQE
    * - Descriptor kinds
      - Send, Read, RQ doorbell
+   * - Placement queue
+     - 2 entries
+   * - Write error responses
+     - 1 in the run
 
 2.3 Checks
 ----------
@@ -211,21 +228,32 @@ The model reports an error in any of the following cases:
 * the RAM differs from the sequential responder once the pipeline and FIFO
   are empty
 * S1 and S2 hold descriptors in the same cycle
-* a descriptor waits in the FIFO while S1 holds another and does not enter S0
-  in the next cycle, which would drop the rate below one every two cycles
+* a descriptor waits in the FIFO while S1 holds another and the placement
+  queue has room, and does not enter S0 in the next cycle, which would drop
+  the rate below one every two cycles
+* a packet leaves S3 into a full placement queue
+* a write error response arrives for a packet that is already acknowledged,
+  or for one whose QP has a later packet acknowledged
+* a response is sent for a QP after its write error
 * a cover property is never reached.
 
 The covers include forwarding of a doorbell into a Send, forwarding of the
 state left by an RNR NAK, an S3 write of the other QP while S1 holds data, a
-held issue, a full FIFO, and each check outcome.
+held issue, an issue held for placement room, a full FIFO, each check
+outcome, a write error behind an older entry, the NAK for a write error, a
+packet dropped by the error latch, a packet poisoned on its way in, and a
+response sent from a full placement queue.
 
 2.4 Limits
 ----------
 
 The model leaves out the following:
 
-* stalls from the placement queue and from ``nr_rdat``, for which no stall is
-  specified
+* stalls from ``nr_rdat``, for which no stall is specified
+* translations, Writes and multi-piece payloads, so each executed Send has one
+  write and every other packet none
+* the error latch being cleared again, and every packet of a latched QP is
+  the same Send, because all of them are dropped alike
 * slice writes by ``nr_ctx`` fill and writeback and by state changes
 * the P_Key, QP state, access and opcode-sequence checks, and multi-packet
   messages
@@ -255,9 +283,9 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - 36 s
    * - ``nr_rsp_pipe``
      - No error
-     - 826,656
-     - 9,403,968
-     - 49 s
+     - 3,007,728
+     - 10,417,808
+     - 213 s
    * - ``retry_drop_rnr``
      - Retry counted without a fault
      - 6,251
@@ -298,8 +326,19 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - 14,142
      - 43,141
      - 0 s
+   * - ``pipe_ack_before_write``
+     - An ACK covers a payload write that failed
+     - 21,393
+     - 52,872
+     - 1 s
 
-The complete run, compilation included, took 2 min 9 s. Every variant runs
+The complete run, compilation included, took 2 min 9 s before the placement
+queue was added to ``nr_rsp_pipe``. Since then ``nr_rsp_pipe`` and
+``pipe_ack_before_write`` have been run alone with the commands of the
+script, with a top-level build and a proof sharing the two cores, and the
+whole script has not been run again. A first version with a separate
+retirement rule took 348 s and 6,225,712 states, and was cut down by
+retiring at once and by letting a latched QP send one kind of packet only. Every variant runs
 with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
 directed test. None of those tests exists yet.
@@ -383,6 +422,17 @@ and sends a sequence-error NAK that the sequential responder suppresses. Forward
 from S2 is never used, because S1 and S2 never hold descriptors in the same
 cycle at this issue rate. It is more than needed and can be left out.
 
+4.7 Acknowledgement after the write responses
+---------------------------------------------
+
+When the acknowledgement stage does not wait for write responses
+(``pipe_ack_before_write``), a Send is acknowledged while its payload write is
+open, and the write then fails. The requester would complete the WR with
+success while the data never reached host memory. The shipped rule waits for
+the write of the packet, and queue order gives the writes of every earlier
+packet of the QP. The unit testbench of ``nr_rsp`` carries this case as its
+write error case.
+
 5. Rules for the RTL
 ====================
 
@@ -447,6 +497,10 @@ cycle at this issue rate. It is more than needed and can be left out.
    S3.
 4. RQ doorbells pass through the pipeline as descriptors and never write the
    slice RAM directly.
+5. A packet's response obligation leaves only after every payload write of it
+   and of every earlier packet of its QP has its write response. A write
+   error response turns it into a NAK remote operational error and stops the
+   QP, and no later packet of the QP is acknowledged.
 
 6. Running the models
 =====================

@@ -144,4 +144,11 @@ else
   report pipe_no_s3_forward FAIL
 fi
 
+if variant pipe_ack_before_write "$pipe" ACK_WAITS_FOR_WRITE false &&
+  build pipe_ack_before_write "$out/pipe_ack_before_write.m"; then
+  expect pipe_ack_before_write 'an ACK covers a payload write that failed'
+else
+  report pipe_ack_before_write FAIL
+fi
+
 exit $status
