@@ -202,6 +202,7 @@ Code   Name                  Meaning
                              ranges given in sections 4.2 and 4.3)
 5      ``BUSY``              The QP's cache set has no way free of in-flight work. Retry later
 6      ``BAD_RESOURCE``      The QP, CQ or key does not exist, or already exists on create
+7      ``HOST_ERROR``        The QP's context image could not be read from host memory
 =====  ====================  =================================================================
 
 A command that fails changes nothing.
@@ -536,12 +537,12 @@ average.
 
 Async events queue in a 16-entry FIFO read through ``EVENT``. The event types
 are QP error (1), path migrated (2), SQ drained (3), CQ error (4), command
-done (5) and path migration failed (6). When an event enters an empty FIFO
+done (5), path migration failed (6) and device fatal (7). When an event enters an empty FIFO
 the engine requests ``EVENT_VECTOR``. An event that finds the FIFO full is
 dropped and counted in ``COUNTERS[52]``. MSI-X requests of CQs and of the
 event FIFO share ``msix_*``, and each request is held until ``msix_ready``.
 
-The event word holds the QPN for the QP events, the CQN for CQ error, and
+The event word holds the QPN for the QP events and device fatal, the CQN for CQ error, and
 bits 23:0 of the command result for command done. A QP error is raised for
 every move of a QP to Error, whether by ``MODIFY_QP`` or after a unit reports
 an error. Errors reported by units are executed as internal commands ahead of
@@ -595,7 +596,10 @@ again and not executed. Duplicate Reads are executed again from the PSN in
 the duplicate request, and duplicate atomics are answered from the saved
 original value without executing again. ACKs carry the credit field ``11111``
 (no end-to-end credits), and consecutive ACKs of a QP may coalesce into one
-that acknowledges the newest PSN. A Send or Write with Immediate that finds
+that acknowledges the newest PSN. A packet that carries payload is
+acknowledged only after the host has answered every payload write of it and
+of every earlier packet of the QP, so an ACK never covers data that a later
+host error response loses. A Send or Write with Immediate that finds
 no receive WQE is answered with an RNR NAK carrying the QP's minimum RNR
 timer code. An RNR NAK, like a sequence-error NAK, suppresses further NAKs
 until the expected PSN arrives again.
@@ -647,6 +651,25 @@ RNR retry count exhausted                    Migration if Armed, else ``RNR_RETR
                                              Error
 Host memory error response                   The owning WR completes with ``LOC_QP_OP_ERR``
                                              (requester) or the QP moves to Error (responder)
+Error response (SLVERR or DECERR) on a       NAK remote operational error at the packet's PSN,
+responder payload write of a Send or Write   with the MSN of the last message completed before
+                                             it. No ACK is sent for the packet or any later
+                                             packet of the QP. QP to Error. A receive WR whose
+                                             payload write failed completes with
+                                             ``LOC_QP_OP_ERR``, later ones with
+                                             ``WR_FLUSH_ERR``
+Error response on a context image read       The QP is not loaded: ``QP_ERROR`` event with its
+                                             QPN, no flush and no CQE. Packets waiting on the
+                                             load are dropped and counted in ``COUNTERS[17]``.
+                                             A command waiting on the load completes with
+                                             ``HOST_ERROR``. A later access loads the QP again
+Error response on a context writeback        ``DEVICE_FATAL`` event with the QPN. The QP stays
+                                             cached and is never evicted. Only a reset of the
+                                             block recovers
+Error response on a page-table read          The translation fails as an access error of its
+                                             client (remote access NAK for an inbound Write or
+                                             Read, ``LOC_PROT_ERR`` for a gather or a receive
+                                             buffer)
 CQ overrun                                   CQ to error, ``CQ_ERROR`` event, CQEs dropped
 Event FIFO full                              Event dropped, counted
 Command queue full                           Submit ignored, ``STATUS[0]`` set
@@ -690,6 +713,13 @@ address
 DEREG_MR while accesses under the key are in     The key is invalid at once, so a later translation
 flight                                           fails. The command completes after every page walk
                                                  under the key has returned and been dropped, and
-                                                 every host access issued before it has its
-                                                 response
+                                                 every host access translated under the key
+                                                 before it has completed at ``m_axi`` (last read
+                                                 beat returned, or write response received). No
+                                                 access under the key is issued after the
+                                                 command's result
+Host error response on one write of a            The packets before it are acknowledged, the
+responder QP while later packets of the QP       failing one is answered with the NAK of section
+have their write responses                       10, and the later ones are neither acknowledged
+                                                 nor completed with success
 ===============================================  ==================================================
