@@ -164,7 +164,7 @@ module nr_ctx
   // ---------------------------------------------------------------------------
 
   function automatic int unsigned age_index(int unsigned low, int unsigned high);
-    return low * Ways - (low * (low + 1)) / 2 + (high - low - 1);
+    return low * Ways - ((low * (low + 1)) >> 1) + (high - low - 1);
   endfunction
 
   // True when way a was used less recently than way b
@@ -1468,8 +1468,8 @@ module nr_ctx
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   victim_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) s2_fire && do_allocate |-> !pins[victim])
   else $error("nr_ctx pinned slot chosen as victim");

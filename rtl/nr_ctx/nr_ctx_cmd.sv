@@ -245,8 +245,8 @@ module nr_ctx_cmd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   slice_only_when_open :
   assert property (@(posedge clk) disable iff (!rst_n) slice_req_valid |-> slice_req_ready == '1)
   else $error("nr_ctx_cmd slice request while an owner is not ready");

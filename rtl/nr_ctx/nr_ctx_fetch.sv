@@ -184,8 +184,8 @@ module nr_ctx_fetch
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_rd_req_valid && !dma_rd_req_ready |=> dma_rd_req_valid && $stable(

@@ -306,8 +306,8 @@ module nr_ctx_map
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> 32'(op_count) != OpDepth)
   else $error("nr_ctx_map operation queue overflow");

@@ -164,8 +164,8 @@ module nr_ctx_miss
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !valid_q[alloc_index])
   else $error("nr_ctx_miss entry allocated twice");

@@ -123,8 +123,8 @@ module nr_ctx_outq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   pop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid && !pop_ready |=> pop_valid && $stable(

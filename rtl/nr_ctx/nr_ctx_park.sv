@@ -107,8 +107,8 @@ module nr_ctx_park
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> used_q != CountW'(Depth))
   else $error("nr_ctx_park push while full");

@@ -326,8 +326,8 @@ module nr_ctx_wb
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only
+  // verilator lint_off SYNCASYNCNET
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_wr_req_valid && !dma_wr_req_ready |=> dma_wr_req_valid && $stable(

@@ -313,8 +313,8 @@ module nr_dma
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   rd_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rd_data_valid & ~rd_data_ready) != '0 |=>

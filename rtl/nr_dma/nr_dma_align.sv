@@ -105,8 +105,8 @@ module nr_dma_align
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   shift_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(in_shift))
   else $error("nr_dma_align unknown shift");

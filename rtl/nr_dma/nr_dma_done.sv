@@ -135,8 +135,8 @@ module nr_dma_done
     end
 
 `ifndef SYNTHESIS
-    // verilator lint_off SYNCASYNCNET
     // Reset sampled by the assertions only, not by the logic.
+    // verilator lint_off SYNCASYNCNET
     b_has_owner :
     assert property (@(posedge clk) disable iff (!rst_n) here |-> pending_valid)
     else $error("nr_dma_done write response on ID %0d with no write in flight", client);
@@ -247,8 +247,8 @@ module nr_dma_done
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   atomic_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n) atomic_r_valid |-> lane_valid)
   else $error("nr_dma_done atomic read data with no atomic in flight");

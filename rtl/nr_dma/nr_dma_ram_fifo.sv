@@ -114,8 +114,8 @@ module nr_dma_ram_fifo #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   prefetch_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> prefetch_ready)
   else $error("nr_dma_ram_fifo prefetch overflow");

@@ -299,8 +299,8 @@ module nr_dma_rd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   for (genvar client = 0; client < NUM_DMA_RD; client++) begin : g_check
     request_length :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -326,6 +326,8 @@ module nr_dma_rob
 
   always_comb begin
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      // Only the position fields decide eligibility, the tag and last bytes
+      // are taken when the read is staged
       // verilator lint_off UNUSEDSIGNAL
       desc_t head;
       // verilator lint_on UNUSEDSIGNAL
@@ -507,6 +509,7 @@ module nr_dma_rob
 
   always_ff @(posedge clk) begin
     if (select_valid) begin
+      // Start and beat counts were used when the client was chosen
       // verilator lint_off UNUSEDSIGNAL
       desc_t head;
       // verilator lint_on UNUSEDSIGNAL
@@ -605,8 +608,8 @@ module nr_dma_rob
     assign out_pop[client] = rd_data_valid[client] && rd_data_ready[client];
 
 `ifndef SYNTHESIS
-    // verilator lint_off SYNCASYNCNET
     // Reset sampled by the assertions only, not by the logic.
+    // verilator lint_off SYNCASYNCNET
     credit_covers_push :
     assert property (@(posedge clk) disable iff (!rst_n)
         aligned_valid && aligned_side.client == ClientWidth'(client) |-> push_ready)
@@ -626,8 +629,8 @@ module nr_dma_rob
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   r_has_owner :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> 32'(r_id) < ReadIds && id_valid[r_id])
   else $error("nr_dma_rob read data on an ID with no read in flight");

@@ -581,8 +581,8 @@ module nr_dma_wr
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   for (genvar client = 0; client < NUM_DMA_WR; client++) begin : g_check
     request_length :
     assert property (@(posedge clk) disable iff (!rst_n)

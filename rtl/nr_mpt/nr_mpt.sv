@@ -76,7 +76,6 @@ module nr_mpt
     context_t              request;
     logic [EntryWidth-1:0] entry;
     logic                  replay;
-    logic                  walk_error;
     nr_xlat_status_e       status;
     nr_page_size_e         page_size;
     logic [GenWidth-1:0]   gen;
@@ -385,15 +384,14 @@ module nr_mpt
       PAGE_1G: page_mask = 64'h3fff_ffff;
       default: page_mask = 64'hfff;
     endcase
-    item            = '0;
-    item.request    = stage2_request_q;
-    item.entry      = stage2_entry_q;
-    item.replay     = stage2_replay_q;
-    item.walk_error = stage2_walk_error_q;
-    item.page_size  = entry.page_size;
-    item.gen        = stage2_row_q.gen;
-    item.pt_base    = entry.pt_base;
-    item.offset     = stage2_request_q.va - (entry.base_va & ~page_mask);
+    item           = '0;
+    item.request   = stage2_request_q;
+    item.entry     = stage2_entry_q;
+    item.replay    = stage2_replay_q;
+    item.page_size = entry.page_size;
+    item.gen       = stage2_row_q.gen;
+    item.pt_base   = entry.pt_base;
+    item.offset    = stage2_request_q.va - (entry.base_va & ~page_mask);
     if (!stage2_key_ok_q) begin
       item.status = XLAT_BAD_KEY;
     end else if (entry.pd != stage2_request_q.pd) begin
@@ -490,8 +488,8 @@ module nr_mpt
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   for (genvar client = 0; client < NUM_XLAT; client++) begin : g_check
     request_stable :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -166,8 +166,8 @@ module nr_mpt_walk
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   walk_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> walk_push_ready)
   else $error("nr_mpt_walk walk queue overflow");

@@ -408,8 +408,8 @@ module nr_mpt_xlat
     end
 
 `ifndef SYNTHESIS
-    // verilator lint_off SYNCASYNCNET
     // Reset sampled by the assertions only, not by the logic.
+    // verilator lint_off SYNCASYNCNET
     credit_covers_push :
     assert property (@(posedge clk) disable iff (!rst_n)
         answer && look_item_q.request.client == ClientWidth'(client) |-> push_ready)
@@ -475,6 +475,7 @@ module nr_mpt_xlat
   // Replays
   // ---------------------------------------------------------------------------
 
+  // The arbiter index is used, its one-hot grant is not
   // verilator lint_off UNUSEDSIGNAL
   logic     [Entries-1:0] replay_grant;
   // verilator lint_on UNUSEDSIGNAL
@@ -718,8 +719,8 @@ module nr_mpt_xlat
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
   miss_on_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss && !look_last_q |-> head_valid && head.entry == look_item_q.entry)

@@ -16,8 +16,8 @@ module nr_rsp
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // No register field applies to the responder checks
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t    csr,
     // verilator lint_on UNUSEDSIGNAL
     input logic       tbl_wr_valid,
@@ -417,9 +417,9 @@ module nr_rsp
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   rx_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_req_valid && !rx_req_ready |=> rx_req_valid && $stable(

@@ -55,8 +55,8 @@ module nr_rsp_check
   } nr_rsp_drop_e;
 
 
-  // verilator lint_off UNUSEDSIGNAL
   // Header fields the responder does not check, such as FECN and the pad count
+  // verilator lint_off UNUSEDSIGNAL
   nr_rx_desc_t     desc;
   // verilator lint_on UNUSEDSIGNAL
   nr_rsp_outcome_e outcome;

@@ -88,8 +88,8 @@ module nr_rsp_pipe
   logic                           slice_pop;
   logic                [SeqW-1:0] seq_q;
   logic                           slice_accept;
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy is not needed, the queue's own ready covers it
+  // verilator lint_off UNUSEDSIGNAL
   logic                [     1:0] slice_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -233,8 +233,8 @@ module nr_rsp_pipe
   work_t                           s3_work_q;
   logic                            s3_clear_error_q;
   logic                            s3_slice_rsp_q;
-  // verilator lint_off UNUSEDSIGNAL
   // Only the fields this unit returns on a slice read are used
+  // verilator lint_off UNUSEDSIGNAL
   slice_t                          s3_read_slice_q;
   // verilator lint_on UNUSEDSIGNAL
   logic          [CNT_RSP_NUM-1:0] s3_count_q;
@@ -625,9 +625,9 @@ module nr_rsp_pipe
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   if (PipeLive != RxDepth + 3 + FlushDepth) begin : g_bad_live
     $error("nr_rsp_pipe PipeLive must be the two queue depths plus three");
   end

@@ -40,8 +40,8 @@ module nr_rsp_place
     output nr_xlat_req_t    place_xlat_req,
     input  logic            place_xlat_rsp_valid,
     output logic            place_xlat_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // The tag names the entry, so the returned slot is not needed
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t    place_xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
     output logic            place_wr_req_valid,
@@ -851,9 +851,9 @@ module nr_rsp_place
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid |-> !valid_q[tail_q] && count_q < (IndexW + 1)'(Entries))

@@ -20,8 +20,8 @@ module nr_rsp_xlat
 
     input  logic            rwqe_rd_data_valid,
     output logic            rwqe_rd_data_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // The read tag is unused because WQE reads return in request order
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_rd_data_t rwqe_rd_data,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -65,8 +65,8 @@ module nr_rsp_xlat
   } nr_rsp_xlat_state_e;
 
   nr_rsp_xlat_state_e                       x_state_q;
-  // verilator lint_off UNUSEDSIGNAL
   // The message offset is copied into the walk cursor when the entry is taken
+  // verilator lint_off UNUSEDSIGNAL
   work_t                                    x_work_q;
   // verilator lint_on UNUSEDSIGNAL
   logic               [Segments-1:0][127:0] segment_q;
@@ -269,9 +269,9 @@ module nr_rsp_xlat
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       xlat_req_valid && !xlat_req_ready |=> xlat_req_valid && $stable(
