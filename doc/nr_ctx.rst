@@ -264,6 +264,20 @@ four beats. Up to ``Cfg.ctx_misses`` fetches are in flight, and reads return
 in order, so one assembly buffer serves them all. A writeback occupies the
 writer for the READ round trip of the slowest owner plus four beats.
 
+For the 64-byte Write target (one packet every 3 cycles over 1,024 resident
+QPs), each engine looks up at most one request or response packet and one
+SQ doorbell per packet it handles. At the requester that is the doorbell and
+the ACK of each packet, and at the responder the request, so at most two
+lookups every 3 cycles on one engine, and three if an engine sends and
+receives at that rate at once. The pipeline takes one lookup per cycle when
+every lookup hits, which covers both. The 1,024 QPs fit in the 2,048 slots
+with QPNs spread over the sets (with consecutive QPNs, four to a set), so
+after the first pass there are no misses and no writebacks. A new RX
+descriptor loses one cycle to each doorbell issued ahead of it, which the
+three-cycle spacing absorbs. These rates are calculated from the pipeline
+rules above and have not been measured (the top-level test
+``perf_small_writes`` does not finish in its time limit).
+
 5 Conflict stalls
 =================
 
@@ -286,6 +300,44 @@ The following conditions hold an operation back.
   operations.
 * Map writes take two cycles each and go ahead of the loader.
 * Nothing issues during the 256 cycles of the RAM clear after reset.
+
+5.1 Wait cycles through the pipeline
+------------------------------------
+
+Because every operation passes the one decision stage in order, an RX
+descriptor or command that waits there for room on ``rx_req`` or ``rx_rsp``
+also holds back every doorbell lookup and context command behind it. A
+command at the decision stage waits for both of those queues even when it
+dispatches nothing. The pipeline is free of deadlock only if no unit that
+drains ``rx_req`` or ``rx_rsp`` can itself wait, directly or through other
+units, for a lookup or command answer of ``nr_ctx``.
+
+That condition does not hold. The RTL was read for the following cycle,
+which has not been produced in simulation.
+
+#. ``nr_rtx`` stops taking ``rx_rsp`` while its event queue toward
+   ``nr_cmd`` (8 entries) has fewer than 3 free places.
+#. ``nr_cmd`` takes unit events only while its own event queue (8 entries)
+   has at least two free places, and only its command executor drains that
+   queue.
+#. Each unit event that moves a QP to Error is executed as a context command,
+   and the executor waits for the ``ctx_cmd_rsp`` of each command.
+#. That command is queued in ``nr_ctx`` behind an ``rx_rsp`` descriptor that
+   waits for room on ``rx_rsp``.
+
+The cycle needs about 13 unit events outstanding at once, for example many
+QPs exhausting their retry counts together after a link failure. The request
+side has the same shape: ``nr_rsp`` stops taking ``rx_req`` while its
+placement queue is full, and the placement queue drains only as the
+acknowledgement stage sends its error events to ``nr_cmd``. An RQ doorbell,
+which may not be dropped, can be the operation that waits on ``rx_req``.
+The paths through ``nr_sched`` and ``nr_req`` were not examined.
+
+The cycle can be broken in any one unit of it. Possible fixes are a separate
+path for context commands that does not wait behind RX output space, unit
+events kept as one pending bit per slot so that ``nr_rtx`` and ``nr_rsp``
+never wait on ``nr_cmd``, or an ``nr_cmd`` that accepts unit events while a
+command waits. None is built, and the case is listed as a known issue.
 
 6 Verification
 ==============
@@ -357,6 +409,12 @@ high on the alternate path (host memory stub), fetch not held behind writes
   forward, the victim choice, the outcome decode and the queue updates in one
   cycle and is the likely critical path.
 * A DMA read or write error is ignored, and the image is filled as returned.
+  The interface specification defines the outcomes (a fetch error frees the
+  way and the miss entry, drops and counts parked descriptors, fails a
+  waiting command and raises a QP error event with no flush; a writeback
+  error keeps the slot resident, dirty and pinned and raises a device-fatal
+  event). They are not built.
+* The wait cycle of section 5.1.
 * The QUERY READ of a QP and the writeback READ of the same QP cannot be
   told apart on the slice bus, so the testbench does not check pins on such a
   READ.

@@ -235,6 +235,33 @@ combinational loop at the shipped and reduced sizes. The 4 KB gather rate is
 bound by the 638-beat main region, because interleaved R beats delay the
 delivery of the oldest read of a client.
 
+The bench is not part of the repository, no make target reproduces these
+figures, and they were not repeated for this revision.
+
+7.1 Rates against the targets
+-----------------------------
+
+The stated targets need the following read rates from this unit. The
+figures above are compared with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Read rate needed
+     - Figure above
+   * - 64-byte Writes over 1,024 QPs, one packet every 3 cycles
+     - Two 64-byte reads (WQE and payload) per 3 cycles, 0.67 reads per cycle
+     - 0.79 reads per cycle
+   * - RDMA Write at PMTU 4096 over 64 QPs, payload at 92% of bus capacity
+     - Payload reads of 0.92 beats per cycle
+     - 0.93 beats per cycle with an ideal slave, 0.88 with 6% R gaps
+
+The 64-byte case has a margin of about 18%. The PMTU 4096 case has about 1%
+with an ideal slave, and with gaps on R it falls short by about 4%. Neither target has been measured at the top
+level (the tests ``perf_small_writes`` and ``perf_write_4k`` do not finish in
+their time limit).
+
 8 Limits
 ========
 

@@ -187,24 +187,43 @@ Hits, 5 clients over 4 slots each, saturated   0.52 pieces per cycle
 ============================================== ================================
 
 The bench is not part of the repository, and its runs were not repeated
-with the present deregistration wait. The formal harness of the unit was run
-on the present RTL with the results below. Its Verilator run drives two
+with the present deregistration wait. The formal harness of the unit
+(``make formal``, run alone for this unit) was run on the present RTL with the
+results below. A marked request names the key of a ``DEREG_MR`` taken two or
+more cycles before it, and must not be answered with ``XLAT_OK``. Its Verilator run drives two
 clients, four keys and reset pulses in mid-traffic.
 
 ============================================== ================================
 Run                                            Result
 ============================================== ================================
 Bounded proof, 14 cycles, three properties     Pass
-Cover, 14 cycles                               Completed ``DEREG_MR`` reached
-                                               at cycle 12, answer to a request
-                                               after it not reached
-Harness in Verilator, 200,000 cycles, seeds    Pass, about 2,500 completed
-1 to 4                                         ``DEREG_MR`` and 60,000 answers
-                                               after them per seed
+Cover, 14 cycles                               Answer to a marked request at
+                                               cycle 11, completed ``DEREG_MR``
+                                               at cycle 12
+Harness in Verilator, 200,000 cycles           Pass
 ============================================== ================================
 
 Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
 combinational loop at the shipped size.
+
+8.1 Rates against the targets
+-----------------------------
+
+The 64-byte Write target (one packet every 3 cycles over 1,024 QPs, each QP
+with its own region) asks each engine for one translation every 3 cycles on
+its side (a gather lkey at the requester, a placement rkey at the
+responder), so about 1,024 translations are live at once against the 1,024
+entries of the cache. The set is the low page bits XOR the key index. With
+key indices given out in order and one page per region, the 1,024 keys fall
+four to a set, and after the first pass every translation hits. The hit rate
+then is 100% and the unit's rate of 0.97 pieces per cycle (section 8) is
+about three times the 0.33 needed. With key indices or pages placed at random,
+four ways hold a set's keys only where no more than four fall into it, and
+the expected miss rate under the round-robin access of the target is about
+one half. Each miss costs a 480-cycle page-table read, and 16 misses in flight
+give at most one translation per 30 cycles, well under the target. These
+figures are calculated, not measured. The target therefore rests on the
+driver handing out key indices in order.
 
 9 Limits
 ========
@@ -219,7 +238,13 @@ combinational loop at the shipped size.
   registrations of the same key index would match again.
 * ``DEREG_MR`` waits for the unit's own walks and checked requests only.
   Host accesses that other units issue with pieces obtained before the
-  command are not tracked here.
+  command are not tracked here. The interface specification requires the
+  command to wait until they have completed at ``m_axi``, counted per
+  two-valued epoch in ``nr_dma``, with pieces that a client drops released
+  back to the count. That is not built.
+* A page-table read error fails the translation with ``XLAT_BAD_PTE``, and
+  each client maps it to its own access error. The clients' mappings were not
+  checked for this revision.
 * A ``DEREG_MR`` waits behind the checked requests of its key, so it is
   slowed by any client that stops taking responses.
 * A request parked across a ``DEREG_MR`` is checked again on its replay. If

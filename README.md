@@ -103,8 +103,8 @@ issues, never here.
 | Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 4,000,358 states | No error | `make model` |
-| rumur responder-pipeline model, 826,656 states | No error | `make model` |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_mpt` cover task fails | `make formal` |
+| rumur responder-pipeline model with the placement queue, 3,007,728 states (run alone) | No error | `make model` |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, proof and cover run alone) | Pass | `make formal` |
 | Line and branch coverage of the unit testbenches (35 of 75 RTL files) | 89.4 % lines, 94.4 % branches | `make coverage` |
 | Worst setup slack at 400 MHz, slow corner, before placement: `nr_cmd`, `nr_ctx` | +1,255 ps, +739.6 ps | `make synth` with `NR_SYNTH_TOPS` set to the unit |
 
@@ -130,15 +130,15 @@ Design:
 - A duplicate Read inside a Read that is queued but not yet sending is executed again in full after the original, instead of restarting it in place.
 - A translation error that follows good pieces of one Read in `nr_rdat` is not handled (an assertion flags it).
 - An RNR NAK keeps the QP's tracker records through every backoff, so QPs in endless RNR retry can hold the whole record pool (review case DR-20, not built).
-- `DEREG_MR` waits for page walks under the key, but not for host accesses that other units issue with pieces translated before the command.
+- `DEREG_MR` waits for page walks under the key, but not for host accesses that other units issue with pieces translated before the command (the per-epoch count in `nr_dma` that the interface specification requires is not built).
 - `nr_rtx` returns a popped record to the pool before its SGE release walk has read the record's first-SGE pointer. With the pool nearly empty the record can be reallocated first (found by reading, not tested).
 - `nr_rtx` pops one acknowledged record every 4 cycles, not one per cycle, so the NAK-to-retransmission budget of the stated case is expected to be missed by about 48 cycles (not measured at the top level).
 - A send WR whose lkey check fails is completed through a flush record, so its CQE carries `WR_FLUSH_ERR` and wr_id 0 instead of `LOC_PROT_ERR`.
-- Host error responses are ignored by `nr_ctx`, by `nr_rsp` payload writes and by `nr_req` WQE reads, and `LOC_QP_OP_ERR` is never written. `nr_cmd` does not report a failed ring clear or alternate-path write, does not check that a new QP's CQs exist, and drops `UEV_FLUSH_DONE`.
+- Host error responses are ignored by `nr_ctx` (context reads and writebacks, review case DR-26) and by `nr_req` WQE reads. The outcomes are specified in `doc/interface.rst` section 10 but not built, so a fetch error fills the slices with the returned data and no `HOST_ERROR` status or `DEVICE_FATAL` event is ever produced. A payload write error on the responder is handled. `nr_cmd` does not report a failed ring clear or alternate-path write, does not check that a new QP's CQs exist, and drops `UEV_FLUSH_DONE`.
 - `nr_req` keeps one record request per QP in flight, so 64-byte Writes with three WQEs queued per QP took 3.67 cycles per packet in its own bench (target 3). Not measured at the top level.
 - `nr_pkt` drops `tvalid` inside a frame when a lane delivers payload more than 3 beats late, which an assertion reports (seen in `loss_random` seed 3).
 - `nr_tmr` fires within one tick of the deadline only while the buckets of one step drain within a tick.
-- `nr_ctx` keeps one pipeline for requests and responses, so a stalled response output also holds back requests.
+- Possible hang, found by reading: `nr_ctx` keeps one pipeline for requests, responses and context commands, and `nr_rtx` and `nr_rsp` stop taking descriptors while their event queues toward `nr_cmd` are nearly full. With about 13 unit events outstanding, `nr_cmd` waits on a context command that waits behind a descriptor that waits on `nr_rtx` or `nr_rsp`, which wait on `nr_cmd` (`doc/nr_ctx.rst` section 5.1). Not fixed and not reproduced in simulation.
 - `nr_cq` drives `cq_cmd_ready` and `ev_msix_ready` high during reset. No transfer can happen, because both senders are in reset too.
 
 Targets and sign-off:
@@ -146,7 +146,7 @@ Targets and sign-off:
 - Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` do not finish within the test's wall-clock limit. The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
 - Synthesis finished for `nr_cmd` and `nr_ctx` only. The other ten units and the full-size `nr_top` have not been synthesized or timed. Layout (`make pnr`) has passed for no unit: `nr_cq` reached detailed routing and was stopped when the machine ran out of memory. The gate-level check (`make gls`) has not been run.
 - Coverage was measured on the unit testbenches only (89.4 % of lines, under the 90 % target). Top-level coverage and the cover points have not been measured.
-- `make formal` exits non-zero: the `nr_mpt` cover task never reaches an answer to a marked request, so `no_translation_after_dereg` is checked only in Verilator. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
+- `make formal` exits non-zero: the Verilator run of the `nr_tmr` harness stops on the unit's own `walk_not_early` assertion. The `nr_mpt` proof and cover pass when run alone, and the whole script has not been run since. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
 - Mutants: 12 of the 30 rows are in CI and killed. The 18 rows of units without a testbench of their own wait for their top-level tests to pass, and row M17 waits for `nr_rdat_reduced`.
 - Coverage, formal and mutants are not yet run by CI, because not every unit passes its top-level tests.
 
