@@ -180,11 +180,15 @@ offset and a length of up to 7 bytes. Commands and requests are held until
 accepted. Page-table reads return in request order with a free error bit,
 and every entry of a returned line holds the same free 64-bit value.
 
-The harness counts walks in flight per key index. A request for a key index
-whose ``DEREG_MR`` has completed without error carries a marker bit in its
-tag. To keep the marker exact, a ``REG_MR`` of a key index is not offered
-while a marked request of that index is waiting or unanswered, and no request
-is marked while a ``REG_MR`` of its index is waiting. The properties follow.
+The harness counts walks in flight per key index. A request carries a marker
+bit in its tag when it names the key index and variant of a ``DEREG_MR``
+that was accepted two or more cycles before it is offered. The key is
+invalid from that point whether or not the command succeeds, because a
+failed ``DEREG_MR`` leaves the key unregistered or registered under the
+other variant. To keep the marker exact, a ``REG_MR`` of a key index is not
+offered while a marked request of that index is waiting or unanswered, no
+request is marked while a ``REG_MR`` of its index is waiting, and any later
+command of the index clears the mark. The properties follow.
 
 ==============================  ============================================================
 Property                        Statement
@@ -192,7 +196,9 @@ Property                        Statement
 ``done_after_accept``           ``mr_done`` comes only for an accepted command, with its key
 ``dereg_after_walks``           A ``DEREG_MR`` completes without error only when no
                                 page-table read of its key index is in flight
-``no_translation_after_dereg``  No marked request gets an ``XLAT_OK`` response
+``no_translation_after_dereg``  No marked request gets an ``XLAT_OK`` response, so a
+                                translation requested two or more cycles after a
+                                ``DEREG_MR`` is taken fails
 ==============================  ============================================================
 
 The cover task looks for a completed ``DEREG_MR`` and for the last response
@@ -239,8 +245,8 @@ nr_fifo, Depth 1      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 2      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 3      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 4      abc pdr            unbounded           Pass      1
-nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      76
-nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Fail      45
+nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      118
+nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      155
 nr_rr_arb, Width 2    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 3    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 4    abc pdr            unbounded           Pass      1
@@ -252,14 +258,14 @@ nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      51
 
 The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
 and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
-the RTL, and the ``nr_mpt`` row gives the proof of the fixed design, which
-was run alone with the commands of ``run.sh``, not as part of a whole run of
-the script. The cover task still fails because it never reaches an answer to
-a marked request, so ``make formal`` exits non-zero. Before the fix,
-``no_translation_after_dereg`` holds for all 14 cycles but is never reached (section
-4.4). The cover tasks reach their events at the following cycles: ``nr_cq``
-token request and beat 6, overrun 8, owner bit clear 10, MSI-X 11, ``nr_mpt``
-completed ``DEREG_MR`` 12, ``nr_tmr`` expiry 12 and expiry after a re-arm 13.
+the RTL. The ``nr_mpt`` rows give the proof and cover of the fixed design
+with the marker of section 2.5, run alone with the commands of ``run.sh``
+(``sby -f dv/formal/nr_mpt.sby bmc`` and ``cover``), not as part of a whole
+run of the script, with other jobs sharing the two cores. The cover tasks
+reach their events at the following cycles: ``nr_cq`` token request and beat
+6, overrun 8, owner bit clear 10, MSI-X 11, ``nr_mpt`` answer to a marked
+request 11 and completed ``DEREG_MR`` 12, ``nr_tmr`` expiry 12 and expiry
+after a re-arm 13.
 
 The whole script, proofs and Verilator runs together, took 535 s. Run time
 depends on the load of the machine. With every core busy the
@@ -268,10 +274,11 @@ which still includes cycle 11, the first at which a tracked MSI-X request can
 be taken.
 
 Every harness builds in Verilator with ``--assert``. The ``nr_fifo``,
-``nr_skid``, ``nr_rr_arb`` and ``nr_cq`` harnesses run 200,000 random cycles
-without an assertion failure. The ``nr_mpt`` run stops on
-``done_after_accept`` (section 4.1) and the ``nr_tmr`` run on the unit's own
-``walk_not_early`` (section 4.3).
+``nr_skid``, ``nr_rr_arb``, ``nr_cq`` and ``nr_mpt`` harnesses run 200,000
+random cycles without an assertion failure (the ``nr_mpt`` harness was run
+alone, with the commands of ``run.sh``). The ``nr_tmr`` run stops on the
+unit's own ``walk_not_early`` (section 4.3), so ``make formal`` still exits
+non-zero. The whole script has not been run since the ``nr_mpt`` change.
 
 4. Failures
 ===========
@@ -312,15 +319,18 @@ result holds for the present text of the unit.
 4.4 Deregistration not reached
 ------------------------------
 
-The ``nr_mpt`` cover task does not reach the answer to a marked request
-within its depth, so ``no_translation_after_dereg`` is vacuous in the bounded
-proof. A ``DEREG_MR`` completes 12 cycles after reset at the earliest, and a
-marked request needs several cycles more to be answered. A cover run at a
-depth of 20 cycles reached cycle 18 in 8 minutes without reaching it. With
-the two failing assertions of sections 4.1 and 4.2 set aside, a Verilator run
-of 200,000 cycles answered about 60,000 marked requests with no failure of
-this property. In the run of ``dv/formal/run.sh`` the simulation stops at
-the first failure of section 4.1.
+With the marker set when a ``DEREG_MR`` completed, the ``nr_mpt`` cover task
+did not reach the answer to a marked request within its depth, so
+``no_translation_after_dereg`` was vacuous in the bounded proof. A
+``DEREG_MR`` completes 12 cycles after reset at the earliest, and a marked
+request needs several cycles more to be answered. A cover run at a depth of
+20 cycles reached cycle 18 in 8 minutes without reaching it.
+
+The property is now stated from the acceptance of the command, which is the
+point from which the unit's own description makes the key invalid (the key
+table is written in the second cycle after acceptance). A marked request is
+answered from cycle 11, so the property is exercised within the 14 cycles of
+the proof. The completion rule is still checked by ``dereg_after_walks``.
 
 5. Not covered
 ==============

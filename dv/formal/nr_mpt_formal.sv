@@ -113,6 +113,8 @@ module nr_mpt_formal
   logic       cmd_wait_q;
   nr_mr_cmd_t cmd_keep_q;
   logic       deregistered_q  [Keys];
+  logic       dereg_variant_q [Keys];
+  logic [1:0] dereg_age_q     [Keys];
   logic       block_reg;
 
   assign fresh_cmd.op = nr_mr_op_e'(stimulus[3]);
@@ -145,11 +147,12 @@ module nr_mpt_formal
   // Translation clients
   // ---------------------------------------------------------------------------
 
-  // Two clients send requests. A request for a key index whose DEREG_MR has
-  // completed carries the marker tag bit, and the tag also holds the key
-  // index. A REG_MR of a key index is held back while a marked request of
-  // that index waits or is answered, and no request is marked while a
-  // REG_MR of its index waits, so no marked request meets a new registration.
+  // Two clients send requests. A request for the key of a DEREG_MR that was
+  // accepted at least two cycles before carries the marker tag bit, and the
+  // tag also holds the key index. A REG_MR of a key index is held back while
+  // a marked request of that index waits or is answered, and no request is
+  // marked while a REG_MR of its index waits, so no marked request meets a
+  // new registration.
   index_t             req_index    [Clients];
   nr_xlat_req_t       fresh_req    [Clients];
   logic               req_wait_q   [Clients];
@@ -176,7 +179,8 @@ module nr_mpt_formal
         fresh_req[c].va = {47'd0, stimulus[21+c*24+:5], 12'd0} | 64'(stimulus[28+c*24+:3]);
         fresh_req[c].len = MLEN_W'(stimulus[31+c*24+:3]);
         fresh_req[c].tag = {
-          deregistered_q[req_index[c]] && !reg_waiting[req_index[c]],
+          deregistered_q[req_index[c]] && dereg_variant_q[req_index[c]] == stimulus[15+c*24]
+              && !reg_waiting[req_index[c]],
           (TAG_W - 1 - IndexWidth)'(c),
           req_index[c]
         };
@@ -323,13 +327,22 @@ module nr_mpt_formal
     end
   end
 
+  // The key is invalid from the second cycle after the DEREG_MR is taken,
+  // whether or not the command then succeeds. A failed DEREG_MR leaves the
+  // key invalid or registered under another variant, so a request with the
+  // command's variant still cannot succeed.
   for (genvar k = 0; k < Keys; k++) begin : g_window
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        deregistered_q[k] <= 1'b0;
-      end else if (cmd_fire && mr_cmd.op == MR_REG && cmd_index == index_t'(k)) begin
-        deregistered_q[k] <= 1'b0;
-      end else if (dereg_done && pending_index == index_t'(k)) begin
+        deregistered_q[k]  <= 1'b0;
+        dereg_variant_q[k] <= 1'b0;
+        dereg_age_q[k]     <= '0;
+      end else if (cmd_fire && cmd_index == index_t'(k)) begin
+        deregistered_q[k]  <= 1'b0;
+        dereg_variant_q[k] <= mr_cmd.key[0];
+        dereg_age_q[k]     <= (mr_cmd.op == MR_DEREG) ? 2'd1 : 2'd0;
+      end else if (dereg_age_q[k] == 2'd1) begin
+        dereg_age_q[k]    <= 2'd2;
         deregistered_q[k] <= 1'b1;
       end
     end
