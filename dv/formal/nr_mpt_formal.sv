@@ -107,15 +107,15 @@ module nr_mpt_formal
   // Each key index has its own page table at index << 32, so a page-table
   // read names the key index it walks for. Regions are 64 KB of 4 KB pages.
   // A command, like a request below, is held unchanged until it is taken.
-  index_t     cmd_index;
-  nr_mr_cmd_t fresh_cmd;
-  logic       fresh_cmd_valid;
-  logic       cmd_wait_q;
-  nr_mr_cmd_t cmd_keep_q;
-  logic       deregistered_q  [Keys];
-  logic       dereg_variant_q [Keys];
-  logic [1:0] dereg_age_q     [Keys];
-  logic       block_reg;
+  index_t           cmd_index;
+  nr_mr_cmd_t       fresh_cmd;
+  logic             fresh_cmd_valid;
+  logic             cmd_wait_q;
+  nr_mr_cmd_t       cmd_keep_q;
+  logic             deregistered_q  [Keys];
+  logic             dereg_variant_q [Keys];
+  logic       [1:0] dereg_age_q     [Keys];
+  logic             block_reg;
 
   assign fresh_cmd.op = nr_mr_op_e'(stimulus[3]);
   assign fresh_cmd.key = {22'd0, stimulus[1:0], 7'd0, stimulus[4]};
