@@ -162,6 +162,11 @@ Decision  Fold in the effect of the decision made in the previous cycle on the
           decide the outcome, write the tag row and update the queues.
 ========  ======================================================================
 
+The outcome of the decision (dispatch, park, drop, allocate, writer job, map
+update, command answer and counter events) is the combinational block
+``nr_ctx_decide``. It sees the operation and the view of the set that
+``nr_ctx`` prepares and drives nothing but those outcome signals.
+
 The victim is a free way of the set if one is unpinned, otherwise the least
 recently used unpinned way, found from the 28-bit age matrix by a parallel
 compare. A way is pinned while any unit holds its slot, while a miss entry

@@ -9,6 +9,7 @@ rtl/common/nr_ram_1r1w.sv
 rtl/nr_cmd/nr_cmd_exec.sv
 rtl/nr_cmd/nr_cmd.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
+rtl/nr_ctx/nr_ctx_decide.sv
 rtl/nr_ctx/nr_ctx_fetch.sv
 rtl/nr_ctx/nr_ctx_map.sv
 rtl/nr_ctx/nr_ctx_miss.sv

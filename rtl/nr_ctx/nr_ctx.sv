@@ -114,21 +114,8 @@ module nr_ctx
   localparam int unsigned OutDelay = 2;
   localparam int unsigned Pins = OutDepth + OutDelay;
 
-  // Counter positions
-  localparam int unsigned CntDropInvalid = 0;
-  localparam int unsigned CntDropNoMiss = 1;
-  localparam int unsigned CntDropParkFull = 2;
-  localparam int unsigned CntDropSetPinned = 3;
-  localparam int unsigned CntMiss = 4;
+  // Counter position of completed writebacks, the rest are set by u_decide
   localparam int unsigned CntWriteback = 5;
-  localparam int unsigned CntDeferred = 6;
-  localparam int unsigned CntBusy = 7;
-
-  // Writer job kinds
-  localparam logic [1:0] JobWriteback = 2'd0;
-  localparam logic [1:0] JobSqPi = 2'd1;
-  localparam logic [1:0] JobRqPi = 2'd2;
-  localparam logic [1:0] JobQuery = 2'd3;
 
   typedef struct packed {
     logic [AgeW-1:0]           age;
@@ -797,247 +784,74 @@ module nr_ctx
   // Decision: outcome
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    do_touch              = 1'b0;
-    touch_way             = hit_way;
-    do_allocate           = 1'b0;
-    allocate_create       = 1'b0;
-    allocate_claim        = 1'b0;
-    allocate_parks        = 1'b0;
-    do_free_way           = 1'b0;
-    do_dispatch           = 1'b0;
-    dispatch_payload      = s2_payload_q;
-    do_drop               = 1'b0;
-    do_park_rx            = 1'b0;
-    park_payload          = s2_payload_q;
-    do_park_db            = 1'b0;
-    do_park_cmd           = 1'b0;
-    park_entry            = entry;
-    do_release            = 1'b0;
-    do_db_rsp             = 1'b0;
-    db_status             = LOOKUP_HIT;
-    do_job                = 1'b0;
-    job_kind              = JobWriteback;
-    job_slot              = victim_slot;
-    job_qpn               = {row.tag[victim], set};
-    job_pi                = s2_op_q.pi;
-    do_map                = 1'b0;
-    map_mark              = 1'b0;
-    do_cmd_rsp            = 1'b0;
-    cmd_status            = LOOKUP_HIT;
-    cmd_rsp_slot          = hit_slot;
-    do_cmd_slice          = 1'b0;
-    cmd_slice_op          = SLICE_MODIFY;
-    do_cmd_query          = 1'b0;
-    count_event           = '0;
-
-    dispatch_payload.slot = hit_slot;
-
-    unique case (s2_op_q.kind)
-      KIND_RX, KIND_RQ_DB: begin
-        if (s2_op_q.replay) begin
-          do_dispatch = 1'b1;
-          do_release  = 1'b1;
-          do_touch    = 1'b1;
-        end else if (s2_op_q.invalid) begin
-          do_drop                     = (s2_op_q.kind == KIND_RX);
-          count_event[CntDropInvalid] = 1'b1;
-        end else if (entry_waits) begin
-          if (s2_op_q.kind == KIND_RQ_DB || park_room) begin
-            do_park_rx = 1'b1;
-            do_touch   = 1'b1;
-          end else begin
-            do_drop                      = 1'b1;
-            count_event[CntDropParkFull] = 1'b1;
-          end
-        end else if (has_hit) begin
-          do_dispatch = 1'b1;
-          do_touch    = 1'b1;
-        end else if (s2_op_q.kind == KIND_RQ_DB) begin
-          do_job   = 1'b1;
-          job_kind = JobRqPi;
-          job_qpn  = s2_op_q.qpn;
-        end else if (!has_free_miss) begin
-          do_drop                    = 1'b1;
-          count_event[CntDropNoMiss] = 1'b1;
-        end else if (!park_room) begin
-          do_drop                      = 1'b1;
-          count_event[CntDropParkFull] = 1'b1;
-        end else if (!has_victim) begin
-          do_drop                       = 1'b1;
-          count_event[CntDropSetPinned] = 1'b1;
-        end else begin
-          do_allocate    = 1'b1;
-          allocate_parks = 1'b1;
-          do_park_rx     = 1'b1;
-          park_entry     = free_miss;
-        end
-      end
-
-      KIND_DB: begin
-        if (s2_op_q.replay) begin
-          do_db_rsp  = 1'b1;
-          do_release = 1'b1;
-          do_touch   = 1'b1;
-        end else if (s2_op_q.invalid) begin
-          do_db_rsp = 1'b1;
-          db_status = LOOKUP_INVALID;
-        end else if (entry_waits) begin
-          do_park_db = 1'b1;
-          do_touch   = 1'b1;
-        end else if (has_hit) begin
-          do_db_rsp = 1'b1;
-          do_touch  = 1'b1;
-        end else if (has_free_miss && has_victim && requester_room) begin
-          do_allocate    = 1'b1;
-          allocate_claim = 1'b1;
-          allocate_parks = 1'b1;
-          do_park_db     = 1'b1;
-          park_entry     = free_miss;
-        end else begin
-          do_db_rsp                = 1'b1;
-          db_status                = LOOKUP_DEFERRED;
-          do_job                   = 1'b1;
-          job_kind                 = JobSqPi;
-          job_qpn                  = s2_op_q.qpn;
-          do_map                   = 1'b1;
-          map_mark                 = 1'b1;
-          count_event[CntDeferred] = 1'b1;
-        end
-      end
-
-      KIND_CMD: begin
-        if (s2_op_q.invalid) begin
-          do_cmd_rsp = 1'b1;
-          cmd_status = LOOKUP_INVALID;
-        end else if (s2_op_q.replay) begin
-          do_release = 1'b1;
-          do_touch   = 1'b1;
-          unique case (command.op)
-            CTXCMD_MODIFY: do_cmd_slice = 1'b1;
-            CTXCMD_QUERY: begin
-              do_cmd_query = 1'b1;
-              do_job       = 1'b1;
-              job_kind     = JobQuery;
-              job_slot     = hit_slot;
-              job_qpn      = s2_op_q.qpn;
-            end
-            default:       do_cmd_rsp = 1'b1;
-          endcase
-        end else begin
-          unique case (command.op)
-            CTXCMD_RQ_DB: begin
-              dispatch_payload.kind  = RX_RQ_DB;
-              dispatch_payload.rq_pi = command.rq_pi;
-              dispatch_payload.desc  = '0;
-              park_payload           = dispatch_payload;
-              if (entry_waits) begin
-                do_park_rx = park_room;
-                do_touch   = park_room;
-                do_cmd_rsp = 1'b1;
-                cmd_status = park_room ? LOOKUP_HIT : LOOKUP_BUSY;
-              end else if (has_hit) begin
-                do_dispatch = 1'b1;
-                do_touch    = 1'b1;
-                do_cmd_rsp  = 1'b1;
-              end else begin
-                do_job     = 1'b1;
-                job_kind   = JobRqPi;
-                job_qpn    = s2_op_q.qpn;
-                do_cmd_rsp = 1'b1;
-                cmd_status = LOOKUP_DEFERRED;
-              end
-            end
-            CTXCMD_DESTROY: begin
-              do_cmd_rsp = 1'b1;
-              if (entry_waits || (has_hit && pins[hit_way])) begin
-                cmd_status = LOOKUP_BUSY;
-              end else if (has_hit) begin
-                do_cmd_rsp   = 1'b0;
-                do_cmd_slice = 1'b1;
-                cmd_slice_op = SLICE_FREE;
-                do_free_way  = 1'b1;
-                do_touch     = 1'b1;
-              end else begin
-                cmd_rsp_slot = '0;
-                do_map       = map_pending;
-              end
-            end
-            CTXCMD_CREATE: begin
-              if (has_entry || (has_hit && pins[hit_way])) begin
-                do_cmd_rsp = 1'b1;
-                cmd_status = LOOKUP_BUSY;
-              end else if (has_hit) begin
-                do_cmd_slice = 1'b1;
-                cmd_slice_op = SLICE_FILL;
-                do_touch     = 1'b1;
-              end else if (has_free_miss && has_victim) begin
-                do_allocate     = 1'b1;
-                allocate_create = 1'b1;
-                allocate_parks  = 1'b1;
-                do_park_cmd     = 1'b1;
-                park_entry      = free_miss;
-              end else begin
-                do_cmd_rsp = 1'b1;
-                cmd_status = LOOKUP_BUSY;
-              end
-            end
-            default: begin
-              if (entry_waits) begin
-                do_park_cmd = 1'b1;
-                do_touch    = 1'b1;
-              end else if (has_hit && command.op == CTXCMD_QUERY) begin
-                do_cmd_query = 1'b1;
-                do_job       = 1'b1;
-                job_kind     = JobQuery;
-                job_slot     = hit_slot;
-                job_qpn      = s2_op_q.qpn;
-                do_touch     = 1'b1;
-              end else if (has_hit) begin
-                do_cmd_slice = 1'b1;
-                do_touch     = 1'b1;
-              end else if (has_free_miss && has_victim) begin
-                do_allocate    = 1'b1;
-                allocate_parks = 1'b1;
-                do_park_cmd    = 1'b1;
-                park_entry     = free_miss;
-              end else begin
-                do_cmd_rsp = 1'b1;
-                cmd_status = LOOKUP_BUSY;
-              end
-            end
-          endcase
-        end
-        count_event[CntBusy] = do_cmd_rsp && (cmd_status == LOOKUP_BUSY);
-      end
-
-      KIND_LOAD: begin
-        if (s2_op_q.invalid || (s2_after_write_q && s2_same_qpn_q && last_cleared_q)) begin
-          do_map = 1'b0;
-        end else if (has_entry || has_hit) begin
-          do_map = map_pending;
-        end else if (has_free_miss && has_victim && requester_room) begin
-          do_allocate    = 1'b1;
-          allocate_claim = 1'b1;
-        end
-      end
-
-      default: ;
-    endcase
-
-    // A new way: write the victim back, fetch unless created, clear the map
-    if (do_allocate) begin
-      do_touch  = 1'b1;
-      touch_way = victim;
-      do_job    = row.valid[victim];
-      job_kind  = JobWriteback;
-      job_slot  = victim_slot;
-      job_qpn   = {row.tag[victim], set};
-      do_map    = map_pending;
-      map_mark  = 1'b0;
-      count_event[CntMiss] = !allocate_create;
-    end
-  end
+  nr_ctx_decide #(
+      .payload_t(rx_slot_desc_t),
+      .Ways     (Ways),
+      .Misses   (Misses)
+  ) u_decide (
+      .op_rx           (s2_op_q.kind == KIND_RX),
+      .op_rq_db        (s2_op_q.kind == KIND_RQ_DB),
+      .op_db           (s2_op_q.kind == KIND_DB),
+      .op_cmd          (s2_op_q.kind == KIND_CMD),
+      .op_load         (s2_op_q.kind == KIND_LOAD),
+      .op_replay       (s2_op_q.replay),
+      .op_invalid      (s2_op_q.invalid),
+      .op_qpn          (s2_op_q.qpn),
+      .op_pi           (s2_op_q.pi),
+      .payload         (s2_payload_q),
+      .command_op      (command.op),
+      .command_rq_pi   (command.rq_pi),
+      .has_hit         (has_hit),
+      .hit_way         (hit_way),
+      .hit_slot        (hit_slot),
+      .hit_pinned      (pins[hit_way]),
+      .has_victim      (has_victim),
+      .victim          (victim),
+      .victim_slot     (victim_slot),
+      .victim_valid    (row.valid[victim]),
+      .victim_qpn      ({row.tag[victim], set}),
+      .requester_room  (requester_room),
+      .has_entry       (has_entry),
+      .entry_waits     (entry_waits),
+      .entry           (entry),
+      .has_free_miss   (has_free_miss),
+      .free_miss       (free_miss),
+      .park_room       (park_room),
+      .map_pending     (map_pending),
+      .load_cleared    (s2_after_write_q && s2_same_qpn_q && last_cleared_q),
+      .do_touch        (do_touch),
+      .touch_way       (touch_way),
+      .do_allocate     (do_allocate),
+      .allocate_create (allocate_create),
+      .allocate_claim  (allocate_claim),
+      .allocate_parks  (allocate_parks),
+      .do_free_way     (do_free_way),
+      .do_dispatch     (do_dispatch),
+      .dispatch_payload(dispatch_payload),
+      .do_drop         (do_drop),
+      .do_park_rx      (do_park_rx),
+      .park_payload    (park_payload),
+      .do_park_db      (do_park_db),
+      .do_park_cmd     (do_park_cmd),
+      .park_entry      (park_entry),
+      .do_release      (do_release),
+      .do_db_rsp       (do_db_rsp),
+      .db_status       (db_status),
+      .do_job          (do_job),
+      .job_kind        (job_kind),
+      .job_slot        (job_slot),
+      .job_qpn         (job_qpn),
+      .job_pi          (job_pi),
+      .do_map          (do_map),
+      .map_mark        (map_mark),
+      .do_cmd_rsp      (do_cmd_rsp),
+      .cmd_status      (cmd_status),
+      .cmd_rsp_slot    (cmd_rsp_slot),
+      .do_cmd_slice    (do_cmd_slice),
+      .cmd_slice_op    (cmd_slice_op),
+      .do_cmd_query    (do_cmd_query),
+      .count_event     (count_event)
+  );
 
   // Resources a decision may need are checked together, by kind
   always_comb begin
