@@ -660,7 +660,9 @@ responder payload write of a Send or Write   with the MSN of the last message co
                                              ``WR_FLUSH_ERR``
 Error response on a context image read       The QP is not loaded: ``QP_ERROR`` event with its
                                              QPN, no flush and no CQE. Packets waiting on the
-                                             load are dropped and counted in ``COUNTERS[17]``.
+                                             load are dropped and counted in ``COUNTERS[17]``
+                                             with the drops for lack of a miss entry.
+                                             Doorbells waiting on the load are dropped.
                                              A command waiting on the load completes with
                                              ``HOST_ERROR``. A later access loads the QP again
 Error response on a context writeback        ``DEVICE_FATAL`` event with the QPN. The QP stays
