@@ -285,7 +285,7 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - No error
      - 3,007,728
      - 10,417,808
-     - 213 s
+     - 258 s
    * - ``retry_drop_rnr``
      - Retry counted without a fault
      - 6,251
@@ -328,17 +328,18 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - 0 s
    * - ``pipe_ack_before_write``
      - An ACK covers a payload write that failed
-     - 21,393
-     - 52,872
+     - 14,797
+     - 32,293
      - 1 s
 
-The complete run, compilation included, took 2 min 9 s before the placement
-queue was added to ``nr_rsp_pipe``. Since then ``nr_rsp_pipe`` and
-``pipe_ack_before_write`` have been run alone with the commands of the
-script, with a top-level build and a proof sharing the two cores, and the
-whole script has not been run again. A first version with a separate
-retirement rule took 348 s and 6,225,712 states, and was cut down by
-retiring at once and by letting a latched QP send one kind of packet only. Every variant runs
+The complete run, compilation included, took 8 min 10 s with other jobs
+sharing the two cores (2 min 9 s on a quiet host before the placement queue
+was added to ``nr_rsp_pipe``). The rows for the other models and variants
+give the counts of that earlier run, and ``make model`` reproduced their
+results. ``nr_rsp_pipe`` took 258 s of its 300 s limit on the loaded host and
+213 s when run alone. A first version with a separate retirement rule took
+348 s and 6,225,712 states, and was cut down by retiring at once and by
+letting a latched QP send one kind of packet only. Every variant runs
 with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
 directed test. None of those tests exists yet.
