@@ -103,7 +103,7 @@ issues, never here.
 | Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 4,000,358 states | No error | `make model` |
-| rumur responder-pipeline model with the placement queue, 3,007,728 states (run alone) | No error | `make model` |
+| rumur responder-pipeline model with the placement queue, 3,007,728 states | No error | `make model` |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, proof and cover run alone) | Pass | `make formal` |
 | Line and branch coverage of the unit testbenches (35 of 75 RTL files) | 89.4 % lines, 94.4 % branches | `make coverage` |
 | Worst setup slack at 400 MHz, slow corner, before placement: `nr_cmd`, `nr_ctx` | +1,255 ps, +739.6 ps | `make synth` with `NR_SYNTH_TOPS` set to the unit |
