@@ -375,7 +375,7 @@ The drain check waits for every expected CQE and for 8 cycles after a move
 to Error, because the flush work of the MODIFY raises ``hold`` only when it
 reaches S3. Without that wait a flush could still run into the rate run.
 
-Seeds 1 to 6 pass after the write-response change (seeds 1 to 90 passed
+Seeds 1 to 10 pass after the write-response change (seeds 1 to 90 passed
 before it). Four deliberate faults were each caught (no NAK-sent
 flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
 early).
