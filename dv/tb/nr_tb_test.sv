@@ -797,6 +797,8 @@ module nr_tb_test;
     nr_tb_qp qb;
     start_env();
     reset_engine_a();
+    // Reset clears the registers and tables, so the driver loads them again
+    env.drivers[0].setup();
     env.create_cqs(3, 4);
     pair(qa, qb, 3, 1'b0, 2, 1'b1);
     message(qa, qb, WqeSend, 3000, 2, 1'b1);
