@@ -72,6 +72,11 @@ module nr_mpt_xlat
   localparam int unsigned LinePages = 8;
   localparam int unsigned OutDepth = 4;
 
+  // Only the responder placement client matches answers to requests by tag.
+  // The other clients take answers in request order, so their requests stay
+  // in order across slots as well.
+  localparam logic [NUM_XLAT-1:0] SlotOrdered = NUM_XLAT'(1) << XLAT_PLACE;
+
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [PageWidth-1:0] page_t;
 
@@ -229,7 +234,8 @@ module nr_mpt_xlat
     cut_set       = set_of(cut_page, KeyIndexWidth'(head.request.key[31:8]));
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       depends_on[entry] = busy_q[entry] && held_q[entry] && (entry != 32'(head.entry)) &&
-          (client_q[entry] == head.request.client) && (slot_q[entry] == head.request.slot);
+          (client_q[entry] == head.request.client) &&
+          (!SlotOrdered[head.request.client] || (slot_q[entry] == head.request.slot));
     end
     cut_depends = !head.replay && !started_q && (depends_on != '0);
     park_dependent = head_valid && !suppress && cut_depends;
