@@ -761,21 +761,17 @@ module nr_sched
   assign u1_tracked = u1_valid_q && ((u1_event_q == EV_DB && u1_db_hit_q) ||
       (u1_event_q == EV_OP && u1_op_q.op == SLICE_FILL));
 
-  logic [NumSlots-1:0] tracked;
-
-  always_comb begin
-    tracked = '0;
-    for (int i = 0; i < FifoDepth; i++) begin
-      tracked = tracked | (NumSlots'(db_track_q[i].valid) << slot_index(db_track_q[i].slot));
-      tracked = tracked | (NumSlots'(op_track_q[i].valid) << slot_index(op_track_q[i].slot));
-    end
-    tracked = tracked | (NumSlots'(u1_tracked) << slot_index(u1_slot_q));
-  end
-
+  // Tracked slots are set by index rather than by shifting a slot-wide
+  // vector, which the simulator would otherwise repeat for every slot.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked[s];
+      hold[s] = (phase_q[s] != PHASE_IDLE);
     end
+    for (int i = 0; i < FifoDepth; i++) begin
+      if (db_track_q[i].valid) hold[slot_index(db_track_q[i].slot)] = 1'b1;
+      if (op_track_q[i].valid) hold[slot_index(op_track_q[i].slot)] = 1'b1;
+    end
+    if (u1_tracked) hold[slot_index(u1_slot_q)] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
