@@ -98,12 +98,16 @@ every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
 returned line is installed in eight cycles, one page per cycle, and the
 waiting entries then become ready.
 
-Order is kept per client and slot. A new request whose client and slot
-match a parked entry parks behind it with a dependency mask and no walk. An
-entry is replayed, oldest ready first, when its walk is done and every
-entry in its mask has finished. A replay goes through the key check again,
-so a request parked across a ``DEREG_MR`` of its key ends with
-``BAD_KEY``. Requests of other slots pass parked ones.
+Order is kept per client, and for ``XLAT_PLACE`` only per client and slot,
+because that client matches answers to its requests by tag. A new request
+that must follow a parked entry parks behind it with a dependency mask and
+no walk. An entry is replayed, oldest ready first, when its walk is done and
+every entry in its mask has finished. A replay goes through the key check
+again, so a request parked across a ``DEREG_MR`` of its key ends with
+``BAD_KEY``. Requests of other clients, and placement requests of other
+slots, pass parked ones. The gather, restart, read-response placement and
+Read clients take answers in request order, so a gather request that misses
+holds back the gathers of every QP until its walk returns.
 
 A page-table read that returns an error completes the walk with no install,
 and the waiting requests replay and answer ``BAD_PTE``.

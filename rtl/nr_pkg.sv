@@ -959,7 +959,7 @@ package nr_pkg;
   localparam int unsigned NUM_XLAT = XLAT_CLIENTS;
 
   // A request covers any length and returns one piece per page or 4 KB
-  // boundary, in order for the client and slot.
+  // boundary, in order for the client (for XLAT_PLACE, for the client and slot).
   typedef struct packed {
     nr_slot_t        slot;
     logic [31:0]     key;
