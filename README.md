@@ -116,12 +116,10 @@ still run in `make test` and are reported as known failures.
 Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 
 - `read_basic`: the 70,000-byte Read is never answered (first design item below).
-- `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and seed 3 trips the `nr_pkt` frame assertion below.
-- `send_write_sweep`: seed 1 leaves 2,213 wrong bytes in host memory (not analysed), and seed 2 does not finish in time.
+- `loss_random`: seed 3 trips the `nr_pkt` frame assertion below on a Read response frame.
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
-- `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
-- `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
+- `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
