@@ -100,7 +100,7 @@ issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass, except `nr_rdat_reduced` | `make test` |
-| Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
+| Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle`, `send_write_sweep` (seeds 1 and 2), `loss_random` (seeds 1 and 2), `backpressure`, `reset_first_cycle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 4,000,358 states | No error | `make model` |
 | rumur responder-pipeline model, 826,656 states | No error | `make model` |
