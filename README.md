@@ -120,7 +120,7 @@ Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
 - `perf_write_4k`: engine A stops sending requests after six 4 KB packets of its first QP and the test reaches its completion limit (a hang whose stalled stage is not yet found).
-- `perf_small_writes`: does not finish within the wall-clock limit.
+- `perf_small_writes`: engine A stops sending after 48 of its 64-byte Writes and the test reaches its completion limit (a hang whose stalled stage is not yet found).
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
