@@ -142,7 +142,7 @@ Design:
 
 Targets and sign-off:
 
-- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` do not finish within the test's wall-clock limit. The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
+- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` stall before their traffic completes (see above). The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
 - Synthesis finished for `nr_cmd` and `nr_ctx` only. The other ten units and the full-size `nr_top` have not been synthesized or timed. Layout (`make pnr`) has passed for no unit: `nr_cq` reached detailed routing and was stopped when the machine ran out of memory. The gate-level check (`make gls`) has not been run.
 - Coverage was measured on the unit testbenches only (89.4 % of lines, under the 90 % target). Top-level coverage and the cover points have not been measured.
 - `make formal` exits non-zero: the `nr_mpt` cover task never reaches an answer to a marked request, so `no_translation_after_dereg` is checked only in Verilator. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
