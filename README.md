@@ -100,7 +100,7 @@ issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass, except `nr_rdat_reduced` | `make test` |
-| Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
+| Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle`, `send_write_sweep` (seeds 1 and 2), `loss_random` (seeds 1 and 2), `backpressure`, `reset_first_cycle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 6,429,904 states | No error | `make model` |
 | rumur responder-pipeline model, 826,656 states | No error | `make model` |
@@ -116,12 +116,11 @@ still run in `make test` and are reported as known failures.
 Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 
 - `read_basic`: the 70,000-byte Read is never answered (first design item below).
-- `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and seed 3 trips the `nr_pkt` frame assertion below.
-- `send_write_sweep`: seed 1 leaves 2,213 wrong bytes in host memory (not analysed), and seed 2 does not finish in time.
+- `loss_random`: seed 3 trips the `nr_pkt` frame assertion below on a Read response frame.
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
-- `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
-- `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
+- `perf_write_4k`: engine A stops sending requests after six 4 KB packets of its first QP and the test reaches its completion limit (a hang whose stalled stage is not yet found).
+- `perf_small_writes`: engine A stops sending after 48 of its 64-byte Writes and the test reaches its completion limit (a hang whose stalled stage is not yet found).
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
@@ -141,7 +140,7 @@ Design:
 
 Targets and sign-off:
 
-- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` do not finish within the test's wall-clock limit. The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
+- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` stall before their traffic completes (see above). The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
 - Synthesis finished for `nr_cmd` and `nr_ctx` only. The other ten units and the full-size `nr_top` have not been synthesized or timed. Layout (`make pnr`) has passed for no unit: `nr_cq` reached detailed routing and was stopped when the machine ran out of memory. The gate-level check (`make gls`) has not been run.
 - Coverage was measured on the unit testbenches only (89.4 % of lines, under the 90 % target). Top-level coverage and the cover points have not been measured.
 - `make formal` exits non-zero: the `nr_mpt` cover task never reaches an answer to a marked request, so `no_translation_after_dereg` is checked only in Verilator. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
