@@ -18,7 +18,7 @@ ASAP7_F     := rtl/asap7_models.f
 VFLAGS      := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
                --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test unit top model formal mutants coverage synth gls pnr clean
+.PHONY: all lint elab test soak unit top model formal mutants coverage synth gls pnr clean
 
 all: lint elab test
 
@@ -73,6 +73,12 @@ top: $(TOP_BIN)
 # make test runs the whole suite; make test TEST=name SEED=n runs one test
 test: unit top
 	dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
+
+# Long random run outside CI: 50,000 messages over 64 QPs with link faults
+SOAK_TIMEOUT ?= 36000
+soak: top
+	NR_SUITE=dv/tests/cases/soak.txt NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
+	  dv/scripts/nr_run_suite.sh $(BUILD) soak "$(SEED)"
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -8,7 +8,7 @@ set -u
 build=${1:-build}
 only=${2:-}
 only_seed=${3:-1}
-suite=dv/tests/cases/suite.txt
+suite=${NR_SUITE:-dv/tests/cases/suite.txt}
 known=dv/tests/cases/known_issues.txt
 limit=${NR_TEST_TIMEOUT:-900}
 jobs=${NR_TEST_JOBS:-$(nproc)}
@@ -98,7 +98,11 @@ if [ -n "$only" ]; then
   if [ -f "dv/unit/$only/tb.f" ]; then
     unit_test "$only" "$only_seed"
   else
-    args=$(awk -v t="$only" '$1 == t { for (i = 3; i <= NF; i++) printf "%s ", $i; exit }' "$suite")
+    # The line of the same name and seed, else the first line of the name
+    args=$(awk -v t="$only" -v s="$only_seed" '
+      $1 == t && !any { any = 1; for (i = 3; i <= NF; i++) first = first $i " " }
+      $1 == t && $2 == s { for (i = 3; i <= NF; i++) printf "%s ", $i; found = 1; exit }
+      END { if (!found) printf "%s", first }' "$suite")
     # shellcheck disable=SC2086
     top_test "$only" "$only_seed" $args
   fi

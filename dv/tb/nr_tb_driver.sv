@@ -510,6 +510,7 @@ package nr_tb_drv_pkg;
 
       write_reg(RegCtxBaseLo, ctx_base[31:0]);
       write_reg(RegCtxBaseHi, ctx_base[63:32]);
+      host_check(index).add_region(ctx_base, 64'd512 * 65536, REGION_CONTEXT);
       write_reg(RegAckReqPeriod, 32'(plusarg_int("ackreq_period", 0)));
       write_reg(RegAckTick, 32'(plusarg_int("ack_tick", 64)));
       write_reg(RegRnrTick, 32'(plusarg_int("rnr_tick", 64)));
@@ -554,6 +555,7 @@ package nr_tb_drv_pkg;
       for (int i = 0; i < (1 << log_size); i++) engine.mem_write64(cq.base + 64 * i + 56, 0);
       words = {32'(cqn), 32'(log_size), 32'(cq.vector), cq.base[31:0], cq.base[63:32]};
       cmd_ok(CmdCreateCq, words, $sformatf("CREATE_CQ %0d", cqn));
+      host_check(index).add_region(cq.base, 64'd64 << log_size, REGION_CQ, 0, cqn);
       nr_ref_create_cq(index, cqn, log_size);
       cqs[cqn] = cq;
     endtask
@@ -604,6 +606,15 @@ package nr_tb_drv_pkg;
         table_base[63:32]
       };
       cmd_ok(CmdRegMr, words, $sformatf("REG_MR %h", key));
+      for (int i = 0; i < count; i++) begin
+        block = first + PageBytes * 64'(i);
+        block = block < va ? va : block;
+        host_check(index).add_region(buffer.pages[i] + (block & (PageBytes - 1)),
+                                     ((block | (PageBytes - 1)) + 1 < va + 64'(length) ?
+                                      (block | (PageBytes - 1)) + 1 : va + 64'(length)) - block,
+                                     REGION_MR, pd, int'(key));
+      end
+      host_check(index).add_region(table_base, 64'(8 * count), REGION_PAGE_TABLE, pd, int'(key));
       nr_ref_reg_mr(index, int'(key), pd, access, 0, longint'(va), longint'(length));
       for (int i = 0; i < count; i++)
         nr_ref_mr_page(index, int'(key), i, longint'(buffer.pages[i]));
@@ -616,6 +627,7 @@ package nr_tb_drv_pkg;
 
     task dereg_buffer(nr_tb_buffer buffer);
       cmd_ok(CmdDeregMr, {32'(buffer.key)}, $sformatf("DEREG_MR %h", buffer.key));
+      host_check(index).remove_key(int'(buffer.key));
       nr_ref_dereg_mr(index, int'(buffer.key));
     endtask
 
@@ -652,6 +664,11 @@ package nr_tb_drv_pkg;
         qp.rq_base[63:32]
       };
       cmd_ok(CmdCreateQp, words, $sformatf("CREATE_QP %h", qp.qpn));
+      host_check(index).add_pd(qp.pd);
+      host_check(index).add_region(qp.sq_base, 64'd64 << (qp.sq_log_depth + qp.sq_log_stride),
+                                   REGION_SQ, qp.pd, qp.qpn);
+      host_check(index).add_region(qp.rq_base, 64'd64 << (qp.rq_log_depth + qp.rq_log_stride),
+                                   REGION_RQ, qp.pd, qp.qpn);
       nr_ref_create_qp(index, qp.qpn, qp.pd, qp.scq, qp.rcq, int'(qp.sig_all));
       qps[qp.qpn] = qp;
     endtask

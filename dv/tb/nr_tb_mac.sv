@@ -4,7 +4,8 @@
 // =============================================================================
 
 module nr_tb_mac #(
-    parameter string Name = "mac"
+    parameter int unsigned Index = 0,
+    parameter string       Name  = "mac"
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +30,6 @@ module nr_tb_mac #(
   // assignments inside the clocked processes. Only port outputs use <=.
   /* verilator lint_off BLKSEQ */
 
-  localparam int unsigned BeatBytes = 64;
   localparam int unsigned GapBytes = 20;
   localparam int unsigned FcsBytes = 4;
   localparam int unsigned MinFrameBytes = 60;
@@ -95,60 +95,65 @@ module nr_tb_mac #(
   // Transmit sink
   // ---------------------------------------------------------------------------
 
-  nr_tb_bytes_t    tx_frame;
-  nr_tb_bytes_t    tx_done      [$];
-  longint unsigned tx_done_cycle[$];
+  nr_tb_frame      tx_frame;
+  nr_tb_frame      tx_done      [$];
   longint unsigned tx_backlog;
   bit              tx_in_frame;
+  bit              tx_stall_enabled;
+  int unsigned     beat_bytes;
 
-  function automatic bit tx_pop(output nr_tb_bytes_t frame, output longint unsigned done_cycle);
+  function automatic bit tx_pop(output nr_tb_frame frame);
     if (tx_done.size() == 0) return 1'b0;
-    frame      = tx_done.pop_front();
-    done_cycle = tx_done_cycle.pop_front();
+    frame = tx_done.pop_front();
     return 1'b1;
   endfunction
 
   // The backlog holds the wire time, in bits, of bytes accepted but not yet
   // sent. Beats are accepted while it is under one beat, so the sink
-  // drains at exactly the port rate and never banks idle time.
+  // drains at exactly the port rate and never banks idle time. Beats are
+  // stored whole, and tkeep is contiguous, so a beat costs one count.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_tready <= 1'b0;
       tx_backlog  = 0;
       tx_in_frame = 1'b0;
-      tx_frame.delete();
+      tx_frame    = null;
     end else begin
       cycle = now_cycle();
       if (tx_in_frame && !tx_tvalid) begin
-        fail($sformatf("%s: TX tvalid dropped after %0d bytes of a frame", Name, tx_frame.size()));
+        fail($sformatf("%s: TX tvalid dropped after %0d bytes of a frame", Name, tx_frame.length));
       end
 
       if (tx_tvalid && tx_tready) begin
         if (tx_beat_count == 0) tx_first_cycle = cycle;
-        for (int lane = 0; lane < BeatBytes; lane++) begin
-          if (tx_tkeep[lane]) begin
-            tx_frame.push_back(tx_tdata[lane*8+:8]);
-            tx_backlog += 8;
-          end
+        if (!tx_in_frame) begin
+          tx_frame = new;
+          tx_frame.first_cycle = cycle;
         end
+        beat_bytes = tx_tlast ? $countones(tx_tkeep) : BeatBytes;
+        tx_frame.beats.push_back(tx_tdata);
+        tx_frame.length += beat_bytes;
+        tx_backlog += 64'(8 * beat_bytes);
         tx_beat_count++;
         tx_in_frame = !tx_tlast;
         if (tx_tlast) begin
-          tx_backlog += frame_overhead_bits(tx_frame.size());
-          tx_wire_bits += wire_bits(tx_frame.size());
-          tx_byte_count += longint'(tx_frame.size());
+          tx_frame.last_cycle = cycle;
+          tx_backlog += frame_overhead_bits(tx_frame.length);
+          tx_wire_bits += wire_bits(tx_frame.length);
+          tx_byte_count += longint'(tx_frame.length);
           tx_frame_count++;
           tx_last_cycle = cycle;
+          report_port_frame(int'(Index), 1'b1, tx_frame);
           tx_done.push_back(tx_frame);
-          tx_done_cycle.push_back(cycle);
-          tx_frame.delete();
+          tx_frame = null;
         end
       end
 
       if (!pace) tx_backlog = 0;
       else if (tx_backlog > 64'(bits_per_cycle)) tx_backlog -= 64'(bits_per_cycle);
       else tx_backlog = 0;
-      tx_tready <= tx_backlog < BeatBytes * 8 && !rng.chance(tx_stall_per_mille);
+      tx_stall_enabled = tx_stall_per_mille != 0;
+      tx_tready <= tx_backlog < BeatBytes * 8 && !(tx_stall_enabled && rng.chance(tx_stall_per_mille));
     end
   end
 
@@ -156,30 +161,34 @@ module nr_tb_mac #(
   // Receive source
   // ---------------------------------------------------------------------------
 
-  nr_tb_bytes_t    rx_queue      [$];
-  bit              rx_bad_queue  [$];
-  nr_tb_bytes_t    rx_frame;
-  bit              rx_bad;
+  nr_tb_frame      rx_queue      [$];
+  nr_tb_frame      rx_frame;
   bit              rx_active;
-  int unsigned     rx_offset;
+  int unsigned     rx_beat;
   longint unsigned rx_backlog;
   bit              rx_ready_seen;
 
-  function automatic void rx_push(nr_tb_bytes_t frame, bit bad);
+  function automatic void rx_push(nr_tb_frame frame);
     rx_queue.push_back(frame);
-    rx_bad_queue.push_back(bad);
   endfunction
 
   function automatic int unsigned rx_pending();
     return rx_queue.size() + (rx_active ? 1 : 0);
   endfunction
 
+  // Bytes of the frame from byte 64 * beat on, at most one beat
+  function automatic int unsigned rx_beat_bytes();
+    int unsigned left;
+    left = rx_frame.length - BeatBytes * rx_beat;
+    return left < BeatBytes ? left : BeatBytes;
+  endfunction
+
   // A MAC cannot stall a frame that is arriving, so a frame starts only when
   // the wire time of the one before has passed and is then sent beat after
   // beat. A frame cut by reset is lost.
   always @(posedge clk or negedge rst_n) begin
-    logic [511:0] data;
-    logic [ 63:0] keep;
+    logic        [511:0] data;
+    int unsigned         bytes;
 
     if (!rst_n) begin
       if (rx_active) rx_abort_count++;
@@ -199,33 +208,29 @@ module nr_tb_mac #(
 
       if (!(rx_tvalid && !rx_tready)) begin
         if (rx_tvalid) begin
-          rx_offset += BeatBytes;
-          if (rx_offset >= rx_frame.size()) begin
+          rx_beat++;
+          if (BeatBytes * rx_beat >= rx_frame.length) begin
             rx_active = 1'b0;
             rx_frame_count++;
+            rx_frame.last_cycle = now_cycle();
+            if (!rx_frame.corrupted && !rx_frame.bad) report_port_frame(int'(Index), 1'b0, rx_frame);
           end
         end
         if (!rx_active && rx_queue.size() != 0 && rx_ready_seen && rx_backlog == 0) begin
           rx_frame   = rx_queue.pop_front();
-          rx_bad     = rx_bad_queue.pop_front();
-          rx_offset  = 0;
-          rx_active  = rx_frame.size() != 0;
-          rx_backlog = pace ? wire_bits(rx_frame.size()) : 0;
+          rx_beat    = 0;
+          rx_active  = rx_frame.length != 0;
+          rx_backlog = pace ? wire_bits(rx_frame.length) : 0;
         end
         if (rx_active) begin
-          data = '0;
-          keep = '0;
-          for (int lane = 0; lane < BeatBytes; lane++) begin
-            if (rx_offset + lane < rx_frame.size()) begin
-              data[lane*8+:8] = rx_frame[rx_offset+lane];
-              keep[lane]      = 1'b1;
-            end
-          end
+          bytes = rx_beat_bytes();
+          data  = rx_frame.beats[rx_beat];
+          if (bytes < BeatBytes) data &= {512{1'b1}} >> (8 * (BeatBytes - bytes));
           rx_tvalid <= 1'b1;
           rx_tdata  <= data;
-          rx_tkeep  <= keep;
-          rx_tlast  <= rx_offset + BeatBytes >= rx_frame.size();
-          rx_tuser  <= rx_bad && rx_offset + BeatBytes >= rx_frame.size();
+          rx_tkeep  <= bytes < BeatBytes ? (64'd1 << bytes) - 64'd1 : '1;
+          rx_tlast  <= BeatBytes * (rx_beat + 1) >= rx_frame.length;
+          rx_tuser  <= rx_frame.bad && BeatBytes * (rx_beat + 1) >= rx_frame.length;
         end else begin
           rx_tvalid <= 1'b0;
           rx_tlast  <= 1'b0;

@@ -225,7 +225,8 @@ module nr_tb_node #(
   );
 
   nr_tb_mac #(
-      .Name({"mac_", Name})
+      .Index(Index),
+      .Name ({"mac_", Name})
   ) u_mac (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -240,6 +241,29 @@ module nr_tb_node #(
       .rx_tuser (s_axis_rx_tuser),
       .rx_tvalid(s_axis_rx_tvalid),
       .rx_tready(s_axis_rx_tready)
+  );
+
+  nr_tb_host_watch #(
+      .Index(Index),
+      .Name ({"host_", Name})
+  ) u_host_watch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awatop (m_axi_awatop),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready)
   );
 
   nr_tb_msix #(

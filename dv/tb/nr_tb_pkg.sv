@@ -150,67 +150,205 @@ package nr_tb_pkg;
   // Pcap writer
   // ---------------------------------------------------------------------------
 
-  class nr_tb_pcap;
-    local int fd;
+  // The file is written by C code a beat at a time, so no byte of a frame
+  // passes through a simulator call of its own.
+  import "DPI-C" function int nr_tb_pcap_open(string path);
+  import "DPI-C" function void nr_tb_pcap_record(
+    int handle,
+    longint cycle,
+    int length
+  );
+  import "DPI-C" function void nr_tb_pcap_beat(
+    int handle,
+    bit [511:0] data,
+    int bytes
+  );
+  import "DPI-C" function void nr_tb_pcap_close(int handle);
 
-    function new(string path);
-      fd = $fopen(path, "wb");
-      if (fd == 0) fail($sformatf("cannot open pcap file %s", path));
-      put32(32'ha1b2_c3d4);
-      put16(16'd2);
-      put16(16'd4);
-      put32(32'd0);
-      put32(32'd0);
-      put32(32'd65535);
-      put32(32'd1);
-    endfunction
-
-    local function void put16(logic [15:0] value);
-      $fwrite(fd, "%c%c", value[7:0], value[15:8]);
-    endfunction
-
-    local function void put32(logic [31:0] value);
-      $fwrite(fd, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
-    endfunction
-
-    // The time stamp holds the clock cycle: one microsecond in a pcap viewer
-    // reads as one cycle.
-    function void write(longint unsigned cycle, nr_tb_bytes_t frame);
-      if (fd == 0) return;
-      put32(32'(cycle / 1_000_000));
-      put32(32'(cycle % 1_000_000));
-      put32(32'(frame.size()));
-      put32(32'(frame.size()));
-      foreach (frame[i]) $fwrite(fd, "%c", frame[i]);
-    endfunction
-
-    function void close();
-      if (fd != 0) $fclose(fd);
-      fd = 0;
-    endfunction
-  endclass
+  localparam int unsigned BeatBytes = 64;
 
   // ---------------------------------------------------------------------------
-  // Link between the engines
+  // Frames
   // ---------------------------------------------------------------------------
 
   // Lint does not follow class members used through handles, nor the
   // arguments of pure virtual prototypes, so those declarations are waived.
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNDRIVEN */
+
+  // A frame is kept as the 64-byte beats of the stream ports. Byte 0 of the
+  // frame is bits 7:0 of beat 0.
   class nr_tb_frame;
-    nr_tb_bytes_t    data;
-    bit              bad;
-    int unsigned     number;
-    longint unsigned due;
+    bit              [511:0] beats      [$];
+    int unsigned             length;
+    bit                      bad;
+    bit                      corrupted;
+    int unsigned             number;
+    longint unsigned         due;
+    longint unsigned         first_cycle;
+    longint unsigned         last_cycle;
+
+    function byte unsigned get(int unsigned index);
+      return beats[index/BeatBytes][(index%BeatBytes)*8+:8];
+    endfunction
+
+    function void put(int unsigned index, byte unsigned value);
+      beats[index/BeatBytes][(index%BeatBytes)*8+:8] = value;
+    endfunction
+
+    function nr_tb_bytes_t bytes();
+      nr_tb_bytes_t data;
+      for (int unsigned i = 0; i < length; i++) data.push_back(get(i));
+      return data;
+    endfunction
+
+    function void set_bytes(nr_tb_bytes_t data);
+      bit [511:0] beat;
+      beats.delete();
+      length = data.size();
+      beat = '0;
+      foreach (data[i]) begin
+        beat[(i%BeatBytes)*8+:8] = data[i];
+        if (i % BeatBytes == BeatBytes - 1 || i == data.size() - 1) begin
+          beats.push_back(beat);
+          beat = '0;
+        end
+      end
+    endfunction
+
+    function nr_tb_frame copy();
+      nr_tb_frame twin;
+      twin = new;
+      twin.beats = beats;
+      twin.length = length;
+      twin.bad = bad;
+      twin.corrupted = corrupted;
+      twin.number = number;
+      twin.first_cycle = first_cycle;
+      twin.last_cycle = last_cycle;
+      return twin;
+    endfunction
   endclass
+
+  // RoCE v2 header fields of one frame. Opcode 255 marks a frame that is
+  // not RoCE v2.
+  class nr_tb_frame_info;
+    int unsigned     opcode;
+    int unsigned     dest_qpn;
+    int unsigned     psn;
+    bit              ack_req;
+    int unsigned     syndrome;
+    int unsigned     payload;
+    int unsigned     dma_length;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    int unsigned     length;
+  endclass
+
+  function automatic int unsigned extension_bytes(int unsigned opcode);
+    case (opcode)
+      8'h06, 8'h0a, 8'h0c: return 16;
+      8'h0b: return 20;
+      8'h03, 8'h05, 8'h09: return 4;
+      8'h0d, 8'h0f, 8'h10, 8'h11: return 4;
+      8'h12: return 12;
+      8'h13, 8'h14: return 28;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic nr_tb_frame_info parse_frame(nr_tb_frame frame);
+    nr_tb_frame_info info;
+    int unsigned     offset;
+    int unsigned     ether_type;
+    int unsigned     ip_end;
+    int unsigned     bth;
+    int unsigned     header;
+    info             = new;
+    info.opcode      = 255;
+    info.first_cycle = frame.first_cycle;
+    info.last_cycle  = frame.last_cycle;
+    info.length      = frame.length;
+    if (frame.length < 34) return info;
+    offset = 12;
+    ether_type = {frame.get(offset), frame.get(offset + 1)};
+    if (ether_type == 16'h8100) begin
+      offset += 4;
+      ether_type = {frame.get(offset), frame.get(offset + 1)};
+    end
+    offset += 2;
+    if (ether_type == 16'h0800) begin
+      ip_end = offset + int'({frame.get(offset + 2), frame.get(offset + 3)});
+      bth = offset + 4 * int'(frame.get(offset) & 8'h0f) + 8;
+    end else if (ether_type == 16'h86dd) begin
+      ip_end = offset + 40 + int'({frame.get(offset + 4), frame.get(offset + 5)});
+      bth = offset + 40 + 8;
+    end else begin
+      return info;
+    end
+    if (bth + 16 > frame.length || ip_end > frame.length) return info;
+    info.opcode   = frame.get(bth);
+    info.dest_qpn = {frame.get(bth + 5), frame.get(bth + 6), frame.get(bth + 7)};
+    info.ack_req  = frame.get(bth + 8) >> 7;
+    info.psn      = {frame.get(bth + 9), frame.get(bth + 10), frame.get(bth + 11)};
+    info.syndrome = frame.get(bth + 12);
+    if (info.opcode inside {8'h06, 8'h0a, 8'h0b, 8'h0c} && bth + 28 <= frame.length) begin
+      info.dma_length = {
+        frame.get(bth + 24), frame.get(bth + 25), frame.get(bth + 26), frame.get(bth + 27)
+      };
+    end
+    header = bth + 12 + extension_bytes(info.opcode) + ((frame.get(bth + 1) >> 4) & 3) + 4;
+    info.payload = ip_end > header ? ip_end - header : 0;
+    return info;
+  endfunction
+
+  // 24-bit PSN order: a is before b when b - a lies in the forward half
+  function automatic bit psn_before(int unsigned a, int unsigned b);
+    int unsigned distance;
+    distance = (b - a) & 32'h00ff_ffff;
+    return distance != 0 && distance < 32'h0080_0000;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port observers
+  // ---------------------------------------------------------------------------
+
+  // The MAC models report every frame at the engine's stream ports: a
+  // transmitted frame when its tlast is taken, a received frame when its
+  // last beat is accepted.
+  virtual class nr_tb_port_observer;
+    pure virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                          nr_tb_frame_info info);
+  endclass
+
+  nr_tb_port_observer port_observers[$];
+
+  function automatic void add_port_observer(nr_tb_port_observer observer);
+    port_observers.push_back(observer);
+  endfunction
+
+  function automatic void report_port_frame(int engine, bit transmit, nr_tb_frame frame);
+    nr_tb_frame_info info;
+    if (port_observers.size() == 0) return;
+    info = parse_frame(frame);
+    foreach (port_observers[i]) port_observers[i].port_frame(engine, transmit, frame, info);
+  endfunction
 
   virtual class nr_tb_frame_observer;
     pure virtual function void observe(nr_tb_direction_e direction, longint unsigned cycle,
                                        int unsigned number, nr_tb_bytes_t frame);
   endclass
+
+  // A filter picks frames for the link to drop by their header fields
+  virtual class nr_tb_link_filter;
+    pure virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+  endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Link between the engines
+  // ---------------------------------------------------------------------------
 
   function automatic string direction_name(nr_tb_direction_e direction);
     return direction == A_TO_B ? "a2b" : "b2a";
@@ -223,6 +361,7 @@ package nr_tb_pkg;
     int unsigned               dup_per_mille    [2];
     int unsigned               delay_per_mille  [2];
     int unsigned               corrupt_per_mille[2];
+    bit                        quiet;
 
     int unsigned               sent             [2];
     int unsigned               dropped          [2];
@@ -239,14 +378,16 @@ package nr_tb_pkg;
     local nr_tb_frame          in_flight        [2]               [$];
     local longint unsigned     last_due         [2];
     local nr_tb_random         rng;
-    local nr_tb_pcap           pcap;
+    local int                  pcap;
     local nr_tb_frame_observer observers        [$];
+    local nr_tb_link_filter    filters          [$];
 
     function new();
       string path;
       rng       = new("link");
       latency   = int'(plusarg_int("link_latency", 64));
       delay_max = int'(plusarg_int("link_delay_max", 2000));
+      quiet     = plusarg_int("link_quiet", 0) != 0;
       for (int d = 0; d < 2; d++) begin
         drop_per_mille[d]    = int'(plusarg_int("link_drop_per_mille", 0));
         dup_per_mille[d]     = int'(plusarg_int("link_dup_per_mille", 0));
@@ -258,7 +399,8 @@ package nr_tb_pkg;
       parse_list(plusarg_string("link_corrupt_list", ""), "link_corrupt_list", corrupt_at);
       parse_list(plusarg_string("link_delay_list", ""), "link_delay_list", delay_at);
       path = plusarg_string("pcap", "nr_tb.pcap");
-      pcap = new(path);
+      pcap = nr_tb_pcap_open(path);
+      if (pcap < 0) fail($sformatf("cannot open pcap file %s", path));
       add_final_check(this);
     endfunction
 
@@ -305,6 +447,10 @@ package nr_tb_pkg;
       observers.push_back(observer);
     endfunction
 
+    function void add_filter(nr_tb_link_filter filter);
+      filters.push_back(filter);
+    endfunction
+
     function int unsigned frames_in_flight(nr_tb_direction_e direction);
       return in_flight[direction].size();
     endfunction
@@ -326,51 +472,73 @@ package nr_tb_pkg;
       in_flight[direction].push_back(frame);
     endfunction
 
-    // Called once per frame that an engine sends. The pcap holds every frame
-    // as the engine sent it, before the link drops, copies or damages it.
-    function void send(nr_tb_direction_e direction, nr_tb_bytes_t data, longint unsigned cycle);
-      nr_tb_frame frame;
+    local function void write_pcap(nr_tb_frame frame);
+      int unsigned left;
+      nr_tb_pcap_record(pcap, longint'(frame.last_cycle), int'(frame.length));
+      left = frame.length;
+      foreach (frame.beats[i]) begin
+        nr_tb_pcap_beat(pcap, frame.beats[i], int'(left < BeatBytes ? left : BeatBytes));
+        left -= left < BeatBytes ? left : BeatBytes;
+      end
+    endfunction
+
+    local function void note(nr_tb_direction_e direction, longint unsigned cycle,
+                             int unsigned number, string what);
+      if (!quiet) $display("[link] cycle %0d %s frame %0d %s", cycle, direction_name(direction),
+                           number, what);
+    endfunction
+
+    // Called once per frame that an engine sends, with the frame object the
+    // MAC built. The pcap holds every frame as the engine sent it, before the
+    // link drops, copies or damages it.
+    function void send(nr_tb_direction_e direction, nr_tb_frame frame);
       nr_tb_frame copy;
+      nr_tb_frame_info info;
+      nr_tb_bytes_t data;
+      longint unsigned cycle;
       int unsigned number;
       bit drop;
       bit dup;
       bit corrupt;
 
+      cycle = frame.last_cycle;
       sent[direction]++;
       number = sent[direction];
-      pcap.write(cycle, data);
-      foreach (observers[i]) observers[i].observe(direction, cycle, number, data);
+      frame.number = number;
+      write_pcap(frame);
+      if (observers.size() != 0) begin
+        data = frame.bytes();
+        foreach (observers[i]) observers[i].observe(direction, cycle, number, data);
+      end
 
       drop    = drop_at[direction].exists(number) || rng.chance(drop_per_mille[direction]);
+      if (filters.size() != 0) begin
+        info = parse_frame(frame);
+        foreach (filters[i]) if (filters[i].drop(direction, info)) drop = 1'b1;
+      end
       dup     = dup_at[direction].exists(number) || rng.chance(dup_per_mille[direction]);
       corrupt = corrupt_at[direction].exists(number) || rng.chance(corrupt_per_mille[direction]);
       if (drop) begin
         dropped[direction]++;
-        $display("[link] cycle %0d %s frame %0d dropped", cycle, direction_name(direction), number);
+        note(direction, cycle, number, "dropped");
         return;
       end
 
-      frame = new;
-      frame.data = data;
-      frame.number = number;
       // Flip the last byte before the ICRC. It is covered by the ICRC alone,
       // so the frame still parses and fails only the ICRC check.
-      if (corrupt && data.size() > 4) begin
-        frame.data[data.size()-5] = ~frame.data[data.size()-5];
+      if (corrupt && frame.length > 4) begin
+        frame.put(frame.length - 5, ~frame.get(frame.length - 5));
+        frame.corrupted = 1'b1;
         corrupted[direction]++;
-        $display("[link] cycle %0d %s frame %0d corrupted", cycle, direction_name(direction),
-                 number);
+        note(direction, cycle, number, "corrupted");
       end
       enqueue(direction, frame, cycle, 1'b1);
 
       if (dup) begin
-        copy = new;
-        copy.data = frame.data;
-        copy.number = number;
+        copy = frame.copy();
         enqueue(direction, copy, cycle, 1'b0);
         duplicated[direction]++;
-        $display("[link] cycle %0d %s frame %0d duplicated", cycle, direction_name(direction),
-                 number);
+        note(direction, cycle, number, "duplicated");
       end
     endfunction
 
@@ -380,7 +548,7 @@ package nr_tb_pkg;
                          longint unsigned cycle);
       nr_tb_frame frame;
       frame = new;
-      frame.data = data;
+      frame.set_bytes(data);
       frame.bad = bad;
       injected[direction]++;
       enqueue(direction, frame, cycle, 1'b0);
@@ -420,7 +588,8 @@ package nr_tb_pkg;
     endfunction
 
     function void close();
-      pcap.close();
+      if (pcap >= 0) nr_tb_pcap_close(pcap);
+      pcap = -1;
     endfunction
 
     virtual function string run();
@@ -479,6 +648,266 @@ package nr_tb_pkg;
   endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Host access checks
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    REGION_CONTEXT    = 0,
+    REGION_CQ         = 1,
+    REGION_SQ         = 2,
+    REGION_RQ         = 3,
+    REGION_MR         = 4,
+    REGION_PAGE_TABLE = 5
+  } nr_tb_region_e;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  class nr_tb_region;
+    longint unsigned start;
+    longint unsigned stop;
+    nr_tb_region_e   kind;
+    int              pd;
+    int              tag;
+  endclass
+
+  class nr_tb_region_list;
+    nr_tb_region items[$];
+  endclass
+
+  virtual class nr_tb_cqe_observer;
+    pure virtual function void cqe(int engine, int cqn, bit [511:0] line);
+  endclass
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nr_tb_cqe_observer cqe_observers[$];
+
+  function automatic string region_name(nr_tb_region_e kind);
+    case (kind)
+      REGION_CONTEXT: return "context area";
+      REGION_CQ: return "CQ ring";
+      REGION_SQ: return "SQ ring";
+      REGION_RQ: return "RQ ring";
+      REGION_MR: return "memory region";
+      default: return "page table";
+    endcase
+  endfunction
+
+  // Every host access of one engine must fall inside an area the driver has
+  // handed to the engine: the context images, a CQ ring, an SQ or RQ ring, a
+  // page table, or the pages of a registered memory key whose PD is a PD of
+  // one of the engine's QPs. The AXI port does not name the QP, so the PD
+  // of the accessing QP itself cannot be checked here.
+  //
+  // Payload bytes of Sends and Writes are also counted here. A test arms the
+  // bytes a message will place, and each armed byte may be written once per
+  // message that targets it, so a duplicate that is executed again writes
+  // an unarmed byte.
+  class nr_tb_host_check;
+    string                    name;
+    int                       engine;
+    int unsigned              checked_reads;
+    int unsigned              checked_writes;
+    int unsigned              checked_cqes;
+    int unsigned              watched_beats;
+    local nr_tb_region_list   pages         [longint unsigned];
+    local nr_tb_region_list   by_key        [int];
+    local bit                 pds           [int];
+    local bit         [511:0] credit        [longint unsigned];
+    local int unsigned        cqe_next      [int unsigned];
+
+    function new(int engine);
+      this.engine = engine;
+      name = engine == 0 ? "a" : "b";
+    endfunction
+
+    function void add_pd(int pd);
+      pds[pd] = 1'b1;
+    endfunction
+
+    function void add_region(longint unsigned start, longint unsigned length, nr_tb_region_e kind,
+                             int pd = 0, int tag = 0);
+      nr_tb_region region;
+      if (length == 0) return;
+      region = new;
+      region.start = start;
+      region.stop = start + length;
+      region.kind = kind;
+      region.pd = pd;
+      region.tag = tag;
+      for (longint unsigned page = start >> 12; page <= (region.stop - 1) >> 12; page++) begin
+        if (!pages.exists(page)) pages[page] = new;
+        pages[page].items.push_back(region);
+      end
+      if (kind == REGION_MR || kind == REGION_PAGE_TABLE) begin
+        if (!by_key.exists(tag)) by_key[tag] = new;
+        by_key[tag].items.push_back(region);
+      end
+    endfunction
+
+    // DEREG_MR removes the pages and the page table of the key
+    function void remove_key(int key);
+      nr_tb_region region;
+      if (!by_key.exists(key)) return;
+      foreach (by_key[key].items[i]) begin
+        region = by_key[key].items[i];
+        for (longint unsigned page = region.start >> 12; page <= (region.stop - 1) >> 12; page++) begin
+          for (int k = pages[page].items.size() - 1; k >= 0; k--) begin
+            if (pages[page].items[k] == region) pages[page].items.delete(k);
+          end
+        end
+      end
+      by_key.delete(key);
+    endfunction
+
+    // The burst [first, stop) is allowed when its lines lie within the lines
+    // of one area. Bursts move whole 64-byte beats, so a byte of the first
+    // or last line outside the area is not an access outside it.
+    function nr_tb_region find(longint unsigned first, longint unsigned stop);
+      longint unsigned page;
+      nr_tb_region region;
+      page = first >> 12;
+      if (!pages.exists(page)) return null;
+      foreach (pages[page].items[i]) begin
+        region = pages[page].items[i];
+        if ((first & ~64'd63) >= (region.start & ~64'd63)
+            && stop <= ((region.stop + 64'd63) & ~64'd63)) begin
+          return region;
+        end
+      end
+      return null;
+    endfunction
+
+    function nr_tb_region check_access(bit write, longint unsigned addr, int unsigned len,
+                                       int unsigned size, bit atomic);
+      nr_tb_region     region;
+      longint unsigned stop;
+      longint unsigned first;
+      first = addr;
+      if (atomic) begin
+        first = addr & ~((64'd1 << size) - 1);
+        stop  = first + (64'd1 << size);
+      end else begin
+        stop = (addr & ~64'd63) + 64'(64 * (len + 1));
+      end
+      if (write) checked_writes++;
+      else checked_reads++;
+      region = find(first, stop);
+      if (region == null) begin
+        fail($sformatf(
+             "engine %s: %s of %h to %h lies in no area the driver registered",
+             name,
+             write ? (atomic ? "atomic" : "write") : "read",
+             addr,
+             stop
+             ));
+      end else if (region.kind == REGION_MR && !pds.exists(region.pd)) begin
+        fail($sformatf(
+             "engine %s: %s of %h in key %h of PD %0d, which no QP of the engine uses",
+             name,
+             write ? "write" : "read",
+             addr,
+             region.tag,
+             region.pd
+             ));
+      end
+      return region;
+    endfunction
+
+    // Credits are one byte lane each, so at most 255 messages may target one
+    // byte before it is written.
+    function void arm(longint unsigned addr, int unsigned length);
+      longint unsigned line;
+      longint unsigned stop;
+      bit [511:0] add;
+      int first;
+      int last;
+      stop = addr + 64'(length);
+      for (line = addr >> 6; line <= (stop - 1) >> 6 && length != 0; line++) begin
+        first = line == addr >> 6 ? int'(addr % 64) : 0;
+        last  = line == (stop - 1) >> 6 ? int'((stop - 1) % 64) : 63;
+        add   = '0;
+        for (int lane = first; lane <= last; lane++) add[lane*8+:8] = 8'd1;
+        if (!credit.exists(line)) credit[line] = '0;
+        for (int lane = first; lane <= last; lane++) begin
+          if (credit[line][lane*8+:8] == 8'hff) begin
+            fail($sformatf("engine %s: more than 255 messages target byte %h", name,
+                           line * 64 + 64'(lane)));
+          end
+        end
+        credit[line] = credit[line] + add;
+      end
+    endfunction
+
+    function void write_beat(longint unsigned addr, bit [511:0] data, bit [63:0] strobe,
+                             nr_tb_region region);
+      longint unsigned line;
+      line = addr >> 6;
+      if (region != null && region.kind == REGION_CQ && strobe == '1) cqe(region.tag, addr, data);
+      if (!credit.exists(line)) return;
+      watched_beats++;
+      for (int lane = 0; lane < 64; lane++) begin
+        if (!strobe[lane]) continue;
+        if (credit[line][lane*8+:8] == 8'd0) begin
+          fail($sformatf(
+               "engine %s: byte %h written again after its message was placed (a duplicate executed twice)",
+               name,
+               line * 64 + 64'(lane)
+               ));
+          return;
+        end
+        credit[line][lane*8+:8] -= 8'd1;
+      end
+    endfunction
+
+    // Send and receive CQEs of one QP each carry WQE indices that only move
+    // forward, so a CQE repeated or written out of posting order fails here
+    // when it is written. A missing CQE is found by the reference model at
+    // the end of the test.
+    function void cqe(int cqn, longint unsigned addr, bit [511:0] line);
+      int unsigned qpn;
+      int unsigned index;
+      int unsigned key;
+      int unsigned distance;
+      bit receive;
+      qpn = line[16*8+:32];
+      index = line[24*8+:16];
+      receive = line[61*8+7];
+      key = {qpn[23:0], 7'd0, receive};
+      checked_cqes++;
+      if (cqe_next.exists(key)) begin
+        distance = (index - cqe_next[key]) & 32'hffff;
+        if (distance >= 32'h8000) begin
+          fail($sformatf(
+               "engine %s: CQ %0d CQE at %h for %s WQE %0d of QP %h, after WQE %0d had completed",
+               name,
+               cqn,
+               addr,
+               receive ? "receive" : "send",
+               index,
+               qpn,
+               (cqe_next[key] - 1) & 32'hffff
+               ));
+        end
+      end
+      cqe_next[key] = (index + 1) & 32'hffff;
+      foreach (cqe_observers[i]) cqe_observers[i].cqe(engine, cqn, line);
+    endfunction
+
+    function string summary();
+      return $sformatf("engine %s: %0d reads and %0d writes inside registered areas, %0d CQEs in order, %0d payload beats counted",
+                       name, checked_reads, checked_writes, checked_cqes, watched_beats);
+    endfunction
+  endclass
+
+  nr_tb_host_check host_checks[2];
+
+  function automatic nr_tb_host_check host_check(int engine);
+    if (host_checks[engine] == null) host_checks[engine] = new(engine);
+    return host_checks[engine];
+  endfunction
 
   nr_tb_engine engines[2];
   nr_tb_link link;

@@ -7,6 +7,7 @@ module nr_tb_test;
 
   import nr_tb_pkg::*;
   import nr_tb_drv_pkg::*;
+  import nr_tb_chk_pkg::*;
 
   localparam int unsigned ReadyWaitCycles = 64;
   localparam int unsigned IdleCycles = 2000;
@@ -150,6 +151,7 @@ module nr_tb_test;
 
   task automatic start_env();
     env = new;
+    start_checks(env);
     env.setup();
   endtask
 
@@ -251,7 +253,9 @@ module nr_tb_test;
       end
       responder.post_recv(qb, rwr);
       responder.ring_rq(qb);
+      if (opcode != WqeWriteImm) arm_buffer(receive_buffer, receive_buffer.va, length);
     end
+    if (opcode == WqeWrite || opcode == WqeWriteImm) arm_buffer(remote_buffer, remote_buffer.va, length);
     requester.post_send(qa, wr);
     if (ring) requester.ring_sq(qa);
   endtask
@@ -835,136 +839,206 @@ module nr_tb_test;
   // Performance targets
   // ---------------------------------------------------------------------------
 
-  // Payload bytes of engine A's request frames over the time they took
-  function automatic real payload_share(frame_log log);
-    longint unsigned first;
-    longint unsigned last;
-    longint unsigned bytes;
-    int count;
-    count = 0;
-    bytes = 0;
-    foreach (log.records[i]) begin
-      if (log.records[i].direction != A_TO_B || log.records[i].opcode > 8'h0b) continue;
-      if (count == 0) first = log.records[i].cycle;
-      else bytes += longint'(log.records[i].payload);
-      last = log.records[i].cycle;
-      count++;
-    end
-    if (count < 2 || last == first) return 0.0;
-    return real'(bytes) / (64.0 * real'(last - first));
+  // Figures are taken at the stream ports of the shipped configuration. A
+  // window runs from the first beat of one frame to the first beat of a
+  // later one, and holds the payload of the frames that start inside it.
+  // Each measuring test prints one line of the form
+  //   [perf] <test>: <figure> <unit> (target <value>) window <cycles> cycles
+  localparam real BusBytes = 64.0;
+  localparam int unsigned SteadyWindowCycles = 20000;
+  localparam int unsigned RampCycles = 2000;
+
+  function automatic bit is_write_request(int unsigned opcode);
+    return opcode >= 8'h06 && opcode <= 8'h0b;
   endfunction
 
-  task automatic test_perf_write_4k();
-    nr_tb_qp qa[$];
-    nr_tb_qp qb[$];
+  function automatic bit is_read_response(int unsigned opcode);
+    return opcode >= 8'h0d && opcode <= 8'h10;
+  endfunction
+
+  // Payload share of the frames chosen by kind (0 Write requests, 1 Read
+  // responses) from the frame that starts RampCycles after the first one,
+  // up to the first frame that starts after some QP has sent its last
+  // packet, so every QP has data queued inside the window. frames_per_qp is
+  // the number of frames each QP sends.
+  task automatic steady_share(input nr_tb_port_log log, input int kind, input int frames_per_qp,
+                              input int qps, output real share, output longint unsigned window);
+    int unsigned sent_by[int unsigned];
+    int unsigned finished;
+    longint unsigned first;
+    longint unsigned start;
+    longint unsigned stop;
+    longint unsigned bytes;
+    bit opened;
+    bit any;
+    nr_tb_frame_info info;
+    finished = 0;
+    opened = 1'b0;
+    any = 1'b0;
+    bytes = 0;
+    start = 0;
+    stop = 0;
+    foreach (log.sent[i]) begin
+      info = log.sent[i];
+      if (kind == 0 ? !is_write_request(info.opcode) : !is_read_response(info.opcode)) continue;
+      if (!any) first = info.first_cycle;
+      any = 1'b1;
+      if (!opened && info.first_cycle >= first + RampCycles) begin
+        opened = 1'b1;
+        start = info.first_cycle;
+      end
+      if (opened && finished != 0) begin
+        stop = info.first_cycle;
+        break;
+      end
+      if (opened) bytes += longint'(info.payload);
+      sent_by[info.dest_qpn] = sent_by.exists(info.dest_qpn) ? sent_by[info.dest_qpn] + 1 : 1;
+      if (sent_by[info.dest_qpn] == frames_per_qp) finished++;
+    end
+    window = stop > start ? stop - start : 0;
+    share = window != 0 ? real'(bytes) / (BusBytes * real'(window)) : 0.0;
+  endtask
+
+  // Source and target buffers of one QP pair
+  nr_tb_buffer perf_source[$];
+  nr_tb_buffer perf_target[$];
+
+  task automatic perf_pairs(output nr_tb_qp qa[$], output nr_tb_qp qb[$], input int count,
+                            input int length, input int target_access);
     nr_tb_qp a;
     nr_tb_qp b;
-    nr_tb_buffer source[$];
-    nr_tb_buffer target[$];
     nr_tb_buffer buf_a;
     nr_tb_buffer buf_b;
-    frame_log log;
-    real share;
-    int messages;
-    start_env();
-    log = new;
-    link.add_observer(log);
-    env.create_cqs(3, 4);
-    messages = int'(plusarg_int("perf_messages", 2));
-    for (int i = 0; i < 64; i++) begin
+    qa = {};
+    qb = {};
+    perf_source = {};
+    perf_target = {};
+    for (int i = 0; i < count; i++) begin
       pair(a, b, 5, 1'b0, 1, 1'b0);
       qa.push_back(a);
       qb.push_back(b);
-      buffer(0, 65536, AccLocalWrite, buf_a, 7, 1'b1);
-      buffer(1, 65536, AccRemoteWrite, buf_b, 7, 1'b1);
-      source.push_back(buf_a);
-      target.push_back(buf_b);
+      buffer(0, length, AccLocalWrite, buf_a, 7, 1'b1);
+      buffer(1, length, target_access, buf_b, 7, 1'b1);
+      perf_source.push_back(buf_a);
+      perf_target.push_back(buf_b);
     end
+  endtask
+
+  task automatic report_figure(string test, real value, string unit, string target,
+                               longint unsigned window, bit met, string detail = "");
+    $display("[perf] %s: %0.2f %s (target %s) window %0d cycles%s %s", test, value, unit, target,
+             window, detail, met ? "met" : "missed");
+    if (!met) fail($sformatf("%s: %0.2f %s, target %s", test, value, unit, target));
+  endtask
+
+  // RDMA Write at PMTU 4096 over 64 QPs, one 64 KB message each by default
+  task automatic test_perf_write_4k();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_port_log log;
+    real share;
+    longint unsigned window;
+    int messages;
+    int qps;
+    start_env();
+    env.create_cqs(3, 4);
+    messages = int'(plusarg_int("perf_messages", 1));
+    qps = int'(plusarg_int("perf_qps", 64));
+    perf_pairs(qa, qb, qps, 65536, AccRemoteWrite);
+    log = new(0);
+    add_port_observer(log);
     for (int m = 0; m < messages; m++) begin
       foreach (qa[i]) begin
-        message(qa[i], qb[i], WqeWrite, 65536, 1, m == messages - 1, 0, 1'b1, 1'b0, source[i],
-                target[i]);
+        message(qa[i], qb[i], WqeWrite, 65536, 1, m == messages - 1, 0, 1'b1, 1'b0,
+                perf_source[i], perf_target[i]);
       end
     end
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_write_4k");
-    share = payload_share(log);
-    $display("[perf] perf_write_4k: egress payload %0.2f%% of bus capacity (target 92%%)",
-             100.0 * share);
-    if (share < 0.92) fail($sformatf("egress payload %0.2f%% is below 92%%", 100.0 * share));
+    steady_share(log, 0, messages * 16, qps, share, window);
+    if (window < SteadyWindowCycles) begin
+      fail($sformatf("perf_write_4k: steady window of %0d cycles is under %0d", window,
+                     SteadyWindowCycles));
+    end
+    report_figure("perf_write_4k", 100.0 * share, "% of bus capacity", "92", window,
+                  share >= 0.92);
   endtask
 
+  // 64-byte RDMA Writes over 1,024 QPs. A first round of one signaled Write
+  // per QP loads every context and translation, and the measured round of
+  // eight Writes per QP starts once it has completed. The window holds the
+  // middle three quarters of the measured packets.
   task automatic test_perf_small_writes();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
-    nr_tb_qp a;
-    nr_tb_qp b;
-    nr_tb_buffer source[$];
-    nr_tb_buffer target[$];
-    nr_tb_buffer buf_a;
-    nr_tb_buffer buf_b;
-    frame_log log;
-    longint unsigned first;
-    longint unsigned last;
-    int count;
+    nr_tb_port_log log;
+    longint unsigned start;
+    longint unsigned stop;
+    int measured[$];
     int qps;
+    int rounds;
+    int first;
+    int last;
     real rate;
     start_env();
-    log = new;
-    link.add_observer(log);
-    env.create_cqs(3, 4);
+    env.create_cqs(3, 4, 12);
     qps = int'(plusarg_int("perf_qps", 1024));
-    for (int i = 0; i < qps; i++) begin
-      pair(a, b, 5, 1'b0, 1, 1'b0);
-      qa.push_back(a);
-      qb.push_back(b);
-      buffer(0, 64, AccLocalWrite, buf_a, 7, 1'b1);
-      buffer(1, 64, AccRemoteWrite, buf_b, 7, 1'b1);
-      source.push_back(buf_a);
-      target.push_back(buf_b);
+    rounds = int'(plusarg_int("perf_messages", 8));
+    perf_pairs(qa, qb, qps, 64, AccRemoteWrite);
+    foreach (qa[i]) begin
+      message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b1, perf_source[i], perf_target[i]);
     end
-    for (int m = 0; m < 8; m++) begin
+    env.wait_completions("perf_small_writes warm-up");
+    log = new(0);
+    add_port_observer(log);
+    for (int m = 0; m < rounds; m++) begin
       foreach (qa[i]) begin
-        message(qa[i], qb[i], WqeWrite, 64, 1, m == 7, 0, 1'b1, 1'b0, source[i], target[i]);
+        message(qa[i], qb[i], WqeWrite, 64, 1, m == rounds - 1, 0, 1'b1, 1'b0, perf_source[i],
+                perf_target[i]);
       end
     end
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_small_writes");
-    count = 0;
-    foreach (log.records[i]) begin
-      if (log.records[i].direction != A_TO_B || log.records[i].opcode != 8'h0a) continue;
-      if (count == 0) first = log.records[i].cycle;
-      last = log.records[i].cycle;
-      count++;
-    end
-    rate = count > 1 ? real'(last - first) / real'(count - 1) : 1.0e9;
-    $display("[perf] perf_small_writes: one packet every %0.2f cycles over %0d packets (target 3)",
-             rate, count);
-    if (rate > 3.0) fail($sformatf("one packet every %0.2f cycles, target 3", rate));
+    foreach (log.sent[i]) if (log.sent[i].opcode == 8'h0a) measured.push_back(i);
+    if (measured.size() < 16) fail($sformatf("perf_small_writes: %0d packets seen", measured.size()));
+    first = measured[measured.size()/8];
+    last = measured[measured.size()-measured.size()/8-1];
+    start = log.sent[first].first_cycle;
+    stop = log.sent[last].first_cycle;
+    rate = real'(stop - start) / real'(measured.size() - 2 * (measured.size() / 8) - 1);
+    report_figure("perf_small_writes", rate, "cycles per packet", "3", stop - start, rate <= 3.0,
+                  $sformatf(" packets %0d", measured.size()));
   endtask
 
-  // Continuous one-packet Writes on one QP with one packet lost. The time is
-  // taken from the NAK reaching engine A to the first cycle of the resent
-  // packet on A's transmit port.
+  // The case of the NAK budget: one-packet 4 KB Writes on one QP, each with
+  // AckReq, from one page-aligned SGE so that a resend needs one host read.
+  // Request PSN lost is dropped once, and the ACKs of the 16 PSNs before it
+  // are dropped, so that the NAK acknowledges 16 records. The time runs from
+  // the cycle the NAK's last beat is accepted on s_axis_rx to the first beat
+  // of the resent frame on m_axis_tx.
   task automatic test_perf_nak_restart();
     nr_tb_qp qa;
     nr_tb_qp qb;
     nr_tb_buffer source;
     nr_tb_buffer target;
-    frame_log log;
+    nr_tb_port_log log;
+    nr_tb_nak_filter filter;
     longint unsigned nak_cycle;
     longint unsigned resent_cycle;
-    int nak_psn;
     longint unsigned limit;
-    longint unsigned elapsed;
+    int unsigned lost;
+    int unsigned acked_before;
+    bit acked_seen;
     start_env();
-    log = new;
-    link.add_observer(log);
     env.create_cqs(3, 4);
     pair(qa, qb, 5, 1'b0, 1, 1'b0);
     buffer(0, 4096, AccLocalWrite, source, 7, 1'b1);
     buffer(1, 4096, AccRemoteWrite, target, 7, 1'b1);
-    link.drop_frame(A_TO_B, 20);
+    lost = (qa.sq_psn + 24) & 32'h00ff_ffff;
+    filter = new(lost, 16);
+    link.add_filter(filter);
+    log = new(0);
+    add_port_observer(log);
     for (int m = 0; m < 48; m++) begin
       message(qa, qb, WqeWrite, 4096, 1, m == 47, 0, 1'b1, 1'b0, source, target);
     end
@@ -972,24 +1046,171 @@ module nr_tb_test;
     env.finish("perf_nak_restart");
 
     nak_cycle = 0;
-    resent_cycle = 0;
-    foreach (log.records[i]) begin
-      if (nak_cycle == 0 && log.records[i].direction == B_TO_A && log.records[i].opcode == 8'h11
-          && log.records[i].syndrome[6:5] == 2'b11) begin
-        nak_cycle = log.records[i].cycle + 64'(link.latency);
-        nak_psn   = int'(log.records[i].psn);
-      end else if (nak_cycle != 0 && resent_cycle == 0 && log.records[i].direction == A_TO_B
-                   && int'(log.records[i].psn) == nak_psn) begin
-        resent_cycle = log.records[i].cycle - 64'((log.records[i].length + 63) / 64) + 1;
+    acked_seen = 1'b0;
+    foreach (log.received[i]) begin
+      if (log.received[i].opcode != 8'h11) continue;
+      if (log.received[i].syndrome == 8'h60 && log.received[i].psn == lost) begin
+        nak_cycle = log.received[i].last_cycle;
+        break;
+      end
+      if (log.received[i].syndrome[7:5] == 3'b000) begin
+        acked_before = log.received[i].psn;
+        acked_seen = 1'b1;
       end
     end
-    if (nak_cycle == 0 || resent_cycle == 0) fail("no sequence-error NAK and resend seen");
-    limit   = 200 + plusarg_int("mem_read_latency", 480);
-    elapsed = resent_cycle - nak_cycle;
-    $display("[perf] perf_nak_restart: %0d cycles from NAK to resent packet (target %0d)", elapsed,
-             limit);
-    if (elapsed > limit)
-      fail($sformatf("NAK to resend took %0d cycles, target %0d", elapsed, limit));
+    resent_cycle = 0;
+    foreach (log.sent[i]) begin
+      if (nak_cycle != 0 && log.sent[i].first_cycle > nak_cycle && log.sent[i].psn == lost) begin
+        resent_cycle = log.sent[i].first_cycle;
+        break;
+      end
+    end
+    if (!filter.lost_dropped || nak_cycle == 0 || resent_cycle == 0) begin
+      fail($sformatf("perf_nak_restart: no NAK for PSN %h and resend seen", lost));
+    end
+    limit = 200 + plusarg_int("mem_read_latency", 480);
+    report_figure("perf_nak_restart", real'(resent_cycle - nak_cycle), "cycles", $sformatf(
+                  "%0d", limit), resent_cycle - nak_cycle, resent_cycle - nak_cycle <= limit,
+                  $sformatf(" records acknowledged by the NAK %0d",
+                            acked_seen ? (lost - 1 - acked_before) & 32'hffffff : 0));
+  endtask
+
+  // A stated figure, not a target: RDMA Reads of 64 KB at PMTU 4096 over 16
+  // QPs, payload of B's read responses as a share of bus capacity
+  task automatic test_perf_read_64k();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_port_log log;
+    real share;
+    longint unsigned window;
+    int messages;
+    int qps;
+    start_env();
+    env.create_cqs(3, 4);
+    messages = int'(plusarg_int("perf_messages", 4));
+    qps = int'(plusarg_int("perf_qps", 16));
+    perf_pairs(qa, qb, qps, 65536, AccRemoteRead);
+    log = new(1);
+    add_port_observer(log);
+    for (int m = 0; m < messages; m++) begin
+      foreach (qa[i]) begin
+        message(qa[i], qb[i], WqeRead, 65536, 1, m == messages - 1, 0, 1'b1, 1'b0, perf_source[i],
+                perf_target[i]);
+      end
+    end
+    foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
+    env.finish("perf_read_64k");
+    steady_share(log, 1, messages * 16, qps, share, window);
+    $display("[perf] perf_read_64k: %0.2f %% of bus capacity (stated figure, no target) window %0d cycles",
+             100.0 * share, window);
+    if (window == 0) fail("perf_read_64k: no steady window of read responses");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Soak
+  // ---------------------------------------------------------------------------
+
+  // Sends, Writes, Reads and atomics from A over 64 QPs, in rounds that fit
+  // the queues, with the link faults of the plusargs. Each QP keeps its own
+  // buffers by role, so that no message reads bytes an earlier message of
+  // another role may still be writing.
+  task automatic test_soak();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_buffer send_source[$];
+    nr_tb_buffer write_target[$];
+    nr_tb_buffer read_source[$];
+    nr_tb_buffer read_target[$];
+    nr_tb_buffer atomic_target[$];
+    nr_tb_buffer atomic_result[$];
+    nr_tb_buffer receive_target[$];
+    nr_tb_buffer buf_x;
+    nr_tb_wr rwr;
+    longint unsigned receive_id;
+    int total;
+    int qps;
+    int per_round;
+    int posted;
+    int op;
+    int unsigned length;
+    int unsigned limit;
+    start_env();
+    env.create_cqs(3, 4, 12);
+    total = int'(plusarg_int("soak_messages", 50000));
+    qps = int'(plusarg_int("soak_qps", 64));
+    per_round = int'(plusarg_int("soak_round", 16));
+    limit = 16384;
+    for (int i = 0; i < qps; i++) begin
+      pair(a, b, 1 + i % 5, i % 2 == 1, 4, 1'b0);
+      qa.push_back(a);
+      qb.push_back(b);
+      buffer(0, limit, AccLocalWrite, buf_x, 7);
+      send_source.push_back(buf_x);
+      buffer(1, limit, AccRemoteWrite, buf_x, 7);
+      write_target.push_back(buf_x);
+      buffer(1, limit, AccRemoteRead, buf_x, 7);
+      read_source.push_back(buf_x);
+      buffer(0, limit, AccLocalWrite, buf_x, 7);
+      read_target.push_back(buf_x);
+      buffer(1, 64, AccRemoteAtomic, buf_x, 7, 1'b1);
+      atomic_target.push_back(buf_x);
+      buffer(0, 64, AccLocalWrite, buf_x, 7, 1'b1);
+      atomic_result.push_back(buf_x);
+      buffer(1, limit, AccLocalWrite, buf_x, 7);
+      receive_target.push_back(buf_x);
+    end
+    receive_id = 64'hc000_0000_0000_0000;
+    posted = 0;
+    while (posted < total) begin
+      for (int r = 0; r < per_round && posted < total; r++) begin
+        foreach (qa[i]) begin
+          if (posted >= total) break;
+          op = int'(env.rng.below(7));
+          length = env.rng.chance(500) ? env.rng.range(1, 512) : env.rng.range(1, limit);
+          // Receives come from one buffer per QP, so message() is told
+          // not to register a fresh one for each Send
+          if (op == WqeSend || op == WqeSendImm || op == WqeWriteImm) begin
+            rwr = new;
+            rwr.wr_id = receive_id++;
+            if (op != WqeWriteImm) begin
+              rwr.add_sge(receive_target[i].va, length, receive_target[i].key);
+              arm_buffer(receive_target[i], receive_target[i].va, length);
+            end
+            env.drivers[1].post_recv(qb[i], rwr);
+            env.drivers[1].ring_rq(qb[i]);
+          end
+          case (op)
+            WqeSend, WqeSendImm:
+            message(qa[i], qb[i], op, length, int'(env.rng.range(1, 4)), env.rng.chance(250), 0,
+                    1'b0, 1'b0, send_source[i]);
+            WqeWrite, WqeWriteImm:
+            message(qa[i], qb[i], op, length, int'(env.rng.range(1, 4)), env.rng.chance(250), 0,
+                    1'b0, 1'b0, send_source[i], write_target[i]);
+            WqeRead:
+            message(qa[i], qb[i], op, length, int'(env.rng.range(1, 4)), env.rng.chance(250), 0,
+                    1'b1, 1'b0, read_target[i], read_source[i]);
+            default:
+            message(qa[i], qb[i], op, 8, 1, env.rng.chance(250), 0, 1'b1, 1'b0, atomic_result[i],
+                    atomic_target[i]);
+          endcase
+          posted++;
+        end
+      end
+      // The last WR of each QP in a round is signaled, so every unsignaled
+      // WR before it completes through it
+      foreach (qa[i]) begin
+        message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0, send_source[i],
+                write_target[i]);
+        env.drivers[0].ring_sq(qa[i]);
+      end
+      env.wait_completions("soak");
+      $display("[test] soak: %0d of %0d messages complete at cycle %0d", posted, total,
+               engines[0].cycle());
+    end
+    env.finish("soak");
+    $display("[test] %s", link.summary());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1027,6 +1248,8 @@ module nr_tb_test;
       "perf_write_4k":              test_perf_write_4k();
       "perf_small_writes":          test_perf_small_writes();
       "perf_nak_restart":           test_perf_nak_restart();
+      "perf_read_64k":              test_perf_read_64k();
+      "soak":                       test_soak();
       default:                      fail($sformatf("unknown test %s", name));
     endcase
     pass();

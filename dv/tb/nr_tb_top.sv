@@ -26,11 +26,9 @@ module nr_tb_top;
     watchdog = plusarg_int("watchdog", 1_000_000);
   end
 
-  always @(posedge clk) begin
-    if (now_cycle() >= watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
-  end
-
+  // Checked at the falling edge, after the rising edge's assertions
   always @(negedge clk) begin
+    if (now_cycle() >= watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
     if (nr_tb_error_count() != 0) begin
       fail($sformatf(
            "%0d assertion or $error report(s), see the first %%Error above", nr_tb_error_count()));
@@ -62,20 +60,12 @@ module nr_tb_top;
   initial link = new;
 
   always @(posedge clk) begin
-    nr_tb_bytes_t    frame;
-    longint unsigned done_cycle;
-    nr_tb_frame      arrival;
+    nr_tb_frame frame;
 
-    while (u_node_a.u_mac.tx_pop(frame, done_cycle)) link.send(A_TO_B, frame, done_cycle);
-    while (u_node_b.u_mac.tx_pop(frame, done_cycle)) link.send(B_TO_A, frame, done_cycle);
-    while (link.receive(
-        A_TO_B, now_cycle(), arrival
-    ))
-    u_node_b.u_mac.rx_push(arrival.data, arrival.bad);
-    while (link.receive(
-        B_TO_A, now_cycle(), arrival
-    ))
-    u_node_a.u_mac.rx_push(arrival.data, arrival.bad);
+    while (u_node_a.u_mac.tx_pop(frame)) link.send(A_TO_B, frame);
+    while (u_node_b.u_mac.tx_pop(frame)) link.send(B_TO_A, frame);
+    while (link.receive(A_TO_B, now_cycle(), frame)) u_node_b.u_mac.rx_push(frame);
+    while (link.receive(B_TO_A, now_cycle(), frame)) u_node_a.u_mac.rx_push(frame);
   end
 
   // ---------------------------------------------------------------------------

@@ -4,9 +4,11 @@ dv/tb/nr_tb_pkg.sv
 dv/tb/nr_tb_axil_master.sv
 dv/tb/nr_tb_axi_mem.sv
 dv/tb/nr_tb_mac.sv
+dv/tb/nr_tb_host_watch.sv
 dv/tb/nr_tb_msix.sv
 dv/tb/nr_tb_node.sv
 dv/tb/nr_tb_driver.sv
+dv/tb/nr_tb_check.sv
 dv/tb/nr_tb_test.sv
 dv/tb/nr_tb_top.sv
 dv/tb/nr_tb_dpi.cpp

@@ -1,0 +1,315 @@
+// =============================================================================
+// nr_tb_check.sv
+// Retry-count check and port frame log
+// =============================================================================
+
+// Classes of the checks share this package file.
+/* verilator lint_off DECLFILENAME */
+
+package nr_tb_chk_pkg;
+
+  import nr_tb_pkg::*;
+  import nr_tb_drv_pkg::*;
+
+  localparam int unsigned StatusRetryExceeded = 12;
+  localparam int unsigned StatusRnrRetryExceeded = 13;
+  localparam int unsigned RnrRetryForever = 7;
+
+  function automatic bit is_request(int unsigned opcode);
+    return opcode <= 8'h0c || opcode == 8'h13 || opcode == 8'h14;
+  endfunction
+
+  function automatic bit is_response(int unsigned opcode);
+    return opcode >= 8'h0d && opcode <= 8'h12;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Retry counts
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  class retry_state;
+    bit          started;
+    bit          done;
+    int unsigned highest;
+    int unsigned last;
+    bit          acked_valid;
+    int unsigned acked;
+    int unsigned retries;
+    int unsigned rnr_retries;
+    bit          rnr_pending;
+  endclass
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Watches the requester side of every QP at the stream ports. A restart is
+  // a request whose PSN is neither new nor above the request sent before it.
+  // It is counted against the RNR retry count when an RNR NAK arrived since
+  // the previous restart, else against the retry count. Any ACK, NAK or
+  // response that acknowledges a new PSN is progress and clears both
+  // counts. Neither count may pass its limit, and when a WR fails with
+  // RETRY_EXC_ERR or RNR_RETRY_EXC_ERR its count must equal the limit.
+  class nr_tb_retry_check extends nr_tb_port_observer;
+    nr_tb_env           env;
+    int unsigned        restarts;
+    int unsigned        exhausted;
+    local retry_state   states    [2][int unsigned];
+
+    function new(nr_tb_env env);
+      this.env = env;
+    endfunction
+
+    local function retry_state state(int engine, int unsigned qpn);
+      if (!states[engine].exists(qpn)) states[engine][qpn] = new;
+      return states[engine][qpn];
+    endfunction
+
+    local function nr_tb_qp find_qp(int engine, int unsigned qpn);
+      if (!env.drivers[engine].qps.exists(int'(qpn))) return null;
+      return env.drivers[engine].qps[int'(qpn)];
+    endfunction
+
+    local function void progress(retry_state qp, int unsigned psn);
+      if (qp.acked_valid && !psn_before(qp.acked, psn)) return;
+      qp.acked_valid = 1'b1;
+      qp.acked = psn;
+      qp.retries = 0;
+      qp.rnr_retries = 0;
+    endfunction
+
+    local function void transmitted(int engine, nr_tb_frame_info info);
+      nr_tb_qp peer;
+      nr_tb_qp qp;
+      retry_state s;
+      peer = find_qp(1 - engine, info.dest_qpn);
+      if (peer == null) return;
+      qp = find_qp(engine, int'(peer.dest_qpn));
+      if (qp == null) return;
+      s = state(engine, int'(qp.qpn));
+      if (s.done) return;
+      if (!s.started) begin
+        s.started = 1'b1;
+        s.highest = info.psn;
+      end else if (psn_before(s.highest, info.psn)) begin
+        s.highest = info.psn;
+      end else if (!psn_before(s.last, info.psn)) begin
+        restarts++;
+        if (s.rnr_pending) s.rnr_retries++;
+        else s.retries++;
+        s.rnr_pending = 1'b0;
+        if (s.retries > qp.retry) begin
+          fail($sformatf(
+               "engine %s QP %h: restart %0d from PSN %h without progress, retry count %0d",
+               env.drivers[engine].name(),
+               qp.qpn,
+               s.retries,
+               info.psn,
+               qp.retry
+               ));
+        end
+        if (qp.rnr_retry != RnrRetryForever && s.rnr_retries > qp.rnr_retry) begin
+          fail($sformatf(
+               "engine %s QP %h: RNR restart %0d from PSN %h, RNR retry count %0d",
+               env.drivers[engine].name(),
+               qp.qpn,
+               s.rnr_retries,
+               info.psn,
+               qp.rnr_retry
+               ));
+        end
+      end
+      s.last = info.psn;
+    endfunction
+
+    local function void received(int engine, nr_tb_frame_info info);
+      retry_state s;
+      if (find_qp(engine, info.dest_qpn) == null) return;
+      s = state(engine, info.dest_qpn);
+      if (s.done) return;
+      if (info.opcode == 8'h0e) begin
+        progress(s, info.psn);
+        return;
+      end
+      case (info.syndrome[7:5])
+        3'b000: progress(s, info.psn);
+        3'b001: begin
+          progress(s, (info.psn - 1) & 32'h00ff_ffff);
+          s.rnr_pending = 1'b1;
+        end
+        3'b011: if (info.syndrome[4:0] == 5'd0) progress(s, (info.psn - 1) & 32'h00ff_ffff);
+        default: ;
+      endcase
+    endfunction
+
+    virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                     nr_tb_frame_info info);
+      if (transmit && is_request(info.opcode)) transmitted(engine, info);
+      else if (!transmit && is_response(info.opcode)) received(engine, info);
+    endfunction
+
+    function void completion(int engine, bit [511:0] line);
+      int unsigned qpn;
+      int unsigned status;
+      nr_tb_qp qp;
+      retry_state s;
+      qpn = line[16*8+:32];
+      status = line[62*8+:8];
+      if (line[61*8+7]) return;
+      qp = find_qp(engine, qpn);
+      if (qp == null || !states[engine].exists(qpn)) return;
+      s = states[engine][qpn];
+      if (s.done) return;
+      if (status == StatusRetryExceeded) begin
+        exhausted++;
+        s.done = 1'b1;
+        if (s.retries != qp.retry) begin
+          fail($sformatf(
+               "engine %s QP %h: RETRY_EXC_ERR after %0d restarts without progress, retry count %0d",
+               env.drivers[engine].name(),
+               qpn,
+               s.retries,
+               qp.retry
+               ));
+        end
+      end else if (status == StatusRnrRetryExceeded) begin
+        exhausted++;
+        s.done = 1'b1;
+        if (s.rnr_retries != qp.rnr_retry) begin
+          fail($sformatf(
+               "engine %s QP %h: RNR_RETRY_EXC_ERR after %0d RNR restarts, RNR retry count %0d",
+               env.drivers[engine].name(),
+               qpn,
+               s.rnr_retries,
+               qp.rnr_retry
+               ));
+        end
+      end else if (status != 0) begin
+        s.done = 1'b1;
+      end
+    endfunction
+  endclass
+
+  class nr_tb_cqe_link extends nr_tb_cqe_observer;
+    nr_tb_retry_check retry;
+
+    function new(nr_tb_retry_check retry);
+      this.retry = retry;
+    endfunction
+
+    virtual function void cqe(int engine, int cqn, bit [511:0] line);
+      retry.completion(engine, line);
+    endfunction
+  endclass
+
+  // Prints what the running checks saw, so a log shows that they ran
+  class nr_tb_check_summary extends nr_tb_final_check;
+    nr_tb_retry_check retry;
+
+    function new(nr_tb_retry_check retry);
+      this.retry = retry;
+    endfunction
+
+    virtual function string run();
+      for (int e = 0; e < 2; e++) $display("[check] %s", host_check(e).summary());
+      $display("[check] %0d restarts counted, %0d retry limits reached", retry.restarts,
+               retry.exhausted);
+      return "";
+    endfunction
+  endclass
+
+  nr_tb_retry_check retry_check;
+
+  function automatic void start_checks(nr_tb_env env);
+    nr_tb_cqe_link cqe_link;
+    nr_tb_check_summary summary;
+    if (retry_check != null) begin
+      retry_check.env = env;
+      return;
+    end
+    retry_check = new(env);
+    add_port_observer(retry_check);
+    cqe_link = new(retry_check);
+    cqe_observers.push_back(cqe_link);
+    summary = new(retry_check);
+    add_final_check(summary);
+  endfunction
+
+  // Arms the bytes [va, va + length) of a buffer in the host check of its
+  // engine, page by page through its physical pages
+  function automatic void arm_buffer(nr_tb_buffer buffer, longint unsigned va, int unsigned length);
+    longint unsigned first_page;
+    longint unsigned stop;
+    longint unsigned piece;
+    int unsigned page;
+    stop = va + 64'(length);
+    first_page = buffer.va & ~64'hfff;
+    while (va < stop) begin
+      page  = int'((va - first_page) >> 12);
+      piece = ((va | 64'hfff) + 1) - va;
+      if (piece > stop - va) piece = stop - va;
+      host_check(buffer.engine).arm(buffer.pages[page] + (va & 64'hfff), int'(piece));
+      va += piece;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port frame log
+  // ---------------------------------------------------------------------------
+
+  // Keeps the header fields and port cycles of the frames of one engine, for
+  // the measuring tests
+  class nr_tb_port_log extends nr_tb_port_observer;
+    int              engine;
+    nr_tb_frame_info sent    [$];
+    nr_tb_frame_info received[$];
+
+    function new(int engine);
+      this.engine = engine;
+    endfunction
+
+    virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                     nr_tb_frame_info info);
+      if (engine != this.engine) return;
+      if (transmit) sent.push_back(info);
+      else received.push_back(info);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Link filter for the NAK budget case
+  // ---------------------------------------------------------------------------
+
+  // Drops the request with PSN lost once, and every ACK for the PSNs just
+  // before it, so that the NAK for lost acknowledges exactly those.
+  class nr_tb_nak_filter extends nr_tb_link_filter;
+    int unsigned lost;
+    int unsigned acked_by_nak;
+    bit          lost_dropped;
+    int unsigned acks_dropped;
+
+    function new(int unsigned lost, int unsigned acked_by_nak);
+      this.lost = lost;
+      this.acked_by_nak = acked_by_nak;
+    endfunction
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      int unsigned distance;
+      if (direction == A_TO_B) begin
+        if (!lost_dropped && is_request(info.opcode) && info.psn == lost) begin
+          lost_dropped = 1'b1;
+          return 1'b1;
+        end
+        return 1'b0;
+      end
+      if (info.opcode != 8'h11 || info.syndrome[7:5] != 3'b000) return 1'b0;
+      distance = (lost - info.psn) & 32'h00ff_ffff;
+      if (distance >= 1 && distance <= acked_by_nak) begin
+        acks_dropped++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,104 @@
+// =============================================================================
+// nr_tb_host_watch.sv
+// Host access and payload checks at the AXI4 master
+// =============================================================================
+
+module nr_tb_host_watch #(
+    parameter int unsigned Index = 0,
+    parameter string       Name  = "host"
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  5:0] m_axi_awatop,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [511:0] m_axi_wdata,
+    input logic [ 63:0] m_axi_wstrb,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [ 63:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready
+);
+
+  import nr_tb_pkg::*;
+
+  // Queues are updated with blocking assignments inside the clocked process.
+  /* verilator lint_off BLKSEQ */
+
+  // ---------------------------------------------------------------------------
+  // Write bursts waiting for their data
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off DECLFILENAME */
+  class burst;
+    longint unsigned addr;
+    int unsigned     beats;
+    bit              atomic;
+    nr_tb_region     region;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nr_tb_host_check check;
+  burst            writes     [$];
+  int unsigned     write_beat;
+
+  initial check = host_check(int'(Index));
+
+  // W beats follow their AW requests in order. A beat may arrive before its
+  // AW, so beats wait here until their burst is known.
+  logic [511:0] data_queue  [$];
+  logic [ 63:0] strobe_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    burst current;
+    if (!rst_n) begin
+      writes.delete();
+      data_queue.delete();
+      strobe_queue.delete();
+      write_beat = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        void'(check.check_access(1'b0, m_axi_araddr, int'(m_axi_arlen), int'(m_axi_arsize), 1'b0));
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        current = new;
+        current.addr = m_axi_awaddr;
+        current.beats = int'(m_axi_awlen) + 1;
+        current.atomic = m_axi_awatop != 6'd0;
+        current.region = check.check_access(1'b1, m_axi_awaddr, int'(m_axi_awlen),
+                                            int'(m_axi_awsize), current.atomic);
+        writes.push_back(current);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        data_queue.push_back(m_axi_wdata);
+        strobe_queue.push_back(m_axi_wstrb);
+      end
+      while (writes.size() != 0 && data_queue.size() != 0) begin
+        current = writes[0];
+        if (!current.atomic) begin
+          check.write_beat(((current.addr & ~64'd63) + 64'(64 * write_beat)), data_queue[0],
+                           strobe_queue[0], current.region);
+        end
+        void'(data_queue.pop_front());
+        void'(strobe_queue.pop_front());
+        write_beat++;
+        if (write_beat == current.beats) begin
+          void'(writes.pop_front());
+          write_beat = 0;
+        end
+      end
+    end
+  end
+
+endmodule
