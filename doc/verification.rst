@@ -29,6 +29,7 @@ Plusarg                    Default         Effect
 ``axil_delay_max``         3               Largest random delay of an AXI4-Lite channel
 ``link_*_per_mille``       0               Random drop, duplicate, delay and ICRC damage per frame
 ``link_*_list``            empty           Frames to drop, duplicate, delay or damage, by number
+``link_quiet``             0               Leaves out the log line of each link fault
 ``watchdog``               1,000,000       Cycle limit of the run
 ``completion_limit``       400,000         Cycles allowed for the predicted CQEs to appear
 ``settle_cycles``          4,000           Quiet time before the final checks
@@ -151,8 +152,9 @@ Test                           What it checks
                                packet sent exactly retry count + 1 times
 ``remote_access_error``        A Write with a wrong rkey variant: ``REM_ACCESS_ERR``, both QPs
                                to Error, flushes on both sides
-``loss_random``                The sweep traffic with random drops, duplicates, delays and ICRC
-                               damage on both links (seed 3 adds Reads and atomics)
+``loss_random``                The sweep traffic with Sends, Writes, Reads and atomics, and with
+                               random drops, duplicates, delays and ICRC damage on both links.
+                               Eight seeds, each with its own mix of fault rates
 ``dr01_doorbell_during_grant`` One doorbell per WQE, rung at random gaps while grants are in
                                flight (DR-01)
 ``dr02_credit_wake_race``      Reads and atomics with max_rd_atomic 1 (DR-02)
@@ -169,19 +171,67 @@ Test                           What it checks
 ``atomic_dup_after_later``     The response to the first of four fetch-and-adds is dropped, so
                                its duplicate arrives after the later ones (DR-13)
 ``read_nak_mid_response``      The 7th of 20 read responses is dropped (DR-11)
-``perf_write_4k``              RDMA Write at PMTU 4096 over 64 QPs. Egress payload must be at
-                               least 92% of 64 bytes per cycle
-``perf_small_writes``          64-byte Writes over 1,024 QP pairs with their own keys. At most 3
-                               cycles per packet on average (DR-06, DR-07)
-``perf_nak_restart``           48 one-packet Writes at PMTU 4096 with packet 20 lost. At most
-                               200 cycles plus one host read from the NAK reaching A to the
-                               first cycle of the resent packet (DR-08)
+``perf_write_4k``              RDMA Write of 64 KB at PMTU 4096 over 64 QPs. Egress payload on
+                               A's ``m_axis_tx`` must be at least 92% of 64 bytes per cycle over
+                               a steady window of at least 20,000 cycles
+``perf_small_writes``          64-byte Writes over 1,024 QP pairs with their own keys, all
+                               contexts and translations loaded by a first round. At most 3
+                               cycles per packet on A's ``m_axis_tx`` (DR-06, DR-07)
+``perf_nak_restart``           48 one-packet Writes at PMTU 4096 with AckReq on each, request 25
+                               lost once and the ACKs of the 16 packets before it dropped, so
+                               the NAK acknowledges 16 records. At most 200 cycles plus one host
+                               read from the NAK's last beat on A's ``s_axis_rx`` to the first
+                               beat of the resent frame on ``m_axis_tx`` (DR-08)
+``perf_read_64k``              RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
+                               responses as a share of bus capacity, a stated figure with no
+                               target
 =============================  =================================================================
 
-The measuring tests take their figures from the frame log of the link. Frame
-times are the cycles of ``tlast`` at the transmitting MAC. The NAK arrival is
-its send time plus the link latency, and the start of the resent packet is
-its ``tlast`` cycle less its beat count plus one.
+The measuring tests take their figures at the stream ports. The MAC model
+records, for each frame, the cycle of its first and last transmitted beat, or
+the cycle its last beat was accepted on the receive port. The host reads of
+these runs return after 480 cycles, and the MAC model paces at 200 Gb/s with
+20 bytes of preamble and gap and 4 bytes of FCS per frame. A bandwidth window
+starts at the first beat of the first frame that begins 2,000 cycles after
+the first frame of the run, and ends at the first beat of the first frame that
+begins after some QP has sent its last packet, so that every QP has data
+queued inside it. The figure is the payload of the frames that begin inside
+the window over 64 bytes per cycle of the window. Each measuring test prints
+one line that starts with ``[perf]``, gives the figure, its target and the
+window, and ends with ``met`` or ``missed``. A missed target fails the test.
+
+``make soak``, outside CI, runs the ``soak`` test: 50,000 Sends, Writes, Reads
+and atomics from A over 64 QPs with random drops, duplicates, delays and ICRC
+damage, in rounds that fit the work queues.
+
+4.1 Running checks
+------------------
+
+The following invariants are checked while every top-level test runs, at the
+moment the access or frame is seen, and not only at the end.
+
+- Host accesses. Every AXI read and write burst of an engine must lie within
+  an area its driver handed to it: the context images, a CQ ring, an SQ or RQ
+  ring, a page table, or the pages of a registered memory key, and the key's
+  PD must be a PD of one of the engine's QPs. Bursts are compared line by line,
+  because they move whole 64-byte beats. The AXI port does not name the QP
+  that issues an access, so the PD of that QP itself is not compared.
+- Completion order. Every CQE write is decoded as it is written. The send
+  CQEs and the receive CQEs of one QP must carry WQE indices that only move
+  forward, so a CQE written twice or out of posting order fails at once. That
+  every predicted CQE appears is checked by the reference model at the end.
+- Single execution. Each Send or Write arms the bytes it will place in the
+  responder's memory, and every armed byte may be written once per message
+  that targets it. A duplicate that is executed again writes a byte whose
+  credit is spent and fails the test. Atomics are checked by the reference
+  model through the target value and the returned original value.
+- Retry counts. At the requester's stream ports, a request whose PSN is
+  neither new nor above the request before it starts a restart. It counts
+  against the RNR retry count if an RNR NAK arrived since the previous
+  restart, else against the retry count, and an ACK, NAK or response that
+  acknowledges a new PSN clears both counts. Neither count may pass its
+  limit, and a WR that fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR``
+  must do so after exactly the programmed number of restarts.
 
 5. Cover points
 ===============

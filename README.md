@@ -101,7 +101,7 @@ issues, never here.
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass, except `nr_rdat_reduced` | `make test` |
 | Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
-| Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
+| Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first resent beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 671 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 4,000,358 states | No error | `make model` |
 | rumur responder-pipeline model, 826,656 states | No error | `make model` |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_mpt` cover task fails | `make formal` |
@@ -121,7 +121,7 @@ Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
 - `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
-- `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
+- `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit, because the two-engine build simulates only about 450 cycles per second of CPU time (see Targets and sign-off).
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
@@ -143,7 +143,7 @@ Design:
 
 Targets and sign-off:
 
-- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` do not finish within the test's wall-clock limit. The NAK-to-retransmission figure takes the NAK's arrival as its send time plus the link latency.
+- Two of the three performance targets have not been measured: `perf_write_4k` and `perf_small_writes` do not finish within the test's wall-clock limit. The two-engine build simulates about 450 cycles per second of CPU time, and 83% to 91% of that time is spent in one combinational evaluation function of `nr_top` whose only 2,048-step loop belongs to `nr_sched` (a pass over every slot with 2,048-bit shifts). The testbench models take under 2% (profile of `perf_write_4k` and `perf_nak_restart` with perf). The `perf_small_writes` setup alone (1,024 QP pairs and 2,048 keys through the command mailbox) takes about 430,000 cycles, from about 420 cycles per pair in `perf_write_4k`.
 - Synthesis finished for `nr_cmd` and `nr_ctx` only. The other ten units and the full-size `nr_top` have not been synthesized or timed. Layout (`make pnr`) has passed for no unit: `nr_cq` reached detailed routing and was stopped when the machine ran out of memory. The gate-level check (`make gls`) has not been run.
 - Coverage was measured on the unit testbenches only (89.4 % of lines, under the 90 % target). Top-level coverage and the cover points have not been measured.
 - `make formal` exits non-zero: the `nr_mpt` cover task never reaches an answer to a marked request, so `no_translation_after_dereg` is checked only in Verilator. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
