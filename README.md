@@ -116,12 +116,14 @@ still run in `make test` and are reported as known failures.
 Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 
 - `read_basic`: the 70,000-byte Read is never answered (first design item below).
-- `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and seed 3 trips the `nr_pkt` frame assertion below.
+- `loss_random`: now eight seeds, all with Reads and atomics. Seeds 1 and 2 stop at the `nr_pkt` frame assertion below (engine A at cycle 14,080, engine B at cycle 12,786), as seed 3 did before. Seeds 4 to 8 have not been run. The earlier host-memory differences of seeds 1 and 2 were not analysed.
+- `perf_read_64k`: no read response leaves engine B, because each 64 KB Read is longer than the response payload buffer (first design item below).
+- `perf_write_4k`: after five frames of its first QP, engine A sends no further frame (not analysed).
 - `send_write_sweep`: seed 1 leaves 2,213 wrong bytes in host memory (not analysed), and seed 2 does not finish in time.
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
 - `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
-- `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit, because the two-engine build simulates only about 450 cycles per second of CPU time (see Targets and sign-off).
+- `backpressure`, `perf_small_writes`: do not finish within the wall-clock limit, because the two-engine build simulates only about 450 cycles per second of CPU time (see Targets and sign-off).
 - `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
