@@ -58,7 +58,7 @@ package nr_pkg;
       rxbuf_bytes:  65536,
       rob_bytes:    49152,
       txbuf_bytes:  49152,
-      rspbuf_bytes: 16384,
+      rspbuf_bytes: 40960,
       axi_ids:      64,
       num_gids:     16,
       num_pkeys:    16,

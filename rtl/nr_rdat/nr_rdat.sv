@@ -111,6 +111,7 @@ module nr_rdat
   // here returns an empty image one cycle later.
   logic                    slice_ready_q;
   logic     [NumSlots-1:0] stopped_q;
+  logic     [NumSlots-1:0] failed_q;
   logic                    slice_restart;
   logic                    slice_rsp_valid_q;
   nr_slot_t                slice_rsp_slot_q;
@@ -237,6 +238,7 @@ module nr_rdat
   nr_slot_t         stop_slot;
   nr_qpn_t          stop_qpn;
   nr_uevent_t       stop_event;
+  logic             stop_failed;
   // verilator lint_off UNUSEDSIGNAL
   // The FIFO's own ready covers its occupancy
   logic       [1:0] stop_count;
@@ -264,15 +266,22 @@ module nr_rdat
       .count     (stop_count)
   );
 
+  // A QP stopped by a failed Read or Atomic also discards the responses
+  // already queued behind it. One stopped by its limit still sends them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stopped_q <= '0;
+      failed_q  <= '0;
     end else begin
       if (slice_restart) begin
         stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b0;
+        failed_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b0;
       end
       if (stop_valid) begin
         stopped_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;
+        if (stop_failed) begin
+          failed_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;
+        end
       end
     end
   end
@@ -376,6 +385,7 @@ module nr_rdat
       .place_busy         (place_busy),
       .ack_held           (ack_held_q),
       .stopped            (stopped_q),
+      .failed             (failed_q),
       .pool_held          (pool_held_q),
       .tail_load_valid    (tail_load_valid),
       .tail_load_slot     (slice_req.slot),
@@ -384,6 +394,7 @@ module nr_rdat
       .stop_ready         (stop_ready),
       .stop_slot          (stop_slot),
       .stop_qpn           (stop_qpn),
+      .stop_failed        (stop_failed),
       .ring_push_valid    (ring_push_valid),
       .ring_push_ready    (ring_push_ready),
       .ring_push_qpn      (ring_push_qpn),

@@ -1,6 +1,6 @@
 // =============================================================================
 // nr_rdat_exec.sv
-// Response queue, Read and Atomic execution, response lane
+// Response queue and Read/Atomic execution
 // =============================================================================
 
 module nr_rdat_exec
@@ -21,6 +21,7 @@ module nr_rdat_exec
     input logic [Cfg.num_slots-1:0] place_busy,
     input logic [Cfg.num_slots-1:0] ack_held,
     input logic [Cfg.num_slots-1:0] stopped,
+    input logic [Cfg.num_slots-1:0] failed,
     input logic [Cfg.num_slots-1:0] pool_held,
 
     // Sequence number of the next Read or Atomic whose last response has not
@@ -34,6 +35,7 @@ module nr_rdat_exec
     input  logic     stop_ready,
     output nr_slot_t stop_slot,
     output nr_qpn_t  stop_qpn,
+    output logic     stop_failed,
 
     // Read/Atomic ring: entry writes, duplicate lookups, writes still open
     output logic                                          ring_push_valid,
@@ -65,28 +67,20 @@ module nr_rdat_exec
     output nr_xlat_req_t    read_xlat_req,
     input  logic            read_xlat_rsp_valid,
     output logic            read_xlat_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    // Pieces return in order for this client, so the slot and tag are unused
     input  nr_xlat_rsp_t    read_xlat_rsp,
-    // verilator lint_on UNUSEDSIGNAL
     output logic            read_rd_req_valid,
     input  logic            read_rd_req_ready,
     output nr_dma_rd_req_t  read_rd_req,
     input  logic            read_rd_data_valid,
     output logic            read_rd_data_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    // Reads return in request order, and a failed read still returns its beats
     input  nr_dma_rd_data_t read_rd_data,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic               atomic_req_valid,
     input  logic               atomic_req_ready,
     output nr_dma_atomic_req_t atomic_req,
     input  logic               atomic_rsp_valid,
     output logic               atomic_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_atomic_rsp_t atomic_rsp,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Obligations not yet in the pool, pool allocations, entries whose last
     // response has left, and entries freed
@@ -108,9 +102,6 @@ module nr_rdat_exec
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned PoolEntries = Cfg.rdat_entries;
   localparam int unsigned PoolIndexW = $clog2(PoolEntries);
-  localparam int unsigned BufBeats = Cfg.rspbuf_bytes / BYTES_W;
-  localparam int unsigned BufPtrW = $clog2(BufBeats);
-  localparam int unsigned PieceDepth = 8;
   localparam logic [7:0] SyndromeAck = {1'b0, AETH_TYPE_ACK, AETH_CREDIT_INVALID};
 
   typedef enum logic [2:0] {
@@ -128,14 +119,37 @@ module nr_rdat_exec
     logic [7:0]       syndrome;
     logic [MSN_W-1:0] msn;
     nr_psn_t          num_rsp;
-    logic [2:0]       pmtu;
-    logic [31:0]      dma_len;
     logic             counted;
     logic             indexed;
     nr_qpn_t          qpn;
     logic [4:0]       ring_index;
     nr_psn_t          end_psn;
   } nr_rdat_job_t;
+
+  // What the fetch stage needs of a Read or Atomic
+  typedef struct packed {
+    logic                  atomic;
+    logic                  cmp_swap;
+    nr_slot_t              slot;
+    logic [PoolIndexW-1:0] index;
+    nr_psn_t               psn;
+    logic [2:0]            pmtu;
+    logic [63:0]           va;
+    logic [31:0]           rkey;
+    logic [PD_W-1:0]       pd;
+    logic [31:0]           dma_len;
+    logic [63:0]           swap_add;
+    logic [63:0]           compare;
+  } nr_rdat_fetch_t;
+
+  // One response packet of a Read or Atomic, or the close of an entry
+  typedef struct packed {
+    logic              has_packet;
+    logic              fail;
+    logic [5:0]        rows;
+    logic [PLEN_W-1:0] len;
+    logic              last;
+  } nr_rdat_record_t;
 
   typedef struct packed {
     logic [PLEN_W-1:0] len;
@@ -186,15 +200,13 @@ module nr_rdat_exec
   // Execution
   // ---------------------------------------------------------------------------
 
-  // One obligation at a time: a Read or Atomic waits for the QP's payload
-  // writes, is translated, and has its host reads or atomic issued. Reads
-  // stream behind it, so only the translation is serialized.
-  typedef enum logic [3:0] {
+  // One obligation at a time: a Read or Atomic is checked against the limit
+  // and waits for the QP's payload writes, then takes a pool entry and goes
+  // to the fetch stage, which translates and reads it packet by packet.
+  typedef enum logic [2:0] {
     E_IDLE,
     E_COUNT,
     E_WAIT,
-    E_XLAT,
-    E_PIECES,
     E_FIND,
     E_CUT,
     E_DRAIN,
@@ -215,7 +227,6 @@ module nr_rdat_exec
   // Occupancy is not needed, the queue's own ready covers it
   logic                [           1:0] replay_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                 cur_error_q;
   logic                                 cur_over_q;
   logic                                 cur_drop_q;
   nr_psn_t                              cur_end_q;
@@ -237,23 +248,13 @@ module nr_rdat_exec
   logic                                 tail_fwd_valid_q;
   logic                [           4:0] tail_fwd_q;
   logic                [           4:0] outstanding;
-  logic                [          31:0] cur_done_q;
-  logic                                 xlat_valid_q;
-  nr_xlat_req_t                         xlat_q;
   logic                                 is_read;
-  logic                                 piece_fire;
-  logic                                 piece_ok;
-  logic                [          31:0] piece_end;
-  logic                [     BufPtrW:0] piece_beats;
-  logic                [     BufPtrW:0] used_q;
-  logic                                 space_ok;
-  logic                                 rd_valid_q;
-  nr_dma_rd_req_t                       rd_q;
-  logic                                 atomic_valid_q;
-  nr_dma_atomic_req_t                   atomic_q;
-  logic                                 piece_push_ready;
-  logic                                 piece_push;
-  nr_rdat_piece_t                       piece_in;
+  logic                                 fetch_push;
+  logic                                 fetch_push_ready;
+  nr_rdat_fetch_t                       fetch_in;
+  logic                                 lane_stop_valid;
+  nr_slot_t                             lane_stop_slot;
+  nr_qpn_t                              lane_stop_qpn;
 
   // ---------------------------------------------------------------------------
   // Entry pool
@@ -267,6 +268,7 @@ module nr_rdat_exec
   logic                                 job_push_ready;
   nr_rdat_job_t                         job_in;
   logic                                 job_pop;
+  logic                                 job_pop_done;
   logic                                 job_valid;
   // verilator lint_off UNUSEDSIGNAL
   // The end PSN is only compared for a duplicate Read
@@ -289,7 +291,7 @@ module nr_rdat_exec
       .head      (job),
       .head_index(job_index),
       .pop       (job_pop),
-      .pop_done  (!job.counted),
+      .pop_done  (job_pop_done),
       .done_valid(ring_done_valid),
       .done_index(ring_done_pool),
       .free_valid(free_valid),
@@ -302,25 +304,7 @@ module nr_rdat_exec
 
   assign is_read = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_DUP_READ);
 
-  // Buffer beats this piece completes, so the sum over a Read is exactly
-  // its packed length in beats.
-  assign piece_end = cur_done_q + 32'(read_xlat_rsp.len);
-  assign piece_beats = (BufPtrW + 1)'(((piece_end + 32'd63) >> 6) - ((cur_done_q + 32'd63) >> 6));
-  assign space_ok = (32'(used_q) + 32'(piece_beats) <= BufBeats);
-
-  assign read_xlat_rsp_ready = (state_q == E_PIECES) && !rd_valid_q && !atomic_valid_q &&
-      piece_push_ready && space_ok;
-  assign piece_fire = read_xlat_rsp_valid && read_xlat_rsp_ready;
-  assign piece_ok = (read_xlat_rsp.status == XLAT_OK) && !cur_error_q;
-  assign piece_push = piece_fire && piece_ok && is_read;
-
   assign queue_pop = (state_q == E_IDLE) && (queue_count_q != '0);
-
-  always_comb begin
-    piece_in      = '0;
-    piece_in.len  = read_xlat_rsp.len;
-    piece_in.last = read_xlat_rsp.last;
-  end
 
   always_comb begin
     job_in          = '0;
@@ -329,8 +313,6 @@ module nr_rdat_exec
     job_in.syndrome = cur_q.syndrome;
     job_in.msn      = cur_q.msn;
     job_in.num_rsp  = cur_q.num_rsp;
-    job_in.pmtu     = cur_q.pmtu;
-    job_in.dma_len  = cur_q.dma_len;
     unique case (cur_q.op)
       RSPOP_ACK, RSPOP_NAK:       job_in.kind = JOB_PACKET;
       RSPOP_READ, RSPOP_DUP_READ: job_in.kind = JOB_READ;
@@ -341,11 +323,7 @@ module nr_rdat_exec
     job_in.ring_index = cur_q.ring_index;
     job_in.end_psn    = cur_end_q;
     job_in.indexed    = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_ATOMIC);
-    job_in.counted    = job_in.indexed && !cur_error_q;
-    if (cur_error_q) begin
-      job_in.kind     = JOB_PACKET;
-      job_in.syndrome = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS};
-    end
+    job_in.counted    = job_in.indexed;
     // A duplicate Atomic is answered from the ring, or refused when the ring
     // holds no entry for its PSN
     if (cur_q.op == RSPOP_DUP_ATOMIC) begin
@@ -359,11 +337,27 @@ module nr_rdat_exec
       job_in.syndrome = {1'b0, AETH_TYPE_NAK, NAK_INVALID_REQUEST};
       job_in.counted  = 1'b0;
     end
-    // Nothing more is sent for a QP stopped by such a NAK
+    // Nothing more is sent for a stopped QP
     if (cur_drop_q) begin
       job_in.kind    = JOB_DROP;
       job_in.counted = 1'b0;
     end
+  end
+
+  always_comb begin
+    fetch_in          = '0;
+    fetch_in.atomic   = (job_in.kind == JOB_ATOMIC);
+    fetch_in.cmp_swap = (cur_q.opcode == OP_CMP_SWAP);
+    fetch_in.slot     = cur_q.slot;
+    fetch_in.index    = alloc_index;
+    fetch_in.psn      = cur_q.psn;
+    fetch_in.pmtu     = cur_q.pmtu;
+    fetch_in.va       = cur_q.va;
+    fetch_in.rkey     = cur_q.rkey;
+    fetch_in.pd       = cur_q.pd;
+    fetch_in.dma_len  = cur_q.dma_len;
+    fetch_in.swap_add = cur_q.swap_add;
+    fetch_in.compare  = cur_q.compare;
   end
 
   // ---------------------------------------------------------------------------
@@ -422,12 +416,17 @@ module nr_rdat_exec
   assign lookup_head = cur_q.ring_index[3:0];
   assign lookup_count = cur_q.ring_count;
 
+  // A stop raised by the lane for a failed Read or Atomic goes first
+  assign fetch_push = job_push && (job_in.kind == JOB_READ || job_in.kind == JOB_ATOMIC);
   assign job_push = (state_q == E_PUSH) && job_push_ready &&
-      (job_in.kind != JOB_REPLAY || replay_push_ready) && (!cur_over_q || stop_ready);
+      (job_in.kind != JOB_REPLAY || replay_push_ready) &&
+      ((job_in.kind != JOB_READ && job_in.kind != JOB_ATOMIC) || fetch_push_ready) &&
+      (!cur_over_q || (stop_ready && !lane_stop_valid));
 
-  assign stop_valid = job_push && cur_over_q;
-  assign stop_slot = cur_q.slot;
-  assign stop_qpn = cur_q.qpn;
+  assign stop_valid = lane_stop_valid || (job_push && cur_over_q);
+  assign stop_slot = lane_stop_valid ? lane_stop_slot : cur_q.slot;
+  assign stop_qpn = lane_stop_valid ? lane_stop_qpn : cur_q.qpn;
+  assign stop_failed = lane_stop_valid;
 
   // ---------------------------------------------------------------------------
   // Duplicate Read inside a Read in progress
@@ -471,29 +470,15 @@ module nr_rdat_exec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= E_IDLE;
-      cur_valid_q    <= 1'b0;
-      cur_error_q    <= 1'b0;
-      cur_over_q     <= 1'b0;
-      cur_drop_q     <= 1'b0;
-      cur_done_q     <= '0;
-      xlat_valid_q   <= 1'b0;
-      rd_valid_q     <= 1'b0;
-      atomic_valid_q <= 1'b0;
+      state_q     <= E_IDLE;
+      cur_valid_q <= 1'b0;
+      cur_over_q  <= 1'b0;
+      cur_drop_q  <= 1'b0;
     end else begin
-      if (rd_valid_q && read_rd_req_ready) begin
-        rd_valid_q <= 1'b0;
-      end
-      if (atomic_valid_q && atomic_req_ready) begin
-        atomic_valid_q <= 1'b0;
-      end
-
       unique case (state_q)
         E_IDLE: begin
-          cur_error_q <= 1'b0;
-          cur_done_q  <= '0;
-          cur_over_q  <= 1'b0;
-          cur_drop_q  <= 1'b0;
+          cur_over_q <= 1'b0;
+          cur_drop_q <= 1'b0;
           if (queue_count_q != '0) begin
             cur_valid_q <= 1'b1;
             state_q     <= head_indexed ? E_COUNT :
@@ -518,33 +503,7 @@ module nr_rdat_exec
         E_WAIT: begin
           // Ordering rule: the QP's earlier payload writes have their responses
           if (!place_busy[cur_q.slot[SlotIndexW-1:0]]) begin
-            if (is_read && cur_q.dma_len == '0) begin
-              state_q <= E_PUSH;
-            end else begin
-              xlat_valid_q <= 1'b1;
-              state_q      <= E_XLAT;
-            end
-          end
-        end
-        E_XLAT: begin
-          if (read_xlat_req_ready) begin
-            xlat_valid_q <= 1'b0;
-            state_q      <= E_PIECES;
-          end
-        end
-        E_PIECES: begin
-          if (piece_fire) begin
-            if (!piece_ok) begin
-              cur_error_q <= 1'b1;
-            end else if (is_read) begin
-              rd_valid_q <= 1'b1;
-              cur_done_q <= piece_end;
-            end else begin
-              atomic_valid_q <= 1'b1;
-            end
-            if (read_xlat_rsp.last) begin
-              state_q <= E_PUSH;
-            end
+            state_q <= E_PUSH;
           end
         end
         E_FIND:  state_q <= E_CUT;
@@ -586,64 +545,82 @@ module nr_rdat_exec
       cur_found_q <= lookup_found;
       cur_value_q <= lookup_value;
     end
-    if (state_q == E_WAIT) begin
-      xlat_q        <= '0;
-      xlat_q.slot   <= cur_q.slot;
-      xlat_q.key    <= cur_q.rkey;
-      xlat_q.pd     <= cur_q.pd;
-      xlat_q.access <= 4'(1 << (is_read ? ACC_REMOTE_READ : ACC_REMOTE_ATOMIC));
-      xlat_q.va     <= cur_q.va;
-      xlat_q.len    <= is_read ? cur_q.dma_len : 32'd8;
-    end
-    if (piece_fire && piece_ok) begin
-      rd_q.addr         <= read_xlat_rsp.pa;
-      rd_q.len          <= read_xlat_rsp.len;
-      rd_q.tag          <= '0;
-      atomic_q.op       <= (cur_q.opcode == OP_CMP_SWAP) ? ATOMIC_CMP_SWAP : ATOMIC_FETCH_ADD;
-      atomic_q.addr     <= read_xlat_rsp.pa;
-      atomic_q.swap_add <= cur_q.swap_add;
-      atomic_q.compare  <= cur_q.compare;
-      atomic_q.tag      <= '0;
-    end
   end
 
-  assign read_xlat_req_valid = xlat_valid_q;
-  assign read_xlat_req       = xlat_q;
-  assign read_rd_req_valid   = rd_valid_q;
-  assign read_rd_req         = rd_q;
-  assign atomic_req_valid    = atomic_valid_q;
-  assign atomic_req          = atomic_q;
-
   // ---------------------------------------------------------------------------
-  // Read data packing and payload buffer
+  // Fetch, packing and payload buffer
   // ---------------------------------------------------------------------------
 
-  logic                 buf_re;
-  nr_data_t             buf_rdata;
-  logic     [BufPtrW:0] avail_q;
-  logic                 claim;
-  logic     [BufPtrW:0] claim_beats;
+  logic                                                 record_valid;
+  logic                                                 record_ready;
+  nr_rdat_record_t                                      record;
+  logic                                                 piece_push;
+  logic                                                 piece_push_ready;
+  nr_rdat_piece_t                                       piece_in;
+  logic                                                 done_valid;
+  logic                                                 done_ready;
+  logic                                                 done_error;
+  logic                                                 buf_re;
+  logic            [$clog2(Cfg.rspbuf_bytes / 128)-1:0] buf_raddr;
+  logic            [                      2*DATA_W-1:0] buf_rdata;
+  logic                                                 rows_free_valid;
+  logic            [  $clog2(Cfg.rspbuf_bytes / 128):0] rows_free;
+
+  nr_rdat_fetch #(
+      .Cfg     (Cfg),
+      .fetch_t (nr_rdat_fetch_t),
+      .record_t(nr_rdat_record_t),
+      .piece_t (nr_rdat_piece_t)
+  ) u_fetch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_valid        (fetch_push),
+      .entry_ready        (fetch_push_ready),
+      .entry              (fetch_in),
+      .failed             (failed),
+      .cut_valid          (cut_valid_q),
+      .cut_psn            (cut_psn_q),
+      .head_index         (job_index),
+      .read_xlat_req_valid(read_xlat_req_valid),
+      .read_xlat_req_ready(read_xlat_req_ready),
+      .read_xlat_req      (read_xlat_req),
+      .read_xlat_rsp_valid(read_xlat_rsp_valid),
+      .read_xlat_rsp_ready(read_xlat_rsp_ready),
+      .read_xlat_rsp      (read_xlat_rsp),
+      .read_rd_req_valid  (read_rd_req_valid),
+      .read_rd_req_ready  (read_rd_req_ready),
+      .read_rd_req        (read_rd_req),
+      .piece_push         (piece_push),
+      .piece_push_ready   (piece_push_ready),
+      .piece_in           (piece_in),
+      .atomic_req_valid   (atomic_req_valid),
+      .atomic_req_ready   (atomic_req_ready),
+      .atomic_req         (atomic_req),
+      .record_valid       (record_valid),
+      .record_ready       (record_ready),
+      .record             (record),
+      .free_valid         (rows_free_valid),
+      .free_rows          (rows_free)
+  );
 
   nr_rdat_pack #(
-      .Cfg       (Cfg),
-      .PieceDepth(PieceDepth),
-      .piece_t   (nr_rdat_piece_t)
+      .Cfg    (Cfg),
+      .piece_t(nr_rdat_piece_t)
   ) u_pack (
       .clk               (clk),
       .rst_n             (rst_n),
       .piece_push        (piece_push),
       .piece_push_ready  (piece_push_ready),
       .piece_in          (piece_in),
-      .piece_beats       (piece_beats),
       .read_rd_data_valid(read_rd_data_valid),
       .read_rd_data_ready(read_rd_data_ready),
       .read_rd_data      (read_rd_data),
+      .done_valid        (done_valid),
+      .done_ready        (done_ready),
+      .done_error        (done_error),
       .buf_re            (buf_re),
-      .buf_rdata         (buf_rdata),
-      .claim             (claim),
-      .claim_beats       (claim_beats),
-      .used              (used_q),
-      .avail             (avail_q)
+      .buf_raddr         (buf_raddr),
+      .buf_rdata         (buf_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -668,6 +645,7 @@ module nr_rdat_exec
   nr_rdat_lane #(
       .Cfg      (Cfg),
       .job_t    (nr_rdat_job_t),
+      .record_t (nr_rdat_record_t),
       .tx_desc_t(tx_desc_t)
   ) u_lane (
       .clk              (clk),
@@ -680,21 +658,33 @@ module nr_rdat_exec
       .job_replay       (job.kind == JOB_REPLAY),
       .job_drop         (job.kind == JOB_DROP),
       .job_pop          (job_pop),
+      .job_pop_done     (job_pop_done),
       .cut_valid        (cut_valid_q),
       .cut_psn          (cut_psn_q),
       .ack_held         (ack_held),
+      .failed           (failed),
       .tail_load_valid  (tail_load_valid),
+      .record_valid     (record_valid),
+      .record_ready     (record_ready),
+      .record           (record),
       .atomic_rsp_valid (atomic_rsp_valid),
       .atomic_rsp_ready (atomic_rsp_ready),
       .atomic_rsp       (atomic_rsp),
       .replay_valid     (replay_valid),
       .replay_pop       (replay_pop),
       .replay_value     (replay_value),
-      .avail            (avail_q),
-      .claim            (claim),
-      .claim_beats      (claim_beats),
+      .done_valid       (done_valid),
+      .done_ready       (done_ready),
+      .done_error       (done_error),
       .buf_re           (buf_re),
+      .buf_raddr        (buf_raddr),
       .buf_rdata        (buf_rdata),
+      .free_valid       (rows_free_valid),
+      .free_rows        (rows_free),
+      .stop_valid       (lane_stop_valid),
+      .stop_ready       (stop_ready),
+      .stop_slot        (lane_stop_slot),
+      .stop_qpn         (lane_stop_qpn),
       .ring_push_valid  (ring_push_valid),
       .ring_push_ready  (ring_push_ready),
       .ring_push_qpn    (ring_push_qpn),
@@ -729,7 +719,6 @@ module nr_rdat_exec
     live_slot[QueueDepth]  = cur_q.slot;
   end
 
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -738,22 +727,6 @@ module nr_rdat_exec
   // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
-  xlat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_xlat_req_valid && !read_xlat_req_ready |=> read_xlat_req_valid &&
-      $stable(
-      read_xlat_req
-  ))
-  else $error("nr_rdat_exec translation request changed under stall");
-
-  read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_rd_req_valid && !read_rd_req_ready |=> read_rd_req_valid && $stable(
-      read_rd_req
-  ))
-  else $error("nr_rdat_exec read request changed under stall");
-
-
   stop_held :
   assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> stop_ready)
   else $error("nr_rdat_exec stop raised without room");
@@ -767,14 +740,9 @@ module nr_rdat_exec
   assert property (@(posedge clk) disable iff (!rst_n) state_q == E_COUNT |-> outstanding <= 5'd16)
   else $error("nr_rdat_exec more than 16 Reads and Atomics ahead of one");
 
-  // A translation error after good pieces of one Read would leave packed
-  // beats that no response claims.
-  error_before_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      piece_fire && read_xlat_rsp.status != XLAT_OK |-> cur_done_q == '0)
-  else $error("nr_rdat_exec translation error after data was read");
-
-
+  fetch_with_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> fetch_push_ready)
+  else $error("nr_rdat_exec fetch entry pushed without room");
   // verilator lint_on SYNCASYNCNET
 `endif
 

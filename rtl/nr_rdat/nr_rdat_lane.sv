@@ -8,6 +8,7 @@ module nr_rdat_lane
 #(
     parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
     parameter type job_t = logic,
+    parameter type record_t = logic,
     parameter type tx_desc_t = nr_tx_desc_t
 ) (
     input logic clk,
@@ -25,11 +26,18 @@ module nr_rdat_lane
     input  logic                                   job_replay,
     input  logic                                   job_drop,
     output logic                                   job_pop,
+    output logic                                   job_pop_done,
     input  logic                                   cut_valid,
     input  nr_psn_t                                cut_psn,
 
     input logic [Cfg.num_slots-1:0] ack_held,
+    input logic [Cfg.num_slots-1:0] failed,
     input logic                     tail_load_valid,
+
+    // Packet records of Reads and Atomics, in pool order
+    input  logic    record_valid,
+    output logic    record_ready,
+    input  record_t record,
 
     // Results to send
     input  logic                      atomic_rsp_valid,
@@ -42,12 +50,21 @@ module nr_rdat_lane
     output logic                      replay_pop,
     input  logic               [63:0] replay_value,
 
-    // Payload buffer
-    input  logic     [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] avail,
-    output logic                                            claim,
-    output logic     [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] claim_beats,
-    output logic                                            buf_re,
-    input  nr_data_t                                        buf_rdata,
+    // Payload buffer: packets written, row reads, rows released
+    input  logic                                                done_valid,
+    output logic                                                done_ready,
+    input  logic                                                done_error,
+    output logic                                                buf_re,
+    output logic [$clog2(Cfg.rspbuf_bytes / (2 * BYTES_W))-1:0] buf_raddr,
+    input  logic [                                2*DATA_W-1:0] buf_rdata,
+    output logic                                                free_valid,
+    output logic [  $clog2(Cfg.rspbuf_bytes / (2 * BYTES_W)):0] free_rows,
+
+    // QP stopped by a failed Read or Atomic
+    output logic     stop_valid,
+    input  logic     stop_ready,
+    output nr_slot_t stop_slot,
+    output nr_qpn_t  stop_qpn,
 
     // Ring entry of a Read or Atomic whose last response is handed on
     output logic                                          ring_push_valid,
@@ -75,14 +92,22 @@ module nr_rdat_lane
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
   localparam int unsigned PoolIndexW = $clog2(Cfg.rdat_entries);
-  localparam int unsigned BufBeats = Cfg.rspbuf_bytes / BYTES_W;
-  localparam int unsigned BufPtrW = $clog2(BufBeats);
+  localparam int unsigned BufRows = Cfg.rspbuf_bytes / (2 * BYTES_W);
+  localparam int unsigned RowW = $clog2(BufRows);
+  localparam int unsigned RingDepth = 4;
   localparam logic [7:0] SyndromeAck = {1'b0, AETH_TYPE_ACK, AETH_CREDIT_INVALID};
+  localparam logic [7:0] SyndromeAccess = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS};
+  localparam logic [7:0] SyndromeOperation = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_OP};
 
   // ---------------------------------------------------------------------------
-  // Packets
+  // Steps
   // ---------------------------------------------------------------------------
 
+  // One step per cycle: a plain packet, a replay, a drop, or one record of a
+  // Read or Atomic. A record's packet is sent, turned into a NAK that stops
+  // the QP, or discarded. Discarded packets of a stopped QP, a failed entry
+  // or a cut Read still wait for their rows to be written before the rows
+  // are released, because the host reads were already issued.
   logic                      tx_busy_q;
   logic                      tx_finish;
   nr_slot_t                  tx_slot_q;
@@ -91,47 +116,43 @@ module nr_rdat_lane
   logic     [           4:0] tx_ring_index_q;
   logic                      desc_valid_q;
   tx_desc_t                  desc_q;
-  logic                      job_started_q;
+  logic                      started_q;
+  logic                      failed_q;
   nr_psn_t                   next_psn_q;
   nr_psn_t                   packets_left_q;
-  logic     [          31:0] bytes_left_q;
-  logic     [    PLEN_W-1:0] packet_len;
-  logic     [     BufPtrW:0] packet_beats;
-  logic     [     BufPtrW:0] beats_left_q;
-  logic                      rd_inflight_q;
-  logic                      rd_last_q;
-  logic     [           1:0] out_fifo_count;
-  logic                      out_push_ready;
-  logic                      job_ready;
-  logic                      desc_fire;
-  logic                      job_done;
+  logic                      reader_idle;
+  logic                      ring_empty;
+  logic                      lane_free;
+  logic                      step;
+  logic                      fetched;
+  logic                      discard;
+  logic                      has_rows;
+  logic                      nak;
+  logic     [           7:0] nak_syndrome;
+  logic                      send_read;
+  logic                      send_plain;
+  logic                      job_end;
+  logic                      ring_write;
   logic     [           7:0] read_opcode;
-  nr_psn_t                   job_packets;
-  logic     [          31:0] job_bytes;
   nr_psn_t                   packet_psn;
+  nr_psn_t                   packets_left;
   nr_psn_t                   cut_delta;
   logic                      cut_hit;
-  logic                      drop_q;
+  logic                      slot_failed;
 
-  assign job_packets = job_started_q ? packets_left_q : job.num_rsp;
-  assign job_bytes = job_started_q ? bytes_left_q : job.dma_len;
-  assign packet_len = (job_bytes > 32'(mtu_bytes(
-      job.pmtu
-  ))) ? mtu_bytes(
-      job.pmtu
-  ) : PLEN_W'(job_bytes);
-  assign packet_beats = (BufPtrW + 1)'((32'(packet_len) + 32'd63) >> 6);
-
-  // Packets of a cut Read from the cut on are read out of the buffer and
-  // dropped, because their host reads were issued before the cut.
-  assign packet_psn = job_started_q ? next_psn_q : job.psn;
+  assign fetched = job_read || job_atomic;
+  assign packet_psn = started_q ? next_psn_q : job.psn;
+  assign packets_left = started_q ? packets_left_q : job.num_rsp;
   assign cut_delta = packet_psn - cut_psn;
   assign cut_hit = job_read && cut_valid && !cut_delta[PSN_W-1];
+  assign slot_failed = failed[job.slot[SlotIndexW-1:0]];
+  assign discard = slot_failed || failed_q || cut_hit;
+  assign has_rows = record.rows != '0;
 
   always_comb begin
     if (job.num_rsp == PSN_W'(1)) begin
       read_opcode = OP_READ_RSP_ONLY;
-    end else if (!job_started_q) begin
+    end else if (!started_q) begin
       read_opcode = OP_READ_RSP_FIRST;
     end else if (packets_left_q == PSN_W'(1)) begin
       read_opcode = OP_READ_RSP_LAST;
@@ -140,68 +161,102 @@ module nr_rdat_lane
     end
   end
 
-  // A job is offered once the ACK lane holds nothing of its QP, its atomic
-  // result is back, or its packet payload is in the buffer.
+  // A failed translation, a host error on the packet's data or an atomic
+  // error answers with a NAK at the packet's PSN
   always_comb begin
-    job_ready = job_valid && !desc_valid_q && (beats_left_q == '0) && !tx_busy_q &&
-        !ack_held[job.slot[SlotIndexW-1:0]];
-    if (job_atomic) begin
-      job_ready = job_ready && atomic_rsp_valid;
-    end
-    if (job_read) begin
-      job_ready = job_ready && (avail >= packet_beats);
-    end
-    if (job_replay) begin
-      job_ready = job_ready && replay_valid;
-    end
-    if (job.counted) begin
-      job_ready = job_ready && ring_push_ready;
+    nak          = 1'b0;
+    nak_syndrome = SyndromeAccess;
+    if (fetched && record_valid && record.has_packet && !discard) begin
+      if (record.fail) begin
+        nak = 1'b1;
+      end else if (job_atomic) begin
+        nak          = atomic_rsp.error;
+        nak_syndrome = SyndromeOperation;
+      end else if (has_rows) begin
+        nak          = done_error;
+        nak_syndrome = SyndromeOperation;
+      end
     end
   end
 
-  assign desc_fire        = desc_valid_q && tx_rsp_desc_ready;
-  assign claim            = job_ready && (job_read);
-  assign claim_beats      = packet_beats;
-  assign job_done         = job_ready && ((!job_read) || (job_packets == PSN_W'(1)));
-  assign atomic_rsp_ready = job_ready && (job_atomic);
-  assign replay_pop       = job_ready && (job_replay);
+  assign lane_free = job_valid && !desc_valid_q && !tx_busy_q && reader_idle &&
+      !ack_held[job.slot[SlotIndexW-1:0]];
+
+  // Each step's own inputs
+  always_comb begin
+    step = lane_free;
+    if (fetched) begin
+      step = step && record_valid;
+      if (record.has_packet && !record.fail) begin
+        if (job_atomic) begin
+          step = step && atomic_rsp_valid;
+        end else if (has_rows) begin
+          step = step && done_valid;
+        end
+      end
+    end
+    if (job_replay) begin
+      step = step && replay_valid;
+    end
+    if (nak) begin
+      step = step && stop_ready;
+    end
+    if (job_end && ring_write) begin
+      step = step && ring_push_ready;
+    end
+  end
+
+  assign job_end = !fetched || record.last;
+
+  // A Read or Atomic leaves a ring entry unless it ends in a NAK or its QP
+  // stopped. A cut Read keeps its entry, with its whole range.
+  assign ring_write = job.counted && !(fetched && (slot_failed || failed_q || nak));
+
+  assign send_read = step && job_read && record.has_packet && !record.fail && !discard && !nak;
+  assign send_plain = step && !job_drop && !job_read && !discard &&
+      !(job_atomic && !record.has_packet);
+
+  assign record_ready = step && fetched;
+  assign done_ready = step && fetched && record.has_packet && !record.fail && job_read && has_rows;
+  assign atomic_rsp_ready = step && job_atomic && record.has_packet && !record.fail;
+  assign replay_pop = step && job_replay;
+  assign job_pop = step && job_end;
+  assign job_pop_done = !ring_write;
+
+  assign stop_valid = step && nak;
+  assign stop_slot = job.slot;
+  assign stop_qpn = job.qpn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_valid_q   <= 1'b0;
-      job_started_q  <= 1'b0;
+      started_q      <= 1'b0;
+      failed_q       <= 1'b0;
       next_psn_q     <= '0;
       packets_left_q <= '0;
-      bytes_left_q   <= '0;
-      beats_left_q   <= '0;
-      drop_q         <= 1'b0;
     end else begin
-      if (desc_fire) begin
+      if (tx_rsp_desc_ready) begin
         desc_valid_q <= 1'b0;
       end
-      if (job_ready && !job_drop && !cut_hit) begin
+      if (send_read || send_plain || (step && nak)) begin
         desc_valid_q <= 1'b1;
       end
-      if (job_ready && job_read) begin
-        beats_left_q <= packet_beats;
-        drop_q       <= cut_hit;
-        if (job_packets == PSN_W'(1)) begin
-          job_started_q <= 1'b0;
+      if (step && fetched) begin
+        if (job_end) begin
+          started_q <= 1'b0;
+          failed_q  <= 1'b0;
         end else begin
-          job_started_q  <= 1'b1;
-          next_psn_q     <= (job_started_q ? next_psn_q : job.psn) + 1'b1;
-          packets_left_q <= job_packets - 1'b1;
-          bytes_left_q   <= job_bytes - 32'(packet_len);
+          started_q      <= 1'b1;
+          failed_q       <= failed_q || nak;
+          next_psn_q     <= packet_psn + 1'b1;
+          packets_left_q <= packets_left - 1'b1;
         end
-      end
-      if (buf_re) begin
-        beats_left_q <= beats_left_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_ready) begin
+    if (step) begin
       desc_q          <= '0;
       desc_q.slot     <= job.slot;
       desc_q.psn      <= job.psn;
@@ -210,9 +265,9 @@ module nr_rdat_lane
       desc_q.opcode   <= OP_ACK;
       if (job_read) begin
         desc_q.opcode   <= read_opcode;
-        desc_q.psn      <= job_started_q ? next_psn_q : job.psn;
+        desc_q.psn      <= packet_psn;
         desc_q.syndrome <= SyndromeAck;
-        desc_q.pay_len  <= packet_len;
+        desc_q.pay_len  <= record.len;
       end
       if (job_replay) begin
         desc_q.opcode   <= OP_ATOMIC_ACK;
@@ -220,9 +275,16 @@ module nr_rdat_lane
         desc_q.swap_add <= replay_value;
       end
       if (job_atomic) begin
-        desc_q.opcode   <= atomic_rsp.error ? OP_ACK : OP_ATOMIC_ACK;
-        desc_q.syndrome <= atomic_rsp.error ? {1'b0, AETH_TYPE_NAK, NAK_REMOTE_OP} : SyndromeAck;
+        desc_q.opcode   <= OP_ATOMIC_ACK;
+        desc_q.syndrome <= SyndromeAck;
         desc_q.swap_add <= atomic_rsp.orig_value;
+      end
+      if (nak) begin
+        desc_q.opcode   <= OP_ACK;
+        desc_q.psn      <= packet_psn;
+        desc_q.syndrome <= nak_syndrome;
+        desc_q.pay_len  <= '0;
+        desc_q.swap_add <= '0;
       end
     end
   end
@@ -230,8 +292,7 @@ module nr_rdat_lane
   // The QP stays queued until its last response has left this block, so a
   // later ACK cannot pass it on the ACK lane. A tail load from the slice port
   // holds the finish back by a cycle, because both write the tail RAM.
-  assign tx_finish = tx_busy_q && !desc_valid_q && (beats_left_q == '0) && !rd_inflight_q &&
-      (out_fifo_count == '0) && !tail_load_valid;
+  assign tx_finish = tx_busy_q && !desc_valid_q && reader_idle && ring_empty && !tail_load_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,7 +302,7 @@ module nr_rdat_lane
       tx_indexed_q    <= 1'b0;
       tx_ring_index_q <= '0;
     end else begin
-      if (job_done) begin
+      if (job_pop) begin
         tx_busy_q       <= 1'b1;
         tx_slot_q       <= job.slot;
         tx_index_q      <= job_index;
@@ -255,7 +316,6 @@ module nr_rdat_lane
 
   assign tx_rsp_desc_valid = desc_valid_q;
   assign tx_rsp_desc       = desc_q;
-  assign job_pop           = job_done;
   assign retire_valid      = tx_finish;
   assign retire_slot       = tx_slot_q;
   assign retire_index      = tx_index_q;
@@ -277,48 +337,111 @@ module nr_rdat_lane
     ring_push_entry.orig_value = atomic_rsp.orig_value;
   end
 
-  assign ring_push_valid = job_done && job.counted;
+  assign ring_push_valid = step && job_end && ring_write;
   assign ring_push_qpn   = job.qpn;
   assign ring_push_index = job.ring_index[3:0];
   assign ring_push_pool  = job_index;
 
   // ---------------------------------------------------------------------------
-  // Payload beats
+  // Row reader
   // ---------------------------------------------------------------------------
 
-  // Payload beats follow their descriptor, one buffer read ahead
-  nr_beat_t out_in;
+  // A sent packet's rows are read in order into a four-beat ring, one row
+  // while the ring has room for both its beats, so the lane delivers a beat
+  // every cycle once a frame has started. A discarded packet's rows are
+  // released without a read.
+  logic     [     RowW-1:0] read_row_q;
+  logic     [          5:0] rows_left_q;
+  logic     [          6:0] beats_left_q;
+  logic                     inflight_q;
+  logic                     inflight_pair_q;
+  logic                     inflight_last_q;
+  logic                     release_rows;
+  logic     [     RowW-1:0] release_next;
+  logic     [     RowW-1:0] read_next;
+  nr_beat_t [RingDepth-1:0] ring_q;
+  logic     [          1:0] ring_write_q;
+  logic     [          1:0] ring_read_q;
+  logic     [          2:0] ring_count_q;
+  logic                     ring_pop;
+  logic     [          1:0] ring_push_beats;
 
-  assign buf_re = (beats_left_q != '0) && !desc_valid_q &&
-      (drop_q || (32'(out_fifo_count) + 32'(rd_inflight_q) < 2));
+  assign reader_idle = (rows_left_q == '0) && !inflight_q;
+  assign ring_empty = (ring_count_q == '0);
+  assign release_rows = step && fetched && record.has_packet && has_rows && !send_read;
+
+  // Beats follow their descriptor, so rows are read only once it is taken
+  assign buf_re    = (rows_left_q != '0) && !desc_valid_q &&
+      (32'(ring_count_q) + (inflight_q ? 32'd2 : 32'd0) <= 2);
+  assign buf_raddr = read_row_q;
+
+  always_comb begin
+    logic [RowW:0] sum;
+    sum          = (RowW + 1)'(read_row_q) + (RowW + 1)'(record.rows);
+    release_next = (32'(sum) >= BufRows) ? RowW'(32'(sum) - BufRows) : RowW'(sum);
+    read_next    = (32'(read_row_q) == BufRows - 1) ? '0 : read_row_q + 1'b1;
+  end
+
+  assign free_valid = buf_re || release_rows;
+  assign free_rows  = release_rows ? (RowW + 1)'(record.rows) : (RowW + 1)'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_inflight_q <= 1'b0;
-      rd_last_q     <= 1'b0;
+      read_row_q      <= '0;
+      rows_left_q     <= '0;
+      beats_left_q    <= '0;
+      inflight_q      <= 1'b0;
+      inflight_pair_q <= 1'b0;
+      inflight_last_q <= 1'b0;
     end else begin
-      rd_inflight_q <= buf_re && !drop_q;
-      rd_last_q     <= buf_re && (beats_left_q == (BufPtrW + 1)'(1));
+      inflight_q <= buf_re;
+      if (send_read) begin
+        rows_left_q  <= record.rows;
+        beats_left_q <= 7'((32'(record.len) + 32'd63) >> 6);
+      end else if (release_rows) begin
+        read_row_q <= release_next;
+      end
+      if (buf_re) begin
+        read_row_q      <= read_next;
+        rows_left_q     <= rows_left_q - 1'b1;
+        beats_left_q    <= beats_left_q - ((beats_left_q >= 7'd2) ? 7'd2 : 7'd1);
+        inflight_pair_q <= beats_left_q >= 7'd2;
+        inflight_last_q <= rows_left_q == 6'd1;
+      end
     end
   end
 
-  assign out_in.data = buf_rdata;
-  assign out_in.last = rd_last_q;
+  // Beat ring
+  assign ring_pop = tx_rsp_data_valid && tx_rsp_data_ready;
+  assign ring_push_beats = inflight_q ? (inflight_pair_q ? 2'd2 : 2'd1) : 2'd0;
 
-  nr_fifo #(
-      .T    (nr_beat_t),
-      .Depth(2)
-  ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rd_inflight_q),
-      .push_ready(out_push_ready),
-      .push_data (out_in),
-      .pop_valid (tx_rsp_data_valid),
-      .pop_ready (tx_rsp_data_ready),
-      .pop_data  (tx_rsp_data),
-      .count     (out_fifo_count)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_write_q <= '0;
+      ring_read_q  <= '0;
+      ring_count_q <= '0;
+    end else begin
+      ring_write_q <= ring_write_q + ring_push_beats;
+      if (ring_pop) begin
+        ring_read_q <= ring_read_q + 1'b1;
+      end
+      ring_count_q <= ring_count_q + 3'(ring_push_beats) - 3'(ring_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inflight_q) begin
+      ring_q[ring_write_q].data <= buf_rdata[DATA_W-1:0];
+      ring_q[ring_write_q].last <= inflight_last_q && !inflight_pair_q;
+      if (inflight_pair_q) begin
+        ring_q[ring_write_q+1'b1].data <= buf_rdata[2*DATA_W-1:DATA_W];
+        ring_q[ring_write_q+1'b1].last <= inflight_last_q;
+      end
+    end
+  end
+
+  assign tx_rsp_data_valid = !ring_empty;
+  assign tx_rsp_data       = ring_q[ring_read_q];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -335,15 +458,31 @@ module nr_rdat_lane
   ))
   else $error("nr_rdat_lane response descriptor changed under stall");
 
-  out_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_inflight_q |-> out_push_ready)
-  else $error("nr_rdat_lane payload output overflow");
+  data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_rsp_data_valid && !tx_rsp_data_ready |=> tx_rsp_data_valid && $stable(
+      tx_rsp_data
+  ))
+  else $error("nr_rdat_lane payload beat changed under stall");
+
+  ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count_q <= 3'(RingDepth))
+  else $error("nr_rdat_lane payload ring overflow");
+
+  rows_match_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_read |-> 32'(record.rows) == (32'(record.len) + 32'd127) >> 7)
+  else $error("nr_rdat_lane packet rows disagree with its length");
 
   one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> $onehot0(
       {job_read, job_atomic, job_replay, job_drop}
   ))
   else $error("nr_rdat_lane job of two kinds");
+
+  record_for_fetched_job :
+  assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> fetched)
+  else $error("nr_rdat_lane record taken for a job without one");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -7,45 +7,57 @@ module nr_rdat_pack
   import nr_pkg::*;
 #(
     parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
-    parameter int unsigned PieceDepth = 8,
+    parameter int unsigned PieceDepth = 64,
+    parameter int unsigned DoneDepth = 16,
     parameter type piece_t = logic
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Host read issued for one piece, with the buffer beats it reserves
-    input  logic                                          piece_push,
-    output logic                                          piece_push_ready,
-    input  piece_t                                        piece_in,
-    input  logic   [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] piece_beats,
+    // Host read issued for one piece of a response packet
+    input  logic   piece_push,
+    output logic   piece_push_ready,
+    input  piece_t piece_in,
 
     input  logic            read_rd_data_valid,
     output logic            read_rd_data_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // Reads return in request order, and a failed read still returns its beats
+    // Reads return in request order, so the tag is unused
     input  nr_dma_rd_data_t read_rd_data,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Buffer reads toward the response lane, and beats claimed by a packet
-    input  logic                                            buf_re,
-    output nr_data_t                                        buf_rdata,
-    input  logic                                            claim,
-    input  logic     [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] claim_beats,
-    output logic     [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] used,
-    output logic     [$clog2(Cfg.rspbuf_bytes / BYTES_W):0] avail
+    // Packets whose rows are all written, with the host error seen on them
+    output logic done_valid,
+    input  logic done_ready,
+    output logic done_error,
+
+    // Row reads of the response lane, which take the port first
+    input  logic                                                buf_re,
+    input  logic [$clog2(Cfg.rspbuf_bytes / (2 * BYTES_W))-1:0] buf_raddr,
+    output logic [                                2*DATA_W-1:0] buf_rdata
 );
 
-  localparam int unsigned BufBeats = Cfg.rspbuf_bytes / BYTES_W;
-  localparam int unsigned BufPtrW = $clog2(BufBeats);
+  localparam int unsigned BufRows = Cfg.rspbuf_bytes / (2 * BYTES_W);
+  localparam int unsigned RowW = $clog2(BufRows);
+  localparam int unsigned RowDepth = 8;
+  localparam int unsigned RowSpace = 3;
+
+  typedef struct packed {
+    logic [RowW-1:0]     row;
+    logic [2*DATA_W-1:0] data;
+    logic                last;
+    logic                error;
+  } nr_rdat_row_t;
 
   // ---------------------------------------------------------------------------
   // Read data packing
   // ---------------------------------------------------------------------------
 
-  // Each Read's pieces are packed into one byte stream starting at buffer
-  // beat boundaries. Stage A takes a beat, M and B shift it by the bytes
-  // already held, C merges and writes. One idle cycle follows the last beat of a
-  // Read so that C can write the spill beat.
+  // The pieces of one response packet are packed into one byte stream that
+  // starts on a buffer row. Stage A takes a beat, M and B shift it by the
+  // bytes already held, C merges. One idle cycle follows the last beat of a
+  // packet so that C can emit the spill beat. Intake stops while the row
+  // queue could not take every beat already in the stages.
   piece_t                            piece_head;
   logic                              piece_head_valid;
   logic                              piece_pop;
@@ -60,6 +72,7 @@ module nr_rdat_pack
   logic                              take_piece_end;
   logic                              take_last;
   logic   [                     6:0] held_sum;
+  logic   [  $clog2(RowDepth+1)-1:0] row_count;
 
   nr_fifo #(
       .T    (piece_t),
@@ -76,7 +89,7 @@ module nr_rdat_pack
       .count     (piece_count)
   );
 
-  assign read_rd_data_ready = piece_head_valid && !gap_q;
+  assign read_rd_data_ready = piece_head_valid && !gap_q && (32'(row_count) < RowSpace);
   assign take               = read_rd_data_valid && read_rd_data_ready;
   assign left               = piece_active_q ? piece_left_q : piece_head.len;
   assign take_bytes         = (left >= PLEN_W'(64)) ? 7'd64 : 7'(left);
@@ -85,29 +98,34 @@ module nr_rdat_pack
   assign held_sum           = 7'(held_q) + take_bytes;
   assign piece_pop          = take && take_piece_end;
 
-  logic                   a_valid_q;
-  nr_data_t               a_data_q;
-  logic     [        5:0] a_shift_q;
-  logic                   a_emit_q;
-  logic                   a_last_q;
-  logic                   a_spill_q;
-  logic                   m_valid_q;
-  logic     [     1023:0] m_wide_q;
-  logic     [        2:0] m_shift_q;
-  logic                   m_emit_q;
-  logic                   m_last_q;
-  logic                   m_spill_q;
-  logic                   b_valid_q;
-  logic     [     1023:0] b_wide_q;
-  logic                   b_emit_q;
-  logic                   b_last_q;
-  logic                   b_spill_q;
-  nr_data_t               residue_q;
-  logic                   spill_q;
-  nr_data_t               spill_data_q;
-  logic                   buf_we;
-  nr_data_t               buf_wdata;
-  logic     [BufPtrW-1:0] buf_waddr_q;
+  logic              a_valid_q;
+  nr_data_t          a_data_q;
+  logic     [   5:0] a_shift_q;
+  logic              a_emit_q;
+  logic              a_last_q;
+  logic              a_spill_q;
+  logic              a_error_q;
+  logic              m_valid_q;
+  logic     [1023:0] m_wide_q;
+  logic     [   2:0] m_shift_q;
+  logic              m_emit_q;
+  logic              m_last_q;
+  logic              m_spill_q;
+  logic              m_error_q;
+  logic              b_valid_q;
+  logic     [1023:0] b_wide_q;
+  logic              b_emit_q;
+  logic              b_last_q;
+  logic              b_spill_q;
+  logic              b_error_q;
+  nr_data_t          residue_q;
+  logic              spill_q;
+  nr_data_t          spill_data_q;
+  logic              error_q;
+  logic              beat_we;
+  logic              beat_last;
+  logic              beat_error;
+  nr_data_t          beat_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +156,7 @@ module nr_rdat_pack
       a_emit_q  <= held_sum[6];
       a_last_q  <= take_last;
       a_spill_q <= take_last && held_sum[6] && (held_sum[5:0] != '0);
+      a_error_q <= read_rd_data.error;
     end
     // The byte shift takes two stages: whole 8-byte words, then bytes
     if (a_valid_q) begin
@@ -146,31 +165,39 @@ module nr_rdat_pack
       m_emit_q  <= a_emit_q;
       m_last_q  <= a_last_q;
       m_spill_q <= a_spill_q;
+      m_error_q <= a_error_q;
     end
     if (m_valid_q) begin
       b_wide_q  <= m_wide_q << (8 * m_shift_q);
       b_emit_q  <= m_emit_q;
       b_last_q  <= m_last_q;
       b_spill_q <= m_spill_q;
+      b_error_q <= m_error_q;
     end
   end
 
+  // Stage C: a full beat, the last beat of a packet, or its spill beat
   always_comb begin
-    buf_we    = 1'b0;
-    buf_wdata = residue_q | b_wide_q[511:0];
+    beat_we    = 1'b0;
+    beat_last  = 1'b0;
+    beat_data  = residue_q | b_wide_q[511:0];
+    beat_error = error_q;
     if (spill_q) begin
-      buf_we    = 1'b1;
-      buf_wdata = spill_data_q;
+      beat_we   = 1'b1;
+      beat_last = 1'b1;
+      beat_data = spill_data_q;
     end else if (b_valid_q && (b_emit_q || b_last_q)) begin
-      buf_we = 1'b1;
+      beat_we    = 1'b1;
+      beat_last  = b_last_q && !b_spill_q;
+      beat_error = error_q || b_error_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      residue_q   <= '0;
-      spill_q     <= 1'b0;
-      buf_waddr_q <= '0;
+      residue_q <= '0;
+      spill_q   <= 1'b0;
+      error_q   <= 1'b0;
     end else begin
       spill_q <= b_valid_q && b_spill_q;
       if (b_valid_q) begin
@@ -182,8 +209,11 @@ module nr_rdat_pack
           residue_q <= residue_q | b_wide_q[511:0];
         end
       end
-      if (buf_we) begin
-        buf_waddr_q <= buf_waddr_q + 1'b1;
+      // Host errors collect over the packet
+      if (beat_we && beat_last) begin
+        error_q <= 1'b0;
+      end else if (b_valid_q) begin
+        error_q <= error_q || b_error_q;
       end
     end
   end
@@ -195,43 +225,109 @@ module nr_rdat_pack
   end
 
   // ---------------------------------------------------------------------------
-  // Response payload buffer
+  // Rows
   // ---------------------------------------------------------------------------
 
-  logic [BufPtrW-1:0] buf_raddr_q;
-  logic [  BufPtrW:0] used_q;
-  logic [  BufPtrW:0] avail_q;
+  // Two beats make a row. Every packet starts on a row, so rows are written
+  // whole and the RAM needs no write mask.
+  logic                    even_valid_q;
+  nr_data_t                even_q;
+  logic         [RowW-1:0] write_row_q;
+  logic                    row_push;
+  logic                    row_push_ready;
+  nr_rdat_row_t            row_in;
+  logic                    row_valid;
+  logic                    row_pop;
+  nr_rdat_row_t            row_out;
 
-  nr_ram_1r1w #(
-      .Depth(BufBeats),
-      .Width(DATA_W)
-  ) u_buffer (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (buf_we),
-      .waddr(buf_waddr_q),
-      .wdata(buf_wdata),
-      .re   (buf_re),
-      .raddr(buf_raddr_q),
-      .rdata(buf_rdata)
-  );
+  assign row_push = beat_we && (even_valid_q || beat_last);
+
+  always_comb begin
+    row_in.row   = write_row_q;
+    row_in.data  = even_valid_q ? {beat_data, even_q} : {{DATA_W{1'b0}}, beat_data};
+    row_in.last  = beat_last;
+    row_in.error = beat_error;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q      <= '0;
-      avail_q     <= '0;
-      buf_raddr_q <= '0;
-    end else begin
-      used_q  <= used_q + (piece_push ? piece_beats : '0) - (BufPtrW + 1)'(buf_re);
-      avail_q <= avail_q + (BufPtrW + 1)'(buf_we) - (claim ? claim_beats : '0);
-      if (buf_re) begin
-        buf_raddr_q <= buf_raddr_q + 1'b1;
+      even_valid_q <= 1'b0;
+      write_row_q  <= '0;
+    end else if (beat_we) begin
+      even_valid_q <= !row_push;
+      if (row_push) begin
+        write_row_q <= (32'(write_row_q) == BufRows - 1) ? '0 : write_row_q + 1'b1;
       end
     end
   end
 
-  assign used  = used_q;
-  assign avail = avail_q;
+  always_ff @(posedge clk) begin
+    if (beat_we && !row_push) begin
+      even_q <= beat_data;
+    end
+  end
+
+  nr_fifo #(
+      .T    (nr_rdat_row_t),
+      .Depth(RowDepth)
+  ) u_rows (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(row_push),
+      .push_ready(row_push_ready),
+      .push_data (row_in),
+      .pop_valid (row_valid),
+      .pop_ready (row_pop),
+      .pop_data  (row_out),
+      .count     (row_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response payload buffer
+  // ---------------------------------------------------------------------------
+
+  // One port. The lane's row reads go first, and take at most every other
+  // cycle while a frame streams, so rows are written in the cycles between.
+  // A packet is reported done when its last row is in the RAM.
+  logic                           done_push_ready;
+  logic                           ram_en;
+  logic [               RowW-1:0] ram_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy not needed
+  logic [$clog2(DoneDepth+1)-1:0] done_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign row_pop  = row_valid && !buf_re && (!row_out.last || done_push_ready);
+  assign ram_en   = buf_re || row_pop;
+  assign ram_addr = buf_re ? buf_raddr : row_out.row;
+
+  nr_ram_sp #(
+      .Depth(BufRows),
+      .Width(2 * DATA_W)
+  ) u_buffer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ram_en),
+      .we   (row_pop),
+      .addr (ram_addr),
+      .wdata(row_out.data),
+      .rdata(buf_rdata)
+  );
+
+  nr_fifo #(
+      .T    (logic),
+      .Depth(DoneDepth)
+  ) u_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(row_pop && row_out.last),
+      .push_ready(done_push_ready),
+      .push_data (row_out.error),
+      .pop_valid (done_valid),
+      .pop_ready (done_ready),
+      .pop_data  (done_error),
+      .count     (done_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -241,13 +337,9 @@ module nr_rdat_pack
   // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
-  buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(used_q) <= BufBeats)
-  else $error("nr_rdat_pack payload buffer over-reserved");
-
-  claim_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> avail_q >= claim_beats)
-  else $error("nr_rdat_pack packet claimed beats not yet written");
+  row_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_push_ready)
+  else $error("nr_rdat_pack row queue overflow");
 
   data_has_piece :
   assert property (@(posedge clk) disable iff (!rst_n)

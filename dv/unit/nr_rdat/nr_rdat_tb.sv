@@ -249,6 +249,7 @@ module nr_rdat_tb;
         if (span > left) span = left;
         piece        = '0;
         piece.slot   = xlat_req.slot;
+        piece.tag    = xlat_req.tag;
         piece.pa     = va + PaOffset;
         piece.len    = PLEN_W'(span);
         piece.status = XLAT_OK;
@@ -507,11 +508,20 @@ module nr_rdat_tb;
     return number;
   endfunction
 
+  // The operation is driven at the falling edge and ready is sampled there,
+  // where it holds the value the next rising edge will see
   task automatic send_op(nr_rsp_op_t op);
-    rsp_op_valid <= 1'b1;
-    rsp_op       <= op;
-    do @(posedge clk); while (!rsp_op_ready);
-    rsp_op_valid <= 1'b0;
+    @(negedge clk);
+    rsp_op_valid = 1'b1;
+    rsp_op       = op;
+    #1;
+    while (!rsp_op_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    rsp_op_valid = 1'b0;
     repeat ($urandom % 3) @(posedge clk);
   endtask
 
@@ -898,26 +908,22 @@ module nr_rdat_tb;
   // Case 5: page-aligned Reads
   // ---------------------------------------------------------------------------
 
-  // Every translation piece of these Reads is a whole 4 KB page, which is 64
-  // response-buffer beats and half the buffer at the reduced size. At that
-  // size three Reads are sent with the response lane stopped, so together
-  // they need twice the buffer, while each one alone fits it. The default
-  // size sends the first two only, because the third is not answered there
-  // on some seeds.
+  // Every translation piece of these Reads is a whole 4 KB page. Three Reads
+  // are sent with the response lane stopped, so at the reduced size they
+  // need twice the buffer while each one alone fits it.
   task automatic case_pages();
     localparam int unsigned Slot = 60;
     localparam nr_qpn_t Qpn = 24'h000606;
     localparam longint unsigned Va = 64'h5000_0000;
     localparam int unsigned Pages[3] = '{1, 2, 1};
     localparam int unsigned PerPage = 4096 / MtuBytes;
-    localparam bit Reduced = Cfg.rspbuf_bytes <= 8192;
-    localparam int unsigned Reads = Reduced ? 3 : 2;
+    localparam int unsigned Reads = 3;
     nr_psn_t     first    [3];
     int unsigned expected;
     int unsigned k;
     slice_fill(Slot);
     expected = 0;
-    if (Reduced) rsp_lane_rate = 0;
+    rsp_lane_rate = 0;
     fork
       begin
         repeat (500) @(posedge clk);

@@ -2,7 +2,9 @@
 +define+NR_RDAT_REDUCED
 rtl/nr_pkg.sv
 rtl/common/nr_fifo.sv
+rtl/common/nr_ram_sp.sv
 rtl/common/nr_ram_1r1w.sv
+rtl/nr_rdat/nr_rdat_fetch.sv
 rtl/nr_rdat/nr_rdat_exec.sv
 rtl/nr_rdat/nr_rdat_lane.sv
 rtl/nr_rdat/nr_rdat_pack.sv
