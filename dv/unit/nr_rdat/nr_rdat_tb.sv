@@ -230,15 +230,29 @@ module nr_rdat_tb;
   // Translation model
   // ---------------------------------------------------------------------------
 
-  // Pieces cut at 4 KB boundaries, physical address at a fixed offset
-  nr_xlat_rsp_t xlat_pieces[$];
+  // Pieces cut at 4 KB boundaries, physical address at a fixed offset. Each
+  // request is answered after a random delay, now and then a long one as
+  // for a page walk, and pieces of other slots pass a waiting request as
+  // they do in nr_mpt. A page marked bad fails its piece and ends the
+  // request.
+  typedef struct {
+    longint unsigned due;
+    nr_xlat_rsp_t    piece;
+  } timed_piece_t;
+
+  timed_piece_t xlat_pieces        [$];
+  bit           xlat_bad_page      [longint unsigned];
+  int unsigned  xlat_miss_rate = 5;
+  int           xlat_pick;
 
   always @(posedge clk) begin
     if (rst_n && xlat_req_valid && xlat_req_ready) begin
       longint unsigned va;
       longint unsigned left;
+      longint unsigned due;
       va   = xlat_req.va;
       left = xlat_req.len;
+      due  = cycle + (chance(xlat_miss_rate) ? 300 + $urandom % 200 : $urandom % 6);
       if (xlat_req.access != 4'(1 << ACC_REMOTE_READ) &&
           xlat_req.access != 4'(1 << ACC_REMOTE_ATOMIC))
         fail("translation asks for the wrong right");
@@ -253,25 +267,45 @@ module nr_rdat_tb;
         piece.pa     = va + PaOffset;
         piece.len    = PLEN_W'(span);
         piece.status = XLAT_OK;
+        if (xlat_bad_page.exists(va / 4096)) begin
+          piece.status = XLAT_BAD_PTE;
+          left         = span;
+        end
         va += span;
         left -= span;
         piece.last = (left == 0);
-        xlat_pieces.push_back(piece);
+        xlat_pieces.push_back('{due, piece});
       end
     end
   end
+
+  // The oldest piece that is due and has no older piece of its slot waiting
+  function automatic int next_piece();
+    for (int i = 0; i < xlat_pieces.size(); i++) begin
+      bit blocked;
+      blocked = 0;
+      for (int j = 0; j < i; j++) begin
+        if (xlat_pieces[j].piece.slot == xlat_pieces[i].piece.slot) blocked = 1;
+      end
+      if (!blocked && xlat_pieces[i].due <= cycle) return i;
+    end
+    return -1;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xlat_rsp_valid <= 1'b0;
     end else begin
+      int pick;
       if (xlat_rsp_valid && xlat_rsp_ready) begin
-        void'(xlat_pieces.pop_front());
+        xlat_pieces.delete(xlat_pick);
         xlat_rsp_valid <= 1'b0;
       end
-      if ((!xlat_rsp_valid || xlat_rsp_ready) && xlat_pieces.size() != 0 && chance(60)) begin
+      pick = next_piece();
+      if ((!xlat_rsp_valid || xlat_rsp_ready) && pick >= 0 && chance(60)) begin
         xlat_rsp_valid <= 1'b1;
-        xlat_rsp       <= xlat_pieces[0];
+        xlat_rsp       <= xlat_pieces[pick].piece;
+        xlat_pick = pick;
       end
     end
   end
@@ -285,20 +319,29 @@ module nr_rdat_tb;
     nr_dma_rd_data_t beat;
   } timed_beat_t;
 
-  timed_beat_t read_beats[$];
-  timed_beat_t ring_beats[$];
-  int unsigned atomic_count[longint unsigned];
-  nr_dma_atomic_rsp_t atomic_rsps[$];
+  // Reads that touch a 256-byte block marked bad return every beat with an
+  // error, as a host error response does
+  bit                 read_bad_block[longint unsigned];
+  timed_beat_t        read_beats    [$];
+  timed_beat_t        ring_beats    [$];
+  int unsigned        atomic_count  [longint unsigned];
+  nr_dma_atomic_rsp_t atomic_rsps   [$];
 
   function automatic void queue_read(ref timed_beat_t beats[$], input longint unsigned address,
                                      input int unsigned len, input longint unsigned due);
     int unsigned count;
+    bit          error;
     count = (len + 63) / 64;
+    error = 0;
+    for (longint unsigned block = address / 256; block <= (address + len - 1) / 256; block++) begin
+      if (read_bad_block.exists(block)) error = 1;
+    end
     for (int b = 0; b < count; b++) begin
       timed_beat_t t;
-      t.due       = due;
-      t.beat      = '0;
-      t.beat.last = (b == count - 1);
+      t.due        = due;
+      t.beat       = '0;
+      t.beat.last  = (b == count - 1);
+      t.beat.error = error;
       for (int i = 0; i < 64; i++) begin
         if (64 * b + i < len) t.beat.data[8*i+:8] = host_byte(address + 64 * b + i);
       end
@@ -437,8 +480,15 @@ module nr_rdat_tb;
     bit          ack_lane;
   } packet_t;
 
+  // Packets are recorded in descriptor order, the order nr_pkt sends them,
+  // and their payload is filled in as it arrives
+  typedef struct {
+    int unsigned slot;
+    int unsigned index;
+  } open_t;
+
   packet_t got[int unsigned][$];
-  packet_t rsp_open[$];
+  open_t rsp_open[$];
   int unsigned got_total;
 
   always @(posedge clk) begin
@@ -453,31 +503,29 @@ module nr_rdat_tb;
       packet_t p;
       p.desc     = tx_rsp_desc;
       p.ack_lane = 0;
-      if (tx_rsp_desc.pay_len == 0) begin
-        got[int'(tx_rsp_desc.slot)].push_back(p);
-        got_total++;
-      end else begin
-        rsp_open.push_back(p);
-      end
+      got[int'(tx_rsp_desc.slot)].push_back(p);
+      got_total++;
+      if (tx_rsp_desc.pay_len != 0)
+        rsp_open.push_back('{int'(tx_rsp_desc.slot), got[int'(tx_rsp_desc.slot)].size() - 1});
     end
     if (rst_n && tx_rsp_data_valid && tx_rsp_data_ready) begin
       if (rsp_open.size() == 0) begin
         fail("response data without a descriptor");
       end else begin
         int unsigned have;
-        have = rsp_open[0].payload.size();
+        int unsigned slot;
+        int unsigned index;
+        slot  = rsp_open[0].slot;
+        index = rsp_open[0].index;
+        have  = got[slot][index].payload.size();
         for (int i = 0; i < 64; i++) begin
-          if (have + i < int'(rsp_open[0].desc.pay_len))
-            rsp_open[0].payload.push_back(tx_rsp_data.data[8*i+:8]);
+          if (have + i < int'(got[slot][index].desc.pay_len))
+            got[slot][index].payload.push_back(tx_rsp_data.data[8*i+:8]);
         end
-        if (tx_rsp_data.last != (rsp_open[0].payload.size() == int'(rsp_open[0].desc.pay_len)))
+        if (tx_rsp_data.last !=
+            (got[slot][index].payload.size() == int'(got[slot][index].desc.pay_len)))
           fail("response data last flag");
-        if (tx_rsp_data.last) begin
-          packet_t p;
-          p = rsp_open.pop_front();
-          got[int'(p.desc.slot)].push_back(p);
-          got_total++;
-        end
+        if (tx_rsp_data.last) void'(rsp_open.pop_front());
       end
     end
   end
@@ -527,7 +575,7 @@ module nr_rdat_tb;
 
   function automatic nr_rsp_op_t read_op(int unsigned slot, nr_qpn_t qpn, nr_psn_t psn,
                                          longint unsigned va, int unsigned len, int unsigned limit,
-                                         bit duplicate);
+                                         bit duplicate, int unsigned mtu = MtuBytes);
     nr_rsp_op_t op;
     op                    = '0;
     op.op                 = duplicate ? RSPOP_DUP_READ : RSPOP_READ;
@@ -539,8 +587,8 @@ module nr_rdat_tb;
     op.rkey               = 32'h9a;
     op.dma_len            = len;
     op.opcode             = OP_READ_REQ;
-    op.pmtu               = Mtu256;
-    op.num_rsp            = PSN_W'(len == 0 ? 1 : (len + MtuBytes - 1) / MtuBytes);
+    op.pmtu               = 3'($clog2(mtu / 128));
+    op.num_rsp            = PSN_W'(len == 0 ? 1 : (len + mtu - 1) / mtu);
     op.max_dest_rd_atomic = 8'(limit);
     op.ring_count         = ring_count[slot];
     op.ring_index         = next_seq(slot, duplicate);
@@ -603,10 +651,12 @@ module nr_rdat_tb;
     repeat (ring_done_delay + 20) @(posedge clk);
   endtask
 
-  task automatic wait_packets(int unsigned slot, int unsigned count);
+  // With whole set, also wait until every payload has arrived
+  task automatic wait_packets(int unsigned slot, int unsigned count, bit whole = 1);
     longint unsigned start;
     start = cycle;
-    while (got[slot].size() < count && cycle - start < Timeout) @(posedge clk);
+    while ((got[slot].size() < count || (whole && rsp_open.size() != 0)) && cycle - start < Timeout)
+      @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -616,14 +666,14 @@ module nr_rdat_tb;
   // One read response against the Read it belongs to
   function automatic void check_read_packet(string what, packet_t p, nr_psn_t first, int unsigned k,
                                             int unsigned count, longint unsigned va,
-                                            int unsigned len);
+                                            int unsigned len, int unsigned mtu = MtuBytes);
     logic [7:0] opcode;
     int unsigned size;
     if (count == 1) opcode = OP_READ_RSP_ONLY;
     else if (k == 0) opcode = OP_READ_RSP_FIRST;
     else if (k == count - 1) opcode = OP_READ_RSP_LAST;
     else opcode = OP_READ_RSP_MIDDLE;
-    size = (len - k * MtuBytes > MtuBytes) ? MtuBytes : len - k * MtuBytes;
+    size = (len - k * mtu > mtu) ? mtu : len - k * mtu;
     if (p.ack_lane || p.desc.opcode != opcode || p.desc.psn != first + PSN_W'(k) ||
         int'(p.desc.pay_len) != size || p.desc.syndrome != SyndromeAck) begin
       fail($sformatf(
@@ -640,7 +690,7 @@ module nr_rdat_tb;
       return;
     end
     for (int i = 0; i < size; i++) begin
-      if (p.payload[i] != host_byte(va + k * MtuBytes + i)) begin
+      if (p.payload[i] != host_byte(va + k * mtu + i)) begin
         fail($sformatf("%s: packet %0d byte %0d", what, k, i));
         return;
       end
@@ -687,7 +737,7 @@ module nr_rdat_tb;
     rsp_lane_rate = 15;
     index         = ring_seq[Slot][3:0];
     send_op(read_op(Slot, Qpn, first, va, Count * MtuBytes, 16, 0));
-    wait_packets(Slot, 3);
+    wait_packets(Slot, 3, 0);
     sent = got[Slot].size();
     send_op(read_op(Slot, Qpn, first + Skip, va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16, 1
             ));
@@ -954,6 +1004,129 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 6: eight 64 KB Reads at PMTU 4096 off a page boundary (DR-24)
+  // ---------------------------------------------------------------------------
+
+  // Each Read starts 0x40 past a 4 KB boundary, so every response packet
+  // needs two host reads. With the lane stopped the Reads fill the buffer,
+  // and reserving per host read would leave every Read holding the first
+  // piece of a packet that never completes. Whole-packet reservations must
+  // let all eight finish once the lane runs.
+  task automatic case_dr24();
+    localparam int unsigned First = 70;
+    localparam int unsigned Reads = 8;
+    localparam int unsigned Mtu = 4096;
+    localparam int unsigned Len = 65536;
+    localparam int unsigned Count = Len / Mtu;
+    localparam longint unsigned Base = 64'h6000_0000;
+    for (int i = 0; i < Reads; i++) slice_fill(First + i);
+    rsp_lane_rate = 0;
+    for (int i = 0; i < Reads; i++) begin
+      send_op(read_op(
+              First + i,
+              nr_qpn_t'(24'h000700 + i),
+              nr_psn_t'(24'h100 * i),
+              Base + 64'(i) * 64'h1_0000 + 64'h40,
+              Len,
+              16,
+              0,
+              Mtu
+              ));
+    end
+    repeat (2000) @(posedge clk);
+    rsp_lane_rate = 80;
+    for (int i = 0; i < Reads; i++) wait_packets(First + i, Count);
+    wait_quiet("dr24");
+    for (int i = 0; i < Reads; i++) begin
+      if (got[First+i].size() != Count) begin
+        fail($sformatf(
+             "dr24: Read %0d sent %0d packets, expected %0d", i, got[First+i].size(), Count));
+      end else begin
+        for (int k = 0; k < Count; k++) begin
+          check_read_packet("dr24", got[First+i][k], nr_psn_t'(24'h100 * i), k, Count,
+                            Base + 64'(i) * 64'h1_0000 + 64'h40, Len, Mtu);
+        end
+      end
+      got[First+i].delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case 7: translation failure and host error inside a Read
+  // ---------------------------------------------------------------------------
+
+  // A Read whose second page fails translation sends its first 16 packets
+  // and then a NAK remote access error at the PSN of the 17th. A Read whose
+  // fourth packet gets a host error sends three packets and a NAK remote
+  // operational error at the fourth. Each stops its QP with one QP error
+  // event, and the obligations of that QP behind the failed Read are
+  // dropped. A Read of another QP running beside them is unaffected.
+  task automatic case_read_errors();
+    localparam int unsigned Bad = 80;
+    localparam int unsigned Host = 81;
+    localparam int unsigned Good = 82;
+    localparam longint unsigned Va = 64'h7000_0000;
+    localparam longint unsigned HostVa = 64'h7100_0000;
+    localparam longint unsigned GoodVa = 64'h7200_0000;
+    slice_fill(Bad);
+    slice_fill(Host);
+    slice_fill(Good);
+    xlat_bad_page[(Va+4096)/4096] = 1;
+    read_bad_block[(HostVa+3*MtuBytes)/256] = 1;
+    rsp_lane_rate = 30;
+    send_op(read_op(Bad, 24'h000808, 24'd400, Va, 24 * MtuBytes, 16, 0));
+    send_op(read_op(Host, 24'h000809, 24'd500, HostVa, 8 * MtuBytes, 16, 0));
+    send_op(read_op(Good, 24'h00080a, 24'd600, GoodVa, 20 * MtuBytes, 16, 0));
+    send_op(read_op(Bad, 24'h000808, 24'd424, Va, MtuBytes, 16, 0));
+    send_op(ack_op(Bad, 24'd425));
+    send_op(ack_op(Host, 24'd508));
+    send_op(ack_op(Good, 24'd620));
+    rsp_lane_rate = 80;
+    wait_quiet("read errors");
+    xlat_bad_page.delete();
+    read_bad_block.delete();
+
+    if (got[Bad].size() != 17) begin
+      fail($sformatf("xlat error: %0d packets, expected 17", got[Bad].size()));
+    end else begin
+      for (int k = 0; k < 16; k++)
+      check_read_packet("xlat error", got[Bad][k], 24'd400, k, 24, Va, 24 * MtuBytes);
+      check_plain("xlat error NAK", got[Bad][16], OP_ACK, 24'd416, {
+                  1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS});
+    end
+    if (got[Host].size() != 4) begin
+      fail($sformatf("host error: %0d packets, expected 4", got[Host].size()));
+    end else begin
+      for (int k = 0; k < 3; k++)
+      check_read_packet("host error", got[Host][k], 24'd500, k, 8, HostVa, 8 * MtuBytes);
+      check_plain("host error NAK", got[Host][3], OP_ACK, 24'd503, {
+                  1'b0, AETH_TYPE_NAK, NAK_REMOTE_OP});
+    end
+    if (got[Good].size() != 21) begin
+      fail($sformatf("read errors: other QP sent %0d packets, expected 21", got[Good].size()));
+    end else begin
+      for (int k = 0; k < 20; k++)
+      check_read_packet("read errors other", got[Good][k], 24'd600, k, 20, GoodVa, 20 * MtuBytes);
+      check_plain("read errors other ACK", got[Good][20], OP_ACK, 24'd620, SyndromeAck);
+    end
+    if (events.size() != 2) begin
+      fail($sformatf("read errors: %0d QP error events, expected 2", events.size()));
+    end else begin
+      foreach (events[i]) begin
+        if (events[i].kind != UEV_QP_ERROR || !(events[i].slot inside {Bad, Host}))
+          fail("read errors: QP error event for the wrong QP");
+      end
+      if (events[0].slot == events[1].slot) fail("read errors: two events for one QP");
+    end
+    got[Bad].delete();
+    got[Host].delete();
+    got[Good].delete();
+    events.delete();
+    slice_fill(Bad);
+    slice_fill(Host);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -980,6 +1153,8 @@ module nr_rdat_tb;
     foreach (Slots[i]) slice_fill(Slots[i]);
 
     case_pages();
+    case_dr24();
+    case_read_errors();
     case_restart();
     case_limit();
     case_ring();
