@@ -45,6 +45,7 @@ rtl/nr_rsp/nr_rsp_place.sv
 rtl/nr_rsp/nr_rsp_xlat.sv
 rtl/nr_rsp/nr_rsp.sv
 rtl/nr_rdat/nr_rdat_fetch.sv
+rtl/nr_rdat/nr_rdat_read.sv
 rtl/nr_rdat/nr_rdat_exec.sv
 rtl/nr_rdat/nr_rdat_lane.sv
 rtl/nr_rdat/nr_rdat_pack.sv

@@ -15,16 +15,16 @@ module nr_rdat
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the context base is used, for the Read/Atomic ring
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t csr,
     // verilator lint_on UNUSEDSIGNAL
 
     // Slice port
     input  logic       slice_req_valid,
     output logic       slice_req_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Only the operation, slot, state and ring head are used here
+    // verilator lint_off UNUSEDSIGNAL
     input  slice_req_t slice_req,
     // verilator lint_on UNUSEDSIGNAL
     output logic       slice_rsp_valid,
@@ -239,8 +239,8 @@ module nr_rdat
   nr_qpn_t          stop_qpn;
   nr_uevent_t       stop_event;
   logic             stop_failed;
-  // verilator lint_off UNUSEDSIGNAL
   // The FIFO's own ready covers its occupancy
+  // verilator lint_off UNUSEDSIGNAL
   logic       [1:0] stop_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -569,9 +569,9 @@ module nr_rdat
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   rsp_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_op_valid && !rsp_op_ready |=> rsp_op_valid && $stable(

@@ -142,19 +142,6 @@ module nr_rdat_exec
     logic [63:0]           compare;
   } nr_rdat_fetch_t;
 
-  // One response packet of a Read or Atomic, or the close of an entry
-  typedef struct packed {
-    logic              has_packet;
-    logic              fail;
-    logic [5:0]        rows;
-    logic [PLEN_W-1:0] len;
-    logic              last;
-  } nr_rdat_record_t;
-
-  typedef struct packed {
-    logic [PLEN_W-1:0] len;
-    logic              last;
-  } nr_rdat_piece_t;
 
   // ---------------------------------------------------------------------------
   // Response queue
@@ -219,14 +206,7 @@ module nr_rdat_exec
   rsp_op_t                              cur_q;
   logic                                 cur_found_q;
   logic                [          63:0] cur_value_q;
-  logic                [          63:0] replay_value;
-  logic                                 replay_valid;
   logic                                 replay_push_ready;
-  logic                                 replay_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed, the queue's own ready covers it
-  logic                [           1:0] replay_count;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                 cur_over_q;
   logic                                 cur_drop_q;
   nr_psn_t                              cur_end_q;
@@ -270,8 +250,8 @@ module nr_rdat_exec
   logic                                 job_pop;
   logic                                 job_pop_done;
   logic                                 job_valid;
-  // verilator lint_off UNUSEDSIGNAL
   // The end PSN is only compared for a duplicate Read
+  // verilator lint_off UNUSEDSIGNAL
   nr_rdat_job_t                         job;
   // verilator lint_on UNUSEDSIGNAL
   logic                [PoolIndexW-1:0] job_index;
@@ -548,39 +528,37 @@ module nr_rdat_exec
   end
 
   // ---------------------------------------------------------------------------
-  // Fetch, packing and payload buffer
+  // Fetch, payload buffer and response lane
   // ---------------------------------------------------------------------------
 
-  logic                                                 record_valid;
-  logic                                                 record_ready;
-  nr_rdat_record_t                                      record;
-  logic                                                 piece_push;
-  logic                                                 piece_push_ready;
-  nr_rdat_piece_t                                       piece_in;
-  logic                                                 done_valid;
-  logic                                                 done_ready;
-  logic                                                 done_error;
-  logic                                                 buf_re;
-  logic            [$clog2(Cfg.rspbuf_bytes / 128)-1:0] buf_raddr;
-  logic            [                      2*DATA_W-1:0] buf_rdata;
-  logic                                                 rows_free_valid;
-  logic            [  $clog2(Cfg.rspbuf_bytes / 128):0] rows_free;
-
-  nr_rdat_fetch #(
-      .Cfg     (Cfg),
-      .fetch_t (nr_rdat_fetch_t),
-      .record_t(nr_rdat_record_t),
-      .piece_t (nr_rdat_piece_t)
-  ) u_fetch (
+  nr_rdat_read #(
+      .Cfg      (Cfg),
+      .fetch_t  (nr_rdat_fetch_t),
+      .job_t    (nr_rdat_job_t),
+      .tx_desc_t(tx_desc_t)
+  ) u_read (
       .clk                (clk),
       .rst_n              (rst_n),
       .entry_valid        (fetch_push),
       .entry_ready        (fetch_push_ready),
       .entry              (fetch_in),
-      .failed             (failed),
+      .replay_push        (job_push && job_in.kind == JOB_REPLAY),
+      .replay_push_ready  (replay_push_ready),
+      .replay_push_value  (cur_value_q),
+      .job_valid          (job_valid),
+      .job                (job),
+      .job_index          (job_index),
+      .job_read           (job.kind == JOB_READ),
+      .job_atomic         (job.kind == JOB_ATOMIC),
+      .job_replay         (job.kind == JOB_REPLAY),
+      .job_drop           (job.kind == JOB_DROP),
+      .job_pop            (job_pop),
+      .job_pop_done       (job_pop_done),
       .cut_valid          (cut_valid_q),
       .cut_psn            (cut_psn_q),
-      .head_index         (job_index),
+      .ack_held           (ack_held),
+      .failed             (failed),
+      .tail_load_valid    (tail_load_valid),
       .read_xlat_req_valid(read_xlat_req_valid),
       .read_xlat_req_ready(read_xlat_req_ready),
       .read_xlat_req      (read_xlat_req),
@@ -590,118 +568,36 @@ module nr_rdat_exec
       .read_rd_req_valid  (read_rd_req_valid),
       .read_rd_req_ready  (read_rd_req_ready),
       .read_rd_req        (read_rd_req),
-      .piece_push         (piece_push),
-      .piece_push_ready   (piece_push_ready),
-      .piece_in           (piece_in),
+      .read_rd_data_valid (read_rd_data_valid),
+      .read_rd_data_ready (read_rd_data_ready),
+      .read_rd_data       (read_rd_data),
       .atomic_req_valid   (atomic_req_valid),
       .atomic_req_ready   (atomic_req_ready),
       .atomic_req         (atomic_req),
-      .record_valid       (record_valid),
-      .record_ready       (record_ready),
-      .record             (record),
-      .free_valid         (rows_free_valid),
-      .free_rows          (rows_free)
-  );
-
-  nr_rdat_pack #(
-      .Cfg    (Cfg),
-      .piece_t(nr_rdat_piece_t)
-  ) u_pack (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .piece_push        (piece_push),
-      .piece_push_ready  (piece_push_ready),
-      .piece_in          (piece_in),
-      .read_rd_data_valid(read_rd_data_valid),
-      .read_rd_data_ready(read_rd_data_ready),
-      .read_rd_data      (read_rd_data),
-      .done_valid        (done_valid),
-      .done_ready        (done_ready),
-      .done_error        (done_error),
-      .buf_re            (buf_re),
-      .buf_raddr         (buf_raddr),
-      .buf_rdata         (buf_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Response lane
-  // ---------------------------------------------------------------------------
-
-  nr_fifo #(
-      .T    (logic [63:0]),
-      .Depth(2)
-  ) u_replay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(job_push && job_in.kind == JOB_REPLAY),
-      .push_ready(replay_push_ready),
-      .push_data (cur_value_q),
-      .pop_valid (replay_valid),
-      .pop_ready (replay_pop),
-      .pop_data  (replay_value),
-      .count     (replay_count)
-  );
-
-  nr_rdat_lane #(
-      .Cfg      (Cfg),
-      .job_t    (nr_rdat_job_t),
-      .record_t (nr_rdat_record_t),
-      .tx_desc_t(tx_desc_t)
-  ) u_lane (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .job_valid        (job_valid),
-      .job              (job),
-      .job_index        (job_index),
-      .job_read         (job.kind == JOB_READ),
-      .job_atomic       (job.kind == JOB_ATOMIC),
-      .job_replay       (job.kind == JOB_REPLAY),
-      .job_drop         (job.kind == JOB_DROP),
-      .job_pop          (job_pop),
-      .job_pop_done     (job_pop_done),
-      .cut_valid        (cut_valid_q),
-      .cut_psn          (cut_psn_q),
-      .ack_held         (ack_held),
-      .failed           (failed),
-      .tail_load_valid  (tail_load_valid),
-      .record_valid     (record_valid),
-      .record_ready     (record_ready),
-      .record           (record),
-      .atomic_rsp_valid (atomic_rsp_valid),
-      .atomic_rsp_ready (atomic_rsp_ready),
-      .atomic_rsp       (atomic_rsp),
-      .replay_valid     (replay_valid),
-      .replay_pop       (replay_pop),
-      .replay_value     (replay_value),
-      .done_valid       (done_valid),
-      .done_ready       (done_ready),
-      .done_error       (done_error),
-      .buf_re           (buf_re),
-      .buf_raddr        (buf_raddr),
-      .buf_rdata        (buf_rdata),
-      .free_valid       (rows_free_valid),
-      .free_rows        (rows_free),
-      .stop_valid       (lane_stop_valid),
-      .stop_ready       (stop_ready),
-      .stop_slot        (lane_stop_slot),
-      .stop_qpn         (lane_stop_qpn),
-      .ring_push_valid  (ring_push_valid),
-      .ring_push_ready  (ring_push_ready),
-      .ring_push_qpn    (ring_push_qpn),
-      .ring_push_index  (ring_push_index),
-      .ring_push_entry  (ring_push_entry),
-      .ring_push_pool   (ring_push_pool),
-      .tx_rsp_desc_valid(tx_rsp_desc_valid),
-      .tx_rsp_desc_ready(tx_rsp_desc_ready),
-      .tx_rsp_desc      (tx_rsp_desc),
-      .tx_rsp_data_valid(tx_rsp_data_valid),
-      .tx_rsp_data_ready(tx_rsp_data_ready),
-      .tx_rsp_data      (tx_rsp_data),
-      .retire_valid     (retire_valid),
-      .retire_slot      (retire_slot),
-      .retire_index     (retire_index),
-      .retire_indexed   (retire_indexed),
-      .retire_ring_index(retire_ring_index)
+      .atomic_rsp_valid   (atomic_rsp_valid),
+      .atomic_rsp_ready   (atomic_rsp_ready),
+      .atomic_rsp         (atomic_rsp),
+      .stop_valid         (lane_stop_valid),
+      .stop_ready         (stop_ready),
+      .stop_slot          (lane_stop_slot),
+      .stop_qpn           (lane_stop_qpn),
+      .ring_push_valid    (ring_push_valid),
+      .ring_push_ready    (ring_push_ready),
+      .ring_push_qpn      (ring_push_qpn),
+      .ring_push_index    (ring_push_index),
+      .ring_push_entry    (ring_push_entry),
+      .ring_push_pool     (ring_push_pool),
+      .tx_rsp_desc_valid  (tx_rsp_desc_valid),
+      .tx_rsp_desc_ready  (tx_rsp_desc_ready),
+      .tx_rsp_desc        (tx_rsp_desc),
+      .tx_rsp_data_valid  (tx_rsp_data_valid),
+      .tx_rsp_data_ready  (tx_rsp_data_ready),
+      .tx_rsp_data        (tx_rsp_data),
+      .retire_valid       (retire_valid),
+      .retire_slot        (retire_slot),
+      .retire_index       (retire_index),
+      .retire_indexed     (retire_indexed),
+      .retire_ring_index  (retire_ring_index)
   );
 
   // ---------------------------------------------------------------------------
@@ -724,9 +620,9 @@ module nr_rdat_exec
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   stop_held :
   assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> stop_ready)
   else $error("nr_rdat_exec stop raised without room");

@@ -31,8 +31,8 @@ module nr_rdat_fetch
     output nr_xlat_req_t   read_xlat_req,
     input  logic           read_xlat_rsp_valid,
     output logic           read_xlat_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Pieces are matched by tag, so the slot is unused
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t   read_xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
     output logic           read_rd_req_valid,
@@ -89,8 +89,8 @@ module nr_rdat_fetch
   logic head_valid;
   logic head_pop;
   fetch_t head;
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic [1:0] entry_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -235,8 +235,8 @@ module nr_rdat_fetch
   logic                                  operand_pop;
   nr_rdat_operand_t                      operand_in;
   nr_rdat_operand_t                      operand;
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic             [$clog2(Tags+1)-1:0] operand_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -474,8 +474,8 @@ module nr_rdat_fetch
   // Records to the response lane
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(RecordDepth+1)-1:0] record_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -499,9 +499,9 @@ module nr_rdat_fetch
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   xlat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_xlat_req_valid && !read_xlat_req_ready |=> read_xlat_req_valid &&

@@ -16,8 +16,8 @@ module nr_rdat_lane
 
     // Oldest pool entry not yet sent, with its kind decoded
     input  logic                                   job_valid,
-    // verilator lint_off UNUSEDSIGNAL
     // The kind and end PSN are used by the execution stage only
+    // verilator lint_off UNUSEDSIGNAL
     input  job_t                                   job,
     // verilator lint_on UNUSEDSIGNAL
     input  logic    [$clog2(Cfg.rdat_entries)-1:0] job_index,
@@ -42,8 +42,8 @@ module nr_rdat_lane
     // Results to send
     input  logic                      atomic_rsp_valid,
     output logic                      atomic_rsp_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Atomics return in request order, so the tag is unused
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_atomic_rsp_t        atomic_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                      replay_valid,
@@ -448,9 +448,9 @@ module nr_rdat_lane
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_rsp_desc_valid && !tx_rsp_desc_ready |=> tx_rsp_desc_valid && $stable(

@@ -21,8 +21,8 @@ module nr_rdat_pack
 
     input  logic            read_rd_data_valid,
     output logic            read_rd_data_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Reads return in request order, so the tag is unused
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_rd_data_t read_rd_data,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -292,8 +292,8 @@ module nr_rdat_pack
   logic                           done_push_ready;
   logic                           ram_en;
   logic [               RowW-1:0] ram_addr;
-  // verilator lint_off UNUSEDSIGNAL
   // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(DoneDepth+1)-1:0] done_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -334,9 +334,9 @@ module nr_rdat_pack
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   row_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_push_ready)
   else $error("nr_rdat_pack row queue overflow");

@@ -145,9 +145,9 @@ module nr_rdat_pool
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   pop_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid_q)
   else $error("nr_rdat_pool pop without a head");

@@ -38,8 +38,8 @@ module nr_rdat_ring
     output nr_dma_rd_req_t  ring_rd_req,
     input  logic            ring_rd_data_valid,
     output logic            ring_rd_data_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // The ring read returns in order, and a failed read finds no entry
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_rd_data_t ring_rd_data,
     // verilator lint_on UNUSEDSIGNAL
     output logic            ring_wr_req_valid,
@@ -49,8 +49,8 @@ module nr_rdat_ring
     input  logic            ring_wr_data_ready,
     output nr_dma_wr_data_t ring_wr_data,
     input  logic            ring_wr_done_valid,
-    // verilator lint_off UNUSEDSIGNAL
     // A failed ring write is not retried
+    // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_wr_done_t ring_wr_done,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -235,8 +235,8 @@ module nr_rdat_ring
     beat_found = 1'b0;
     beat_value = '0;
     for (int lane = 0; lane < 4; lane++) begin
-      // verilator lint_off UNUSEDSIGNAL
       // The search needs the first PSN only, because Atomics take one PSN
+      // verilator lint_off UNUSEDSIGNAL
       nr_ring_entry_t       entry;
       // verilator lint_on UNUSEDSIGNAL
       logic           [3:0] age;
@@ -328,9 +328,9 @@ module nr_rdat_ring
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   done_is_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_wr_done_valid |-> open_q[done_tag] && 32'(ring_wr_done.tag) < Writes)
