@@ -593,7 +593,9 @@ is answered with one sequence-error NAK, and later ones are dropped silently
 until the expected PSN arrives. Duplicate Sends and Writes are acknowledged
 again and not executed. Duplicate Reads are executed again from the PSN in
 the duplicate request, and duplicate atomics are answered from the saved
-original value without executing again. ACKs carry the credit field ``11111``
+original value without executing again. A Read of any length up to 2^31
+bytes is answered, one response packet after another, and the payload of a
+response is complete on chip before its frame starts. ACKs carry the credit field ``11111``
 (no end-to-end credits), and consecutive ACKs of a QP may coalesce into one
 that acknowledges the newest PSN. A Send or Write with Immediate that finds
 no receive WQE is answered with an RNR NAK carrying the QP's minimum RNR
@@ -635,6 +637,11 @@ Request opcode out of order                  Invalid-request NAK, QP to Error
 Inbound Read, Write or Atomic not enabled    Remote-access NAK (invalid request for an atomic on a
                                              QP without atomics), QP to Error
 rkey check failure                           Remote-access NAK, QP to Error
+Translation failure on packet *k* of an      Read responses before *k* sent, then a remote-access
+inbound Read                                 NAK at the Read's PSN + *k*, QP to Error
+Host error response on the data of packet    Read responses before *k* sent, then a
+*k* of an inbound Read, or on an inbound     remote-operational NAK at the Read's PSN + *k* (the
+Atomic                                       Atomic's PSN), QP to Error
 Receive buffer too small                     Invalid-request NAK, QP to Error, receive WR completes
                                              with ``LOC_LEN_ERR``
 No receive WQE for a Send                    RNR NAK, the expected PSN does not advance

@@ -7,20 +7,29 @@ nr_rdat: Responses, Read, Atomic
 
 ``nr_rdat`` sends every response obligation that ``nr_rsp`` passes on
 ``rsp_op``, keeping the responses of each QP in PSN order, and executes
-incoming RDMA Reads and Atomics. It is built from six blocks.
+incoming RDMA Reads and Atomics. A Read of any length, up to 2^31 bytes, is
+translated, read from host memory and sent one response packet at a time,
+so it never needs buffer room for more than its next packet. The unit is
+built from the blocks below.
 
-* ``nr_rdat`` takes the obligations, runs the ACK lane, keeps the per-slot
-  flags and raises QP errors toward ``nr_rsp``.
-* ``nr_rdat_exec`` holds the response queue, executes Reads and Atomics one
-  obligation at a time and checks the Read/Atomic limit.
-* ``nr_rdat_lane`` is the response lane. It turns the oldest pool entry not
-  yet sent into packets and payload beats and hands ring entries to
-  ``nr_rdat_ring``.
-* ``nr_rdat_pool`` is the Read/Atomic entry pool of ``Cfg.rdat_entries``
-  entries (256 in the shipped build).
-* ``nr_rdat_pack`` packs read data into the response payload buffer.
-* ``nr_rdat_ring`` writes the QP's Read/Atomic ring and reads it back for
-  duplicate Atomics.
+=================  ==========================================================
+Block              Function
+=================  ==========================================================
+``nr_rdat``        Takes the obligations, runs the ACK lane, keeps the
+                   per-slot flags and raises QP errors toward ``nr_rsp``
+``nr_rdat_exec``   Response queue, limit and ordering checks, duplicate
+                   handling, allocation of pool entries
+``nr_rdat_read``   Joins the fetch stage, the payload buffer and the lane
+``nr_rdat_fetch``  Per-packet translation, buffer reservation, host reads
+                   and atomics
+``nr_rdat_pack``   Packs read data into the response payload buffer
+``nr_rdat_lane``   Turns the oldest pool entry not yet sent into packets and
+                   payload beats, and hands ring entries to ``nr_rdat_ring``
+``nr_rdat_pool``   Read/Atomic entry pool of ``Cfg.rdat_entries`` entries
+                   (256 in the shipped build)
+``nr_rdat_ring``   Writes the QP's Read/Atomic ring and reads it back for
+                   duplicate Atomics
+=================  ==========================================================
 
 2. Ordering
 ===========
@@ -52,23 +61,14 @@ The execution stage takes one obligation at a time from the response queue
 and turns it into one pool entry. For a Read or an Atomic it does the
 following.
 
-#. A QP stopped by an earlier limit NAK gets nothing more. Its obligations
-   take a pool entry that sends no packet, and an ACK or NAK that would go
-   straight to the ACK lane is dropped.
+#. A QP stopped by an earlier NAK gets nothing more. Its obligations take a
+   pool entry that sends no packet, and an ACK or NAK that would go straight
+   to the ACK lane is dropped.
 #. A new Read or Atomic is checked against ``max_dest_rd_atomic`` (section
    3.3).
 #. It waits until ``place_busy`` is low for the slot, so every earlier
    payload write of the QP has its write response.
-#. It asks ``nr_mpt`` (``XLAT_RDAT``) for the rkey, VA and DMA length with
-   ``ACC_REMOTE_READ``, or 8 bytes with ``ACC_REMOTE_ATOMIC``. A translation
-   error turns the obligation into a NAK remote access at the request PSN.
-#. Each good piece of a Read becomes one ``DMA_RD_RDAT`` read, issued only
-   once its beats are reserved in the payload buffer. An Atomic piece
-   becomes one request on the atomic channel, compare-and-swap for opcode
-   0x13 and fetch-and-add for 0x14.
-
-Only the translation is serialized. Host reads of many Reads stream behind
-it, and their data returns in request order.
+#. It takes a pool entry and is passed to the fetch stage (section 3.4).
 
 3.2 Entry pool
 --------------
@@ -77,8 +77,8 @@ Every obligation that leaves execution takes a pool entry, in order. The
 entries sit in a one-read one-write RAM, and the response lane works on the
 oldest entry not yet sent, which is read one cycle ahead. An entry is freed,
 in allocation order, once its last response has been handed to the lane's
-descriptor register and, for a new Read or Atomic, once its ring write has
-its response. A full pool holds the execution stage.
+descriptor register and, for a new Read or Atomic that wrote its ring entry,
+once that write has its response. A full pool holds the execution stage.
 
 With the response lane stopped, the unit therefore takes exactly
 ``Cfg.rdat_entries`` + 10 obligations of one QP that has a one-packet Read
@@ -104,34 +104,82 @@ loads the tail from ``dyn.ring_head`` and a MODIFY to Reset clears it, both
 as ``nr_rsp`` does for its own count. A stopped QP is released by FILL, FREE
 or a MODIFY to Reset.
 
-3.4 Packing and segmentation
+3.4 Fetch
+---------
+
+The fetch stage takes the Reads and Atomics in pool order. It cuts a Read
+at its path MTU and asks ``nr_mpt`` (``XLAT_RDAT``) for one translation per
+response packet, with ``ACC_REMOTE_READ``, the packet's VA and its length.
+An Atomic takes one translation of 8 bytes with ``ACC_REMOTE_ATOMIC``. A
+packet is never longer than 4,096 bytes, so its translation returns at most
+two pieces, and no host read spans two response packets.
+
+Each translation carries a tag of an 8-entry window, and the pieces are
+kept per tag, because ``nr_mpt`` lets the pieces of other slots pass a
+request that missed. ``read_xlat_rsp_ready`` is always high. Tags are
+issued in request order once complete. A read packet first reserves all the
+buffer rows it needs, ``ceil(len / 128)``, and then issues one
+``DMA_RD_RDAT`` read per piece. An Atomic issues one request on the atomic
+channel, compare-and-swap for opcode 0x13 and fetch-and-add for 0x14. Each
+issued tag leaves a record for the lane: the packet's length and rows, or a
+failed translation. An entry that is cut or whose QP failed is closed by a
+record without a packet, and a zero-length Read gets one record of length
+0.
+
+Reservations are taken in packet order and freed in the same order by the
+lane, one row as each row is read out, or all of a packet's rows when it is
+discarded after its data has arrived. Every reserved packet is complete once
+its host reads return, so the oldest reservation always leaves and no set
+of partial packets can hold the buffer (review case DR-24).
+
+3.5 Packing and segmentation
 ----------------------------
 
 Read data arrives realigned per piece. The packer joins the pieces of one
-Read into a byte stream that starts at a buffer beat boundary, in four
+response packet into a byte stream that starts on a buffer row, in four
 stages: take a beat, shift it by the bytes already held (a 1024-bit shift
-split into a word stage and a byte stage), merge and write. After the last
-beat of a Read it leaves one idle cycle so that a spill beat can be written.
+split into a word stage and a byte stage), merge and emit. After the last
+beat of a packet it leaves one idle cycle so that a spill beat can be
+emitted. Two beats make a row, and a packet's last row may hold one. A
+packet is reported done, with any host error seen on its beats, when its
+last row is in the RAM.
 
-Because every path MTU is a multiple of 64 bytes, packet ``k`` of a Read
-starts at beat ``k * PMTU / 64`` of its stream. A response packet is offered
-only when all its beats are in the buffer. Packets carry PSN ``psn + k``,
-opcode first, middle, last or only, the ACK syndrome and the Read's MSN. A
-zero-length Read gets one read response only without payload.
+The lane offers a read response only when the packet is done. Packets carry
+PSN ``psn + k``, opcode first, middle, last or only, the ACK syndrome and
+the Read's MSN. A zero-length Read gets one read response only without
+payload. The payload beats follow the descriptor once ``nr_pkt`` has taken
+it. Rows are read into a four-beat queue while it has room for both beats of
+a row, so once the first beat is offered every later beat of the packet is
+offered in the next cycle, as ``nr_pkt`` needs to send a frame without gaps.
 
 An Atomic response (``OP_ATOMIC_ACK``) carries the original value in
 ``swap_add``. Operands and result pass through unchanged, because the
-parsed wire fields and the host byte order both hold the integer value. An
-error on the atomic channel is answered with a NAK remote operational error.
+parsed wire fields and the host byte order both hold the integer value.
 
-3.5 Duplicate Reads
+3.6 Errors inside a Read or Atomic
+----------------------------------
+
+A failed translation of packet ``k`` of a Read is answered with a NAK remote
+access error at PSN ``psn + k``, after the ``k`` read responses before it. A
+host error response on any beat of packet ``k`` is answered with a NAK
+remote operational error at ``psn + k`` instead of the packet. An error on
+the atomic channel, or a failed translation of an Atomic, is answered the
+same way at the Atomic's PSN. In each case the QP is stopped, a
+``UEV_QP_ERROR`` event is sent on ``qp_error``, and nothing more is sent for
+the QP: packets of the failed entry whose host reads were already issued,
+and every later entry of the QP already in the pool, are discarded once
+their data has arrived. A Read or Atomic that ends in a NAK writes no ring
+entry. A QP stopped for its Read/Atomic limit (section 3.3) still sends the
+entries allocated before the limit NAK.
+
+3.7 Duplicate Reads
 -------------------
 
 A duplicate Read whose PSN lies inside the Read at the head of the pool, of
 the same QP and ending at the same PSN, restarts that Read. The head Read
-is cut at the duplicate's PSN: its packets from the cut on are still read
-out of the payload buffer, because their host reads were already issued,
-but they are dropped. The duplicate then runs at once from its own PSN and
+is cut at the duplicate's PSN: the fetch stage closes it when it reaches
+the cut, and packets from the cut on whose host reads were already issued
+are dropped once their data has arrived. The duplicate then runs at once from its own PSN and
 RETH. It takes a pool entry of its own but no ring number, so it does not
 count against the limit, and the cut Read keeps its ring entry and writes
 it once with its whole PSN range. A later duplicate inside the same Read
@@ -141,7 +189,7 @@ Any other duplicate Read, including one whose Read is queued behind the
 head, waits until no pool entry of the QP is left and then runs again from
 its own PSN and RETH.
 
-3.6 Read/Atomic ring
+3.8 Read/Atomic ring
 --------------------
 
 The ring holds 16 entries of ``nr_ring_entry_t`` at
@@ -164,35 +212,50 @@ again. No match is answered with a NAK invalid request.
 4. Storage and rates
 ====================
 
-The following table lists the storage and its accesses.
+The following table lists the storage and its accesses per cycle.
 
 ==================  =====================  ===========  ==============================
 Storage             Size                   Type         Accesses per cycle
 ==================  =====================  ===========  ==============================
-Payload buffer      rspbuf_bytes / 64      1r1w RAM,    One packed beat written, one
-                    beats                  512 bits     beat read toward ``nr_pkt``
+Payload buffer      rspbuf_bytes / 128     1-port RAM,  One row read or one row
+                    rows (320)             1024 bits    written
 Entry pool          rdat_entries entries   1r1w RAM     One allocation, one head read
 Tail                num_slots x 5 bits     1r1w RAM     One read per new Read or
                                                         Atomic, one write per retire
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
 Response queue      8 obligations          Flops        One push, one pop
+Fetch queue         2 entries              Flops        One push, one pop
+Translation window  8 packets, 2 pieces    Flops        One allocation, one piece
+                    each                                written, one issue
+Packet records      64 records             Flops        One push, one pop
+Host reads open     64 pieces              Flops        One push, one pop
+Rows to write       8 rows                 Flops        One push, one pop
+Packets written     16 packets             Flops        One push, one pop
 Ring write queue    4 entries              Flops        One push, one pop
-Per-slot flags      4 x num_slots bits     Flops        Queued, ACK held, pool held,
-                                                        stopped
+Per-slot flags      5 x num_slots bits     Flops        Queued, ACK held, pool held,
+                                                        stopped, failed
 ==================  =====================  ===========  ==============================
 
-A piece reserves exactly the buffer beats its bytes complete, so the
-reservations of one Read add up to its packed length. A piece waits while
-the buffer lacks that space.
+The payload buffer holds 40 KB (``rspbuf_bytes``), two beats a row because
+the ASAP7 macros have one port. A row read by the lane takes the port first.
+While a frame streams, the lane reads a row at most every other cycle, so
+the packer writes its rows, at most one every other cycle at the host read
+rate, in the cycles between. A write waits at most two cycles, at the start
+of a packet when the lane reads two rows back to back. The packer stops
+taking read data while three rows wait to be written. The 40 KB cover the
+time a row is held (the host read latency, the data arrival and the frame on
+the wire) at PMTU 4096 for responses at the port rate. At PMTU 256 the 64 packet records
+bound the data in flight to 16 KB.
 
-The pool also keeps a done flag and the slot of each entry in flops. An
+The fetch stage issues at most one translation every two cycles, because
+the 64-bit VA add is split over two cycles, and one host read a cycle. An
 entry's release of the queued and pool-held flags reads the copy of the
 slot's last entry one cycle after the event. An allocation of the same slot
 in the read cycle blocks that release, and the later entry releases the flag
 instead. A tail load from the slice port delays a retire by one cycle,
 because both write the tail RAM. These are the only stalls besides full
-queues, the pool and the buffer.
+queues, the pool, the translation window and the buffer.
 
 5. Slice port
 =============
@@ -205,17 +268,35 @@ and release a stopped QP, as described in section 3.3.
 6. Verification
 ===============
 
-The testbench ``nr_rdat_tb`` models translation (pieces cut at 4 KB), host
-reads, atomics and the ring in host memory, with random backpressure on
+The testbench ``nr_rdat_tb`` models translation (pieces cut at 4 KB,
+answered after random delays with now and then a long one, pieces of other
+slots passing a slow request), host reads with host errors on marked
+blocks, atomics and the ring in host memory, with random backpressure on
 every channel and a random Read/Atomic number loaded by FILL. It checks
 every response, payload byte and ring entry against values computed from
-this specification in four directed cases.
+this specification in the directed cases below. ``nr_rdat_reduced`` runs the
+same testbench at the reduced configuration (8 KB payload buffer, 16 pool
+entries).
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Checks
+   * - Pages
+     - Three page-aligned Reads of 1, 2 and 1 pages to one QP, sent with the
+       response lane stopped, are answered in full and in order.
+   * - DR-24
+     - Eight 64 KB Reads at PMTU 4096, each 0x40 past a 4 KB boundary, sent
+       with the lane stopped for 2,000 cycles, all finish with every byte
+       right.
+   * - Read errors
+     - A Read whose second page fails translation sends 16 packets and a
+       NAK remote access error at the 17th PSN. A Read with a host error on
+       its fourth packet sends three packets and a NAK remote operational
+       error. Each raises one QP error, the Read and ACK queued behind the
+       failed Read are dropped, and a Read of a third QP beside them is
+       unaffected.
    * - Restart
      - A 40-packet Read whose PSNs wrap, slowed on the response lane, is cut
        by a duplicate for its last 32 packets. The Read stops before the
@@ -239,26 +320,23 @@ this specification in four directed cases.
      - With the response lane stopped, exactly ``Cfg.rdat_entries`` + 10
        obligations are taken, and all leave in order once the lane runs.
 
-Seeds 1 to 20 pass, with random initial register values. Each of the
-following faults was applied to a copy of the RTL and failed the testbench
-on seeds 1 to 3: no cut of the head Read, cut packets sent instead of
-dropped, no stop after a limit NAK, the limit compared with ``>`` instead of
-``>=``, no window in the ring search, a pool of 16 entries, and the queued
-flag released while an obligation of the QP is still in the response queue
-or in execution. Random traffic over many QPs is not part of this
-testbench.
+Seeds 1 to 3 pass on both configurations, with random initial register
+values (``make test``). The faults once applied to copies of the earlier
+design were not applied again to this one. Random traffic over many QPs is
+not part of this testbench.
 
 7. Not built
 ============
 
 * A duplicate Read inside a Read that is queued behind the head of the pool
-  is not a restart. It waits for the QP's pool entries and runs again in
-  full, so that Read's responses are sent twice.
+  is not restarted in place. It waits for the QP's pool entries and runs
+  again in full, so that Read's responses are sent twice.
 * A restarting duplicate takes its own pool entry rather than the entry of
-  the Read it cuts.
+  the Read it cuts, and is sent after every entry allocated before it.
+* Responses leave in pool order over all QPs, so a Read whose translation
+  misses holds up the responses of later Reads of other QPs, although their
+  translations and host reads go ahead.
 * A Read or Atomic waiting on ``place_busy``, or a duplicate waiting for its
   QP's pool entries, holds up the obligations of other QPs behind it.
-* A translation error after good pieces of the same Read is not handled. An
-  assertion flags it.
 * A MODIFY to Reset while responses of the slot are still in flight lets a
   late retire overwrite the tail that the MODIFY cleared.
