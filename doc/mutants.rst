@@ -213,7 +213,7 @@ apart from ``nr_rdat_reduced`` (section 3.4).
 ID   Unit     Line at the draw          Operator              Result
 ===  =======  ========================  ====================  ==========
 M04  nr_tmr   ``nr_tmr.sv`` 445         ``and_to_or``         killed
-M05  nr_rdat  ``nr_rdat.sv`` 205        ``invert_condition``  killed
+M05  nr_rdat  ``nr_rdat.sv`` 206        ``invert_condition``  killed
 M07  nr_rtx   ``nr_rtx_place.sv`` 251   ``drop_negation``     killed
 M10  nr_rsp   ``nr_rsp_check.sv`` 249   ``plus_to_minus``     killed
 M12  nr_ctx   ``nr_ctx.sv`` 184         ``swap_bit_const``    killed
@@ -223,7 +223,7 @@ M19  nr_rtx   ``nr_rtx_decide.sv`` 355  ``swap_bit_const``    killed
 M22  nr_rsp   ``nr_rsp_place.sv`` 747   ``and_to_or``         killed
 M24  nr_ctx   ``nr_ctx.sv`` 977         ``swap_bit_const``    killed
 M28  nr_tmr   ``nr_tmr.sv`` 773         ``swap_bit_const``    killed
-M29  nr_rdat  ``nr_rdat_pack.sv`` 126   ``invert_condition``  killed
+M29  nr_rdat  ``nr_rdat_pack.sv`` 144   ``invert_condition``  killed
 ===  =======  ========================  ====================  ==========
 
 The rows other than M10, M12, M17 and M22 were not run again and keep the

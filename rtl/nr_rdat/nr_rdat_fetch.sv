@@ -444,6 +444,10 @@ module nr_rdat_fetch
         abort_seq_q <= tag_seq_q[issue_tag_q];
       end else if (issue_ready && abort_q && !issue_drop) begin
         abort_q <= 1'b0;
+      end else if (abort_q && (tags_used_q == '0) && (state_q == F_IDLE || seq_q != abort_seq_q)) begin
+        // No tag of the failed entry is left and none can follow, so the
+        // drop ends before the entry number comes round again
+        abort_q <= 1'b0;
       end
 
       used_q <= used_q + (reserve ? rows_needed : '0) - (free_valid ? free_rows : '0);

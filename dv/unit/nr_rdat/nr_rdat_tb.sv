@@ -1013,7 +1013,7 @@ module nr_rdat_tb;
   // piece of a packet that never completes. Whole-packet reservations must
   // let all eight finish once the lane runs.
   task automatic case_dr24();
-    localparam int unsigned First = 70;
+    localparam int unsigned First = 41;
     localparam int unsigned Reads = 8;
     localparam int unsigned Mtu = 4096;
     localparam int unsigned Len = 65536;
@@ -1052,6 +1052,50 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 8: Read lengths and offsets
+  // ---------------------------------------------------------------------------
+
+  // Reads of lengths that end inside a beat and inside a row, at offsets
+  // that cut packets across 4 KB boundaries, at every PMTU, including the
+  // 70,000-byte Read of the example driver sequence and a zero-length Read
+  task automatic case_lengths();
+    localparam int unsigned Slot = 35;
+    localparam nr_qpn_t Qpn = 24'h000909;
+    int unsigned     lens  [10] = '{1, 63, 65, 127, 129, 1000, 4097, 70000, 0, 8191};
+    int unsigned     mtus  [10] = '{256, 512, 256, 1024, 2048, 256, 4096, 1024, 256, 512};
+    longint unsigned vas   [10];
+    nr_psn_t         firsts[10];
+    int unsigned     counts[10];
+    nr_psn_t         psn;
+    int unsigned     k;
+    slice_fill(Slot);
+    psn = 24'hfffff0;
+    for (int i = 0; i < 10; i++) begin
+      vas[i]    = 64'h8000_0000 + 64'(i) * 64'h2_0000 + 64'($urandom % 4096);
+      counts[i] = lens[i] == 0 ? 1 : (lens[i] + mtus[i] - 1) / mtus[i];
+      firsts[i] = psn;
+      send_op(read_op(Slot, Qpn, psn, vas[i], lens[i], 16, 0, mtus[i]));
+      psn += PSN_W'(counts[i]);
+      if (i == 5) wait_quiet("lengths");
+    end
+    wait_quiet("lengths");
+    k = 0;
+    for (int i = 0; i < 10; i++) begin
+      for (int n = 0; n < counts[i]; n++) begin
+        if (k >= got[Slot].size()) begin
+          fail($sformatf("lengths: Read %0d packet %0d missing", i, n));
+          break;
+        end
+        check_read_packet("lengths", got[Slot][k], firsts[i], n, counts[i], vas[i], lens[i],
+                          mtus[i]);
+        k++;
+      end
+    end
+    if (got[Slot].size() != k) fail($sformatf("lengths: %0d extra packets", got[Slot].size() - k));
+    got[Slot].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Case 7: translation failure and host error inside a Read
   // ---------------------------------------------------------------------------
 
@@ -1062,9 +1106,9 @@ module nr_rdat_tb;
   // event, and the obligations of that QP behind the failed Read are
   // dropped. A Read of another QP running beside them is unaffected.
   task automatic case_read_errors();
-    localparam int unsigned Bad = 80;
-    localparam int unsigned Host = 81;
-    localparam int unsigned Good = 82;
+    localparam int unsigned Bad = 32;
+    localparam int unsigned Host = 33;
+    localparam int unsigned Good = 34;
     localparam longint unsigned Va = 64'h7000_0000;
     localparam longint unsigned HostVa = 64'h7100_0000;
     localparam longint unsigned GoodVa = 64'h7200_0000;
@@ -1153,6 +1197,7 @@ module nr_rdat_tb;
     foreach (Slots[i]) slice_fill(Slots[i]);
 
     case_pages();
+    case_lengths();
     case_dr24();
     case_read_errors();
     case_restart();
