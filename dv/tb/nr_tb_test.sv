@@ -616,6 +616,23 @@ module nr_tb_test;
     env.finish("read NAK");
   endtask
 
+  // Eight QPs at PMTU 4096 each Read 64 KB from 0x40 past a 4 KB boundary,
+  // so every response packet needs two host reads (review case DR-24)
+  task automatic test_dr24_read_reservation();
+    nr_tb_qp     qa        [8];
+    nr_tb_qp     qb        [8];
+    nr_tb_buffer remote;
+    start_env();
+    env.create_cqs(3, 4);
+    foreach (qa[i]) pair(qa[i], qb[i], 5, 1'b0, 1, 1'b0);
+    foreach (qa[i]) begin
+      buffer(1, 65536, AccRemoteRead, remote, qb[i].pd, 1'b0,
+             64'h3_0000_0000 + 64'(i) * 64'h2_0000 + 64'h40);
+      message(qa[i], qb[i], WqeRead, 65536, 1, 1'b1, 0, 1'b1, 1'b1, null, remote);
+    end
+    env.finish("DR-24 Read reservation");
+  endtask
+
   // With max_rd_atomic 1 each Read completes while the next one waits on
   // the credit, so a lost wake hangs the QP.
   task automatic test_dr02_credit_wake_race();
@@ -1019,6 +1036,7 @@ module nr_tb_test;
       "atomics":                    test_atomics();
       "atomic_dup_after_later":     test_atomic_dup_after_later();
       "read_nak_mid_response":      test_read_nak_mid_response();
+      "dr24_read_reservation":      test_dr24_read_reservation();
       "dr02_credit_wake_race":      test_dr02_credit_wake_race();
       "dr01_doorbell_during_grant": test_dr01_doorbell_during_grant();
       "backpressure":               test_backpressure();

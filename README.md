@@ -99,7 +99,7 @@ issues, never here.
 |---|---|---|
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
-| Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass, except `nr_rdat_reduced` | `make test` |
+| Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks), seeds 1 to 3 | Pass | `make test` |
 | Top-level tests passing with random initial state and the packet check: `send_basic`, `write_basic`, `send_imm`, `write_imm`, `psn_wrap_mid_message`, `write_unaligned_pages`, `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `read_nak_mid_response`, `atomics`, `atomic_dup_after_later`, `dr01_doorbell_during_grant`, `reset_idle` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096 (target 200 cycles plus one 480-cycle host read) | 615 cycles | `make test TEST=perf_nak_restart` |
 | rumur retry-protocol model, 4,000,358 states | No error | `make model` |
@@ -115,20 +115,19 @@ still run in `make test` and are reported as known failures.
 
 Failing tests, each with its reason in `dv/tests/cases/known_issues.txt`:
 
-- `read_basic`: the 70,000-byte Read is never answered (first design item below).
+- `read_basic`: the 70,000-byte Read is now answered in full, but the requester writes no completion afterwards (cause on the requester side not found).
+- `dr24_read_reservation`: all eight Reads complete, but the requester places bytes of one QP's response inside another QP's buffer (not analysed).
 - `loss_random`: with random drops, duplicates and delays, the host memory of one engine differs from the model on seeds 1 and 2 (data corruption under loss, not analysed), and seed 3 trips the `nr_pkt` frame assertion below.
 - `send_write_sweep`: seed 1 leaves 2,213 wrong bytes in host memory (not analysed), and seed 2 does not finish in time.
 - `dr02_credit_wake_race`: its MODIFY_QP to RTS is refused with `BAD_MASK` (not analysed).
 - `reset_first_cycle`: after engine A is reset alone, engine B's Write to it ends in `RETRY_EXC_ERR` (not analysed).
 - `reset_mid_traffic`: after reset, `nr_cmd` takes AXI4-Lite write data one edge after the address, and the test expects both at the first edge.
 - `backpressure`, `perf_write_4k`, `perf_small_writes`: do not finish within the wall-clock limit.
-- `nr_rdat_reduced`: the Read-buffer hang below, and a third page-aligned Read to one QP that is not answered.
 
 Design:
 
-- An RDMA Read longer than the 16 KB response payload buffer is never answered, because `nr_rdat` waits for room for the whole Read before it sends. The 70,000-byte Read of the example driver sequence hangs (`read_basic`).
 - A duplicate Read inside a Read that is queued but not yet sending is executed again in full after the original, instead of restarting it in place.
-- A translation error that follows good pieces of one Read in `nr_rdat` is not handled (an assertion flags it).
+- `nr_rdat` sends responses in pool order over all QPs, so a Read whose translation misses holds up the responses of later Reads of other QPs.
 - An RNR NAK keeps the QP's tracker records through every backoff, so QPs in endless RNR retry can hold the whole record pool (review case DR-20, not built).
 - `DEREG_MR` waits for page walks under the key, but not for host accesses that other units issue with pieces translated before the command.
 - `nr_rtx` returns a popped record to the pool before its SGE release walk has read the record's first-SGE pointer. With the pool nearly empty the record can be reallocated first (found by reading, not tested).
@@ -147,7 +146,7 @@ Targets and sign-off:
 - Synthesis finished for `nr_cmd` and `nr_ctx` only. The other ten units and the full-size `nr_top` have not been synthesized or timed. Layout (`make pnr`) has passed for no unit: `nr_cq` reached detailed routing and was stopped when the machine ran out of memory. The gate-level check (`make gls`) has not been run.
 - Coverage was measured on the unit testbenches only (89.4 % of lines, under the 90 % target). Top-level coverage and the cover points have not been measured.
 - `make formal` exits non-zero: the `nr_mpt` cover task never reaches an answer to a marked request, so `no_translation_after_dereg` is checked only in Verilator. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
-- Mutants: 12 of the 30 rows are in CI and killed. The 18 rows of units without a testbench of their own wait for their top-level tests to pass, and row M17 waits for `nr_rdat_reduced`.
+- Mutants: 12 of the 30 rows are in CI and killed. The 18 rows of units without a testbench of their own wait for their top-level tests to pass, and row M17's line is gone from `nr_rdat_exec.sv`.
 - Coverage, formal and mutants are not yet run by CI, because not every unit passes its top-level tests.
 
 Verification:
