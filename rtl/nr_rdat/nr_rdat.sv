@@ -15,16 +15,16 @@ module nr_rdat
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
     // Only the context base is used, for the Read/Atomic ring
+    // verilator lint_off UNUSEDSIGNAL
     input nr_csr_t csr,
     // verilator lint_on UNUSEDSIGNAL
 
     // Slice port
     input  logic       slice_req_valid,
     output logic       slice_req_ready,
-    // verilator lint_off UNUSEDSIGNAL
     // Only the operation, slot, state and ring head are used here
+    // verilator lint_off UNUSEDSIGNAL
     input  slice_req_t slice_req,
     // verilator lint_on UNUSEDSIGNAL
     output logic       slice_rsp_valid,
@@ -111,6 +111,7 @@ module nr_rdat
   // here returns an empty image one cycle later.
   logic                    slice_ready_q;
   logic     [NumSlots-1:0] stopped_q;
+  logic     [NumSlots-1:0] failed_q;
   logic                    slice_restart;
   logic                    slice_rsp_valid_q;
   nr_slot_t                slice_rsp_slot_q;
@@ -237,8 +238,9 @@ module nr_rdat
   nr_slot_t         stop_slot;
   nr_qpn_t          stop_qpn;
   nr_uevent_t       stop_event;
-  // verilator lint_off UNUSEDSIGNAL
+  logic             stop_failed;
   // The FIFO's own ready covers its occupancy
+  // verilator lint_off UNUSEDSIGNAL
   logic       [1:0] stop_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -264,15 +266,22 @@ module nr_rdat
       .count     (stop_count)
   );
 
+  // A QP stopped by a failed Read or Atomic also discards the responses
+  // already queued behind it. One stopped by its limit still sends them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stopped_q <= '0;
+      failed_q  <= '0;
     end else begin
       if (slice_restart) begin
         stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b0;
+        failed_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b0;
       end
       if (stop_valid) begin
         stopped_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;
+        if (stop_failed) begin
+          failed_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;
+        end
       end
     end
   end
@@ -376,6 +385,7 @@ module nr_rdat
       .place_busy         (place_busy),
       .ack_held           (ack_held_q),
       .stopped            (stopped_q),
+      .failed             (failed_q),
       .pool_held          (pool_held_q),
       .tail_load_valid    (tail_load_valid),
       .tail_load_slot     (slice_req.slot),
@@ -384,6 +394,7 @@ module nr_rdat
       .stop_ready         (stop_ready),
       .stop_slot          (stop_slot),
       .stop_qpn           (stop_qpn),
+      .stop_failed        (stop_failed),
       .ring_push_valid    (ring_push_valid),
       .ring_push_ready    (ring_push_ready),
       .ring_push_qpn      (ring_push_qpn),
@@ -558,9 +569,9 @@ module nr_rdat
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
   rsp_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_op_valid && !rsp_op_ready |=> rsp_op_valid && $stable(
