@@ -25,6 +25,7 @@
 #define MAX_SGE        16
 #define MAX_REGIONS    4096
 #define MESSAGE_BYTES  512
+#define MAX_FAULTS     16
 
 /* -----------------------------------------------------------------------------
  * Encodings
@@ -97,6 +98,12 @@ typedef struct {
   int   max_dest_rd;
   int   aborted;
   int   abort_failed;
+  uint64_t sq_base;
+  int   sq_log_stride;
+  int   sq_log_depth;
+  int   fail_index;
+  int   fail_status;
+  int   fail_peer;
   wr_t *sq;
   int   sq_count;
   int   sq_size;
@@ -117,6 +124,8 @@ typedef struct {
   uint64_t length;
   uint64_t *pages;
   int      num_pages;
+  uint64_t table_pa;
+  uint64_t table_bytes;
 } mr_t;
 
 typedef struct {
@@ -132,6 +141,7 @@ typedef struct {
   int      status;
   int      flags;
   int      receive;
+  int      wr_id_any;
   int      seen;
 } cqe_t;
 
@@ -147,6 +157,14 @@ typedef struct {
   uint64_t length;
 } region_t;
 
+/* Host address range answered with an error response */
+typedef struct {
+  uint64_t first;
+  uint64_t last;
+  int      reads;
+  int      writes;
+} fault_t;
+
 typedef struct {
   qp_t    *qps[NUM_QPS];
   int      cq_log_size[NUM_CQS];
@@ -159,6 +177,9 @@ typedef struct {
   int      cqe_count;
   int      cqe_size;
   int      event_qpn[NUM_QPS];
+  fault_t  faults[MAX_FAULTS];
+  int      fault_count;
+  int      cq_drop[NUM_CQS];
 } engine_t;
 
 static engine_t *engines[ENGINES];
@@ -167,6 +188,7 @@ static sge_t     pending_sge[MAX_SGE];
 static int       pending_sge_count;
 static char      message[2 * MESSAGE_BYTES];
 static char      pending_text[MESSAGE_BYTES];
+static int       next_wr_id_any;
 
 /* -----------------------------------------------------------------------------
  * Host memory
@@ -220,11 +242,35 @@ static mr_t *find_mr(engine_t *e, uint32_t key) {
   return mr;
 }
 
+/* -----------------------------------------------------------------------------
+ * Host error responses
+ * ----------------------------------------------------------------------------- */
+
+static int fault_hit(engine_t *e, uint64_t first, uint64_t length, int write) {
+  uint64_t last = first + length - 1;
+  int i;
+  if (length == 0) return 0;
+  for (i = 0; i < e->fault_count; i++) {
+    fault_t *f = &e->faults[i];
+    if (write ? !f->writes : !f->reads) continue;
+    if (first <= f->last && last >= f->first) return 1;
+  }
+  return 0;
+}
+
+/* A translation reads the key's page table, so a read error on the table
+ * fails the translation like a failed key check. The model takes every
+ * translation as a miss. */
+static int table_fault(engine_t *e, const mr_t *mr) {
+  return mr->table_bytes != 0 && fault_hit(e, mr->table_pa, mr->table_bytes, 0);
+}
+
 /* Returns 1 when the key allows the whole range for the PD and rights */
 static int key_allows(engine_t *e, uint32_t key, int pd, uint64_t va, uint64_t length,
                       int access) {
   mr_t *mr = find_mr(e, key);
   if (mr == NULL || mr->pd != pd) return 0;
+  if (table_fault(e, mr)) return 0;
   if ((mr->access & access) != access) return 0;
   if (va < mr->base_va || va + length > mr->base_va + mr->length) return 0;
   if (va + length < va) return 0;
@@ -236,6 +282,31 @@ static uint64_t translate(engine_t *e, uint32_t key, uint64_t va) {
   uint64_t size = page_bytes(mr->page_size);
   uint64_t index = (va - (mr->base_va & ~(size - 1))) / size;
   return mr->pages[index] + (va & (size - 1));
+}
+
+/* Returns 1 when a host access to [va, va + length) under key meets a fault */
+static int range_faults(engine_t *e, uint32_t key, uint64_t va, uint64_t length, int write) {
+  mr_t *mr = find_mr(e, key);
+  uint64_t size;
+  uint64_t done = 0;
+  uint64_t piece;
+  if (mr == NULL) return 0;
+  size = page_bytes(mr->page_size);
+  while (done < length) {
+    piece = size - ((va + done) & (size - 1));
+    if (piece > length - done) piece = length - done;
+    if (fault_hit(e, translate(e, key, va + done), piece, write)) return 1;
+    done += piece;
+  }
+  return 0;
+}
+
+static int sges_fault(engine_t *e, const sge_t *sge, int count, int write) {
+  int i;
+  for (i = 0; i < count; i++) {
+    if (range_faults(e, sge[i].key, sge[i].addr, sge[i].length, write)) return 1;
+  }
+  return 0;
 }
 
 /* -----------------------------------------------------------------------------
@@ -303,6 +374,9 @@ static void expect_cqe(int engine, int cqn, const wr_t *wr, int qpn, int opcode,
                        int receive, uint32_t byte_len, int src_qp, int imm_valid) {
   engine_t *e = engines[engine];
   cqe_t *c;
+  int wr_id_any = next_wr_id_any;
+  next_wr_id_any = 0;
+  if (e->cq_drop[cqn % NUM_CQS]) return;
   if (e->cqe_count == e->cqe_size) {
     e->cqe_size = e->cqe_size ? e->cqe_size * 2 : 256;
     e->cqes = (cqe_t *)realloc(e->cqes, sizeof(cqe_t) * (size_t)e->cqe_size);
@@ -321,6 +395,7 @@ static void expect_cqe(int engine, int cqn, const wr_t *wr, int qpn, int opcode,
   c->status = status;
   c->flags = imm_valid ? CQE_FLAG_IMM : 0;
   c->receive = receive;
+  c->wr_id_any = wr_id_any;
 }
 
 static int send_wc_opcode(int opcode) {
@@ -392,6 +467,22 @@ static int fail_both(int engine, qp_t *qp, const wr_t *wr, int status, qp_t *pee
   return fail_requester(engine, qp, wr, status);
 }
 
+static void mark_wr(int engine, const wr_t *wr);
+static void mark_any(engine_t *e, const sge_t *sge, int count);
+
+/* WRs behind a failed one may have reached the peer before it failed */
+static void mark_later(int engine, qp_t *qp) {
+  int i;
+  for (i = qp->sq_next + 1; i < qp->sq_count; i++) mark_wr(engine, &qp->sq[i]);
+}
+
+static int wqe_fault(engine_t *e, const qp_t *qp, const wr_t *wr) {
+  uint64_t stride = 64ull << qp->sq_log_stride;
+  uint64_t slot = (uint64_t)(wr->wqe_index % (1 << qp->sq_log_depth));
+  if (qp->sq_base == 0) return 0;
+  return fault_hit(e, qp->sq_base + slot * stride, stride, 0);
+}
+
 /* Consumes one receive WR for a Send or a Write with immediate */
 static int take_receive(int engine, qp_t *qp, const wr_t *wr, qp_t *peer, wr_t **rwr) {
   *rwr = NULL;
@@ -420,12 +511,33 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
     return fail_requester(engine, qp, wr, WC_RETRY_EXC_ERR);
   }
 
+  /* An outcome the test declared from the specification's error table */
+  if (qp->fail_index >= 0 && (wr->wqe_index & 0xffff) == qp->fail_index) {
+    qp->fail_index = -1;
+    mark_later(engine, qp);
+    if (qp->fail_peer) return fail_both(engine, qp, wr, qp->fail_status, peer);
+    return fail_requester(engine, qp, wr, qp->fail_status);
+  }
+
+  /* The WQE itself cannot be read, so its wr_id is unknown to the engine */
+  if (wqe_fault(local, qp, wr)) {
+    next_wr_id_any = 1;
+    return fail_requester(engine, qp, wr, WC_LOC_QP_OP_ERR);
+  }
+
   switch (wr->opcode) {
     case WQE_SEND:
     case WQE_SEND_IMM:
     case WQE_WRITE:
     case WQE_WRITE_IMM:
       if (!sges_allowed(local, wr->sge, wr->num_sge, qp->pd, 0)) {
+        return fail_requester(engine, qp, wr, WC_LOC_PROT_ERR);
+      }
+      if (sges_fault(local, wr->sge, wr->num_sge, 0)) {
+        mark_wr(engine, wr);
+        if (wr->opcode != WQE_WRITE && peer->rq_next < peer->rq_count) {
+          mark_any(remote, peer->rq[peer->rq_next].sge, peer->rq[peer->rq_next].num_sge);
+        }
         return fail_requester(engine, qp, wr, WC_LOC_PROT_ERR);
       }
       if (wr->opcode == WQE_WRITE || wr->opcode == WQE_WRITE_IMM) {
@@ -452,6 +564,16 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
           return fail_both(engine, qp, wr, WC_REM_OP_ERR, peer);
         }
       }
+      /* A payload write error on the responder: remote-operational NAK */
+      if (((wr->opcode == WQE_WRITE || wr->opcode == WQE_WRITE_IMM) &&
+           range_faults(remote, wr->rkey, wr->raddr, (uint64_t)length, 1)) ||
+          ((wr->opcode == WQE_SEND || wr->opcode == WQE_SEND_IMM) &&
+           sges_fault(remote, rwr->sge, rwr->num_sge, 1))) {
+        mark_wr(engine, wr);
+        if (rwr != NULL) mark_any(remote, rwr->sge, rwr->num_sge);
+        mark_later(engine, qp);
+        return fail_both(engine, qp, wr, WC_REM_OP_ERR, peer);
+      }
       bytes = gather(local, wr->sge, wr->num_sge, &n);
       if (wr->opcode == WQE_SEND || wr->opcode == WQE_SEND_IMM) {
         scatter(remote, rwr->sge, rwr->num_sge, bytes, n);
@@ -476,6 +598,13 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
           (length > 0 && !key_allows(remote, wr->rkey, peer->pd, wr->raddr, (uint64_t)length,
                                      ACC_REMOTE_READ))) {
         return fail_both(engine, qp, wr, WC_REM_ACCESS_ERR, peer);
+      }
+      /* A read error on the responder ends the Read with a remote-operational
+       * NAK after the responses already sent */
+      if (range_faults(remote, wr->rkey, wr->raddr, (uint64_t)length, 0)) {
+        mark_any(local, wr->sge, wr->num_sge);
+        mark_later(engine, qp);
+        return fail_both(engine, qp, wr, WC_REM_OP_ERR, peer);
       }
       bytes = (int *)malloc(sizeof(int) * (size_t)(length + 1));
       gather_remote(remote, wr->rkey, wr->raddr, length, bytes);
@@ -619,6 +748,7 @@ void nr_ref_create_qp(int engine, int qpn, int pd, int scq, int rcq, int sig_all
   qp->sig_all = sig_all;
   qp->state = QPS_RESET;
   qp->dest_qpn = -1;
+  qp->fail_index = -1;
   engines[engine]->qps[qp->qpn] = qp;
 }
 
@@ -697,8 +827,6 @@ void nr_ref_sge(int engine, long long addr, int length, int key) {
   pending_sge_count++;
 }
 
-static void mark_wr(int engine, const wr_t *wr);
-
 static wr_t *append(wr_t **queue, int *count, int *size) {
   if (*count == *size) {
     *size = *size ? *size * 2 : 64;
@@ -743,6 +871,47 @@ void nr_ref_post_recv(int engine, int qpn, int wqe_index, long long wr_id) {
 }
 
 void nr_ref_link_dead(int dead) { link_dead = dead; }
+
+void nr_ref_qp_queues(int engine, int qpn, long long sq_base, int sq_log_stride,
+                      int sq_log_depth) {
+  qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
+  if (qp == NULL) return;
+  qp->sq_base = (uint64_t)sq_base;
+  qp->sq_log_stride = sq_log_stride;
+  qp->sq_log_depth = sq_log_depth;
+}
+
+void nr_ref_mr_table(int engine, int key, long long table_pa, long long bytes) {
+  mr_t *mr = find_mr(engines[engine], (uint32_t)key);
+  if (mr == NULL) return;
+  mr->table_pa = (uint64_t)table_pa;
+  mr->table_bytes = (uint64_t)bytes;
+}
+
+void nr_ref_host_fault(int engine, long long addr, long long length, int reads, int writes) {
+  engine_t *e = engines[engine];
+  fault_t *f;
+  if (e->fault_count == MAX_FAULTS || length <= 0) return;
+  f = &e->faults[e->fault_count++];
+  f->first = (uint64_t)addr;
+  f->last = (uint64_t)addr + (uint64_t)length - 1;
+  f->reads = reads;
+  f->writes = writes;
+}
+
+void nr_ref_clear_faults(int engine) { engines[engine]->fault_count = 0; }
+
+void nr_ref_expect_event(int engine, int qpn) { engines[engine]->event_qpn[qpn & (NUM_QPS - 1)]++; }
+
+void nr_ref_cq_drop(int engine, int cqn) { engines[engine]->cq_drop[cqn % NUM_CQS] = 1; }
+
+void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error) {
+  qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
+  if (qp == NULL) return;
+  qp->fail_index = wqe_index & 0xffff;
+  qp->fail_status = status;
+  qp->fail_peer = peer_error;
+}
 
 /* From now on the QP's WRs may each succeed, in order, until one fails with
  * RETRY_EXC_ERR, which the rest follow with flush errors. Only QPs that
@@ -908,7 +1077,9 @@ int nr_ref_check_cqe(int engine, int cqn, long long wr_id, int byte_len, int imm
     cqe_t *x = &e->cqes[i];
     if (x->seen || x->cqn != cqn || x->qpn != qpn) continue;
     if (status == WC_SUCCESS && x->receive != receive) continue;
-    if (status != WC_SUCCESS && x->wr_id != (uint64_t)wr_id) continue;
+    if (status != WC_SUCCESS && x->wr_id != (uint64_t)wr_id &&
+        !(x->wr_id_any && x->wqe_index == wqe_index))
+      continue;
     c = x;
     break;
   }
@@ -925,8 +1096,8 @@ int nr_ref_check_cqe(int engine, int cqn, long long wr_id, int byte_len, int imm
   }
   c->seen = 1;
 
-  ok = c->wr_id == seen.wr_id && c->status == seen.status && c->qpn == seen.qpn &&
-       c->wqe_index == seen.wqe_index;
+  ok = (c->wr_id == seen.wr_id || c->wr_id_any) && c->status == seen.status &&
+       c->qpn == seen.qpn && c->wqe_index == seen.wqe_index;
   if (c->status == WC_SUCCESS) {
     ok = ok && c->opcode == seen.opcode;
     if (c->receive) {

@@ -53,6 +53,14 @@ void nr_ref_post_send(int engine, int qpn, int wqe_index, int opcode, int flags,
                       long long compare);
 void nr_ref_post_recv(int engine, int qpn, int wqe_index, long long wr_id);
 void nr_ref_link_dead(int dead);
+void nr_ref_qp_queues(int engine, int qpn, long long sq_base, int sq_log_stride,
+                      int sq_log_depth);
+void nr_ref_mr_table(int engine, int key, long long table_pa, long long bytes);
+void nr_ref_host_fault(int engine, long long addr, long long length, int reads, int writes);
+void nr_ref_clear_faults(int engine);
+void nr_ref_expect_event(int engine, int qpn);
+void nr_ref_cq_drop(int engine, int cqn);
+void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error);
 void nr_ref_qp_abort(int engine, int qpn);
 void nr_ref_run(void);
 

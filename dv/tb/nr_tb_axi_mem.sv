@@ -55,6 +55,8 @@ module nr_tb_axi_mem #(
   localparam logic [5:0] AtopLoadAdd = 6'b100000;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Settings and statistics
@@ -123,6 +125,67 @@ module nr_tb_axi_mem #(
     ar_stall_per_mille = per_mille;
     b_gap_per_mille    = per_mille;
     r_gap_per_mille    = per_mille;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error responses
+  // ---------------------------------------------------------------------------
+
+  // A fault answers every read beat or write beat that touches bytes of
+  // [first, last] with SLVERR or DECERR, up to a number of times (0 for no
+  // limit). A write beat that meets a fault leaves memory as it was, and its
+  // burst gets the error response.
+  class fault_range;
+    longint unsigned first;
+    longint unsigned last;
+    bit              reads;
+    bit              writes;
+    logic      [1:0] resp;
+    int unsigned     limit;
+    int unsigned     hits;
+  endclass
+
+  fault_range      faults          [$];
+  longint unsigned read_error_count;
+  longint unsigned write_error_count;
+
+  function automatic int add_fault(longint unsigned addr, longint unsigned length, bit reads,
+                                   bit writes, bit decerr = 1'b0, int unsigned limit = 0);
+    fault_range fault;
+    fault        = new;
+    fault.first  = addr;
+    fault.last   = addr + length - 1;
+    fault.reads  = reads;
+    fault.writes = writes;
+    fault.resp   = decerr ? RespDecerr : RespSlverr;
+    fault.limit  = limit;
+    fault.hits   = 0;
+    faults.push_back(fault);
+    return faults.size() - 1;
+  endfunction
+
+  function automatic int unsigned fault_hits(int index);
+    if (index < 0 || index >= faults.size()) return 0;
+    return faults[index].hits;
+  endfunction
+
+  function automatic void clear_faults();
+    faults.delete();
+  endfunction
+
+  // Response for an access to [first, last], counting the hit
+  function automatic logic [1:0] fault_resp(longint unsigned first, longint unsigned last,
+                                            bit write);
+    foreach (faults[i]) begin
+      if (write ? !faults[i].writes : !faults[i].reads) continue;
+      if (faults[i].limit != 0 && faults[i].hits >= faults[i].limit) continue;
+      if (first > faults[i].last || last < faults[i].first) continue;
+      faults[i].hits++;
+      if (write) write_error_count++;
+      else read_error_count++;
+      return faults[i].resp;
+    end
+    return RespOkay;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -214,6 +277,7 @@ module nr_tb_axi_mem #(
   class read_response;
     logic            [  5:0] id;
     logic            [511:0] beats[$];
+    logic            [  1:0] resps[$];
     longint unsigned         due;
   endclass
 
@@ -222,6 +286,7 @@ module nr_tb_axi_mem #(
   // mask of the bytes it wrote, for reads that pass it.
   class write_record;
     logic            [  5:0] id;
+    logic            [  1:0] resp;
     longint unsigned         due;
     longint unsigned         first_line;
     longint unsigned         last_line;
@@ -281,6 +346,16 @@ module nr_tb_axi_mem #(
     logic [511:0] bits;
     for (int lane = 0; lane < Lanes; lane++) bits[lane*8+:8] = {8{mask[lane]}};
     return bits;
+  endfunction
+
+  function automatic int lowest_lane(logic [63:0] mask);
+    for (int lane = 0; lane < Lanes; lane++) if (mask[lane]) return lane;
+    return 0;
+  endfunction
+
+  function automatic int highest_lane(logic [63:0] mask);
+    for (int lane = Lanes - 1; lane >= 0; lane--) if (mask[lane]) return lane;
+    return 0;
   endfunction
 
   function automatic logic [511:0] poison_fill();
@@ -344,6 +419,8 @@ module nr_tb_axi_mem #(
       bits = byte_bits(lane_range(first, last));
       data = (poison_fill() & ~bits) | (current & bits);
       response.beats.push_back(data);
+      response.resps.push_back(fault_resp(line * LineBytes + 64'(first),
+                                          line * LineBytes + 64'(last), 1'b0));
     end
     read_queue.push_back(response);
     read_count++;
@@ -398,6 +475,7 @@ module nr_tb_axi_mem #(
     record.due        = cycle + 64'(write_latency) - 1 + 64'(rng.below(write_jitter + 1));
     record.first_line = '1;
     record.last_line  = '0;
+    record.resp       = RespOkay;
     return record;
   endfunction
 
@@ -425,6 +503,7 @@ module nr_tb_axi_mem #(
     logic            [511:0] data;
     logic            [ 63:0] strb;
     logic            [ 63:0] allowed;
+    logic            [  1:0] resp;
     int                      first;
     int                      last;
 
@@ -447,7 +526,14 @@ module nr_tb_axi_mem #(
              request.addr
              ));
       end
-      record_write(record, beat_addr / LineBytes, data, strb);
+      // A beat that meets a fault is not applied
+      resp = strb == 0 ? RespOkay : fault_resp(
+          beat_addr - 64'(beat_addr % LineBytes) + 64'(lowest_lane(strb)),
+          beat_addr - 64'(beat_addr % LineBytes) + 64'(highest_lane(strb)),
+          1'b1
+      );
+      if (resp == RespOkay) record_write(record, beat_addr / LineBytes, data, strb);
+      else record.resp = resp;
       write_beat_count++;
     end
     write_queue.push_back(record);
@@ -504,7 +590,8 @@ module nr_tb_axi_mem #(
 
     record           = new_record(request.id);
     data[lane*8+:64] = result;
-    record_write(record, request.addr / LineBytes, data, 64'hff << lane);
+    record.resp      = fault_resp(request.addr, request.addr + 7, 1'b1);
+    if (record.resp == RespOkay) record_write(record, request.addr / LineBytes, data, 64'hff << lane);
     write_queue.push_back(record);
 
     response         = new;
@@ -513,6 +600,7 @@ module nr_tb_axi_mem #(
     data             = poison_fill();
     data[lane*8+:64] = original;
     response.beats.push_back(data);
+    response.resps.push_back(fault_resp(request.addr, request.addr + 7, 1'b0));
     read_queue.push_back(response);
     atomic_count++;
   endfunction
@@ -644,7 +732,10 @@ module nr_tb_axi_mem #(
         end
         if (!rng.chance(b_gap_per_mille)) write_current = pick_write();
         s_axi_bvalid <= write_current != null;
-        if (write_current != null) s_axi_bid <= write_current.id;
+        if (write_current != null) begin
+          s_axi_bid   <= write_current.id;
+          s_axi_bresp <= write_current.resp;
+        end
       end
 
       // Read data
@@ -662,6 +753,7 @@ module nr_tb_axi_mem #(
           s_axi_rvalid <= 1'b1;
           s_axi_rid    <= read_current.id;
           s_axi_rdata  <= read_current.beats[read_beat];
+          s_axi_rresp  <= read_current.resps[read_beat];
           s_axi_rlast  <= read_beat == read_current.beats.size() - 1;
         end else begin
           s_axi_rvalid <= 1'b0;

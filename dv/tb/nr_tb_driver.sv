@@ -110,6 +110,42 @@ package nr_tb_drv_pkg;
     longint wr_id
   );
   import "DPI-C" function void nr_ref_link_dead(int dead);
+  import "DPI-C" function void nr_ref_qp_queues(
+    int engine,
+    int qpn,
+    longint sq_base,
+    int sq_log_stride,
+    int sq_log_depth
+  );
+  import "DPI-C" function void nr_ref_mr_table(
+    int engine,
+    int key,
+    longint table_pa,
+    longint bytes
+  );
+  import "DPI-C" function void nr_ref_host_fault(
+    int engine,
+    longint addr,
+    longint length,
+    int reads,
+    int writes
+  );
+  import "DPI-C" function void nr_ref_clear_faults(int engine);
+  import "DPI-C" function void nr_ref_expect_event(
+    int engine,
+    int qpn
+  );
+  import "DPI-C" function void nr_ref_cq_drop(
+    int engine,
+    int cqn
+  );
+  import "DPI-C" function void nr_ref_fail_wr(
+    int engine,
+    int qpn,
+    int wqe_index,
+    int status,
+    int peer_error
+  );
   import "DPI-C" function void nr_ref_qp_abort(
     int engine,
     int qpn
@@ -217,7 +253,22 @@ package nr_tb_drv_pkg;
   localparam int WqeFlagSignaled = 1;
 
   localparam int EventQpError = 1;
+  localparam int EventPathMigrated = 2;
+  localparam int EventSqDrained = 3;
+  localparam int EventCqError = 4;
   localparam int EventCmdDone = 5;
+  localparam int EventPathMigrationFailed = 6;
+
+  localparam int WcSuccess = 0;
+  localparam int WcLocLenErr = 1;
+  localparam int WcLocQpOpErr = 2;
+  localparam int WcLocProtErr = 4;
+  localparam int WcWrFlushErr = 5;
+  localparam int WcRemInvReqErr = 9;
+  localparam int WcRemAccessErr = 10;
+  localparam int WcRemOpErr = 11;
+  localparam int WcRetryExcErr = 12;
+  localparam int WcRnrRetryExcErr = 13;
 
   localparam longint unsigned PageBytes = 4096;
   localparam longint unsigned CtxBase = 64'h0000_0000_4000_0000;
@@ -241,6 +292,7 @@ package nr_tb_drv_pkg;
     int              pd;
     int              access;
     longint unsigned pages  [$];
+    longint unsigned table_base;
   endclass
 
   class nr_tb_sge;
@@ -356,6 +408,7 @@ package nr_tb_drv_pkg;
     nr_tb_cq                cqs[int];
     nr_tb_qp                qps[int];
     int                     qp_errors    [$];
+    logic            [31:0] events       [$];
     int unsigned            cmd_count;
     int unsigned            cqe_count;
     int unsigned            next_key;
@@ -432,6 +485,7 @@ package nr_tb_drv_pkg;
       for (int i = 0; i < int'(count); i++) begin
         read_reg(RegEvent, value);
         if (!value[31]) break;
+        if (int'(value[27:24]) != EventCmdDone) events.push_back(value);
         if (int'(value[27:24]) == EventQpError) qp_errors.push_back(int'(value[23:0]));
       end
     endtask
@@ -590,6 +644,7 @@ package nr_tb_drv_pkg;
         fill_page(buffer.pages[i]);
       end
       table_base = alloc(64'(8 * count), 64);
+      buffer.table_base = table_base;
       for (int i = 0; i < count; i++) engine.mem_write64(table_base + 64'(8 * i), buffer.pages[i]);
 
       words = {
@@ -607,6 +662,7 @@ package nr_tb_drv_pkg;
       nr_ref_reg_mr(index, int'(key), pd, access, 0, longint'(va), longint'(length));
       for (int i = 0; i < count; i++)
         nr_ref_mr_page(index, int'(key), i, longint'(buffer.pages[i]));
+      nr_ref_mr_table(index, int'(key), longint'(table_base), longint'(8 * count));
     endtask
 
     task destroy_cq(nr_tb_cq cq);
@@ -653,6 +709,7 @@ package nr_tb_drv_pkg;
       };
       cmd_ok(CmdCreateQp, words, $sformatf("CREATE_QP %h", qp.qpn));
       nr_ref_create_qp(index, qp.qpn, qp.pd, qp.scq, qp.rcq, int'(qp.sig_all));
+      nr_ref_qp_queues(index, qp.qpn, longint'(qp.sq_base), qp.sq_log_stride, qp.sq_log_depth);
       qps[qp.qpn] = qp;
     endtask
 

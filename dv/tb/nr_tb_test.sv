@@ -992,12 +992,19 @@ module nr_tb_test;
       fail($sformatf("NAK to resend took %0d cycles, target %0d", elapsed, limit));
   endtask
 
+  `include "nr_tb_tests_common.svh"
+  `include "nr_tb_tests_read.svh"
+  `include "nr_tb_tests_error.svh"
+  `include "nr_tb_tests_rnr.svh"
+  `include "nr_tb_tests_select.svh"
+
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
   initial begin
     string name;
+    bit found;
     name = plusarg_string("test", "reset_idle");
     #(ClockPeriodPs / 4);
     $display("[test] %s, seed %0d", name, seed());
@@ -1027,7 +1034,10 @@ module nr_tb_test;
       "perf_write_4k":              test_perf_write_4k();
       "perf_small_writes":          test_perf_small_writes();
       "perf_nak_restart":           test_perf_nak_restart();
-      default:                      fail($sformatf("unknown test %s", name));
+      default: begin
+        run_directed_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
     pass();
   end

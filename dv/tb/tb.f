@@ -1,5 +1,6 @@
 // top: nr_tb_top
 --timescale 1ps/1ps
++incdir+dv/tb
 dv/tb/nr_tb_pkg.sv
 dv/tb/nr_tb_axil_master.sv
 dv/tb/nr_tb_axi_mem.sv

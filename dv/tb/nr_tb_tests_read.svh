@@ -1,0 +1,211 @@
+// =============================================================================
+// nr_tb_tests_read.svh
+// RDMA Read lengths, depths, duplicates and buffer reservation
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // read_sweep
+  // ---------------------------------------------------------------------------
+
+  // Reads of every boundary length on pairs of random PMTU, IP version and
+  // start PSN, each gathered into 1 to 16 SGEs at unaligned addresses.
+  task automatic test_read_sweep();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int unsigned mtu;
+    int unsigned lengths[$];
+    int unsigned big;
+    start_wires();
+    env.create_cqs(3, 4);
+    for (int p = 0; p < 3; p++) begin
+      make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 16, env.rng.chance(300),
+                pick_psn());
+      mtu = qa.mtu_bytes();
+      lengths = {0, 1, 63, 64, mtu - 1, mtu, mtu + 1};
+      if (p == 0) lengths.push_back(70000);
+      if (p == 1) lengths.push_back(1 << 20);
+      lengths.shuffle();
+      foreach (lengths[i]) begin
+        message(qa, qb, WqeRead, lengths[i], int'(env.rng.range(1, 16)), env.rng.chance(500), 0,
+                1'b1, 1'b0);
+      end
+      message(qa, qb, WqeRead, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+      env.drivers[0].ring_sq(qa);
+    end
+    env.finish("read sweep, boundary lengths");
+
+    // One Read of at least 4 MB
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 16, 1'b0, pick_psn());
+    big = (4 << 20) + env.rng.below(4096);
+    message(qa, qb, WqeRead, big, int'(env.rng.range(1, 16)), 1'b1);
+    env.finish("read sweep, 4 MB");
+    if (wires.count(A_TO_B, qb.qpn, OpReadRequest) < 1) fail("no Read request on the wire");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // read_depths
+  // ---------------------------------------------------------------------------
+
+  // Read requests of a QP against the last responses that reached it: the
+  // k-th request (from 0) may leave only after k + 1 - depth Reads have had
+  // their last response delivered.
+  function automatic void check_read_depth(nr_tb_qp qa, nr_tb_qp qb, int depth);
+    longint unsigned arrivals[$];
+    int requests;
+    int done;
+    requests = 0;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction == B_TO_A && int'(wires.frames[i].dest_qpn) == qa.qpn &&
+          (wires.frames[i].opcode == OpReadLast || wires.frames[i].opcode == OpReadOnly)) begin
+        arrivals.push_back(wires.frames[i].cycle + 64'(link.latency));
+      end
+    end
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != A_TO_B || int'(wires.frames[i].dest_qpn) != qb.qpn ||
+          wires.frames[i].opcode != OpReadRequest)
+        continue;
+      done = 0;
+      foreach (arrivals[k]) if (arrivals[k] <= wires.frames[i].cycle) done++;
+      if (requests - done >= depth) begin
+        fail($sformatf(
+             "QP %h: Read request %0d (PSN %06x) left at cycle %0d with %0d Reads answered, depth %0d",
+             qa.qpn, requests, wires.frames[i].psn, wires.frames[i].cycle, done, depth));
+      end
+      requests++;
+    end
+    if (requests <= depth) begin
+      fail($sformatf("QP %h: only %0d Read requests for depth %0d, the limit was never reached",
+                     qa.qpn, requests, depth));
+    end
+    $display("[test] QP %h: %0d Read requests, never more than %0d outstanding", qa.qpn, requests,
+             depth);
+  endfunction
+
+  task automatic test_read_depths();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    int depths[$];
+    int reads;
+    int limit;
+    start_wires();
+    env.create_cqs(3, 4);
+
+    // Requester side: depths 1, 16 and one at random, each QP posting more
+    // Reads than its depth in one doorbell
+    depths = {1, 16, int'(env.rng.range(2, 15))};
+    foreach (depths[d]) begin
+      make_pair(a, b, int'(env.rng.range(1, 5)), env.rng.chance(500), 1, 1'b0, pick_psn(), 7, 7,
+                14, depths[d], 16);
+      qa.push_back(a);
+      qb.push_back(b);
+      reads = 2 * depths[d] + 3;
+      for (int i = 0; i < reads; i++) begin
+        message(a, b, WqeRead, env.rng.range(1, 3 * a.mtu_bytes()), 1, i == reads - 1 ||
+                env.rng.chance(200), 0, 1'b1, 1'b0);
+      end
+    end
+    foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
+    env.finish("read depths, requester");
+    foreach (qa[i]) check_read_depth(qa[i], qb[i], depths[i]);
+
+    // Responder side: the requester allows 16, the responder fewer. The
+    // requests are held on the link and delivered back to back, so the one
+    // past max_dest_rd_atomic finds every earlier Read outstanding.
+    limit = int'(env.rng.range(1, 15));
+    make_pair(a, b, int'(env.rng.range(1, 5)), env.rng.chance(500), 1, 1'b1, pick_psn(), 7, 7, 18,
+              16, limit);
+    link.delay_max = 12000;
+    link.delay_frame(A_TO_B, link.sent[A_TO_B] + 1);
+    for (int i = 0; i <= limit; i++) begin
+      message(a, b, WqeRead, 8 * a.mtu_bytes() + env.rng.below(a.mtu_bytes()), 1, 1'b1, 0, 1'b1,
+              1'b0);
+    end
+    message(a, b, WqeRead, 100, 1, 1'b1, 0, 1'b1, 1'b0);
+    nr_ref_fail_wr(0, a.qpn, limit, WcRemInvReqErr, 1);
+    env.drivers[0].ring_sq(a);
+    env.finish("read depths, responder");
+    link.delay_max = int'(plusarg_int("link_delay_max", 2000));
+    if (wires.count_aeth(B_TO_A, a.qpn, SyndromeNak, NakInvalidRequest) != 1) begin
+      fail($sformatf("responder sent %0d invalid-request NAKs for max_dest_rd_atomic %0d",
+                     wires.count_aeth(B_TO_A, a.qpn, SyndromeNak, NakInvalidRequest), limit));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // read_duplicates
+  // ---------------------------------------------------------------------------
+
+  // A duplicated Read request inside the head Read, one inside a queued Read,
+  // and a reissued Read after the responder finished it.
+  task automatic test_read_duplicates();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int unsigned mtu;
+    start_wires();
+    env.create_cqs(3, 4);
+
+    // Inside the head Read: its request arrives twice
+    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 4, 1'b1, pick_psn());
+    mtu = qa.mtu_bytes();
+    link.duplicate_frame(A_TO_B, link.sent[A_TO_B] + 1);
+    message(qa, qb, WqeRead, 20 * mtu + env.rng.below(mtu), int'(env.rng.range(1, 4)), 1'b1);
+    env.finish("duplicate inside the head Read");
+    if (wires.count(A_TO_B, qb.qpn, OpReadRequest) != 1)
+      fail("the head Read was requested more than once");
+
+    // Inside a queued Read: the second of three requests arrives twice
+    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 4, 1'b1, pick_psn());
+    mtu = qa.mtu_bytes();
+    link.duplicate_frame(A_TO_B, link.sent[A_TO_B] + 2);
+    for (int i = 0; i < 3; i++) begin
+      message(qa, qb, WqeRead, 6 * mtu + env.rng.below(mtu), int'(env.rng.range(1, 4)), 1'b1, 0,
+              1'b1, 1'b0);
+    end
+    env.drivers[0].ring_sq(qa);
+    env.finish("duplicate inside a queued Read");
+
+    // After the Read completed: the only response of the first Read is lost,
+    // so the second Read's responses reveal the gap and the requester asks
+    // for the first one again.
+    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 4, 1'b1, pick_psn());
+    mtu = qa.mtu_bytes();
+    link.drop_frame(B_TO_A, link.sent[B_TO_A] + 1);
+    message(qa, qb, WqeRead, env.rng.range(1, mtu), 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeRead, 3 * mtu, 2, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    env.finish("duplicate after the Read completed");
+    if (wires.count(A_TO_B, qb.qpn, OpReadRequest, int'(qa.sq_psn)) < 2)
+      fail("the first Read was not requested again after its response was lost");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dr24_read_reservation
+  // ---------------------------------------------------------------------------
+
+  // PMTU 4096, eight QPs each Read 64 KB from a VA 0x40 past a 4 KB boundary,
+  // all rung at once.
+  task automatic test_dr24_read_reservation();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    longint unsigned va;
+    start_wires();
+    env.create_cqs(3, 4);
+    for (int i = 0; i < 8; i++) begin
+      make_pair(a, b, 5, env.rng.chance(500), 1, 1'b0, pick_psn());
+      qa.push_back(a);
+      qb.push_back(b);
+      va = va_cursor[1] + 64'h40;
+      va_cursor[1] = (va + 64'd65536 + 64'h2000) & ~64'hfff;
+      buffer(1, 65536, AccRemoteRead, source, 7, 1'b0, va);
+      buffer(0, 65536, AccLocalWrite, target, 7);
+      message(a, b, WqeRead, 65536, 1, 1'b1, 0, 1'b1, 1'b0, target, source);
+    end
+    foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
+    env.finish("read reservation");
+  endtask

@@ -1,0 +1,166 @@
+// =============================================================================
+// nr_tb_tests_rnr.svh
+// RNR backoff, flush, retry counts and record use
+// =============================================================================
+
+  // Posts one receive of at least length bytes on qb and rings its RQ
+  task automatic post_receive(nr_tb_qp qb, int unsigned length, nr_tb_buffer given = null);
+    nr_tb_wr rwr;
+    nr_tb_buffer target;
+    target = given;
+    if (target == null) buffer(qb.engine, length, AccLocalWrite, target, qb.pd);
+    rwr = new;
+    wr_count++;
+    rwr.wr_id = {16'hcafe, 16'(qb.qpn), 32'(wr_count)};
+    rwr.add_sge(target.va, length, target.key);
+    env.drivers[qb.engine].post_recv(qb, rwr);
+    env.drivers[qb.engine].ring_rq(qb);
+  endtask
+
+  // Transmissions of the first packet of a message from engine A
+  function automatic int sends_of(nr_tb_qp qb, int unsigned psn);
+    return wires.count(A_TO_B, qb.qpn, -1, int'(psn & 32'hffffff));
+  endfunction
+
+  // A Send without a receive is followed by two WRs already on the wire
+  // when the RNR NAK arrives. Either the driver moves the QP to Error in the
+  // backoff, or a finite RNR count runs out. All three WRs complete in
+  // posting order, and with a finite count the Send was sent exactly
+  // rnr_retry + 1 times.
+  task automatic rnr_behind(bit to_error, int rnr_retry);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int unsigned mtu;
+    int unsigned send_length;
+    int unsigned later_psn;
+    start_wires();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 7,
+              rnr_retry, 14, 8, 16, 31);
+    mtu = qa.mtu_bytes();
+    send_length = 2 * mtu + env.rng.range(1, mtu);
+    later_psn = qa.sq_psn + 32'(packets_of(send_length, mtu));
+    message(qa, qb, WqeSend, send_length, 1, 1'b1, 0, 1'b0, 1'b0);
+    message(qa, qb, WqeWrite, 2 * mtu, 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeWrite, env.rng.range(1, mtu), 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, 1, 100000, "RNR NAK");
+    if (sends_of(qb, later_psn) == 0) begin
+      fail($sformatf("the WR behind the Send (PSN %06x) was not on the wire at the RNR NAK",
+                     later_psn & 32'hffffff));
+    end
+    if (to_error) env.drivers[0].to_error(qa);
+    env.finish("RNR with WRs behind");
+    if (!to_error && sends_of(qb, qa.sq_psn) != rnr_retry + 1) begin
+      fail($sformatf("Send sent %0d times with rnr_retry %0d", sends_of(qb, qa.sq_psn), rnr_retry));
+    end
+  endtask
+
+  task automatic test_rnr_flush_in_flight();
+    rnr_behind(1'b1, 7);
+  endtask
+
+  task automatic test_rnr_exhausted_in_flight();
+    rnr_behind(1'b0, int'(env.rng.range(1, 3)));
+  endtask
+
+  // Every RNR NAK arrives twice. With rnr_retry 1 the Send must still get
+  // its one retry, and with rnr_retry 7 it is sent once per RNR NAK plus once.
+  task automatic test_dr23_rnr_duplicate_nak();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int rounds;
+    start_wires();
+    env.create_cqs(3, 4);
+    link.dup_per_mille[B_TO_A] = 1000;
+    for (int phase = 0; phase < 2; phase++) begin
+      rounds = phase == 0 ? 1 : 3;
+      make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 7,
+                phase == 0 ? 1 : 7, 14, 8, 16, 31);
+      message(qa, qb, WqeSend, env.rng.range(1, 3 * qa.mtu_bytes()), 1, 1'b1, 0, 1'b0);
+      wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, rounds, 200000, "RNR NAK");
+      post_receive(qb, 3 * qa.mtu_bytes());
+      env.finish("duplicated RNR NAK");
+      if (sends_of(qb, qa.sq_psn) != rounds + 1) begin
+        fail($sformatf("Send sent %0d times after %0d duplicated RNR NAKs, rnr_retry %0d",
+                       sends_of(qb, qa.sq_psn), rounds, qa.rnr_retry));
+      end
+    end
+    link.dup_per_mille[B_TO_A] = 0;
+  endtask
+
+  // A Send whose PSNs wrap gets an RNR NAK and is sent again from its first
+  // PSN once the receive is posted.
+  task automatic test_rnr_psn_wrap();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int unsigned length;
+    start_wires();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, 1, env.rng.chance(500), 2, 1'b1, 32'hffffff - env.rng.below(2), 7, 7, 14, 8,
+              16, 31);
+    length = 4 * qa.mtu_bytes() + env.rng.range(1, 200);
+    message(qa, qb, WqeSend, length, 2, 1'b1, 0, 1'b0);
+    message(qa, qb, WqeWrite, 600, 1, 1'b1);
+    wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, 1, 100000, "RNR NAK");
+    post_receive(qb, length);
+    env.finish("RNR across PSN wrap");
+    if (sends_of(qb, qa.sq_psn) < 2) fail("the Send was not sent again from its first PSN");
+  endtask
+
+  // Many QPs loop on RNR NAKs with rnr_retry 7. A Write on another QP to a
+  // healthy peer must still complete within a bound, because a QP in RNR
+  // backoff holds no tracker record.
+  task automatic test_rnr_record_starvation();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    int qps;
+    int found;
+    int naks;
+    longint unsigned start;
+    longint unsigned bound;
+    start_wires();
+    qps = int'(plusarg_int("rnr_qps", 1024));
+    bound = plusarg_int("rnr_bound", 20000);
+    env.create_cqs(3, 4, 12);
+    buffer(0, 64, AccLocalWrite, source, 7);
+    buffer(1, 64, AccLocalWrite, target, 7);
+    for (int i = 0; i < qps; i++) begin
+      make_pair(a, b, 1, 1'b0, 1, 1'b1, pick_psn());
+      qa.push_back(a);
+      qb.push_back(b);
+      message(a, b, WqeSend, 64, 1, 1'b1, 0, 1'b0, 1'b1, source);
+    end
+    start = engines[0].cycle();
+    do begin
+      engines[0].wait_cycles(500);
+      naks = 0;
+      foreach (wires.frames[i]) begin
+        if (wires.frames[i].direction == B_TO_A && wires.frames[i].opcode == OpAck &&
+            wires.frames[i].syndrome[6:5] == 2'b01)
+          naks++;
+      end
+    end while (naks < 2 * qps && engines[0].cycle() - start < 2_000_000);
+    $display("[test] %0d RNR NAKs for %0d QPs", naks, qps);
+    if (naks < 2 * qps) fail($sformatf("only %0d RNR NAKs for %0d QPs", naks, qps));
+
+    make_pair(a, b, 3, 1'b0, 1, 1'b1, pick_psn());
+    message(a, b, WqeWrite, 4096, 1, 1'b1);
+    nr_ref_run();
+    start = engines[0].cycle();
+    do begin
+      env.drivers[0].poll_cq(env.drivers[0].cqs[3], found);
+      engines[0].wait_cycles(32);
+    end while (found == 0 && engines[0].cycle() - start < bound);
+    $display("[test] Write beside %0d QPs in RNR backoff completed after %0d cycles", qps,
+             engines[0].cycle() - start);
+    if (found == 0) fail($sformatf("Write not completed in %0d cycles", bound));
+
+    // Every Send gets its receive, so all complete
+    foreach (qb[i]) post_receive(qb[i], 64, target);
+    env.finish("RNR record starvation");
+  endtask

@@ -1,0 +1,30 @@
+// =============================================================================
+// nr_tb_tests_select.svh
+// Selection of the directed tests by name
+// =============================================================================
+
+  task automatic run_directed_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "read_sweep":                 test_read_sweep();
+      "read_depths":                test_read_depths();
+      "read_duplicates":            test_read_duplicates();
+      "dr24_read_reservation":      test_dr24_read_reservation();
+      "ctx_fetch_error":            test_ctx_fetch_error();
+      "ctx_writeback_error":        test_ctx_writeback_error();
+      "wqe_read_error":             test_wqe_read_error();
+      "gather_read_error":          test_gather_read_error();
+      "page_table_error":           test_page_table_error();
+      "lkey_error":                 test_lkey_error();
+      "rsp_write_error":            test_rsp_write_error();
+      "dr25_write_error_after_ack": test_dr25_write_error_after_ack();
+      "read_response_error":        test_read_response_error();
+      "cqe_write_error":            test_cqe_write_error();
+      "rnr_flush_in_flight":        test_rnr_flush_in_flight();
+      "rnr_exhausted_in_flight":    test_rnr_exhausted_in_flight();
+      "dr23_rnr_duplicate_nak":     test_dr23_rnr_duplicate_nak();
+      "rnr_psn_wrap":               test_rnr_psn_wrap();
+      "rnr_record_starvation":      test_rnr_record_starvation();
+      default:                      found = 1'b0;
+    endcase
+  endtask
