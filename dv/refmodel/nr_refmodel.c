@@ -180,6 +180,7 @@ typedef struct {
   fault_t  faults[MAX_FAULTS];
   int      fault_count;
   int      cq_drop[NUM_CQS];
+  int      cq_room[NUM_CQS];
 } engine_t;
 
 static engine_t *engines[ENGINES];
@@ -377,6 +378,9 @@ static void expect_cqe(int engine, int cqn, const wr_t *wr, int qpn, int opcode,
   int wr_id_any = next_wr_id_any;
   next_wr_id_any = 0;
   if (e->cq_drop[cqn % NUM_CQS]) return;
+  if (e->cq_room[cqn % NUM_CQS] > 0 && --e->cq_room[cqn % NUM_CQS] == 0) {
+    e->cq_drop[cqn % NUM_CQS] = 1;
+  }
   if (e->cqe_count == e->cqe_size) {
     e->cqe_size = e->cqe_size ? e->cqe_size * 2 : 256;
     e->cqes = (cqe_t *)realloc(e->cqes, sizeof(cqe_t) * (size_t)e->cqe_size);
@@ -904,6 +908,12 @@ void nr_ref_clear_faults(int engine) { engines[engine]->fault_count = 0; }
 void nr_ref_expect_event(int engine, int qpn) { engines[engine]->event_qpn[qpn & (NUM_QPS - 1)]++; }
 
 void nr_ref_cq_drop(int engine, int cqn) { engines[engine]->cq_drop[cqn % NUM_CQS] = 1; }
+
+/* A CQ that software does not poll holds this many CQEs, and later ones are
+ * dropped when it overruns */
+void nr_ref_cq_room(int engine, int cqn, int count) {
+  engines[engine]->cq_room[cqn % NUM_CQS] = count;
+}
 
 void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error) {
   qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];

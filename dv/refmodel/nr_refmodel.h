@@ -60,6 +60,7 @@ void nr_ref_host_fault(int engine, long long addr, long long length, int reads, 
 void nr_ref_clear_faults(int engine);
 void nr_ref_expect_event(int engine, int qpn);
 void nr_ref_cq_drop(int engine, int cqn);
+void nr_ref_cq_room(int engine, int cqn, int count);
 void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error);
 void nr_ref_qp_abort(int engine, int qpn);
 void nr_ref_run(void);

@@ -139,6 +139,11 @@ package nr_tb_drv_pkg;
     int engine,
     int cqn
   );
+  import "DPI-C" function void nr_ref_cq_room(
+    int engine,
+    int cqn,
+    int count
+  );
   import "DPI-C" function void nr_ref_fail_wr(
     int engine,
     int qpn,
@@ -362,6 +367,19 @@ package nr_tb_drv_pkg;
     int              max_rd;
     int              max_dest_rd;
     int              access;
+    int              pkey_index;
+    bit              foreign_dgid;
+    int              static_rate;
+    int              mig_state;
+
+    // Alternate path
+    bit              alt_valid;
+    bit              alt_ipv6;
+    int              alt_sl;
+    int              alt_flow_label;
+    int              alt_traffic_class;
+    int              alt_hop_limit;
+    int              alt_static_rate;
 
     function int unsigned mtu_bytes();
       return 128 << pmtu;
@@ -734,25 +752,40 @@ package nr_tb_drv_pkg;
     endtask
 
     // Bytes 0 to 35 of the path line toward the peer engine
-    function nr_tb_bytes_t path_bytes(nr_tb_qp qp);
+    function nr_tb_bytes_t path_bytes(nr_tb_qp qp, bit alternate = 1'b0);
       nr_tb_bytes_t path;
       logic [47:0] peer_mac;
       logic [15:0][7:0] peer_gid;
       path = {};
       for (int i = 0; i < 36; i++) path.push_back(8'h00);
       peer_mac = mac(1 - index);
+      if (alternate) begin
+        peer_gid = gid(1 - index, qp.alt_ipv6);
+        for (int i = 0; i < 6; i++) path[i] = peer_mac[8*(5-i)+:8];
+        for (int i = 0; i < 16; i++) path[8+i] = peer_gid[15-i];
+        path = put_bytes(path, 24, 64'(qp.alt_flow_label & 20'hfffff), 4);
+        path[28] = 8'(qp.alt_traffic_class);
+        path[29] = 8'(qp.alt_hop_limit);
+        path[30] = qp.alt_ipv6 ? 8'd1 : 8'd0;
+        path[31] = 8'(qp.alt_sl);
+        path[32] = 8'(qp.alt_static_rate);
+        path[33] = 8'(qp.timeout);
+        path = put_bytes(path, 34, 64'(qp.pkey_index), 2);
+        return path;
+      end
       peer_gid = gid(1 - index, qp.ipv6);
       for (int i = 0; i < 6; i++) path[i] = peer_mac[8*(5-i)+:8];
       if (qp.vlan) path = put_bytes(path, 6, 64'h8000 | 64'(qp.sl[2:0]) << 12 | 64'd100, 2);
       for (int i = 0; i < 16; i++) path[8+i] = peer_gid[15-i];
+      if (qp.foreign_dgid) path[23] = 8'h99;
       path = put_bytes(path, 24, 64'(qp.qpn & 20'hfffff), 4);
       path[28] = 8'h00;
       path[29] = 8'd64;
       path[30] = qp.ipv6 ? 8'd1 : 8'd0;
       path[31] = 8'(qp.sl);
-      path[32] = 8'd0;
+      path[32] = 8'(qp.static_rate);
       path[33] = 8'(qp.timeout);
-      path = put_bytes(path, 34, 0, 2);
+      path = put_bytes(path, 34, 64'(qp.pkey_index), 2);
       return path;
     endfunction
 
@@ -761,16 +794,20 @@ package nr_tb_drv_pkg;
       logic [31:0] scalars;
       logic [31:0] limits;
       nr_tb_bytes_t path;
+      nr_tb_bytes_t alternate;
       path = path_bytes(qp);
+      alternate = path_bytes(qp, 1'b1);
       scalars = {
         3'h0, 5'(qp.min_rnr_timer), 4'(qp.rnr_retry), 4'(qp.retry), 8'(qp.pmtu), 8'(state)
       };
-      limits = {8'h0, 8'(qp.access), 8'(qp.max_dest_rd), 8'(qp.max_rd)};
+      limits = {6'h0, 2'(qp.mig_state), 8'(qp.access), 8'(qp.max_dest_rd), 8'(qp.max_rd)};
       words = {
         32'(qp.qpn), 32'(mask), scalars, 32'(qp.dest_qpn), 32'(qp.sq_psn), 32'(qp.rq_psn), limits
       };
       for (int w = 0; w < 9; w++) words.push_back(32'(get_bytes(path, 4 * w, 4)));
-      for (int w = 0; w < 9; w++) words.push_back(32'h0);
+      for (int w = 0; w < 9; w++) begin
+        words.push_back(qp.alt_valid ? 32'(get_bytes(alternate, 4 * w, 4)) : 32'h0);
+      end
       cmd(CmdModifyQp, words, status);
       if (status == StatusOk) begin
         nr_ref_modify_qp(index, qp.qpn, mask, state, qp.dest_qpn, qp.retry, qp.rnr_retry, qp.access,

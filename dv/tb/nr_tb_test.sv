@@ -996,6 +996,8 @@ module nr_tb_test;
   `include "nr_tb_tests_read.svh"
   `include "nr_tb_tests_error.svh"
   `include "nr_tb_tests_rnr.svh"
+  `include "nr_tb_tests_feature.svh"
+  `include "nr_tb_tests_path.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

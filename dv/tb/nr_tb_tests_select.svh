@@ -25,6 +25,20 @@
       "dr23_rnr_duplicate_nak":     test_dr23_rnr_duplicate_nak();
       "rnr_psn_wrap":               test_rnr_psn_wrap();
       "rnr_record_starvation":      test_rnr_record_starvation();
+      "sqd_drain":                  test_sqd_drain();
+      "modify_checks":              test_modify_checks();
+      "cq_overrun":                 test_cq_overrun();
+      "cq_arm_msix":                test_cq_arm_msix();
+      "signaling_mixed":            test_signaling_mixed();
+      "key_checks":                 test_key_checks();
+      "recv_sges":                  test_recv_sges();
+      "recv_too_small":             test_recv_too_small();
+      "destroy_reuse":              test_destroy_reuse();
+      "evict_timer_read":           test_evict_timer_read();
+      "packet_filters":             test_packet_filters();
+      "path_migration":             test_path_migration();
+      "static_rate_pacing":         test_static_rate_pacing();
+      "drr_sl_shares":              test_drr_sl_shares();
       default:                      found = 1'b0;
     endcase
   endtask
