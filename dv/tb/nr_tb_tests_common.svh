@@ -43,6 +43,8 @@
     int unsigned      syndrome;
     int unsigned      vlan_priority;
     bit               vlan;
+    int               bth;
+    nr_tb_bytes_t     raw;
   endclass
 
   class wire_log extends nr_tb_frame_observer;
@@ -88,6 +90,8 @@
       record.dest_qpn = {frame[bth+5], frame[bth+6], frame[bth+7]};
       record.psn = {frame[bth+9], frame[bth+10], frame[bth+11]};
       record.syndrome = frame.size() > bth + 12 ? frame[bth+12] : 0;
+      record.bth = bth;
+      if (record.opcode == OpAck) record.raw = frame;
       frames.push_back(record);
     endfunction
 
@@ -139,6 +143,61 @@
       engines[0].wait_cycles(16);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Forged responses
+  // ---------------------------------------------------------------------------
+
+  // ICRC as the interface specification defines it: CRC-32 over eight bytes
+  // of ones, the IP header with its variant fields set to ones, the UDP
+  // header with its checksum set to ones, and the BTH with byte 4 set to
+  // ones, followed by the rest of the packet before the ICRC.
+  function automatic logic [31:0] icrc_of(nr_tb_bytes_t frame, int ip, bit ipv6, int bth,
+                                          int finish);
+    logic [31:0] crc;
+    byte unsigned value;
+    int udp;
+    crc = 32'hffff_ffff;
+    udp = bth - 8;
+    for (int i = -8; i < finish - 4; i++) begin
+      if (i < 0) value = 8'hff;
+      else if (i < ip) continue;
+      else begin
+        value = frame[i];
+        if (!ipv6 && (i == ip + 1 || i == ip + 8 || i == ip + 10 || i == ip + 11)) value = 8'hff;
+        if (ipv6 && i == ip) value = value | 8'h0f;
+        if (ipv6 && (i == ip + 1 || i == ip + 2 || i == ip + 3 || i == ip + 7)) value = 8'hff;
+        if (i == udp + 6 || i == udp + 7) value = 8'hff;
+        if (i == bth + 4) value = 8'hff;
+      end
+      crc ^= 32'(value);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hedb8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  // Copies a response frame with a new AETH syndrome and a fresh ICRC. The
+  // ICRC of the original must come out of the same computation, or the
+  // forged frame would prove nothing.
+  function automatic nr_tb_bytes_t forge_syndrome(wire_frame original, byte unsigned syndrome);
+    nr_tb_bytes_t frame;
+    logic [31:0] crc;
+    int ip;
+    int size;
+    frame = original.raw;
+    ip = original.vlan ? 18 : 14;
+    size = original.ipv6 ? ip + 40 + int'({frame[ip+4], frame[ip+5]}) :
+        ip + int'({frame[ip+2], frame[ip+3]});
+    crc = icrc_of(frame, ip, original.ipv6, original.bth, size);
+    if ({frame[size-1], frame[size-2], frame[size-3], frame[size-4]} != crc) begin
+      fail($sformatf("ICRC of a captured frame is %02x%02x%02x%02x, computed %08x",
+                     frame[size-4], frame[size-3], frame[size-2], frame[size-1], crc));
+    end
+    frame[original.bth+12] = syndrome;
+    crc = icrc_of(frame, ip, original.ipv6, original.bth, size);
+    for (int i = 0; i < 4; i++) frame[size-4+i] = crc[8*i+:8];
+    return frame;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Host error responses

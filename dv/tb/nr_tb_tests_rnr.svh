@@ -89,6 +89,49 @@
     link.dup_per_mille[B_TO_A] = 0;
   endtask
 
+  // After the RNR NAK for a Send, forged sequence-error NAKs at the same PSN
+  // (as if for the Write behind it) reach the requester during the backoff.
+  // They must be dropped uncounted: with retry count 1 and rnr_retry 1 the
+  // Send still completes after one resend, and with rnr_retry 7 after one
+  // resend per RNR NAK.
+  task automatic test_dr23_rnr_sequence_nak();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    wire_frame rnr;
+    nr_tb_bytes_t forged;
+    int rounds;
+    start_wires();
+    env.create_cqs(3, 4);
+    for (int phase = 0; phase < 2; phase++) begin
+      rounds = phase == 0 ? 1 : 2;
+      make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 1,
+                phase == 0 ? 1 : 7, 14, 8, 16, 31);
+      message(qa, qb, WqeSend, env.rng.range(1, qa.mtu_bytes()), 1, 1'b1, 0, 1'b0, 1'b0);
+      message(qa, qb, WqeWrite, env.rng.range(1, qa.mtu_bytes()), 1, 1'b1, 0, 1'b1, 1'b0);
+      env.drivers[0].ring_sq(qa);
+      for (int r = 1; r <= rounds; r++) begin
+        wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, r, 200000, "RNR NAK");
+        rnr = null;
+        foreach (wires.frames[i]) begin
+          if (wires.frames[i].direction == B_TO_A && wires.frames[i].dest_qpn == qa.qpn &&
+              wires.frames[i].opcode == OpAck && wires.frames[i].syndrome[6:5] == 2'b01)
+            rnr = wires.frames[i];
+        end
+        forged = forge_syndrome(rnr, 8'h60);
+        for (int k = 0; k < 2; k++) begin
+          link.inject(B_TO_A, forged, 1'b0, engines[0].cycle());
+          engines[0].wait_cycles(200);
+        end
+      end
+      post_receive(qb, qa.mtu_bytes());
+      env.finish("sequence-error NAK in RNR backoff");
+      if (sends_of(qb, qa.sq_psn) != rounds + 1) begin
+        fail($sformatf("Send sent %0d times after %0d RNR NAKs, each followed by two sequence-error NAKs",
+                       sends_of(qb, qa.sq_psn), rounds));
+      end
+    end
+  endtask
+
   // A Send whose PSNs wrap gets an RNR NAK and is sent again from its first
   // PSN once the receive is posted.
   task automatic test_rnr_psn_wrap();
