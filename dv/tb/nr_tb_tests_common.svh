@@ -48,7 +48,9 @@
   endclass
 
   class wire_log extends nr_tb_frame_observer;
-    wire_frame frames[$];
+    wire_frame   frames   [$];
+    bit          keep = 1'b1;
+    int unsigned rnr_naks;
 
     virtual function void observe(nr_tb_direction_e direction, longint unsigned cycle,
                                   int unsigned number, nr_tb_bytes_t frame);
@@ -92,7 +94,9 @@
       record.syndrome = frame.size() > bth + 12 ? frame[bth+12] : 0;
       record.bth = bth;
       if (record.opcode == OpAck) record.raw = frame;
-      frames.push_back(record);
+      if (direction == B_TO_A && record.opcode == OpAck && record.syndrome[6:5] == 2'b01)
+        rnr_naks++;
+      if (keep) frames.push_back(record);
     endfunction
 
     // Frames of one direction toward one QP

@@ -40,6 +40,11 @@
     mtu = qa.mtu_bytes();
     send_length = 2 * mtu + env.rng.range(1, mtu);
     later_psn = qa.sq_psn + 32'(packets_of(send_length, mtu));
+
+    // The Send's first packet is held on the link until the WRs behind it
+    // have left, so they are on the wire when the RNR NAK comes back.
+    link.delay_max = 4000;
+    link.delay_frame(A_TO_B, link.sent[A_TO_B] + 1);
     message(qa, qb, WqeSend, send_length, 1, 1'b1, 0, 1'b0, 1'b0);
     message(qa, qb, WqeWrite, 2 * mtu, 1, 1'b1, 0, 1'b1, 1'b0);
     message(qa, qb, WqeWrite, env.rng.range(1, mtu), 1, 1'b1, 0, 1'b1, 1'b0);
@@ -51,6 +56,7 @@
     end
     if (to_error) env.drivers[0].to_error(qa);
     env.finish("RNR with WRs behind");
+    link.delay_max = int'(plusarg_int("link_delay_max", 2000));
     if (!to_error && sends_of(qb, qa.sq_psn) != rnr_retry + 1) begin
       fail($sformatf("Send sent %0d times with rnr_retry %0d", sends_of(qb, qa.sq_psn), rnr_retry));
     end
@@ -106,6 +112,8 @@
       rounds = phase == 0 ? 1 : 2;
       make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 1,
                 phase == 0 ? 1 : 7, 14, 8, 16, 31);
+      link.delay_max = 4000;
+      link.delay_frame(A_TO_B, link.sent[A_TO_B] + 1);
       message(qa, qb, WqeSend, env.rng.range(1, qa.mtu_bytes()), 1, 1'b1, 0, 1'b0, 1'b0);
       message(qa, qb, WqeWrite, env.rng.range(1, qa.mtu_bytes()), 1, 1'b1, 0, 1'b1, 1'b0);
       env.drivers[0].ring_sq(qa);
@@ -125,6 +133,7 @@
       end
       post_receive(qb, qa.mtu_bytes());
       env.finish("sequence-error NAK in RNR backoff");
+      link.delay_max = int'(plusarg_int("link_delay_max", 2000));
       if (sends_of(qb, qa.sq_psn) != rounds + 1) begin
         fail($sformatf("Send sent %0d times after %0d RNR NAKs, each followed by two sequence-error NAKs",
                        sends_of(qb, qa.sq_psn), rounds));
@@ -163,17 +172,17 @@
     nr_tb_buffer target;
     int qps;
     int found;
-    int naks;
     longint unsigned start;
     longint unsigned bound;
     start_wires();
+    wires.keep = 1'b0;
     qps = int'(plusarg_int("rnr_qps", 1024));
     bound = plusarg_int("rnr_bound", 20000);
     env.create_cqs(3, 4, 12);
     buffer(0, 64, AccLocalWrite, source, 7);
     buffer(1, 64, AccLocalWrite, target, 7);
     for (int i = 0; i < qps; i++) begin
-      make_pair(a, b, 1, 1'b0, 1, 1'b1, pick_psn());
+      make_pair(a, b, 1, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16, 31);
       qa.push_back(a);
       qb.push_back(b);
       message(a, b, WqeSend, 64, 1, 1'b1, 0, 1'b0, 1'b1, source);
@@ -181,15 +190,10 @@
     start = engines[0].cycle();
     do begin
       engines[0].wait_cycles(500);
-      naks = 0;
-      foreach (wires.frames[i]) begin
-        if (wires.frames[i].direction == B_TO_A && wires.frames[i].opcode == OpAck &&
-            wires.frames[i].syndrome[6:5] == 2'b01)
-          naks++;
-      end
-    end while (naks < 2 * qps && engines[0].cycle() - start < 2_000_000);
-    $display("[test] %0d RNR NAKs for %0d QPs", naks, qps);
-    if (naks < 2 * qps) fail($sformatf("only %0d RNR NAKs for %0d QPs", naks, qps));
+    end while (wires.rnr_naks < 2 * qps && engines[0].cycle() - start < 2_000_000);
+    $display("[test] %0d RNR NAKs for %0d QPs", wires.rnr_naks, qps);
+    if (wires.rnr_naks < 2 * qps) fail($sformatf("only %0d RNR NAKs for %0d QPs", wires.rnr_naks,
+                                                 qps));
 
     make_pair(a, b, 3, 1'b0, 1, 1'b1, pick_psn());
     message(a, b, WqeWrite, 4096, 1, 1'b1);
