@@ -112,6 +112,29 @@ from the interface specification:
   remaining send and receive WR with ``WR_FLUSH_ERR`` and raises one QP error
   event.
 
+A test can place host error responses (``SLVERR`` or ``DECERR``) on an
+address range of either host memory model. Reads and writes that touch the
+range get the error response, and a write beat there leaves memory as it
+was. The model is given the same range and predicts the outcome of section
+10 of the interface specification and section 4.2 of the architecture:
+
+- A WQE that cannot be read completes with ``LOC_QP_OP_ERR``. Its wr_id is
+  not compared, because the engine never read it.
+- A gather read error, or a read error on the page table of a local key,
+  completes the WR with ``LOC_PROT_ERR``.
+- A write error on the responder's placement, or a read error on the source
+  of an inbound Read, completes the WR with ``REM_OP_ERR`` and moves both QPs
+  to Error.
+- In each case the QP moves to Error, and the memory that later WRs of the
+  QP may have reached is excluded from the comparison.
+
+Where the outcome depends on timing that the model does not see, the test
+declares the status of one WR from the error table of the interface
+specification (a Read past max_dest_rd_atomic, a peer that drops every
+packet, a second run-out after path migration), and the model completes the
+WRs before it as usual and flushes those behind it. A test can also declare
+that a CQ holds only so many CQEs (overrun) or none (CQE write error).
+
 A QP can be declared aborted for the reset tests. Its WRs may then complete
 with success in order until one fails with ``RETRY_EXC_ERR``, after which
 the rest must flush, and the memory they target is excluded from the
@@ -176,6 +199,62 @@ Test                           What it checks
 ``perf_nak_restart``           48 one-packet Writes at PMTU 4096 with packet 20 lost. At most
                                200 cycles plus one host read from the NAK reaching A to the
                                first cycle of the resent packet (DR-08)
+``read_sweep``                 Reads of 0, 1, 63, 64, PMTU - 1, PMTU, PMTU + 1, 70,000 bytes,
+                               1 MB and one of at least 4 MB, into 1 to 16 unaligned SGEs, on
+                               pairs of random PMTU, IP version and start PSN
+``read_depths``                max_rd_atomic 1, 16 and one between: no Read request leaves
+                               while depth Reads are unanswered. A Read past the responder's
+                               max_dest_rd_atomic gets the invalid-request NAK
+``read_duplicates``            A duplicated request inside the head Read, one inside a queued
+                               Read, and a Read requested again after it completed
+``dr24_read_reservation``      PMTU 4096, eight QPs each Read 64 KB from 0x40 past a 4 KB
+                               boundary (DR-24)
+``ctx_fetch_error``            Context image read error after eviction: the command fails, a
+                               QP error event, no flush (DR-26)
+``ctx_writeback_error``        Writeback error: the slot stays, and a move to Error flushes no
+                               completed WR (DR-26)
+``wqe_read_error``             ``LOC_QP_OP_ERR`` for an unreadable WQE, flush behind it
+``gather_read_error``          ``LOC_PROT_ERR`` for a gather read error
+``page_table_error``           ``LOC_PROT_ERR`` for a page-table read error on the local key
+``lkey_error``                 A Send with a wrong lkey variant: ``LOC_PROT_ERR`` with its own
+                               wr_id
+``rsp_write_error``            Placement write error: remote-operational NAK, ``REM_OP_ERR``
+``dr25_write_error_after_ack`` Six one-packet Writes, the first with a placement write error.
+                               No ACK covers any of them (DR-25)
+``read_response_error``        Read source error on the third page: responses, then the
+                               remote-operational NAK
+``cqe_write_error``            CQE write error: CQ error event for that CQ
+``rnr_flush_in_flight``        RNR NAK on a Send with two WRs on the wire behind it, MODIFY to
+                               Error in the backoff: all three flush in order (DR-22)
+``rnr_exhausted_in_flight``    The same with RNR retry 1 to 3 running out:
+                               ``RNR_RETRY_EXC_ERR``, flushes, exact number of sends
+``dr23_rnr_duplicate_nak``     Every RNR NAK duplicated, RNR retry 1 and 7: one send per RNR
+                               NAK plus one (DR-23)
+``dr23_rnr_sequence_nak``      Forged sequence-error NAKs at the NAKed PSN during the backoff,
+                               retry count 1: dropped uncounted (DR-23)
+``rnr_psn_wrap``               RNR NAK on a Send whose PSNs wrap
+``rnr_record_starvation``      1,024 QPs in endless RNR retry, then a Write on another QP must
+                               complete within 20,000 cycles (DR-20)
+``sqd_drain``                  SQD stops at a message end, ``SQ_DRAINED``, then RTS resumes
+``modify_checks``              Refused transitions, masks and ranges with their statuses,
+                               QUERY_QP of what was set
+``cq_overrun``                 20 CQEs into a 16-entry CQ: 16 written, CQ error event
+``cq_arm_msix``                One MSI-X request on the CQ's vector per arm
+``signaling_mixed``            Signal-all and per-WR signaling over every opcode
+``key_checks``                 2 MB and 1 GB pages, bounds, rights, PD of either side
+``recv_sges``                  Receives of 1 to 16 SGEs for Send, Send and Write with immediate
+``recv_too_small``             Invalid-request NAK, ``LOC_LEN_ERR`` on the receive
+``destroy_reuse``              ``DESTROY_QP`` with traffic returns ``BUSY``. The QPN is then
+                               destroyed, created again and used
+``evict_timer_read``           Both cache sets filled while a Read is outstanding
+``packet_filters``             IPv6 header fields, then P_Key mismatch and unknown DGID dropped
+                               and counted, ``RETRY_EXC_ERR``
+``path_migration``             Retries run out with the path Armed: the alternate path carries
+                               the message, path migrated on both QPs, and a second run-out
+                               ends in Error after exactly the retry count
+``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
+``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
+                               0.85)
 =============================  =================================================================
 
 The measuring tests take their figures from the frame log of the link. Frame
@@ -204,15 +283,16 @@ as covergroups, so reaching them rests on the test inputs above.
 
 The following items are not covered by any test yet:
 
-- Path migration when retries run out, and the alternate path load.
-- SQD drain and the ``SQ_DRAINED`` event, and static-rate pacing.
-- ``dereg_during_walk`` (DR-16) and ``rnr_record_starvation`` (DR-20), whose
-  outcomes depend on timing that the model cannot predict yet.
-- A context eviction with a timer armed and read responses arriving, which
-  needs more QPs in one cache set than there are ways.
-- CQ overrun and the event FIFO overflow.
-- Host memory error responses (``SLVERR``), because the memory model does not
-  inject them.
+- ``dereg_during_walk`` (DR-16) and ``DEREG_MR`` with traffic in flight,
+  whose outcomes depend on timing that the model cannot predict yet.
+- Context cache churn of 4,096 active QPs over 2,048 slots, the pinned-set
+  case, and translation thrash over 1,024 QPs.
+- The event FIFO overflow.
+- A sequence-error NAK that the responder itself sends during an RNR
+  backoff: the specification's responder suppresses it, so
+  ``dr23_rnr_sequence_nak`` forges it.
+- SL and static rate of the alternate path after migration, which the wire
+  does not show.
 - The first cycle after reset on the AXI4 master's B and R channels, because
   no transaction is outstanding then. ``reset_first_cycle`` checks the
   register port and the receive stream only.
