@@ -98,6 +98,7 @@ typedef struct {
   int   max_dest_rd;
   int   aborted;
   int   abort_failed;
+  int   abort_status;
   uint64_t sq_base;
   int   sq_log_stride;
   int   sq_log_depth;
@@ -956,6 +957,15 @@ static void mark_wr(int engine, const wr_t *wr) {
   }
 }
 
+/* As nr_ref_qp_abort, but the WR that fails does so with the given status,
+ * and for a responder error the peer moves to Error as well */
+void nr_ref_qp_abort_status(int engine, int qpn, int status) {
+  qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
+  if (qp == NULL) return;
+  qp->abort_status = status;
+  nr_ref_qp_abort(engine, qpn);
+}
+
 void nr_ref_qp_abort(int engine, int qpn) {
   qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
   engine_t *remote = engines[1 - engine];
@@ -964,6 +974,7 @@ void nr_ref_qp_abort(int engine, int qpn) {
   if (qp == NULL || qp->aborted) return;
   peer = qp->dest_qpn >= 0 ? remote->qps[qp->dest_qpn & (NUM_QPS - 1)] : NULL;
   qp->aborted = 1;
+  if (qp->abort_status == 0) qp->abort_status = WC_RETRY_EXC_ERR;
   for (i = qp->sq_next; i < qp->sq_count; i++) mark_wr(engine, &qp->sq[i]);
   if (peer != NULL) {
     for (i = peer->rq_next; i < peer->rq_count; i++) {
@@ -989,17 +1000,23 @@ static int check_aborted(int engine, qp_t *qp, long long wr_id, int status) {
     return NR_REF_MISMATCH;
   }
   if ((qp->abort_failed && status != WC_WR_FLUSH_ERR) ||
-      (!qp->abort_failed && status != WC_SUCCESS && status != WC_RETRY_EXC_ERR)) {
+      (!qp->abort_failed && status != WC_SUCCESS && status != qp->abort_status)) {
     snprintf(message, sizeof(message),
              "engine %d: aborted QP 0x%06x wr_id 0x%llx has status %s, expected %s", engine,
              qp->qpn, (unsigned long long)wr_id, status_name(status),
-             qp->abort_failed ? "WR_FLUSH_ERR" : "SUCCESS or RETRY_EXC_ERR");
+             qp->abort_failed ? "WR_FLUSH_ERR" : "SUCCESS or its abort status");
     return NR_REF_MISMATCH;
   }
   qp->sq_next++;
-  if (status == WC_RETRY_EXC_ERR) {
+  if (status == qp->abort_status) {
+    qp_t *peer = qp->dest_qpn >= 0 ? engines[1 - engine]->qps[qp->dest_qpn & (NUM_QPS - 1)]
+                                   : NULL;
     qp->abort_failed = 1;
     move_to_error(engine, qp);
+    if (qp->abort_status != WC_RETRY_EXC_ERR && peer != NULL) {
+      move_to_error(1 - engine, peer);
+      flush(1 - engine, peer);
+    }
     while (qp->rq_next < qp->rq_count) {
       complete_recv(engine, qp, &qp->rq[qp->rq_next], WC_WR_FLUSH_ERR, WC_OP_RECV, 0, 0, 0, 0);
       qp->rq_next++;

@@ -155,6 +155,11 @@ package nr_tb_drv_pkg;
     int engine,
     int qpn
   );
+  import "DPI-C" function void nr_ref_qp_abort_status(
+    int engine,
+    int qpn,
+    int status
+  );
   import "DPI-C" function void nr_ref_run();
   import "DPI-C" function int nr_ref_check_cqe(
     int engine,

@@ -259,9 +259,9 @@
                            input int unsigned psn, input int retry = 7, input int rnr_retry = 7,
                            input int timeout = 14, input int max_rd = 8,
                            input int max_dest_rd = 16, input int min_rnr_timer = 1,
-                           input int scq = 3);
-    qa = env.new_qp(0, int'(next_qpn), max_sge);
-    qb = env.new_qp(1, int'(next_qpn + 16'h1000), max_sge);
+                           input int scq = 3, input int qpn_a = -1, input int qpn_b = -1);
+    qa = env.new_qp(0, qpn_a >= 0 ? qpn_a : int'(next_qpn), max_sge);
+    qb = env.new_qp(1, qpn_b >= 0 ? qpn_b : int'(next_qpn + 16'h1000), max_sge);
     next_qpn++;
     qa.scq = scq;
     qa.retry = retry;

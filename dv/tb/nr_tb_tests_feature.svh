@@ -560,3 +560,93 @@
     if (count_after - count_before < 3) fail($sformatf("destination IP drops counted %0d, expected at least 3",
                                            count_after - count_before));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // dr18_pinned_set
+  // ---------------------------------------------------------------------------
+
+  // Eight QPs of one cache set on engine A have Sends looping on RNR NAKs,
+  // so requester work would pin every way. Requester work may hold seven, so
+  // a ninth QP of the set still serves B's Writes through the eighth way.
+  // Once the receives are posted every Send completes.
+  task automatic test_dr18_pinned_set();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_buffer source;
+    int set;
+    int found;
+    longint unsigned start;
+    start_wires();
+    env.create_cqs(3, 4, 12);
+    set = int'(env.rng.range(16, 200));
+    buffer(0, 64, AccLocalWrite, source, 7);
+    for (int k = 0; k < 8; k++) begin
+      make_pair(a, b, 1, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16, 31, 3, (k + 64) << 8 | set,
+                16'h3000 + (k << 8) + set);
+      qa.push_back(a);
+      qb.push_back(b);
+      message(a, b, WqeSend, 64, 1, 1'b1, 0, 1'b0, 1'b1, source);
+    end
+    while (wires.rnr_naks < 14) begin
+      if (engines[0].cycle() > 2_000_000) fail("the Sends did not loop on RNR NAKs");
+      engines[0].wait_cycles(200);
+    end
+
+    // Inbound Writes to a ninth QP of the same set
+    make_pair(a, b, 3, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16, 1, 3, 72 << 8 | set,
+              16'h3800 + set);
+    for (int i = 0; i < 4; i++) message(b, a, WqeWrite, 3000, 1, 1'b1);
+    nr_ref_run();
+    start = engines[0].cycle();
+    found = 0;
+    while (env.drivers[1].cqs[3].seen < 4) begin
+      if (engines[0].cycle() - start > 100000) begin
+        fail($sformatf("%0d of 4 Writes to a QP of a set pinned by requester work completed",
+                       env.drivers[1].cqs[3].seen));
+      end
+      env.drivers[1].poll_cq(env.drivers[1].cqs[3], found);
+      engines[0].wait_cycles(64);
+    end
+    foreach (qb[i]) post_receive(qb[i], 64);
+    env.finish("pinned set");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dereg_in_flight
+  // ---------------------------------------------------------------------------
+
+  // B deregisters the key of A's Write target while the Writes are in
+  // flight. Every Write before the deregistration completes, the first one
+  // after it ends in REM_ACCESS_ERR, the rest flush, and no byte lands in
+  // the region after DEREG_MR has completed.
+  task automatic test_dereg_in_flight();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    nr_tb_bytes_t image;
+    nr_tb_bytes_t later;
+    start_wires();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, int'(env.rng.range(2, 5)), env.rng.chance(500), 1, 1'b1, pick_psn());
+    buffer(1, 32768, AccRemoteWrite, target, qb.pd, 1'b1);
+    for (int i = 0; i < 24; i++) begin
+      buffer(0, 32768, AccLocalWrite, source, qa.pd, 1'b1);
+      message(qa, qb, WqeWrite, 32768, 1, 1'b1, 0, 1'b1, 1'b0, source, target);
+    end
+    nr_ref_qp_abort_status(0, qa.qpn, WcRemAccessErr);
+    env.drivers[0].ring_sq(qa);
+    while (wires.count(A_TO_B, qb.qpn) < 40) begin
+      if (engines[0].cycle() > 400000) fail("the Writes did not start");
+      engines[0].wait_cycles(16);
+    end
+    env.drivers[1].dereg_buffer(target);
+    foreach (target.pages[i]) image = {image, engines[1].mem_read(target.pages[i], 4096)};
+    env.finish("DEREG_MR in flight");
+    foreach (target.pages[i]) later = {later, engines[1].mem_read(target.pages[i], 4096)};
+    if (later != image) fail("bytes were written into the region after DEREG_MR completed");
+    if (wires.count_aeth(B_TO_A, qa.qpn, SyndromeNak, NakRemoteAccess) == 0)
+      fail("no remote-access NAK, so DEREG_MR came after the last Write");
+  endtask

@@ -40,6 +40,8 @@
       "path_migration":             test_path_migration();
       "static_rate_pacing":         test_static_rate_pacing();
       "drr_sl_shares":              test_drr_sl_shares();
+      "dr18_pinned_set":            test_dr18_pinned_set();
+      "dereg_in_flight":            test_dereg_in_flight();
       default:                      found = 1'b0;
     endcase
   endtask
