@@ -255,6 +255,10 @@ Test                           What it checks
 ``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
 ``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
                                0.85)
+``dr18_pinned_set``            Eight QPs of one set loop on RNR NAKs, and a ninth QP of the set
+                               still serves inbound Writes (DR-18)
+``dereg_in_flight``            ``DEREG_MR`` of a Write target with Writes in flight: success up
+                               to one ``REM_ACCESS_ERR``, flushes, no write after the command
 =============================  =================================================================
 
 The measuring tests take their figures from the frame log of the link. Frame
@@ -283,10 +287,10 @@ as covergroups, so reaching them rests on the test inputs above.
 
 The following items are not covered by any test yet:
 
-- ``dereg_during_walk`` (DR-16) and ``DEREG_MR`` with traffic in flight,
-  whose outcomes depend on timing that the model cannot predict yet.
-- Context cache churn of 4,096 active QPs over 2,048 slots, the pinned-set
-  case, and translation thrash over 1,024 QPs.
+- ``dereg_during_walk`` (DR-16), whose outcome depends on timing that the
+  model cannot predict yet.
+- Context cache churn of 4,096 active QPs over 2,048 slots, and translation
+  thrash over 1,024 QPs.
 - The event FIFO overflow.
 - A sequence-error NAK that the responder itself sends during an RNR
   backoff: the specification's responder suppresses it, so
