@@ -35,6 +35,7 @@
     int unsigned later_psn;
     start_wires();
     env.create_cqs(3, 4);
+    if (rnr_retry < 0) rnr_retry = int'(env.rng.range(1, 3));
     make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 7,
               rnr_retry, 14, 8, 16, 31);
     mtu = qa.mtu_bytes();
@@ -67,7 +68,7 @@
   endtask
 
   task automatic test_rnr_exhausted_in_flight();
-    rnr_behind(1'b0, int'(env.rng.range(1, 3)));
+    rnr_behind(1'b0, -1);
   endtask
 
   // Every RNR NAK arrives twice. With rnr_retry 1 the Send must still get
