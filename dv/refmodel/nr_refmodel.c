@@ -559,6 +559,8 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
       }
       if (wr->opcode == WQE_SEND || wr->opcode == WQE_SEND_IMM) {
         if (sge_total(rwr->sge, rwr->num_sge) < length) {
+          /* Packets that fit may have been placed before the overflow */
+          mark_any(remote, rwr->sge, rwr->num_sge);
           peer->rq_next++;
           complete_recv(1 - engine, peer, rwr, WC_LOC_LEN_ERR, WC_OP_RECV, 0, qp->qpn, 0, 0);
           return fail_both(engine, qp, wr, WC_REM_INV_REQ_ERR, peer);
