@@ -621,8 +621,9 @@ module nr_tb_test;
   endtask
 
   // Eight QPs at PMTU 4096 each Read 64 KB from 0x40 past a 4 KB boundary,
-  // so every response packet needs two host reads (review case DR-24)
-  task automatic test_dr24_read_reservation();
+  // so every response packet needs two host reads (review case DR-24). Each
+  // Read is rung as it is posted.
+  task automatic test_dr24_read_posted();
     nr_tb_qp     qa        [8];
     nr_tb_qp     qb        [8];
     nr_tb_buffer remote;
@@ -1250,12 +1251,21 @@ module nr_tb_test;
     $display("[test] %s", link.summary());
   endtask
 
+  `include "nr_tb_tests_common.svh"
+  `include "nr_tb_tests_read.svh"
+  `include "nr_tb_tests_error.svh"
+  `include "nr_tb_tests_rnr.svh"
+  `include "nr_tb_tests_feature.svh"
+  `include "nr_tb_tests_path.svh"
+  `include "nr_tb_tests_select.svh"
+
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
 
   initial begin
     string name;
+    bit found;
     name = plusarg_string("test", "reset_idle");
     #(ClockPeriodPs / 4);
     $display("[test] %s, seed %0d", name, seed());
@@ -1277,7 +1287,7 @@ module nr_tb_test;
       "atomics":                    test_atomics();
       "atomic_dup_after_later":     test_atomic_dup_after_later();
       "read_nak_mid_response":      test_read_nak_mid_response();
-      "dr24_read_reservation":      test_dr24_read_reservation();
+      "dr24_read_posted":           test_dr24_read_posted();
       "dr02_credit_wake_race":      test_dr02_credit_wake_race();
       "dr01_doorbell_during_grant": test_dr01_doorbell_during_grant();
       "backpressure":               test_backpressure();
@@ -1288,7 +1298,10 @@ module nr_tb_test;
       "perf_nak_restart":           test_perf_nak_restart();
       "perf_read_64k":              test_perf_read_64k();
       "soak":                       test_soak();
-      default:                      fail($sformatf("unknown test %s", name));
+      default: begin
+        run_directed_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
     pass();
   end
