@@ -9,9 +9,10 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it (requests
 that meet on one state, full queues, errors and resets in mid-operation) and
 recomputed its budgets, and reported only faults they could show. A second
-review of the revised plan found the cases DR-16 to DR-21. Every finding was
-fixed in the plan before the RTL was written, except where the table says
-otherwise.
+review of the revised plan found the cases DR-16 to DR-21, and a review of
+the changes made after the first build found DR-22 to DR-26. Every finding was
+fixed in the plan before the RTL was written or changed, except where the
+table says otherwise.
 
 2. Findings
 ===========
@@ -183,10 +184,12 @@ planned test and every case that is still open.
      - 1,024 QPs in endless RNR retry hold every tracker record, so no other
        QP can send.
      - High (deadlock)
-     - Not fixed. The intended rule is that an RNR NAK releases the QP's
-       records and SGEs, keeps the oldest SQ index and its PSN state in the
-       slice, and refetches the WQEs after the backoff. It is not built.
-     - ``rnr_record_starvation`` (planned, known issue)
+     - An RNR NAK releases the records and SGEs of the NAKed message and
+       every later one, keeps the SQ index and first PSN of the NAKed
+       message in the slice, and the WQEs are fetched again after the
+       backoff.
+     - ``nr_rtx`` unit test (RNR forever, pool low),
+       ``rnr_record_starvation``
    * - DR-21
      - A context writeback overwrites the alternate path, which only the host
        image holds, so a later migration installs a bad path.
@@ -194,3 +197,59 @@ planned test and every case that is still open.
      - Every writeback leaves bytes 128 to 191 unwritten through ``WSTRB``.
        Only ``MODIFY_QP`` with ``ALT_PATH`` writes them.
      - ``nr_ctx`` unit test
+   * - DR-22
+     - With infinite RNR retry, WRs 37 to 39 are on the wire and 37 draws an
+       RNR NAK. The records are released but the fetch index stays at 40, so
+       a move to Error during the backoff flushes from 40 and WRs 37 to 39
+       never complete, and after the backoff the QP is never granted again.
+     - High (lost completions, hang)
+     - At the NAK ``nr_req`` bumps its epoch and rewinds its fetch index and
+       next PSN to the NAKed WR. The grant returns with an RNR-wait reason
+       that parks the QP until the RNR timer expires. Error or an exhausted
+       count flushes from the saved index, with ``RNR_RETRY_EXC_ERR`` first
+       when the count ran out.
+     - ``nr_rtx`` unit test (RNR forever, RNR exhaust), ``rnr_retry``,
+       ``rnr_infinite_modify_error``, ``rnr_flush_in_flight``,
+       ``rnr_exhausted_in_flight``, rumur retry model
+   * - DR-23
+     - Packet X+1, already in flight after an RNR NAK at X, draws a
+       sequence-error NAK during the backoff and costs a retry, and a
+       duplicated RNR NAK is counted twice.
+     - High (wrong retry count)
+     - While the RNR wait is set, ACKs, read responses, sequence-error NAKs
+       and repeated RNR NAKs of the QP are dropped uncounted. Only a fatal
+       NAK or a move to Error acts.
+     - ``nr_rtx`` unit test (RNR wait, RNR exhaust),
+       ``dr23_rnr_duplicate_nak``, ``dr23_rnr_sequence_nak``, rumur
+       variants ``retry_rnr_naks`` and ``retry_rnr_timer``
+   * - DR-24
+     - Eight 64 KB Reads at PMTU 4096 from a VA 0x40 past a 4 KB boundary.
+       Reservations per host read fill the response buffer with first
+       pieces, and every Read waits for room that only a departing packet
+       frees.
+     - High (deadlock)
+     - Host reads are cut at response packet boundaries too, the beats of a
+       whole packet are reserved at once and freed on departure or discard,
+       and the buffer holds 40 KB.
+     - ``nr_rdat`` unit test (DR-24 case), ``dr24_read_reservation``,
+       ``dr24_read_posted``
+   * - DR-25
+     - A coalesced ACK for PSN 105 leaves, then the payload write of PSN 100
+       returns SLVERR. The requester has already completed the WR.
+     - High (silent data loss)
+     - A packet is acknowledged only when its payload writes and those of
+       every earlier packet of the QP have their write responses. A write
+       error draws a remote operational error NAK.
+     - ``nr_rsp`` unit test (``write_error_case``),
+       ``dr25_write_error_after_ack``, rumur variant
+       ``pipe_ack_before_write``
+   * - DR-26
+     - A context writeback returns SLVERR after the slot is refilled, and a
+       move to Error reloads the stale image and writes flush CQEs for WRs
+       that already completed. A fetch error fills the slices with bad data.
+     - High (duplicate or misdirected CQEs)
+     - A fetch error frees the way and miss entry, drops parked
+       descriptors, fails a waiting command and raises a QP error event. A
+       writeback error keeps the slot resident and pinned and raises a
+       device-fatal event. Specified, not built.
+     - ``ctx_fetch_error``, ``ctx_writeback_error`` (known issue)
