@@ -63,7 +63,8 @@ TOP_BIN     := $(BUILD)/top/Vnr_tb_top
 
 $(TOP_BIN): dv/tb/tb.f $(RTL_SRCS) $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -CFLAGS -O2 -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
+	  -MAKEFLAGS "OPT_FAST=-O2 -f $(CURDIR)/dv/tb/nr_tb_build.mk" \
 	  -Mdir $(@D) -o Vnr_tb_top >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 unit: $(foreach u,$(UNIT_NAMES),$(BUILD)/unit/$(u)/Vtb)
