@@ -266,3 +266,14 @@ well as in the design.
 In the default build M17 cannot be seen at all. A piece ends at a page
 boundary and spans at most 65 beats, which still fits the seven bits the
 mutant keeps, so the mutant is equivalent there.
+
+3.5 Rows removed
+----------------
+
+Two rows left the table because their lines are gone. The line of M02 was the
+shift that built the scheduler's tracked-slot vector, which now sets each bit
+by slot index. The line of M17 was the piece size of the old Read fetch in
+``nr_rdat_exec``, which the packet-by-packet Read fetch replaced. The table
+now holds 28 rows, and no new rows have been drawn to replace them. Rows
+whose lines moved with a file split or an edit above them carry their new
+file and line. M24 moved into ``nr_ctx_decide.sv`` with a narrower indent.
