@@ -70,6 +70,15 @@ package nr_tb_chk_pkg;
       return env.drivers[engine].qps[int'(qpn)];
     endfunction
 
+    local function nr_tb_qp find_by_dest(int engine, int unsigned dest_qpn);
+      foreach (env.drivers[engine].qps[qpn]) begin
+        if (env.drivers[engine].qps[qpn].dest_qpn == int'(dest_qpn)) begin
+          return env.drivers[engine].qps[qpn];
+        end
+      end
+      return null;
+    endfunction
+
     local function void progress(retry_state qp, int unsigned psn);
       if (qp.acked_valid && !psn_before(qp.acked, psn)) return;
       qp.acked_valid = 1'b1;
@@ -83,8 +92,13 @@ package nr_tb_chk_pkg;
       nr_tb_qp qp;
       retry_state s;
       peer = find_qp(1 - engine, info.dest_qpn);
-      if (peer == null) return;
-      qp = find_qp(engine, int'(peer.dest_qpn));
+      if (peer != null) begin
+        qp = find_qp(engine, int'(peer.dest_qpn));
+      end else begin
+        // The peer's driver forgets its QPs when that engine is reset, so the
+        // sender is then found by its own destination QPN
+        qp = find_by_dest(engine, info.dest_qpn);
+      end
       if (qp == null) return;
       s = state(engine, int'(qp.qpn));
       if (s.done) return;

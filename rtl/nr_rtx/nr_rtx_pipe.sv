@@ -325,10 +325,17 @@ module nr_rtx_pipe
       s1_valid_q && s2_valid_q && !s1_cont_q |-> s1_q.slot != s2_q.slot)
   else $error("nr_rtx_pipe two operations of one slot in flight");
 
+  // An operation of another slot issued the cycle before a loop's first pass
+  // may still be in stage 2, so the rule is checked where operations issue
   loop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cont_active_q && s2_valid_q |-> s2_q.src == SRC_LOOP && s2_q.slot == cont_slot_q)
+      cont_active_q && issue_valid |-> issue_cont && issue_op.slot == cont_slot_q)
   else $error("nr_rtx_pipe operation issued inside a running loop");
+
+  loop_not_overtaken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cont_active_q && s2_valid_q && s2_q.src != SRC_LOOP |-> s2_q.slot != cont_slot_q)
+  else $error("nr_rtx_pipe operation of a looping slot behind its loop");
 
   source_busy_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
