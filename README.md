@@ -114,7 +114,7 @@ issues, never here.
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_cq` and `nr_mpt` tasks were run again alone after their latest changes | `make formal` |
 | Line and branch coverage of the unit testbenches (35 of 75 RTL files), measured before the changes listed in this file | 89.4 % lines, 94.4 % branches | `make coverage` |
 | Two-engine simulation speed, `write_basic` on an idle host | About 5,000 cycles a second | `make test TEST=write_basic` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a 2-core host | About 11 minutes | `.ci/run` |
+| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a 2-core host | 11 to 16 minutes | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
