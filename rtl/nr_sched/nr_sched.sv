@@ -444,7 +444,6 @@ module nr_sched
   // ---------------------------------------------------------------------------
 
   phase_e   [NumSlots-1:0] phase_q;
-  logic     [NumSlots-1:0] busy_q;
   phase_e                  phase;
   logic                    append_valid;
   logic     [         4:0] append_list;
@@ -709,24 +708,19 @@ module nr_sched
   // The update pipeline never writes a queued slot's phase and the grant
   // side writes only queued or granted slots it holds, so the writers never
   // meet on one slot
-  // Writes go lowest priority first, so the later one wins on a shared slot.
-  // busy_q mirrors phase_q != PHASE_IDLE so the hold vector needs no scan.
+  // Writes go lowest priority first, so the later one wins on a shared slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '{default: PHASE_IDLE};
-      busy_q  <= '0;
     end else begin
       if (settled_valid) begin
         phase_q[slot_index(settled_slot)] <= settled_queued ? PHASE_QUEUED : PHASE_IDLE;
-        busy_q[slot_index(settled_slot)]  <= settled_queued;
       end
       if (popped_valid) begin
         phase_q[slot_index(popped_slot)] <= PHASE_GRANTED;
-        busy_q[slot_index(popped_slot)]  <= 1'b1;
       end
       if (phase_we) begin
         phase_q[slot_index(u1_slot_q)] <= phase_new;
-        busy_q[slot_index(u1_slot_q)]  <= phase_new != PHASE_IDLE;
       end
     end
   end
@@ -798,7 +792,11 @@ module nr_sched
     end
   end
 
-  assign hold = busy_q | tracked;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked[s];
+    end
+  end
 
 
 

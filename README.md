@@ -113,7 +113,7 @@ issues, never here.
 | rumur responder-pipeline model with ACKs that wait on write responses, 3,007,728 states | No error | `make model` |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_cq` and `nr_mpt` tasks were run again alone after their latest changes | `make formal` |
 | Line and branch coverage of the unit testbenches (35 of 75 RTL files), measured before the changes listed in this file | 89.4 % lines, 94.4 % branches | `make coverage` |
-| Two-engine simulation speed, `write_basic` on an idle host | About 5,000 cycles a second | `make test TEST=write_basic` |
+| Two-engine simulation speed, `write_basic` on an idle host | About 3,400 cycles a second | `make test TEST=write_basic` |
 | Whole CI run (`lint`, `elab`, unit and top builds, every test) on a 2-core host | 11 to 16 minutes | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
