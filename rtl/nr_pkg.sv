@@ -1041,7 +1041,9 @@ package nr_pkg;
   // ---------------------------------------------------------------------------
 
   // Written by nr_req for each accepted WQE, followed by num_sge SGE beats on
-  // the SGE channel. A flush record completes with a flush error.
+  // the SGE channel. A flush record sends nothing and completes with its own
+  // status: WR_FLUSH_ERR for a flushed WR, or the error of a WR that failed in
+  // nr_req (WQE read, gather, key check), which also moves the QP to Error.
   typedef struct packed {
     nr_slot_t          slot;
     logic [63:0]       wr_id;
@@ -1050,6 +1052,7 @@ package nr_pkg;
     logic              signaled;
     logic              solicited;
     logic              flush;
+    nr_wc_status_e     status;
     logic [31:0]       imm;
     logic [63:0]       raddr;
     logic [31:0]       rkey;

@@ -519,7 +519,7 @@ module nr_req_pipe
             hdr.slot            = p1_slot_q;
             hdr.wqe_index       = p1_wqe_q.batch.index;
             hdr.flush           = 1'b1;
-            hdr.imm             = 32'(WC_LOC_QP_OP_ERR);
+            hdr.status          = WC_LOC_QP_OP_ERR;
             hdr.first_psn       = row_in.next_psn;
             hdr_push            = 1'b1;
             set_busy_p1         = 1'b1;
@@ -550,7 +550,8 @@ module nr_req_pipe
             hdr.signaled = p1_wqe_q.ctrl.flags[WQE_FLAG_SIGNALED] || row_in.flags[QP_FLAG_SIG_ALL];
             hdr.solicited = p1_wqe_q.ctrl.flags[WQE_FLAG_SOLICITED];
             hdr.flush = p1_wqe_q.batch.flush;
-            hdr.imm = p1_wqe_q.batch.flush ? 32'(WC_WR_FLUSH_ERR) : p1_wqe_q.ctrl.imm;
+            hdr.imm = p1_wqe_q.ctrl.imm;
+            hdr.status = p1_wqe_q.batch.flush ? WC_WR_FLUSH_ERR : WC_SUCCESS;
             hdr.raddr = p1_wqe_q.remote.raddr;
             hdr.rkey = p1_wqe_q.remote.rkey;
             hdr.swap_add = p1_wqe_q.atomic.swap_add;
@@ -660,7 +661,7 @@ module nr_req_pipe
           hdr.slot      = p1_slot_q;
           hdr.wqe_index = row_in.fetch_index;
           hdr.flush     = 1'b1;
-          hdr.imm       = 32'(WC_LOC_PROT_ERR);
+          hdr.status    = WC_LOC_PROT_ERR;
           hdr.first_psn = p1_error_psn_q;
           hdr_push      = !flushing;
           set_busy_p1   = !flushing;
