@@ -293,6 +293,7 @@ module nr_top
   logic               [NUM_DMA_WR-1:0] dma_wr_req_ready;
   nr_dma_wr_req_t     [NUM_DMA_WR-1:0] dma_wr_req;
   logic               [NUM_DMA_WR-1:0] dma_wr_data_valid;
+  // The ready bit of the responder placement lane is never read (see below)
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [NUM_DMA_WR-1:0] dma_wr_data_ready;
   /* verilator lint_on UNUSEDSIGNAL */
