@@ -23,7 +23,7 @@
 #define PAGE_BYTES     4096
 #define PAGE_HASH      4096
 #define MAX_SGE        16
-#define MAX_REGIONS    4096
+#define MAX_REGIONS    65536
 #define MESSAGE_BYTES  512
 #define MAX_FAULTS     16
 
@@ -174,6 +174,7 @@ typedef struct {
   page_t  *pages[PAGE_HASH];
   region_t regions[MAX_REGIONS];
   int      region_count;
+  int      regions_dropped;
   cqe_t   *cqes;
   int      cqe_count;
   int      cqe_size;
@@ -727,13 +728,18 @@ int nr_ref_mem_get(int engine, long long addr) { return mem_get(engines[engine],
 
 void nr_ref_region(int engine, long long addr, long long length) {
   engine_t *e = engines[engine];
-  if (e->region_count == MAX_REGIONS) return;
+  if (e->region_count == MAX_REGIONS) {
+    e->regions_dropped++;
+    return;
+  }
   e->regions[e->region_count].addr = (uint64_t)addr;
   e->regions[e->region_count].length = (uint64_t)length;
   e->region_count++;
 }
 
 int nr_ref_region_count(int engine) { return engines[engine]->region_count; }
+
+int nr_ref_regions_dropped(int engine) { return engines[engine]->regions_dropped; }
 
 void nr_ref_region_get(int engine, int index, long long *addr, long long *length) {
   *addr = (long long)engines[engine]->regions[index].addr;

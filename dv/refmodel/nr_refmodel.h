@@ -31,6 +31,7 @@ void nr_ref_mem_set(int engine, long long addr, int value);
 int  nr_ref_mem_get(int engine, long long addr);
 void nr_ref_region(int engine, long long addr, long long length);
 int  nr_ref_region_count(int engine);
+int  nr_ref_regions_dropped(int engine);
 void nr_ref_region_get(int engine, int index, long long *addr, long long *length);
 
 void nr_ref_create_cq(int engine, int cqn, int log_size);

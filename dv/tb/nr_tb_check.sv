@@ -29,27 +29,42 @@ package nr_tb_chk_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNDRIVEN */
+  class read_range;
+    int unsigned first;
+    int unsigned last;
+  endclass
+
   class retry_state;
+    nr_tb_qp     owner;
     bit          started;
     bit          done;
     int unsigned highest;
     int unsigned last;
-    bit          acked_valid;
     int unsigned acked;
     int unsigned retries;
     int unsigned rnr_retries;
     bit          rnr_pending;
+    read_range   reads      [$];
   endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Watches the requester side of every QP at the stream ports. A restart is
-  // a request whose PSN is neither new nor above the request sent before it.
-  // It is counted against the RNR retry count when an RNR NAK arrived since
-  // the previous restart, else against the retry count. Any ACK, NAK or
-  // response that acknowledges a new PSN is progress and clears both
-  // counts. Neither count may pass its limit, and when a WR fails with
-  // RETRY_EXC_ERR or RNR_RETRY_EXC_ERR its count must equal the limit.
+  // Watches the requester side of every QP at the stream ports. A Read
+  // request stands for the PSNs of all its responses. A restart is a request
+  // whose PSN lies at or below both the highest PSN sent and the last PSN of
+  // the request sent before it, which takes in a Read reissued from inside
+  // its own range. It is counted against the RNR retry count when an RNR NAK
+  // arrived since the previous restart, else against the retry count.
+  //
+  // Progress is an advance of the oldest unacknowledged PSN, as the
+  // requester sees it: a read response exactly at the next PSN, or an ACK,
+  // atomic acknowledge, RNR NAK or sequence-error NAK that covers new PSNs.
+  // Coverage stops below the oldest Read whose responses have not all
+  // arrived, because such an ACK means those responses were lost. Out-of-
+  // order read responses are not progress, because the requester drops them
+  // while a restart is pending. Progress clears both counts. Neither count
+  // may pass its limit, and a WR that fails with RETRY_EXC_ERR or
+  // RNR_RETRY_EXC_ERR must find its count at the limit.
   class nr_tb_retry_check extends nr_tb_port_observer;
     nr_tb_env           env;
     int unsigned        restarts;
@@ -60,8 +75,17 @@ package nr_tb_chk_pkg;
       this.env = env;
     endfunction
 
-    local function retry_state state(int engine, int unsigned qpn);
-      if (!states[engine].exists(qpn)) states[engine][qpn] = new;
+    // A QPN destroyed and created again starts with a fresh state
+    local function retry_state state(int engine, nr_tb_qp qp);
+      retry_state s;
+      int unsigned qpn;
+      qpn = int'(qp.qpn);
+      if (!states[engine].exists(qpn) || states[engine][qpn].owner != qp) begin
+        s = new;
+        s.owner = qp;
+        s.acked = (qp.sq_psn - 1) & 32'h00ff_ffff;
+        states[engine][qpn] = s;
+      end
       return states[engine][qpn];
     endfunction
 
@@ -79,18 +103,45 @@ package nr_tb_chk_pkg;
       return null;
     endfunction
 
-    local function void progress(retry_state qp, int unsigned psn);
-      if (qp.acked_valid && !psn_before(qp.acked, psn)) return;
-      qp.acked_valid = 1'b1;
-      qp.acked = psn;
-      qp.retries = 0;
-      qp.rnr_retries = 0;
+    local function void progress(retry_state s, int unsigned psn);
+      int unsigned limit;
+      limit = psn;
+      foreach (s.reads[i]) begin
+        if (!psn_before(s.acked, s.reads[i].last)) continue;
+        if (psn_before(s.acked, s.reads[i].first)) begin
+          if (!psn_before(psn, s.reads[i].first)) limit = (s.reads[i].first - 1) & 32'h00ff_ffff;
+        end else begin
+          // The oldest Read is partly answered, so an ACK covers nothing
+          // past its next response
+          limit = s.acked;
+        end
+        break;
+      end
+      if (!psn_before(s.acked, limit)) return;
+      s.acked = limit;
+      s.retries = 0;
+      s.rnr_retries = 0;
+      while (s.reads.size() != 0 && !psn_before(s.acked, s.reads[0].last)) begin
+        void'(s.reads.pop_front());
+      end
+    endfunction
+
+    local function void read_response(retry_state s, int unsigned psn);
+      if (psn != ((s.acked + 1) & 32'h00ff_ffff)) return;
+      s.acked = psn;
+      s.retries = 0;
+      s.rnr_retries = 0;
+      while (s.reads.size() != 0 && !psn_before(s.acked, s.reads[0].last)) begin
+        void'(s.reads.pop_front());
+      end
     endfunction
 
     local function void transmitted(int engine, nr_tb_frame_info info);
       nr_tb_qp peer;
       nr_tb_qp qp;
       retry_state s;
+      read_range range;
+      int unsigned stop;
       peer = find_qp(1 - engine, info.dest_qpn);
       if (peer != null) begin
         qp = find_qp(engine, int'(peer.dest_qpn));
@@ -100,49 +151,63 @@ package nr_tb_chk_pkg;
         qp = find_by_dest(engine, info.dest_qpn);
       end
       if (qp == null) return;
-      s = state(engine, int'(qp.qpn));
+      s = state(engine, qp);
       if (s.done) return;
-      if (!s.started) begin
-        s.started = 1'b1;
-        s.highest = info.psn;
-      end else if (psn_before(s.highest, info.psn)) begin
-        s.highest = info.psn;
-      end else if (!psn_before(s.last, info.psn)) begin
-        restarts++;
-        if (s.rnr_pending) s.rnr_retries++;
-        else s.retries++;
-        s.rnr_pending = 1'b0;
-        if (s.retries > qp.retry) begin
-          fail($sformatf(
-               "engine %s QP %h: restart %0d from PSN %h without progress, retry count %0d",
-               env.drivers[engine].name(),
-               qp.qpn,
-               s.retries,
-               info.psn,
-               qp.retry
-               ));
-        end
-        if (qp.rnr_retry != RnrRetryForever && s.rnr_retries > qp.rnr_retry) begin
-          fail($sformatf(
-               "engine %s QP %h: RNR restart %0d from PSN %h, RNR retry count %0d",
-               env.drivers[engine].name(),
-               qp.qpn,
-               s.rnr_retries,
-               info.psn,
-               qp.rnr_retry
-               ));
-        end
+      stop = info.psn;
+      if (info.opcode == 8'h0c && info.dma_length > qp.mtu_bytes()) begin
+        stop = (info.psn + (info.dma_length + qp.mtu_bytes() - 1) / qp.mtu_bytes() - 1)
+            & 32'h00ff_ffff;
       end
-      s.last = info.psn;
+      if (!s.started || psn_before(s.highest, info.psn)) begin
+        s.started = 1'b1;
+        s.highest = stop;
+        if (info.opcode == 8'h0c) begin
+          range = new;
+          range.first = info.psn;
+          range.last = stop;
+          s.reads.push_back(range);
+        end
+      end else begin
+        if (!psn_before(s.last, info.psn)) begin
+          restarts++;
+          if (s.rnr_pending) s.rnr_retries++;
+          else s.retries++;
+          s.rnr_pending = 1'b0;
+          if (s.retries > qp.retry) begin
+            fail($sformatf(
+                 "engine %s QP %h: restart %0d from PSN %h without progress, retry count %0d",
+                 env.drivers[engine].name(),
+                 qp.qpn,
+                 s.retries,
+                 info.psn,
+                 qp.retry
+                 ));
+          end
+          if (qp.rnr_retry != RnrRetryForever && s.rnr_retries > qp.rnr_retry) begin
+            fail($sformatf(
+                 "engine %s QP %h: RNR restart %0d from PSN %h, RNR retry count %0d",
+                 env.drivers[engine].name(),
+                 qp.qpn,
+                 s.rnr_retries,
+                 info.psn,
+                 qp.rnr_retry
+                 ));
+          end
+        end
+        if (psn_before(s.highest, stop)) s.highest = stop;
+      end
+      s.last = stop;
     endfunction
 
     local function void received(int engine, nr_tb_frame_info info);
+      nr_tb_qp qp;
       retry_state s;
-      if (find_qp(engine, info.dest_qpn) == null) return;
-      s = state(engine, info.dest_qpn);
+      qp = find_qp(engine, info.dest_qpn);
+      if (qp == null) return;
+      s = state(engine, qp);
       if (s.done) return;
-      if (info.opcode == 8'h0e) begin
-        progress(s, info.psn);
+      if (info.opcode >= 8'h0d && info.opcode <= 8'h10) begin
+        read_response(s, info.psn);
         return;
       end
       case (info.syndrome[7:5])
@@ -173,6 +238,7 @@ package nr_tb_chk_pkg;
       qp = find_qp(engine, qpn);
       if (qp == null || !states[engine].exists(qpn)) return;
       s = states[engine][qpn];
+      if (s.owner != qp) return;
       if (s.done) return;
       if (status == StatusRetryExceeded) begin
         exhausted++;

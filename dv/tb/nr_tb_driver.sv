@@ -30,6 +30,7 @@ package nr_tb_drv_pkg;
     longint length
   );
   import "DPI-C" function int nr_ref_region_count(int engine);
+  import "DPI-C" function int nr_ref_regions_dropped(int engine);
   import "DPI-C" function void nr_ref_region_get(
     int engine,
     int index,
@@ -744,6 +745,7 @@ package nr_tb_drv_pkg;
       };
       cmd_ok(CmdCreateQp, words, $sformatf("CREATE_QP %h", qp.qpn));
       host_check(index).add_pd(qp.pd);
+      host_check(index).forget_qp(qp.qpn);
       host_check(index).add_region(qp.sq_base, 64'd64 << (qp.sq_log_depth + qp.sq_log_stride),
                                    REGION_SQ, qp.pd, qp.qpn);
       host_check(index).add_region(qp.rq_base, 64'd64 << (qp.rq_log_depth + qp.rq_log_stride),
@@ -1191,6 +1193,10 @@ package nr_tb_drv_pkg;
                  )
                  ));
           end
+        end
+        if (nr_ref_regions_dropped(e) != 0) begin
+          fail($sformatf("%s: engine %s has %0d pages the model cannot track", what,
+                         drivers[e].name(), nr_ref_regions_dropped(e)));
         end
         errors = compare_memory(e);
         if (errors != 0) begin

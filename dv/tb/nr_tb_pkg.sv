@@ -717,6 +717,10 @@ package nr_tb_pkg;
     local bit                 pds           [int];
     local bit         [511:0] credit        [longint unsigned];
     local int unsigned        cqe_next      [int unsigned];
+    local nr_tb_region        reads_open    [64][$];
+    local nr_tb_region        writes_open   [64][$];
+    local int unsigned        key_open      [int];
+    local int unsigned        walks_open    [int];
 
     function new(int engine);
       this.engine = engine;
@@ -894,6 +898,84 @@ package nr_tb_pkg;
       end
       cqe_next[key] = (index + 1) & 32'hffff;
       foreach (cqe_observers[i]) cqe_observers[i].cqe(engine, cqn, line);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Accesses in flight per key
+    // -------------------------------------------------------------------------
+
+    // Each AXI ID returns in order, so a transfer is retired from the head
+    // of its ID's queue. An atomic returns its data on R as well as its B.
+    local function void open_access(nr_tb_region region);
+      if (region == null || (region.kind != REGION_MR && region.kind != REGION_PAGE_TABLE)) return;
+      if (!key_open.exists(region.tag)) key_open[region.tag] = 0;
+      key_open[region.tag]++;
+      if (region.kind == REGION_PAGE_TABLE) begin
+        if (!walks_open.exists(region.tag)) walks_open[region.tag] = 0;
+        walks_open[region.tag]++;
+      end
+    endfunction
+
+    local function void close_access(nr_tb_region region);
+      if (region == null || (region.kind != REGION_MR && region.kind != REGION_PAGE_TABLE)) return;
+      if (key_open.exists(region.tag) && key_open[region.tag] != 0) key_open[region.tag]--;
+      if (region.kind == REGION_PAGE_TABLE && walks_open.exists(region.tag) &&
+          walks_open[region.tag] != 0) begin
+        walks_open[region.tag]--;
+      end
+    endfunction
+
+    function void read_issued(int id, nr_tb_region region);
+      reads_open[id].push_back(region);
+      open_access(region);
+    endfunction
+
+    function void write_issued(int id, nr_tb_region region, bit atomic);
+      writes_open[id].push_back(region);
+      open_access(region);
+      if (atomic) reads_open[id].push_back(null);
+    endfunction
+
+    function void read_done(int id);
+      if (reads_open[id].size() == 0) begin
+        fail($sformatf("engine %s: read data on ID %0d with no read outstanding", name, id));
+        return;
+      end
+      close_access(reads_open[id].pop_front());
+    endfunction
+
+    function void write_done(int id);
+      if (writes_open[id].size() == 0) begin
+        fail($sformatf("engine %s: write response on ID %0d with no write outstanding", name, id));
+        return;
+      end
+      close_access(writes_open[id].pop_front());
+    endfunction
+
+    // A reset abandons every transfer in flight
+    function void clear_open();
+      for (int id = 0; id < 64; id++) begin
+        reads_open[id].delete();
+        writes_open[id].delete();
+      end
+      key_open.delete();
+      walks_open.delete();
+    endfunction
+
+    // Host accesses under a key, page-table reads included, that have not
+    // completed at the port
+    function int unsigned open_under_key(int key);
+      return key_open.exists(key) ? key_open[key] : 0;
+    endfunction
+
+    function int unsigned walks_under_key(int key);
+      return walks_open.exists(key) ? walks_open[key] : 0;
+    endfunction
+
+    // A QPN created again starts its WQE indices from zero
+    function void forget_qp(int qpn);
+      cqe_next.delete({qpn[23:0], 8'd0});
+      cqe_next.delete({qpn[23:0], 8'd1});
     endfunction
 
     function string summary();

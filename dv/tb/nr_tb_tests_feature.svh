@@ -314,6 +314,14 @@
       table_base[63:32]
     };
     driver.cmd_ok(CmdRegMr, words, $sformatf("REG_MR %h", result.key));
+    for (longint unsigned at = va; at < va + 64'(length); at = (at | (page - 1)) + 1) begin
+      host_check(engine).add_region(result.pages[(at-first)/page] + ((at - first) % page),
+                                    ((at | (page - 1)) + 1 < va + 64'(length) ?
+                                     (at | (page - 1)) + 1 : va + 64'(length)) - at,
+                                    REGION_MR, result.pd, int'(result.key));
+    end
+    host_check(engine).add_region(table_base, 64'(8 * count), REGION_PAGE_TABLE, result.pd,
+                                  int'(result.key));
     nr_ref_reg_mr(engine, int'(result.key), 7, access, page_code, longint'(va), longint'(length));
     for (int i = 0; i < count; i++) nr_ref_mr_page(engine, int'(result.key), i, longint'(result.pages[i]));
     nr_ref_mr_table(engine, int'(result.key), longint'(table_base), longint'(8 * count));
