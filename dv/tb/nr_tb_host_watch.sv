@@ -10,6 +10,7 @@ module nr_tb_host_watch #(
     input logic clk,
     input logic rst_n,
 
+    input logic [  5:0] m_axi_awid,
     input logic [ 63:0] m_axi_awaddr,
     input logic [  7:0] m_axi_awlen,
     input logic [  2:0] m_axi_awsize,
@@ -20,11 +21,19 @@ module nr_tb_host_watch #(
     input logic [ 63:0] m_axi_wstrb,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
+    input logic [  5:0] m_axi_bid,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  5:0] m_axi_arid,
     input logic [ 63:0] m_axi_araddr,
     input logic [  7:0] m_axi_arlen,
     input logic [  2:0] m_axi_arsize,
     input logic         m_axi_arvalid,
-    input logic         m_axi_arready
+    input logic         m_axi_arready,
+    input logic [  5:0] m_axi_rid,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready
 );
 
   import nr_tb_pkg::*;
@@ -63,13 +72,18 @@ module nr_tb_host_watch #(
   always @(posedge clk or negedge rst_n) begin
     burst current;
     if (!rst_n) begin
+      if (check != null) check.clear_open();
       writes.delete();
       data_queue.delete();
       strobe_queue.delete();
       write_beat = 0;
     end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) check.read_done(int'(m_axi_rid));
+      if (m_axi_bvalid && m_axi_bready) check.write_done(int'(m_axi_bid));
       if (m_axi_arvalid && m_axi_arready) begin
-        void'(check.check_access(1'b0, m_axi_araddr, int'(m_axi_arlen), int'(m_axi_arsize), 1'b0));
+        check.read_issued(int'(m_axi_arid), check.check_access(1'b0, m_axi_araddr,
+                                                                int'(m_axi_arlen),
+                                                                int'(m_axi_arsize), 1'b0));
       end
       if (m_axi_awvalid && m_axi_awready) begin
         current = new;
@@ -78,6 +92,7 @@ module nr_tb_host_watch #(
         current.atomic = m_axi_awatop != 6'd0;
         current.region = check.check_access(1'b1, m_axi_awaddr, int'(m_axi_awlen),
                                             int'(m_axi_awsize), current.atomic);
+        check.write_issued(int'(m_axi_awid), current.region, current.atomic);
         writes.push_back(current);
       end
       if (m_axi_wvalid && m_axi_wready) begin

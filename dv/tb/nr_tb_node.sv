@@ -249,6 +249,7 @@ module nr_tb_node #(
   ) u_host_watch (
       .clk          (clk),
       .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
@@ -259,11 +260,19 @@ module nr_tb_node #(
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready)
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
   );
 
   nr_tb_msix #(

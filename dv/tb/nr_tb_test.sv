@@ -1257,6 +1257,7 @@ module nr_tb_test;
   `include "nr_tb_tests_rnr.svh"
   `include "nr_tb_tests_feature.svh"
   `include "nr_tb_tests_path.svh"
+  `include "nr_tb_tests_load.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

@@ -42,6 +42,10 @@
       "drr_sl_shares":              test_drr_sl_shares();
       "dr18_pinned_set":            test_dr18_pinned_set();
       "dereg_in_flight":            test_dereg_in_flight();
+      "cache_churn":                test_cache_churn();
+      "xlat_thrash":                test_xlat_thrash();
+      "dereg_during_walk":          test_dereg_during_walk();
+      "qp_transitions":             test_qp_transitions();
       default:                      found = 1'b0;
     endcase
   endtask
