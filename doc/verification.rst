@@ -62,7 +62,10 @@ Each buffer is registered as its own memory key over exactly its VA range.
 Its 4 KB pages are placed in host memory in reverse order with a free page
 between them, so that no buffer is contiguous in physical memory. Every page
 is filled with random bytes, and the whole page is compared at the end, so a
-write outside the buffer is caught as well as a wrong value inside it.
+write outside the buffer is caught as well as a wrong value inside it. The
+model tracks up to 65,536 pages per engine, and a test that fills more fails.
+Buffers with 2 MB or 1 GB pages hand only the bytes they use and their page
+table to the host access check.
 
 Every QP attribute is chosen per QP: PMTU 256 to 4096, IPv4 or IPv6 through
 the SGID index, 1 to 16 SGEs, signal-all or per-WR signaling, Read/Atomic
@@ -159,10 +162,12 @@ Test                           What it checks
                                ``poll_cq(3)`` must return exactly wr_id 37
 ``write_basic``                The same sequence with an RDMA Write to rkey 0x9a at 0x7f0000
 ``read_basic``                 The same sequence with the 70,000-byte RDMA Read
-``send_imm``, ``write_imm``    Immediate data at sizes 1 to 8,195 around the PMTU (512), both
-                               directions
+``send_imm``, ``write_imm``    Immediate data at sizes of 1 byte to 16 PMTUs around a random
+                               PMTU, IPv4 or IPv6, both directions
 ``send_write_sweep``           Ten QP pairs over PMTU 256 to 4096 and IPv4 and IPv6, SGE counts
-                               1, 2, 5 and 16, signal-all and per-WR signaling, both directions
+                               1, 16 and two random ones between, signal-all and per-WR
+                               signaling, random Read/Atomic depths and start PSNs (half of
+                               them a few packets short of wrap), both directions
 ``psn_wrap_mid_message``       Messages whose PSNs wrap from 0xffffff to 0 inside the message
 ``write_unaligned_pages``      16-SGE messages of up to 20,000 bytes at unaligned VAs across 4 KB
                                pages, and a Write from 0x10000f3c to 0x30000ffd
@@ -268,6 +273,25 @@ Test                           What it checks
                                still serves inbound Writes (DR-18)
 ``dereg_in_flight``            ``DEREG_MR`` of a Write target with Writes in flight: success up
                                to one ``REM_ACCESS_ERR``, flushes, no write after the command
+``dereg_during_walk``          Writes eight pages apart into a 2 MB key, and ``DEREG_MR`` of it
+                               while a page-table read under the key is outstanding at B's AXI
+                               port. No access under the key may be open when the result is
+                               read, and no byte of the region may change afterwards. Two rounds
+                               (DR-16)
+``cache_churn``                4,096 QP pairs, 16 QPs to each cache set of both engines, one or
+                               two Sends or Writes each way on every pair, posted and rung in a
+                               random order. Each engine must count at least 2,048 context
+                               fetches and 2,048 writebacks
+``xlat_thrash``                1,024 QP pairs, each QP with its own 8 KB key. Writes and Reads
+                               each way in two rounds, about 3,000 live pages per engine against
+                               1,024 translation entries. Each engine must count at least one
+                               page-table read per key
+``qp_transitions``             From Reset, Init, RTR, RTS, SQD and Error: every transition that
+                               is not allowed, every forbidden and every missing mask bit, a
+                               wrong ``CUR_STATE`` and every range limit, singly and in the
+                               order of the checks, each with its status and no change to the
+                               QP. Each allowed transition is then made with random optional
+                               attributes, and ``QUERY_QP`` must show them
 =============================  =================================================================
 
 The measuring tests take their figures at the stream ports. The MAC model
@@ -301,20 +325,32 @@ moment the access or frame is seen, and not only at the end.
   that issues an access, so the PD of that QP itself is not compared.
 - Completion order. Every CQE write is decoded as it is written. The send
   CQEs and the receive CQEs of one QP must carry WQE indices that only move
-  forward, so a CQE written twice or out of posting order fails at once. That
+  forward, so a CQE written twice or out of posting order fails at once. A
+  QPN that is created again starts from WQE index 0. That
   every predicted CQE appears is checked by the reference model at the end.
 - Single execution. Each Send or Write arms the bytes it will place in the
   responder's memory, and every armed byte may be written once per message
   that targets it. A duplicate that is executed again writes a byte whose
   credit is spent and fails the test. Atomics are checked by the reference
   model through the target value and the returned original value.
-- Retry counts. At the requester's stream ports, a request whose PSN is
-  neither new nor above the request before it starts a restart. It counts
-  against the RNR retry count if an RNR NAK arrived since the previous
-  restart, else against the retry count, and an ACK, NAK or response that
-  acknowledges a new PSN clears both counts. Neither count may pass its
-  limit, and a WR that fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR``
-  must do so after exactly the programmed number of restarts.
+- Retry counts. At the requester's stream ports, a Read request stands for
+  the PSNs of all its responses. A request whose PSN is neither above the
+  highest PSN sent nor above the last PSN of the request before it starts a
+  restart, so a Read reissued from inside its own range counts too. A
+  restart counts against the RNR retry count if an RNR NAK arrived since the
+  previous restart, else against the retry count. Both counts are cleared
+  when the oldest unacknowledged PSN advances: by a read response at exactly
+  the next PSN, or by an ACK, atomic acknowledge, RNR NAK or sequence-error
+  NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
+  whose responses have not all arrived, and a read response out of order is
+  not progress, because the requester drops both while it restarts. Neither
+  count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
+  ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
+  restarts. A QPN that is created again starts with fresh counts.
+- Accesses under a key. Each AXI read and write is held per ID from its
+  address handshake to its last read beat or its write response, with the
+  key whose pages or page table it touches. A test can ask how many are open
+  under a key, page-table reads counted apart.
 
 5. Cover points
 ===============
@@ -337,10 +373,9 @@ as covergroups, so reaching them rests on the test inputs above.
 
 The following items are not covered by any test yet:
 
-- ``dereg_during_walk`` (DR-16), whose outcome depends on timing that the
-  model cannot predict yet.
-- Context cache churn of 4,096 active QPs over 2,048 slots, and translation
-  thrash over 1,024 QPs.
+- Transitions from SQ Error, because no command can move a QP there.
+- Accesses under a key between the queuing of the ``DEREG_MR`` result and the
+  driver's read of it, because the check samples at the read.
 - The event FIFO overflow.
 - A sequence-error NAK that the responder itself sends during an RNR
   backoff: the specification's responder suppresses it, so

@@ -365,10 +365,12 @@ module nr_tb_test;
     nr_tb_qp qa;
     nr_tb_qp qb;
     int unsigned sizes[$];
+    int unsigned mtu;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 2, 1'b0, 4, 1'b1);
-    sizes = {1, 4, 511, 512, 513, 1024, 1536 + 5, 8195};
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 4, 1'b1, pick_psn());
+    mtu = qa.mtu_bytes();
+    sizes = {1, 4, mtu - 1, mtu, mtu + 1, 2 * mtu, 3 * mtu + 5, 16 * mtu + 3};
     foreach (sizes[i]) message(qa, qb, opcode, sizes[i], 1 + i % 4, 1'b1);
     foreach (sizes[i]) message(qb, qa, opcode, sizes[i], 1 + i % 3, 1'b1);
     env.finish("immediate");
@@ -383,14 +385,18 @@ module nr_tb_test;
     nr_tb_qp qb[$];
     nr_tb_qp a;
     nr_tb_qp b;
-    int sge_counts[4] = '{1, 2, 5, 16};
+    int sge_counts[4];
     int ops[$];
     int k;
+    int max_rd;
     if (make_cqs) env.create_cqs(3, 4);
+    sge_counts = '{1, int'(env.rng.range(2, 15)), int'(env.rng.range(2, 15)), 16};
     k = 0;
     for (int pmtu = 1; pmtu <= 5; pmtu++) begin
       for (int ip = 0; ip < 2; ip++) begin
-        pair(a, b, pmtu, ip == 1, sge_counts[k%4], k % 2 == 1);
+        max_rd = int'(env.rng.range(1, 16));
+        make_pair(a, b, pmtu, ip == 1, sge_counts[k%4], k % 2 == 1, pick_psn(), 7, 7, 14, max_rd,
+                  int'(env.rng.range(max_rd, 16)));
         qa.push_back(a);
         qb.push_back(b);
         k++;
