@@ -201,10 +201,10 @@ Test                           What it checks
                                contexts and translations loaded by a first round. At most 3
                                cycles per packet on A's ``m_axis_tx`` (DR-06, DR-07)
 ``perf_nak_restart``           48 one-packet Writes at PMTU 4096 with AckReq on each, request 25
-                               lost once and the ACKs of the 16 packets before it dropped, so
-                               the NAK acknowledges 16 records. At most 200 cycles plus one host
-                               read from the NAK's last beat on A's ``s_axis_rx`` to the first
-                               beat of the resent frame on ``m_axis_tx`` (DR-08)
+                               lost once and the ACKs of the 16 packets before it dropped. The
+                               NAK must acknowledge exactly 16 records. At most 200 cycles plus
+                               one host read from the NAK's last beat on A's ``s_axis_rx`` to
+                               the first beat of the resent frame on ``m_axis_tx`` (DR-08)
 ``perf_read_64k``              RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
                                responses as a share of bus capacity, a stated figure with no
                                target
@@ -277,15 +277,31 @@ these runs return after 480 cycles, and the MAC model paces at 200 Gb/s with
 20 bytes of preamble and gap and 4 bytes of FCS per frame. A bandwidth window
 starts at the first beat of the first frame that begins 2,000 cycles after
 the first frame of the run, and ends at the first beat of the first frame that
-begins after some QP has sent its last packet, so that every QP has data
-queued inside it. The figure is the payload of the frames that begin inside
-the window over 64 bytes per cycle of the window. Each measuring test prints
-one line that starts with ``[perf]``, gives the figure, its target and the
-window, and ends with ``met`` or ``missed``. A missed target fails the test.
+begins after half of the QPs have sent their last packet. At least half of
+the QPs therefore have data queued throughout the window, whichever order the
+scheduler serves them in. The figure is the payload of the frames that begin
+inside the window over 64 bytes per cycle of the window. The small-Write rate
+is taken over the middle three quarters of the measured packets, and the run
+fails if either engine fetched a context during the measured rounds. A window
+shorter than 20,000 cycles fails the test, as does a missed target. Each
+measuring test prints one line that starts with ``[perf]``, gives the figure,
+its target and the window, and ends with ``met`` or ``missed``.
+
+The measuring tests take the following plusargs, so that a shorter or smaller
+case can be run while a larger one fails.
+
+==================  ===========================================================
+Plusarg             Effect
+==================  ===========================================================
+``perf_qps``        QP pairs (64 for ``perf_write_4k``, 1,024 for
+                    ``perf_small_writes``, 16 for ``perf_read_64k``)
+``perf_messages``   Messages per QP (1, 12 and 4 in the same order)
+==================  ===========================================================
 
 ``make soak``, outside CI, runs the ``soak`` test: 50,000 Sends, Writes, Reads
 and atomics from A over 64 QPs with random drops, duplicates, delays and ICRC
-damage, in rounds that fit the work queues.
+damage, in rounds that fit the work queues. ``make soak SOAK_MESSAGES=n`` runs
+the same line with n messages.
 
 4.1 Running checks
 ------------------

@@ -895,14 +895,18 @@ module nr_tb_test;
   endfunction
 
   // Payload share of the frames chosen by kind (0 Write requests, 1 Read
-  // responses) from the frame that starts RampCycles after the first one,
-  // up to the first frame that starts after some QP has sent its last
-  // packet, so every QP has data queued inside the window. frames_per_qp is
-  // the number of frames each QP sends.
-  task automatic steady_share(input nr_tb_port_log log, input int kind, input int frames_per_qp,
-                              input int qps, output real share, output longint unsigned window);
+  // responses). The window opens at the first frame that starts RampCycles
+  // after the first one. It closes at the first frame that starts after half
+  // of the QPs have sent their last frame, so that at least half of them
+  // have data queued throughout, whatever order the scheduler serves them
+  // in. Each QP sends frames_per_qp frames. A resent frame is counted in the
+  // payload but not again toward its QP's last frame.
+  task automatic steady_share(input string test, input nr_tb_port_log log, input int kind,
+                              input int frames_per_qp, input int qps, output real share,
+                              output longint unsigned window);
     int unsigned sent_by[int unsigned];
     int unsigned finished;
+    int unsigned frames;
     longint unsigned first;
     longint unsigned start;
     longint unsigned stop;
@@ -911,9 +915,11 @@ module nr_tb_test;
     bit any;
     nr_tb_frame_info info;
     finished = 0;
+    frames = 0;
     opened = 1'b0;
     any = 1'b0;
     bytes = 0;
+    first = 0;
     start = 0;
     stop = 0;
     foreach (log.sent[i]) begin
@@ -925,16 +931,25 @@ module nr_tb_test;
         opened = 1'b1;
         start = info.first_cycle;
       end
-      if (opened && finished != 0) begin
+      if (opened && 2 * finished >= 32'(qps)) begin
         stop = info.first_cycle;
         break;
       end
-      if (opened) bytes += longint'(info.payload);
+      if (opened) begin
+        bytes += longint'(info.payload);
+        frames++;
+      end
       sent_by[info.dest_qpn] = sent_by.exists(info.dest_qpn) ? sent_by[info.dest_qpn] + 1 : 1;
       if (sent_by[info.dest_qpn] == frames_per_qp) finished++;
     end
     window = stop > start ? stop - start : 0;
     share = window != 0 ? real'(bytes) / (BusBytes * real'(window)) : 0.0;
+    $display("[perf] %s: first frame at cycle %0d, window from %0d to %0d, %0d frames, %0d bytes, %0d of %0d QPs done",
+             test, first, start, stop, frames, bytes, finished, qps);
+    if (window < SteadyWindowCycles) begin
+      fail($sformatf("%s: steady window of %0d cycles is under %0d", test, window,
+                     SteadyWindowCycles));
+    end
   endtask
 
   // Source and target buffers of one QP pair
@@ -993,25 +1008,26 @@ module nr_tb_test;
     end
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_write_4k");
-    steady_share(log, 0, messages * 16, qps, share, window);
-    if (window < SteadyWindowCycles) begin
-      fail($sformatf("perf_write_4k: steady window of %0d cycles is under %0d", window,
-                     SteadyWindowCycles));
-    end
+    steady_share("perf_write_4k", log, 0, messages * 16, qps, share, window);
     report_figure("perf_write_4k", 100.0 * share, "% of bus capacity", "92", window,
                   share >= 0.92);
   endtask
 
   // 64-byte RDMA Writes over 1,024 QPs. A first round of one signaled Write
-  // per QP loads every context and translation, and the measured round of
-  // eight Writes per QP starts once it has completed. The window holds the
-  // middle three quarters of the measured packets.
+  // per QP loads every context and translation, and the measured rounds of
+  // one Write per QP start once it has completed. The window holds the
+  // middle three quarters of the measured packets. Twelve rounds give a
+  // window of about 27,600 cycles at the target rate.
+  localparam int unsigned ContextFetchCounter = 20;
+
   task automatic test_perf_small_writes();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
     nr_tb_port_log log;
     longint unsigned start;
     longint unsigned stop;
+    logic [31:0] fetches_before[2];
+    logic [31:0] fetches_after[2];
     int measured[$];
     int qps;
     int rounds;
@@ -1021,12 +1037,13 @@ module nr_tb_test;
     start_env();
     env.create_cqs(3, 4, 12);
     qps = int'(plusarg_int("perf_qps", 1024));
-    rounds = int'(plusarg_int("perf_messages", 8));
+    rounds = int'(plusarg_int("perf_messages", 12));
     perf_pairs(qa, qb, qps, 64, AccRemoteWrite);
     foreach (qa[i]) begin
       message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b1, perf_source[i], perf_target[i]);
     end
     env.wait_completions("perf_small_writes warm-up");
+    foreach (fetches_before[e]) env.drivers[e].read_counter(ContextFetchCounter, fetches_before[e]);
     log = new(0);
     add_port_observer(log);
     for (int m = 0; m < rounds; m++) begin
@@ -1037,6 +1054,17 @@ module nr_tb_test;
     end
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_small_writes");
+
+    // Contexts must stay resident
+    foreach (fetches_after[e]) begin
+      env.drivers[e].read_counter(ContextFetchCounter, fetches_after[e]);
+      if (fetches_after[e] != fetches_before[e]) begin
+        fail($sformatf("perf_small_writes: engine %s fetched %0d contexts in the measured rounds",
+                       engines[e].name, fetches_after[e] - fetches_before[e]));
+      end
+    end
+
+    // Packet rate
     foreach (log.sent[i]) if (log.sent[i].opcode == 8'h0a) measured.push_back(i);
     if (measured.size() < 16) fail($sformatf("perf_small_writes: %0d packets seen", measured.size()));
     first = measured[measured.size()/8];
@@ -1044,6 +1072,10 @@ module nr_tb_test;
     start = log.sent[first].first_cycle;
     stop = log.sent[last].first_cycle;
     rate = real'(stop - start) / real'(measured.size() - 2 * (measured.size() / 8) - 1);
+    if (stop - start < SteadyWindowCycles) begin
+      fail($sformatf("perf_small_writes: steady window of %0d cycles is under %0d", stop - start,
+                     SteadyWindowCycles));
+    end
     report_figure("perf_small_writes", rate, "cycles per packet", "3", stop - start, rate <= 3.0,
                   $sformatf(" packets %0d", measured.size()));
   endtask
@@ -1066,6 +1098,7 @@ module nr_tb_test;
     longint unsigned limit;
     int unsigned lost;
     int unsigned acked_before;
+    int unsigned acked_by_nak;
     bit acked_seen;
     start_env();
     env.create_cqs(3, 4);
@@ -1106,11 +1139,18 @@ module nr_tb_test;
     if (!filter.lost_dropped || nak_cycle == 0 || resent_cycle == 0) begin
       fail($sformatf("perf_nak_restart: no NAK for PSN %h and resend seen", lost));
     end
+
+    // The budget holds for a NAK that acknowledges at most 16 records, and
+    // 16 is the case it states, so any other count is not a measurement.
+    acked_by_nak = acked_seen ? (lost - 1 - acked_before) & 32'hffffff : 0;
+    if (acked_by_nak != 16) begin
+      fail($sformatf("perf_nak_restart: the NAK acknowledges %0d records instead of 16",
+                     acked_by_nak));
+    end
     limit = 200 + plusarg_int("mem_read_latency", 480);
     report_figure("perf_nak_restart", real'(resent_cycle - nak_cycle), "cycles", $sformatf(
                   "%0d", limit), resent_cycle - nak_cycle, resent_cycle - nak_cycle <= limit,
-                  $sformatf(" records acknowledged by the NAK %0d",
-                            acked_seen ? (lost - 1 - acked_before) & 32'hffffff : 0));
+                  $sformatf(" records acknowledged by the NAK %0d", acked_by_nak));
   endtask
 
   // A stated figure, not a target: RDMA Reads of 64 KB at PMTU 4096 over 16
@@ -1138,10 +1178,9 @@ module nr_tb_test;
     end
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_read_64k");
-    steady_share(log, 1, messages * 16, qps, share, window);
+    steady_share("perf_read_64k", log, 1, messages * 16, qps, share, window);
     $display("[perf] perf_read_64k: %0.2f %% of bus capacity (stated figure, no target) window %0d cycles",
              100.0 * share, window);
-    if (window == 0) fail("perf_read_64k: no steady window of read responses");
   endtask
 
   // ---------------------------------------------------------------------------
