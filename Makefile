@@ -58,12 +58,14 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(shell find dv/unit -name '*.sv
 	$(VERILATOR) --binary $(VFLAGS) -j 2 -f $< --top-module $${top:-$*_tb} -Mdir $(@D) -o Vtb \
 	  >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# Top-level testbench: both engines, link, host models, driver and reference model
+# Top-level testbench: both engines, link, host models, driver and reference model.
+# Verilator would otherwise join its output into JOBS files, which puts the
+# test sequences in one file with design code and compiles them at -O2.
 TOP_BIN     := $(BUILD)/top/Vnr_tb_top
 
 $(TOP_BIN): dv/tb/tb.f $(RTL_SRCS) $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --output-groups 0 -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
 	  -MAKEFLAGS "OPT_FAST=-O2 -f $(CURDIR)/dv/tb/nr_tb_build.mk" \
 	  -Mdir $(@D) -o Vnr_tb_top >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
@@ -75,19 +77,24 @@ top: $(TOP_BIN)
 test: unit top
 	dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
-# Long random run outside CI: 50,000 messages over 64 QPs with link faults
-SOAK_TIMEOUT ?= 36000
+# Long random run outside CI: 50,000 messages over 64 QPs with link faults.
+# SOAK_MESSAGES sets a shorter run and leaves the suite line as it is.
+SOAK_TIMEOUT  ?= 36000
+SOAK_MESSAGES ?=
 soak: top
-	NR_SUITE=dv/tests/cases/soak.txt NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
+	sed -e '/^soak /s/$$/ $(if $(SOAK_MESSAGES),+soak_messages=$(SOAK_MESSAGES))/' \
+	  dv/tests/cases/soak.txt >$(BUILD)/soak.txt
+	NR_SUITE=$(BUILD)/soak.txt NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
 	  dv/scripts/nr_run_suite.sh $(BUILD) soak "$(SEED)"
 
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
 
-# Rebuilds every testbench with coverage into $(BUILD)/cov and runs the suite
+# Rebuilds every testbench with coverage into $(BUILD)/cov, runs the unit
+# tests and the top-level tests of dv/tests/cases/coverage.txt, and merges
 coverage:
-	dv/scripts/nr_coverage.sh $(BUILD)
+	dv/scripts/nr_coverage.sh $(BUILD) $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Models, synthesis and layout (outside CI)

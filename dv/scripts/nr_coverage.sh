@@ -6,11 +6,13 @@
 set -u -o pipefail
 
 cov=${1:-build}/cov
+jobs=${2:-2}
 verilator=${VERILATOR:-verilator}
 waivers=dv/tests/cases/coverage_waivers.txt
 cover_file=dv/tb/nr_tb_cover.sv
+suite=${NR_COVERAGE_SUITE:-dv/tests/cases/coverage.txt}
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
-  --x-assign unique --x-initial unique -j 2 --coverage-line --coverage-user)
+  --x-assign unique --x-initial unique -j "$jobs" --coverage-line --coverage-user)
 failed=()
 
 # Verilator 5.052 has no --coverage-branch. Its line coverage already records
@@ -22,7 +24,7 @@ fi
 for tool in "$verilator" verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "FAIL  $tool not found"; exit 1; }
 done
-for file in "$waivers" "$cover_file" dv/tests/cases/suite.txt; do
+for file in "$waivers" "$cover_file" "$suite"; do
   [ -f "$file" ] || { echo "FAIL  $file missing"; exit 1; }
 done
 
@@ -82,14 +84,16 @@ for tb in dv/unit/*/tb.f; do
 done
 
 mapfile -t rtl_srcs < <(sed -e 's/#.*//' rtl/nr_top.f | tr -s ' \t' '\n' | sed '/^$/d')
-build top "$cov/top" Vnr_tb_top -CFLAGS -O2 -Irtl/common "${rtl_srcs[@]}" -f dv/tb/tb.f \
-  "$cover_file" --top-module nr_tb_top
+build top "$cov/top" Vnr_tb_top --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 -f $PWD/dv/tb/nr_tb_build.mk" \
+  -Irtl/common "${rtl_srcs[@]}" -f dv/tb/tb.f "$cover_file" --top-module nr_tb_top
 
 # -----------------------------------------------------------------------------
 # Suite
 # -----------------------------------------------------------------------------
 
-dv/scripts/nr_run_suite.sh "$cov" | tee "$cov/suite.log"
+# Every unit testbench on its three seeds, and the top-level runs listed in
+# the coverage suite file
+NR_SUITE=$suite dv/scripts/nr_run_suite.sh "$cov" | tee "$cov/suite.log"
 
 # Only passing runs count. A known-issue failure is listed but not merged.
 runs=()

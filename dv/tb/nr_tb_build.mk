@@ -8,7 +8,9 @@
 # test sequences only wait and drive, so they are compiled at -O0 and the
 # design's evaluation code keeps the optimization of OPT_FAST. They include
 # the plain header, because the precompiled one was built at -O2.
-NR_TB_TEST_OBJS := $(VM_PREFIX)_nr_tb_test__0.o $(VM_PREFIX)_nr_tb_test__1.o
+# The number of parts depends on the build options (coverage adds some).
+NR_TB_TEST_OBJS := $(patsubst %.cpp,%.o,$(wildcard $(VM_PREFIX)_nr_tb_test__[0-9].cpp \
+                     $(VM_PREFIX)_nr_tb_test__[0-9][0-9].cpp))
 
 $(NR_TB_TEST_OBJS): override OPT_FAST = -O0
 $(NR_TB_TEST_OBJS): override VK_PCH_I_FAST = -include $(VM_PREFIX)__pch.h
