@@ -550,7 +550,8 @@ package nr_pkg;
     EV_CQ_ERROR     = 4'd4,
     EV_CMD_DONE     = 4'd5,
     EV_PATH_MIG_ERR = 4'd6,
-    EV_FLUSH_DONE   = 4'd7
+    EV_FLUSH_DONE   = 4'd7,
+    EV_DEV_FATAL    = 4'd8
   } nr_event_e;
 
   // ---------------------------------------------------------------------------
@@ -684,7 +685,8 @@ package nr_pkg;
     UEV_SRC_RTX = 0,
     UEV_SRC_RSP = 1,
     UEV_SRC_CQ  = 2,
-    UEV_SOURCES = 3
+    UEV_SRC_CTX = 3,
+    UEV_SOURCES = 4
   } nr_uevent_src_e;
 
   localparam int unsigned NUM_UEV_SRC = UEV_SOURCES;
@@ -738,8 +740,10 @@ package nr_pkg;
     nr_qpc_t        qpc;
   } nr_ctx_cmd_req_t;
 
+  // host_error: the context image of the QP could not be read
   typedef struct packed {
     nr_lookup_status_e status;
+    logic              host_error;
     nr_slot_t          slot;
     nr_qpc_t           qpc;
   } nr_ctx_cmd_rsp_t;
@@ -1216,7 +1220,9 @@ package nr_pkg;
     UEV_SQ_DRAINED  = 3'd2,
     UEV_CQ_OVERRUN  = 3'd3,
     UEV_FLUSH_DONE  = 3'd4,
-    UEV_CQE_WR_ERR  = 3'd5
+    UEV_CQE_WR_ERR  = 3'd5,
+    UEV_CTX_RD_ERR  = 3'd6,
+    UEV_CTX_WR_ERR  = 3'd7
   } nr_uevent_e;
 
   typedef struct packed {

@@ -10,6 +10,7 @@ rtl/nr_cmd/nr_cmd_decode.sv
 rtl/nr_cmd/nr_cmd_host.sv
 rtl/nr_cmd/nr_cmd_map.sv
 rtl/nr_cmd/nr_cmd_exec.sv
+rtl/nr_cmd/nr_cmd_uevent.sv
 rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv
 rtl/nr_ctx/nr_ctx_cmd.sv

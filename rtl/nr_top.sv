@@ -450,6 +450,9 @@ module nr_top
       .dma_wr_data        (dma_wr_data[DMA_WR_CTX]),
       .dma_wr_done_valid  (dma_wr_done_valid[DMA_WR_CTX]),
       .dma_wr_done        (dma_wr_done[DMA_WR_CTX]),
+      .uevent_valid       (uevent_valid[UEV_SRC_CTX]),
+      .uevent_ready       (uevent_ready[UEV_SRC_CTX]),
+      .uevent             (uevent[UEV_SRC_CTX]),
       .counters           (ctx_counters)
   );
 

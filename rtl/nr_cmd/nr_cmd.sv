@@ -110,7 +110,6 @@ module nr_cmd
   // ---------------------------------------------------------------------------
 
   localparam int unsigned JobWords = 25;
-  localparam int unsigned UeventDepth = 8;
   localparam int unsigned CmdDepth = Cfg.cmd_depth;
   localparam int unsigned CmdPtrW = $clog2(CmdDepth);
   localparam int unsigned CmdCountW = $clog2(CmdDepth + 1);
@@ -376,48 +375,33 @@ module nr_cmd
   // Unit events
   // ---------------------------------------------------------------------------
 
-  // One place is kept free for an event that the executor puts back after
-  // a busy set, so the put-back never waits on the queue it drains.
-  logic       [                                NUM_UEV_SRC-1:0] uev_grant;
-  logic       [(NUM_UEV_SRC > 1 ? $clog2(NUM_UEV_SRC) : 1)-1:0] uev_index;
-  logic                                                         uev_accept;
-  logic                                                         uev_requeue;
-  nr_uevent_t                                                   uev_requeue_data;
-  logic                                                         uev_push_ready;
-  logic                                                         uev_valid;
-  logic                                                         uev_take;
-  nr_uevent_t                                                   uev_head;
-  logic       [                      $clog2(UeventDepth+1)-1:0] uev_count;
+  logic        uev_requeue;
+  nr_uevent_t  uev_requeue_data;
+  logic        uev_valid;
+  logic        uev_take;
+  nr_uevent_t  uev_head;
+  logic        direct_valid;
+  logic        direct_ready;
+  nr_event_e   direct_type;
+  logic [23:0] direct_id;
 
-  assign uev_accept = (uevent_valid != '0) && !uev_requeue && (uev_count < ($bits(
-      uev_count
-  ))'(UeventDepth - 1));
-  assign uevent_ready = uev_accept ? uev_grant : '0;
-
-  nr_rr_arb #(
-      .Width(NUM_UEV_SRC)
-  ) u_uev_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (uevent_valid),
-      .advance    (uev_accept),
-      .grant      (uev_grant),
-      .grant_index(uev_index)
-  );
-
-  nr_fifo #(
-      .T    (nr_uevent_t),
-      .Depth(UeventDepth)
-  ) u_uev_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(uev_accept || uev_requeue),
-      .push_ready(uev_push_ready),
-      .push_data (uev_requeue ? uev_requeue_data : uevent[uev_index]),
-      .pop_valid (uev_valid),
-      .pop_ready (uev_take),
-      .pop_data  (uev_head),
-      .count     (uev_count)
+  nr_cmd_uevent #(
+      .Cfg(Cfg)
+  ) u_uevent (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .uevent_valid(uevent_valid),
+      .uevent_ready(uevent_ready),
+      .uevent      (uevent),
+      .job_valid   (uev_valid),
+      .job_take    (uev_take),
+      .job         (uev_head),
+      .requeue     (uev_requeue),
+      .requeue_data(uev_requeue_data),
+      .direct_valid(direct_valid),
+      .direct_ready(direct_ready),
+      .direct_type (direct_type),
+      .direct_id   (direct_id)
   );
 
   // ---------------------------------------------------------------------------
@@ -529,9 +513,15 @@ module nr_cmd
       .count     (result_count)
   );
 
-  assign event_in.kind = exec_event_type;
-  assign event_in.id   = exec_event_id;
-  assign event_enter   = exec_event_valid && event_push_ready;
+  // The executor goes first. Events straight from the units take the
+  // cycles it leaves, and either kind is dropped at a full FIFO.
+  logic event_push;
+
+  assign direct_ready  = !exec_event_valid;
+  assign event_push    = exec_event_valid || direct_valid;
+  assign event_in.kind = exec_event_valid ? exec_event_type : direct_type;
+  assign event_in.id   = exec_event_valid ? exec_event_id : direct_id;
+  assign event_enter   = event_push && event_push_ready;
 
   nr_fifo #(
       .T    (event_t),
@@ -539,7 +529,7 @@ module nr_cmd
   ) u_events (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(exec_event_valid),
+      .push_valid(event_push),
       .push_ready(event_push_ready),
       .push_data (event_in),
       .pop_valid (event_out_valid),
@@ -554,7 +544,7 @@ module nr_cmd
       msix_pending_q <= 1'b0;
       msix_vector_q  <= '0;
     end else begin
-      if (exec_event_valid && !event_push_ready) event_drops_q <= event_drops_q + 1'b1;
+      if (event_push && !event_push_ready) event_drops_q <= event_drops_q + 1'b1;
       if (event_enter && event_count == '0 && !msix_pending_q) begin
         msix_pending_q <= 1'b1;
         msix_vector_q  <= event_vector_q;
@@ -676,11 +666,6 @@ module nr_cmd
   result_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_push_ready)
   else $error("nr_cmd result queue overflow");
-
-  uev_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (uev_accept || uev_requeue) |-> uev_push_ready)
-  else $error("nr_cmd unit event queue overflow");
 
   cmd_take_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> cmd_count_q != '0)

@@ -377,22 +377,7 @@ module nr_cmd_exec
             opcode_q         <= CMD_MODIFY_QP;
             words_q          <= '0;
             words_q[WordQpn] <= 32'(uev.qpn[LQPN_W-1:0]);
-            unique case (uev.kind)
-              UEV_QP_ERROR, UEV_RETRY_EXC: state_q <= ST_DECODE;
-              UEV_SQ_DRAINED: begin
-                pend_q[EV_SQ_DRAINED] <= 1'b1;
-                state_q <= ST_FINISH;
-              end
-              UEV_CQ_OVERRUN, UEV_CQE_WR_ERR: begin
-                pend_q[EV_CQ_ERROR] <= 1'b1;
-                state_q <= ST_FINISH;
-              end
-              UEV_FLUSH_DONE: begin
-                pend_q[EV_FLUSH_DONE] <= 1'b1;
-                state_q <= ST_FINISH;
-              end
-              default: state_q <= ST_FINISH;
-            endcase
+            state_q          <= ST_DECODE;
           end
           if (!sw_valid) sw_turn_q <= 1'b0;
         end
@@ -458,9 +443,14 @@ module nr_cmd_exec
           if (ctx_cmd_ready) state_q <= ST_CTX_WAIT;
         end
 
+        // A context image that cannot be read fails the command. An internal
+        // job ends there, because nr_ctx raises the QP error event itself.
         ST_CTX_WAIT: begin
           if (ctx_cmd_rsp_valid) begin
-            if (ctx_cmd_rsp.status != LOOKUP_HIT) begin
+            if (ctx_cmd_rsp.host_error) begin
+              status_q <= internal_q ? CMD_OK : CMD_HOST_ERROR;
+              state_q  <= ST_FINISH;
+            end else if (ctx_cmd_rsp.status != LOOKUP_HIT) begin
               if (internal_q) begin
                 // A busy set is retried after the next software command. An
                 // invalid QPN cannot be fixed by retrying.
@@ -675,14 +665,7 @@ module nr_cmd_exec
 
   assign event_type   = pend_next;
 
-  always_comb begin
-    unique case (pend_next)
-      EV_CMD_DONE:                  event_id = {status_q, token_q, opcode_q};
-      EV_CQ_ERROR:                  event_id = 24'(uev_q.cqn);
-      EV_SQ_DRAINED, EV_FLUSH_DONE: event_id = uev_q.qpn;
-      default:                      event_id = 24'(qpn);
-    endcase
-  end
+  assign event_id = (pend_next == EV_CMD_DONE) ? {status_q, token_q, opcode_q} : 24'(qpn);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -88,6 +88,11 @@ module nr_ctx
     input  logic            dma_wr_done_valid,
     input  nr_dma_wr_done_t dma_wr_done,
 
+    // Host error outcomes, to nr_cmd
+    output logic       uevent_valid,
+    input  logic       uevent_ready,
+    output nr_uevent_t uevent,
+
     output logic [CNT_CTX_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -117,7 +122,9 @@ module nr_ctx
   // Counter position of completed writebacks, the rest are set by u_decide
   localparam int unsigned CntWriteback = 5;
 
+  // A stuck way holds a QP whose writeback failed. It is never a victim.
   typedef struct packed {
+    logic [Ways-1:0]           stuck;
     logic [AgeW-1:0]           age;
     logic [Ways-1:0][TagW-1:0] tag;
     logic [Ways-1:0]           valid;
@@ -128,7 +135,8 @@ module nr_ctx
     KIND_RQ_DB,
     KIND_DB,
     KIND_CMD,
-    KIND_LOAD
+    KIND_LOAD,
+    KIND_ABORT
   } kind_e;
 
   typedef struct packed {
@@ -241,6 +249,9 @@ module nr_ctx
   logic                                pick_rq;
   logic                                pick_load;
   logic                                pick_rx;
+  logic                                pick_abort;
+  logic                                abort_busy_q;
+  logic              [      MissW-1:0] abort_pick;
   logic                                issue_fire;
   op_t                                 issue_op;
   rx_slot_desc_t                       issue_payload;
@@ -265,6 +276,7 @@ module nr_ctx
   logic              [       Ways-1:0] s1_cmd_pin;
   logic              [     Misses-1:0] s1_miss_match;
   logic                                s1_park_replay;
+  logic                                s1_poisoned;
 
   // Decision stage
   logic                                s2_valid_q;
@@ -278,6 +290,7 @@ module nr_ctx
   logic                                s2_after_write_q;
   logic                                s2_same_set_q;
   logic                                s2_same_qpn_q;
+  logic                                s2_poisoned_q;
   logic                                s2_fire;
   logic                                s2_resources;
 
@@ -347,6 +360,7 @@ module nr_ctx
   logic                                map_pending;
   logic                                do_cmd_rsp;
   nr_lookup_status_e                   cmd_status;
+  logic                                cmd_error;
   nr_slot_t                            cmd_rsp_slot;
   logic                                do_cmd_slice;
   nr_slice_op_e                        cmd_slice_op;
@@ -357,8 +371,27 @@ module nr_ctx
   logic              [     Misses-1:0] miss_valid;
   logic              [     Misses-1:0] miss_filled;
   logic              [     Misses-1:0] miss_victim;
+  logic              [     Misses-1:0] miss_write;
   logic              [     Misses-1:0] miss_waiting;
+  logic              [     Misses-1:0] miss_failed;
+  logic              [     Misses-1:0] miss_restore;
+  logic              [     Misses-1:0] miss_quiet;
+  logic              [     Misses-1:0] miss_abort_ready;
+  nr_lqpn_t          [     Misses-1:0] miss_qpn;
+  nr_lqpn_t          [     Misses-1:0] miss_victim_qpn;
   nr_slot_t          [     Misses-1:0] miss_slot;
+
+  // Abort of a failed entry
+  logic              [      MissW-1:0] abort_entry;
+  logic                                abort_restore;
+  logic              [       WayW-1:0] abort_way;
+  logic                                abort_go;
+  logic                                abort_event;
+  logic                                event_space;
+  nr_uevent_t                          event_data;
+  logic              [            1:0] unused_event_count;
+  logic                                touch_any;
+  logic              [       WayW-1:0] touch_way_any;
   logic                                fill_grant;
   logic              [      MissW-1:0] fill_miss;
 
@@ -393,10 +426,16 @@ module nr_ctx
   logic                                image_take;
   logic              [      MissW-1:0] image_miss;
   nr_qpc_t                             image;
+  logic                                image_error;
+  logic                                image_quiet;
   logic                                job_space;
   logic                                track_free;
   logic              [     Tracks-1:0] track_valid;
+  logic              [     Tracks-1:0] track_poison;
   nr_lqpn_t          [     Tracks-1:0] track_qpn;
+  logic                                victim_done_valid;
+  logic              [      MissW-1:0] victim_done_miss;
+  logic                                victim_done_error;
   logic                                read_valid;
   nr_slot_t                            read_slot;
   logic                                read_grant;
@@ -480,9 +519,14 @@ module nr_ctx
   // doorbells take a waiting place, and RQ doorbells a park entry, before
   // they are issued, because neither may be dropped. An RQ doorbell leaves
   // one more entry free for a packet that parks in the same cycle.
+  // Failed entries retire through the pipeline, one at a time, because the
+  // abort rewrites their tag row.
+  assign abort_pick = lowest_miss(miss_abort_ready);
+
   always_comb begin
     logic taken;
     pick_park      = 1'b0;
+    pick_abort     = 1'b0;
     pick_cmd       = 1'b0;
     pick_db_replay = 1'b0;
     pick_db        = 1'b0;
@@ -493,6 +537,10 @@ module nr_ctx
     if (park_head_valid && miss_filled[park_head_miss]) begin
       pick_park = 1'b1;
       taken     = 1'b1;
+    end
+    if (!taken && (miss_abort_ready != '0) && !abort_busy_q) begin
+      pick_abort = 1'b1;
+      taken      = 1'b1;
     end
     if (!taken && cmd_issue_valid) begin
       pick_cmd = 1'b1;
@@ -519,8 +567,18 @@ module nr_ctx
     end
   end
 
-  assign issue_fire = !clearing_q && (!s1_valid_q || s1_advance) &&
-      (pick_park || pick_cmd || pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
+  assign issue_fire = !clearing_q && (!s1_valid_q || s1_advance) && (pick_park || pick_abort ||
+      pick_cmd || pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_busy_q <= 1'b0;
+    end else if (issue_fire && pick_abort) begin
+      abort_busy_q <= 1'b1;
+    end else if (s2_fire && s2_op_q.kind == KIND_ABORT) begin
+      abort_busy_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     issue_op           = '0;
@@ -531,6 +589,10 @@ module nr_ctx
       issue_op.replay = 1'b1;
       issue_op.miss   = park_head_miss;
       issue_op.qpn    = park_head_qpn;
+    end else if (pick_abort) begin
+      issue_op.kind = KIND_ABORT;
+      issue_op.miss = abort_pick;
+      issue_op.qpn  = miss_restore[abort_pick] ? miss_victim_qpn[abort_pick] : miss_qpn[abort_pick];
     end else if (pick_cmd) begin
       issue_op.kind    = KIND_CMD;
       issue_op.replay  = cmd_issue_replay;
@@ -633,6 +695,16 @@ module nr_ctx
     end
   end
 
+  // A QPN whose writeback failed gets no new way until the victim is back
+  always_comb begin
+    s1_poisoned = 1'b0;
+    for (int track = 0; track < Tracks; track++) begin
+      if (track_valid[track] && track_poison[track] && track_qpn[track] == s1_op_q.qpn) begin
+        s1_poisoned = 1'b1;
+      end
+    end
+  end
+
   // Miss entries, hand-over windows and the command in progress
   always_comb begin
     s1_window       = '0;
@@ -690,6 +762,7 @@ module nr_ctx
       s2_after_write_q       <= 1'b0;
       s2_same_set_q          <= 1'b0;
       s2_same_qpn_q          <= 1'b0;
+      s2_poisoned_q          <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_q             <= 1'b1;
       s2_op_q                <= s1_op_q;
@@ -701,6 +774,7 @@ module nr_ctx
       s2_after_write_q       <= s2_fire;
       s2_same_set_q          <= s2_valid_q && (s2_op_q.qpn[SetW-1:0] == s1_set);
       s2_same_qpn_q          <= s2_valid_q && (s2_op_q.qpn == s1_op_q.qpn);
+      s2_poisoned_q          <= s1_poisoned;
     end else if (s2_fire) begin
       s2_valid_q <= 1'b0;
     end
@@ -725,7 +799,7 @@ module nr_ctx
 
   always_comb begin
     hit               = s2_hit_q;
-    pins              = s2_pins_q;
+    pins              = s2_pins_q | row.stuck;
     free_of_requester = s2_free_of_requester_q;
     match             = s2_miss_match_q & miss_valid;
     if (predecessor) begin
@@ -746,7 +820,8 @@ module nr_ctx
   assign hit_way       = lowest_way(hit);
   assign has_entry     = (match != '0);
   assign entry         = lowest_miss(match);
-  assign entry_waits   = has_entry && (!miss_filled[entry] || miss_waiting[entry]);
+  assign entry_waits   = has_entry &&
+      (!miss_filled[entry] || miss_waiting[entry] || miss_failed[entry]);
   assign has_free_miss = (miss_valid != '1);
   assign free_miss     = lowest_miss(~miss_valid);
   assign hit_slot      = slot_of(set, hit_way);
@@ -805,7 +880,7 @@ module nr_ctx
       .hit_way         (hit_way),
       .hit_slot        (hit_slot),
       .hit_pinned      (pins[hit_way]),
-      .has_victim      (has_victim),
+      .has_victim      (has_victim && !s2_poisoned_q),
       .victim          (victim),
       .victim_slot     (victim_slot),
       .victim_valid    (row.valid[victim]),
@@ -813,6 +888,8 @@ module nr_ctx
       .requester_room  (requester_room),
       .has_entry       (has_entry),
       .entry_waits     (entry_waits),
+      .replay_failed   (miss_failed[s2_op_q.miss]),
+      .replay_restore  (miss_restore[s2_op_q.miss]),
       .entry           (entry),
       .has_free_miss   (has_free_miss),
       .free_miss       (free_miss),
@@ -846,11 +923,50 @@ module nr_ctx
       .map_mark        (map_mark),
       .do_cmd_rsp      (do_cmd_rsp),
       .cmd_status      (cmd_status),
+      .cmd_error       (cmd_error),
       .cmd_rsp_slot    (cmd_rsp_slot),
       .do_cmd_slice    (do_cmd_slice),
       .cmd_slice_op    (cmd_slice_op),
       .do_cmd_query    (do_cmd_query),
       .count_event     (count_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision: abort of a failed entry
+  // ---------------------------------------------------------------------------
+
+  // A failed fetch frees the way. A failed writeback puts the victim's tag
+  // back and marks the way stuck, once no other entry is loading the victim.
+  // An abort that finds new waiters does nothing and is issued again.
+  assign abort_entry   = s2_op_q.miss;
+  assign abort_restore = miss_restore[abort_entry];
+  assign abort_way     = miss_slot[abort_entry][WayW-1:0];
+  assign abort_go      = (s2_op_q.kind == KIND_ABORT) && miss_abort_ready[abort_entry] &&
+      !(abort_restore && has_entry);
+  assign abort_event   = abort_go && (abort_restore || !miss_quiet[abort_entry]);
+  assign touch_any     = do_touch || abort_go;
+  assign touch_way_any = abort_go ? abort_way : touch_way;
+
+  always_comb begin
+    event_data      = '0;
+    event_data.kind = abort_restore ? UEV_CTX_WR_ERR : UEV_CTX_RD_ERR;
+    event_data.slot = miss_slot[abort_entry];
+    event_data.qpn  = QPN_W'(s2_op_q.qpn);
+  end
+
+  nr_fifo #(
+      .T    (nr_uevent_t),
+      .Depth(2)
+  ) u_event (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s2_fire && abort_event),
+      .push_ready(event_space),
+      .push_data (event_data),
+      .pop_valid (uevent_valid),
+      .pop_ready (uevent_ready),
+      .pop_data  (uevent),
+      .count     (unused_event_count)
   );
 
   // Resources a decision may need are checked together, by kind
@@ -859,6 +975,7 @@ module nr_ctx
     unique case (s2_op_q.kind)
       KIND_RX, KIND_RQ_DB, KIND_CMD: s2_resources = s2_resources && rx_req_space && rx_rsp_space;
       KIND_DB: s2_resources = s2_resources && db_rsp_space;
+      KIND_ABORT: s2_resources = event_space;
       default: ;
     endcase
   end
@@ -875,8 +992,13 @@ module nr_ctx
     if (do_free_way) begin
       new_row.valid[hit_way] = 1'b0;
     end
-    if (do_touch) begin
-      new_row.age = touch(row.age, touch_way);
+    if (abort_go) begin
+      new_row.valid[abort_way] = abort_restore;
+      new_row.tag[abort_way]   = tag;
+      new_row.stuck[abort_way] = abort_restore;
+    end
+    if (touch_any) begin
+      new_row.age = touch(row.age, touch_way_any);
     end
   end
 
@@ -896,9 +1018,9 @@ module nr_ctx
       last_valid_q <= 1'b1;
       last_set_q <= set;
       last_row_q <= new_row;
-      last_touched_q <= do_touch;
-      last_way_q <= touch_way;
-      last_retag_q <= do_allocate || do_free_way;
+      last_touched_q <= touch_any;
+      last_way_q <= touch_way_any;
+      last_retag_q <= do_allocate || do_free_way || abort_go;
       last_claim_q     <= allocate_claim || (s2_op_q.kind == KIND_DB) ||
           (do_dispatch && opcode_response);
       last_allocated_q <= do_allocate;
@@ -925,6 +1047,8 @@ module nr_ctx
       .alloc_slot       (victim_slot),
       .alloc_claim      (allocate_claim),
       .alloc_victim     (row.valid[victim]),
+      .alloc_victim_qpn ({row.tag[victim], set}),
+      .alloc_fetch      (!allocate_create),
       .alloc_parks      (allocate_parks),
       .park_valid       (s2_fire && (do_park_rx || do_park_db || do_park_cmd)),
       .park_index       (park_entry),
@@ -932,8 +1056,17 @@ module nr_ctx
       .release_index    (s2_op_q.miss),
       .victim_read_valid(victim_read_valid),
       .victim_read_index(victim_read_miss),
+      .victim_done_valid(victim_done_valid),
+      .victim_done_index(victim_done_miss),
+      .victim_done_error(victim_done_error),
+      .image_valid      (image_take),
+      .image_index      (image_miss),
+      .image_error      (image_error),
+      .image_quiet      (image_quiet),
       .fill_valid       (fill_grant),
       .fill_index       (fill_miss),
+      .abort_valid      (s2_fire && abort_go),
+      .abort_index      (abort_entry),
       .lookup_qpn       (s1_op_q.qpn),
       .lookup_set       (s1_set),
       .lookup_match     (s1_miss_match),
@@ -942,7 +1075,14 @@ module nr_ctx
       .valid            (miss_valid),
       .filled           (miss_filled),
       .victim_pending   (miss_victim),
+      .write_pending    (miss_write),
       .waiting          (miss_waiting),
+      .failed           (miss_failed),
+      .restore          (miss_restore),
+      .quiet            (miss_quiet),
+      .abort_ready      (miss_abort_ready),
+      .qpn              (miss_qpn),
+      .victim_qpn       (miss_victim_qpn),
       .slot             (miss_slot)
   );
 
@@ -1113,11 +1253,14 @@ module nr_ctx
       .push_miss        (free_miss),
       .push_qpn         (s2_op_q.qpn),
       .track_valid      (track_valid),
+      .track_poison     (track_poison),
       .track_qpn        (track_qpn),
       .image_valid      (image_valid),
       .image_ready      (image_take),
       .image_miss       (image_miss),
       .image            (image),
+      .image_error      (image_error),
+      .image_quiet      (image_quiet),
       .dma_rd_req_valid (dma_rd_req_valid),
       .dma_rd_req_ready (dma_rd_req_ready),
       .dma_rd_req       (dma_rd_req),
@@ -1142,7 +1285,13 @@ module nr_ctx
       .job_miss         (free_miss),
       .track_free       (track_free),
       .track_valid      (track_valid),
+      .track_poison     (track_poison),
       .track_qpn        (track_qpn),
+      .unpoison_valid   (s2_fire && abort_go && abort_restore),
+      .unpoison_miss    (abort_entry),
+      .victim_done_valid(victim_done_valid),
+      .victim_done_miss (victim_done_miss),
+      .victim_done_error(victim_done_error),
       .read_valid       (read_valid),
       .read_slot        (read_slot),
       .read_grant       (read_grant),
@@ -1216,6 +1365,7 @@ module nr_ctx
       .decide_valid       (s2_fire && s2_op_q.kind == KIND_CMD),
       .decide_respond     (do_cmd_rsp),
       .decide_status      (cmd_status),
+      .decide_error       (cmd_error),
       .decide_rsp_slot    (cmd_rsp_slot),
       .decide_park        (do_park_cmd),
       .decide_park_miss   (park_entry),
@@ -1230,6 +1380,8 @@ module nr_ctx
       .query_image        (query_image),
       .miss_filled        (miss_filled),
       .miss_victim_pending(miss_victim),
+      .miss_write_pending (miss_write),
+      .miss_failed        (miss_failed),
       .miss_slot          (miss_slot),
       .read_valid         (read_valid),
       .read_slot          (read_slot),
@@ -1237,6 +1389,7 @@ module nr_ctx
       .image_valid        (image_valid),
       .image_miss         (image_miss),
       .image              (image),
+      .image_error        (image_error),
       .image_take         (image_take),
       .fill_valid         (fill_grant),
       .fill_miss          (fill_miss),
@@ -1308,6 +1461,17 @@ module nr_ctx
   hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $onehot0(hit))
   else $error("nr_ctx QPN present in two ways");
+
+  abort_own_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire && abort_go |-> row.valid[abort_way] && !row.stuck[abort_way] &&
+      (abort_restore ? !has_hit : hit[abort_way]))
+  else $error("nr_ctx abort of a way that its entry does not hold");
+
+  stuck_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire |-> (new_row.stuck & row.stuck) == row.stuck && (new_row.valid & row.stuck) == row.stuck)
+  else $error("nr_ctx stuck way released or evicted");
 
   db_wait_room :
   assert property (@(posedge clk) disable iff (!rst_n)

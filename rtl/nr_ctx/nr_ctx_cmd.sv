@@ -31,6 +31,7 @@ module nr_ctx_cmd
     input logic                                   decide_valid,
     input logic                                   decide_respond,
     input nr_lookup_status_e                      decide_status,
+    input logic                                   decide_error,
     input nr_slot_t                               decide_rsp_slot,
     input logic                                   decide_park,
     input logic              [$clog2(Misses)-1:0] decide_park_miss,
@@ -50,6 +51,8 @@ module nr_ctx_cmd
     // Miss entries
     input logic     [Misses-1:0] miss_filled,
     input logic     [Misses-1:0] miss_victim_pending,
+    input logic     [Misses-1:0] miss_write_pending,
+    input logic     [Misses-1:0] miss_failed,
     input nr_slot_t [Misses-1:0] miss_slot,
 
     // Slice bus sources
@@ -59,6 +62,7 @@ module nr_ctx_cmd
     input  logic                          image_valid,
     input  logic     [$clog2(Misses)-1:0] image_miss,
     input  nr_qpc_t                       image,
+    input  logic                          image_error,
     output logic                          image_take,
     output logic                          fill_valid,
     output logic     [$clog2(Misses)-1:0] fill_miss,
@@ -91,6 +95,7 @@ module nr_ctx_cmd
   logic                     bus_open;
   logic                     fill_fetch;
   logic                     fill_create;
+  logic                     image_drop;
   logic                     command_op;
   logic                     live_q;
 
@@ -99,15 +104,20 @@ module nr_ctx_cmd
   // ---------------------------------------------------------------------------
 
   // A victim READ goes first, then fills, then the command's own operation.
-  // A fill waits until its victim has been read out on the bus.
+  // A fill waits until its victim has been read out on the bus and written
+  // back, because a failed writeback gives the slot back to the victim. A
+  // failed image is dropped without a bus cycle.
   assign bus_open    = (slice_req_ready == '1);
-  assign fill_fetch  = image_valid && !miss_victim_pending[image_miss];
-  assign fill_create = create_pending_q && !miss_victim_pending[create_miss_q];
+  assign image_drop  = image_valid && (image_error || miss_failed[image_miss]);
+  assign fill_fetch  = image_valid && !image_drop && !miss_victim_pending[image_miss] &&
+      !miss_write_pending[image_miss];
+  assign fill_create = create_pending_q && !miss_failed[create_miss_q] &&
+      !miss_victim_pending[create_miss_q] && !miss_write_pending[create_miss_q];
   assign command_op  = (state_q == CMD_SLICE);
   assign read_grant  = bus_open && read_valid;
   assign fill_valid  = bus_open && !read_valid && (fill_fetch || fill_create);
   assign fill_miss   = fill_fetch ? image_miss : create_miss_q;
-  assign image_take  = bus_open && !read_valid && fill_fetch;
+  assign image_take  = image_drop || (bus_open && !read_valid && fill_fetch);
 
   always_comb begin
     slice_req_valid = bus_open && (read_valid || fill_fetch || fill_create || command_op);
@@ -164,7 +174,7 @@ module nr_ctx_cmd
     end else begin
       rsp_valid_q <= 1'b0;
 
-      if (fill_valid && !fill_fetch) begin
+      if ((fill_valid && !fill_fetch) || (create_pending_q && miss_failed[create_miss_q])) begin
         create_pending_q <= 1'b0;
       end
 
@@ -222,9 +232,10 @@ module nr_ctx_cmd
       command_q <= ctx_cmd;
     end
     if (state_q == CMD_PIPE && decide_valid && decide_respond) begin
-      rsp_q        <= '0;
-      rsp_q.status <= decide_status;
-      rsp_q.slot   <= decide_rsp_slot;
+      rsp_q            <= '0;
+      rsp_q.status     <= decide_status;
+      rsp_q.host_error <= decide_error;
+      rsp_q.slot       <= decide_rsp_slot;
     end else if (state_q == CMD_SLICE) begin
       rsp_q        <= '0;
       rsp_q.status <= LOOKUP_HIT;

@@ -37,6 +37,8 @@ module nr_ctx_decide
     input logic                          requester_room,
     input logic                          has_entry,
     input logic                          entry_waits,
+    input logic                          replay_failed,
+    input logic                          replay_restore,
     input logic     [$clog2(Misses)-1:0] entry,
     input logic                          has_free_miss,
     input logic     [$clog2(Misses)-1:0] free_miss,
@@ -72,6 +74,7 @@ module nr_ctx_decide
     output logic                                   map_mark,
     output logic                                   do_cmd_rsp,
     output nr_lookup_status_e                      cmd_status,
+    output logic                                   cmd_error,
     output nr_slot_t                               cmd_rsp_slot,
     output logic                                   do_cmd_slice,
     output nr_slice_op_e                           cmd_slice_op,
@@ -122,6 +125,7 @@ module nr_ctx_decide
     map_mark              = 1'b0;
     do_cmd_rsp            = 1'b0;
     cmd_status            = LOOKUP_HIT;
+    cmd_error             = 1'b0;
     cmd_rsp_slot          = hit_slot;
     do_cmd_slice          = 1'b0;
     cmd_slice_op          = SLICE_MODIFY;
@@ -130,7 +134,19 @@ module nr_ctx_decide
 
     dispatch_payload.slot = hit_slot;
 
-    if (op_rx || op_rq_db) begin
+    // Waiters of a failed load are dropped, and a command on it fails. A load
+    // undone by a failed writeback leaves the command a plain BUSY.
+    if (op_replay && replay_failed) begin
+      do_release                 = 1'b1;
+      do_drop                    = op_rx;
+      count_event[CntDropNoMiss] = op_rx;
+      do_db_rsp                  = op_db;
+      db_status                  = LOOKUP_INVALID;
+      do_cmd_rsp                 = op_cmd;
+      cmd_status                 = LOOKUP_BUSY;
+      cmd_error                  = op_cmd && !replay_restore;
+      count_event[CntBusy]       = op_cmd && replay_restore;
+    end else if (op_rx || op_rq_db) begin
       if (op_replay) begin
         do_dispatch = 1'b1;
         do_release  = 1'b1;
@@ -300,7 +316,7 @@ module nr_ctx_decide
           end
         endcase
       end
-      count_event[CntBusy] = do_cmd_rsp && (cmd_status == LOOKUP_BUSY);
+      count_event[CntBusy] = do_cmd_rsp && (cmd_status == LOOKUP_BUSY) && !cmd_error;
     end else if (op_load) begin
       if (op_invalid || load_cleared) begin
         do_map = 1'b0;

@@ -20,8 +20,10 @@ module nr_ctx_fetch
     input  logic     [$clog2(Misses)-1:0] push_miss,
     input  nr_lqpn_t                      push_qpn,
 
-    // Host writes still in flight, by QPN
+    // Host writes still in flight, by QPN. A poisoned entry is a writeback
+    // that failed, and a fetch of its QPN fails without an event.
     input logic     [Tracks-1:0] track_valid,
+    input logic     [Tracks-1:0] track_poison,
     input nr_lqpn_t [Tracks-1:0] track_qpn,
 
     // Assembled image, held until taken
@@ -29,6 +31,8 @@ module nr_ctx_fetch
     input  logic                         image_ready,
     output logic    [$clog2(Misses)-1:0] image_miss,
     output nr_qpc_t                      image,
+    output logic                         image_error,
+    output logic                         image_quiet,
 
     output logic            dma_rd_req_valid,
     input  logic            dma_rd_req_ready,
@@ -52,6 +56,10 @@ module nr_ctx_fetch
   fetch_t                                pushed;
   logic                                  head_valid;
   logic                                  head_blocked;
+  logic                                  head_poisoned;
+  logic           [          Misses-1:0] poison_q;
+  logic                                  error_q;
+  logic                                  image_error_q;
   logic                                  head_pop;
   logic                                  sum_valid_q;
   logic           [           MissW-1:0] sum_miss_q;
@@ -64,7 +72,6 @@ module nr_ctx_fetch
   logic           [           MissW-1:0] image_miss_q;
   nr_data_t       [           Beats-1:0] image_q;
   logic           [$clog2(Misses+1)-1:0] unused_count;
-  logic                                  unused_error;
 
   // ---------------------------------------------------------------------------
   // Request queue and write ordering
@@ -91,11 +98,26 @@ module nr_ctx_fetch
   // A read is not ordered behind a write on AXI, so the head waits while a
   // writeback or producer-index write of the same QPN is still in flight.
   always_comb begin
-    head_blocked = 1'b0;
+    head_blocked  = 1'b0;
+    head_poisoned = 1'b0;
     for (int track = 0; track < Tracks; track++) begin
       if (track_valid[track] && track_qpn[track] == head.qpn) begin
-        head_blocked = 1'b1;
+        if (track_poison[track]) begin
+          head_poisoned = 1'b1;
+        end else begin
+          head_blocked = 1'b1;
+        end
       end
+    end
+  end
+
+  // The read of a poisoned QPN is still issued, so that images keep
+  // returning in request order, and its data is thrown away.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else if (head_pop) begin
+      poison_q[head.miss] <= head_poisoned;
     end
   end
 
@@ -155,12 +177,16 @@ module nr_ctx_fetch
       beat_q        <= '0;
       image_valid_q <= 1'b0;
       image_miss_q  <= '0;
+      error_q       <= 1'b0;
+      image_error_q <= 1'b0;
     end else begin
       if (dma_rd_data_valid && dma_rd_data_ready) begin
-        beat_q <= dma_rd_data.last ? '0 : beat_q + 1'b1;
+        beat_q  <= dma_rd_data.last ? '0 : beat_q + 1'b1;
+        error_q <= dma_rd_data.last ? 1'b0 : (error_q || dma_rd_data.error);
         if (dma_rd_data.last) begin
           image_valid_q <= 1'b1;
           image_miss_q  <= MissW'(dma_rd_data.tag);
+          image_error_q <= error_q || dma_rd_data.error;
         end
       end else if (image_valid_q && image_ready) begin
         image_valid_q <= 1'b0;
@@ -177,7 +203,8 @@ module nr_ctx_fetch
   assign image_valid  = image_valid_q;
   assign image_miss   = image_miss_q;
   assign image        = nr_qpc_t'(image_q);
-  assign unused_error = dma_rd_data.error;
+  assign image_error  = image_error_q || poison_q[image_miss_q];
+  assign image_quiet  = poison_q[image_miss_q];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -21,6 +21,8 @@ module nr_ctx_miss
     input nr_slot_t                      alloc_slot,
     input logic                          alloc_claim,
     input logic                          alloc_victim,
+    input nr_lqpn_t                      alloc_victim_qpn,
+    input logic                          alloc_fetch,
     input logic                          alloc_parks,
 
     // Waiters parked on and released from an entry
@@ -29,11 +31,22 @@ module nr_ctx_miss
     input logic                      release_valid,
     input logic [$clog2(Misses)-1:0] release_index,
 
-    // Victim read out, and the slot filled
+    // Victim read out and written back, image taken, slot filled
     input logic                      victim_read_valid,
     input logic [$clog2(Misses)-1:0] victim_read_index,
+    input logic                      victim_done_valid,
+    input logic [$clog2(Misses)-1:0] victim_done_index,
+    input logic                      victim_done_error,
+    input logic                      image_valid,
+    input logic [$clog2(Misses)-1:0] image_index,
+    input logic                      image_error,
+    input logic                      image_quiet,
     input logic                      fill_valid,
     input logic [$clog2(Misses)-1:0] fill_index,
+
+    // Failed entry retired by its abort in the decision stage
+    input logic                      abort_valid,
+    input logic [$clog2(Misses)-1:0] abort_index,
 
     // View for the read stage
     input  nr_lqpn_t                       lookup_qpn,
@@ -45,7 +58,14 @@ module nr_ctx_miss
     output logic     [Misses-1:0] valid,
     output logic     [Misses-1:0] filled,
     output logic     [Misses-1:0] victim_pending,
+    output logic     [Misses-1:0] write_pending,
     output logic     [Misses-1:0] waiting,
+    output logic     [Misses-1:0] failed,
+    output logic     [Misses-1:0] restore,
+    output logic     [Misses-1:0] quiet,
+    output logic     [Misses-1:0] abort_ready,
+    output nr_lqpn_t [Misses-1:0] qpn,
+    output nr_lqpn_t [Misses-1:0] victim_qpn,
     output nr_slot_t [Misses-1:0] slot
 );
 
@@ -63,6 +83,12 @@ module nr_ctx_miss
   logic     [Misses-1:0]             filled_q;
   logic     [Misses-1:0]             claim_q;
   logic     [Misses-1:0]             victim_q;
+  logic     [Misses-1:0]             write_q;
+  logic     [Misses-1:0]             fetch_q;
+  logic     [Misses-1:0]             failed_q;
+  logic     [Misses-1:0]             restore_q;
+  logic     [Misses-1:0]             quiet_q;
+  nr_lqpn_t [Misses-1:0]             victim_qpn_q;
   logic     [Misses-1:0][ WaitW-1:0] waiting_q;
   logic     [Misses-1:0][GuardW-1:0] guard_q;
   logic     [Misses-1:0]             retire;
@@ -73,23 +99,33 @@ module nr_ctx_miss
   // Entries
   // ---------------------------------------------------------------------------
 
+  // A failed entry waits for its victim to be read out and written back and
+  // for its image, so that none of them can land on a later use of the index.
   always_comb begin
     for (int miss = 0; miss < Misses; miss++) begin
-      retire[miss] = valid_q[miss] && filled_q[miss] && (waiting_q[miss] == '0) &&
-          (guard_q[miss] == '0);
+      retire[miss] = valid_q[miss] && filled_q[miss] && !failed_q[miss] &&
+          (waiting_q[miss] == '0) && (guard_q[miss] == '0);
+      abort_ready[miss] = valid_q[miss] && failed_q[miss] && !victim_q[miss] && !write_q[miss] &&
+          !fetch_q[miss] && (waiting_q[miss] == '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q   <= '0;
-      qpn_q     <= '0;
-      slot_q    <= '0;
-      filled_q  <= '0;
-      claim_q   <= '0;
-      victim_q  <= '0;
-      waiting_q <= '0;
-      guard_q   <= '0;
+      valid_q      <= '0;
+      qpn_q        <= '0;
+      slot_q       <= '0;
+      filled_q     <= '0;
+      claim_q      <= '0;
+      victim_q     <= '0;
+      write_q      <= '0;
+      fetch_q      <= '0;
+      failed_q     <= '0;
+      restore_q    <= '0;
+      quiet_q      <= '0;
+      victim_qpn_q <= '0;
+      waiting_q    <= '0;
+      guard_q      <= '0;
     end else begin
       for (int miss = 0; miss < Misses; miss++) begin
         if (retire[miss]) begin
@@ -100,8 +136,31 @@ module nr_ctx_miss
         end
       end
 
+      if (abort_valid) begin
+        valid_q[abort_index] <= 1'b0;
+      end
+
       if (victim_read_valid) begin
         victim_q[victim_read_index] <= 1'b0;
+      end
+
+      // A failed writeback gives the slot back to the victim
+      if (victim_done_valid) begin
+        write_q[victim_done_index] <= 1'b0;
+        if (victim_done_error) begin
+          filled_q[victim_done_index]  <= 1'b1;
+          failed_q[victim_done_index]  <= 1'b1;
+          restore_q[victim_done_index] <= 1'b1;
+        end
+      end
+
+      if (image_valid) begin
+        fetch_q[image_index] <= 1'b0;
+        if (image_error) begin
+          filled_q[image_index] <= 1'b1;
+          failed_q[image_index] <= 1'b1;
+          quiet_q[image_index]  <= image_quiet;
+        end
       end
 
       if (fill_valid) begin
@@ -110,14 +169,20 @@ module nr_ctx_miss
       end
 
       if (alloc_valid) begin
-        valid_q[alloc_index]   <= 1'b1;
-        qpn_q[alloc_index]     <= alloc_qpn;
-        slot_q[alloc_index]    <= alloc_slot;
-        filled_q[alloc_index]  <= 1'b0;
-        claim_q[alloc_index]   <= alloc_claim;
-        victim_q[alloc_index]  <= alloc_victim;
-        waiting_q[alloc_index] <= WaitW'(alloc_parks);
-        guard_q[alloc_index]   <= '0;
+        valid_q[alloc_index]      <= 1'b1;
+        qpn_q[alloc_index]        <= alloc_qpn;
+        slot_q[alloc_index]       <= alloc_slot;
+        filled_q[alloc_index]     <= 1'b0;
+        claim_q[alloc_index]      <= alloc_claim;
+        victim_q[alloc_index]     <= alloc_victim;
+        write_q[alloc_index]      <= alloc_victim;
+        fetch_q[alloc_index]      <= alloc_fetch;
+        failed_q[alloc_index]     <= 1'b0;
+        restore_q[alloc_index]    <= 1'b0;
+        quiet_q[alloc_index]      <= 1'b0;
+        victim_qpn_q[alloc_index] <= alloc_victim_qpn;
+        waiting_q[alloc_index]    <= WaitW'(alloc_parks);
+        guard_q[alloc_index]      <= '0;
       end else if (park_valid) begin
         waiting_q[park_index] <= waiting_q[park_index] + 1'b1;
       end else if (release_valid) begin
@@ -135,6 +200,12 @@ module nr_ctx_miss
   assign valid          = valid_q;
   assign filled         = filled_q;
   assign victim_pending = victim_q;
+  assign write_pending  = write_q;
+  assign failed         = failed_q;
+  assign restore        = restore_q;
+  assign quiet          = quiet_q;
+  assign qpn            = qpn_q;
+  assign victim_qpn     = victim_qpn_q;
   assign slot           = slot_q;
 
   // ---------------------------------------------------------------------------
@@ -182,8 +253,18 @@ module nr_ctx_miss
 
   fill_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid |-> valid_q[fill_index] && !filled_q[fill_index] && !victim_q[fill_index])
-  else $error("nr_ctx_miss fill of an idle, filled or unread entry");
+      fill_valid |-> valid_q[fill_index] && !filled_q[fill_index] && !victim_q[fill_index] &&
+      !write_q[fill_index])
+  else $error("nr_ctx_miss fill of an idle, filled or unsaved entry");
+
+  abort_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_ready[abort_index])
+  else $error("nr_ctx_miss abort of an entry that is not ready to retire");
+
+  image_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_valid |-> valid_q[image_index] && fetch_q[image_index])
+  else $error("nr_ctx_miss image for an entry that fetches nothing");
 
   qpn_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match))

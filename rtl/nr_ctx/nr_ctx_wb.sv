@@ -23,10 +23,19 @@ module nr_ctx_wb
     input  nr_idx_t                       job_pi,
     input  logic     [$clog2(Misses)-1:0] job_miss,
 
-    // Write tracking, one entry per host write until its response
+    // Write tracking, one entry per host write until its response. A failed
+    // writeback stays poisoned until its miss entry is retired.
     output logic                  track_free,
     output logic     [Tracks-1:0] track_valid,
+    output logic     [Tracks-1:0] track_poison,
     output nr_lqpn_t [Tracks-1:0] track_qpn,
+    input  logic                  unpoison_valid,
+    input  logic     [$clog2(Misses)-1:0] unpoison_miss,
+
+    // Write response of a victim writeback, for its miss entry
+    output logic                      victim_done_valid,
+    output logic [$clog2(Misses)-1:0] victim_done_miss,
+    output logic                      victim_done_error,
 
     // Slice READ, issued by the slice bus arbiter
     output logic     read_valid,
@@ -110,13 +119,16 @@ module nr_ctx_wb
   nr_qpc_t                            returned;
   nr_data_t  [             Beats-1:0] merged_lines;
   logic      [            Tracks-1:0] track_valid_q;
+  logic      [            Tracks-1:0] track_poison_q;
+  logic      [            Tracks-1:0] track_victim_q;
+  logic      [Tracks-1:0][ MissW-1:0] track_miss_q;
   nr_lqpn_t  [            Tracks-1:0] track_qpn_q;
+  logic      [            TrackW-1:0] done_track;
   logic      [            TrackW-1:0] track_index;
   logic                               needs_track;
   logic                               is_image_job;
   logic                               last_beat;
   logic                               write_finished;
-  logic                               unused_error;
   logic                               unused_ready;
   logic                               unused_job_qpn;
 
@@ -137,24 +149,46 @@ module nr_ctx_wb
 
   assign needs_track = job_valid && (job_kind != JobQuery);
 
+  assign done_track = TrackW'(dma_wr_done.tag);
+
+  // Producer-index writes carry no outcome, and their errors are dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_valid_q <= '0;
-      track_qpn_q   <= '0;
+      track_valid_q  <= '0;
+      track_poison_q <= '0;
+      track_victim_q <= '0;
+      track_miss_q   <= '0;
+      track_qpn_q    <= '0;
     end else begin
+      for (int track = 0; track < Tracks; track++) begin
+        if (unpoison_valid && track_poison_q[track] && track_miss_q[track] == unpoison_miss) begin
+          track_valid_q[track]  <= 1'b0;
+          track_poison_q[track] <= 1'b0;
+        end
+      end
       if (dma_wr_done_valid) begin
-        track_valid_q[TrackW'(dma_wr_done.tag)] <= 1'b0;
+        if (track_victim_q[done_track] && dma_wr_done.error) begin
+          track_poison_q[done_track] <= 1'b1;
+        end else begin
+          track_valid_q[done_track] <= 1'b0;
+        end
       end
       if (needs_track) begin
-        track_valid_q[track_index] <= 1'b1;
-        track_qpn_q[track_index]   <= job_qpn;
+        track_valid_q[track_index]  <= 1'b1;
+        track_poison_q[track_index] <= 1'b0;
+        track_victim_q[track_index] <= (job_kind == JobWriteback);
+        track_miss_q[track_index]   <= job_miss;
+        track_qpn_q[track_index]    <= job_qpn;
       end
     end
   end
 
-  assign track_valid  = track_valid_q;
-  assign track_qpn    = track_qpn_q;
-  assign unused_error   = dma_wr_done.error;
+  assign track_valid       = track_valid_q;
+  assign track_poison      = track_poison_q;
+  assign track_qpn         = track_qpn_q;
+  assign victim_done_valid = dma_wr_done_valid && track_victim_q[done_track];
+  assign victim_done_miss  = track_miss_q[done_track];
+  assign victim_done_error = dma_wr_done.error;
   assign unused_job_qpn = ^job_q.qpn;
 
   // ---------------------------------------------------------------------------
@@ -353,7 +387,7 @@ module nr_ctx_wb
 
   done_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_done_valid |-> track_valid_q[TrackW'(dma_wr_done.tag)])
+      dma_wr_done_valid |-> track_valid_q[done_track] && !track_poison_q[done_track])
   else $error("nr_ctx_wb write response for an idle tracking entry");
 
   single_response :

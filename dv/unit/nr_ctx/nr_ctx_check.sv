@@ -116,6 +116,8 @@ module nr_ctx_check
   nr_dma_wr_data_t                                   dma_wr_data;
   logic                                              dma_wr_done_valid;
   nr_dma_wr_done_t                                   dma_wr_done;
+  logic                                              uevent_valid;
+  nr_uevent_t                                        uevent;
   logic              [CNT_CTX_NUM-1:0][  STAT_W-1:0] counters;
 
   nr_ctx #(
@@ -170,6 +172,9 @@ module nr_ctx_check
       .dma_wr_data        (dma_wr_data),
       .dma_wr_done_valid  (dma_wr_done_valid),
       .dma_wr_done        (dma_wr_done),
+      .uevent_valid       (uevent_valid),
+      .uevent_ready       (1'b1),
+      .uevent             (uevent),
       .counters           (counters)
   );
 
@@ -426,6 +431,15 @@ module nr_ctx_check
           ctx_cmd_rsp_valid) begin
         fail("a port can transfer while in reset");
       end
+    end
+    // The host stub answers every access with OKAY, so no error outcome may
+    // appear
+    if (rst_n && uevent_valid) begin
+      fail($sformatf("host error event %0d for QP %0d without an error response", uevent.kind,
+                     uevent.qpn));
+    end
+    if (rst_n && ctx_cmd_rsp_valid && ctx_cmd_rsp.host_error) begin
+      fail("command answered with a host error without an error response");
     end
     if (!rst_n) begin
       rx_valid <= 1'b0;
