@@ -1214,15 +1214,16 @@ package nr_pkg;
   } nr_cq_cmd_rsp_t;
 
   // Error or event raised by a unit, handled by nr_cmd
-  typedef enum logic [2:0] {
-    UEV_QP_ERROR    = 3'd0,
-    UEV_RETRY_EXC   = 3'd1,
-    UEV_SQ_DRAINED  = 3'd2,
-    UEV_CQ_OVERRUN  = 3'd3,
-    UEV_FLUSH_DONE  = 3'd4,
-    UEV_CQE_WR_ERR  = 3'd5,
-    UEV_CTX_RD_ERR  = 3'd6,
-    UEV_CTX_WR_ERR  = 3'd7
+  typedef enum logic [3:0] {
+    UEV_QP_ERROR    = 4'd0,
+    UEV_RETRY_EXC   = 4'd1,
+    UEV_SQ_DRAINED  = 4'd2,
+    UEV_CQ_OVERRUN  = 4'd3,
+    UEV_FLUSH_DONE  = 4'd4,
+    UEV_CQE_WR_ERR  = 4'd5,
+    UEV_CTX_RD_ERR  = 4'd6,
+    UEV_CTX_WR_ERR  = 4'd7,
+    UEV_MIG_REQ     = 4'd8
   } nr_uevent_e;
 
   typedef struct packed {

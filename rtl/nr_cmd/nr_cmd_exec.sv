@@ -501,10 +501,13 @@ module nr_cmd_exec
                   end else if (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_RESET)
                       || ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) begin
                     state_q <= ST_FINISH;
-                  end else if (uev_q.kind == UEV_RETRY_EXC
+                  end else if (uev_q.kind != UEV_QP_ERROR
                       && ctx_cmd_rsp.qpc.attr.path_mig_state == 8'(MIG_ARMED)) begin
                     rd_for_query_q <= 1'b0;
                     state_q        <= ST_RD_REQ;
+                  end else if (uev_q.kind == UEV_MIG_REQ) begin
+                    // The peer asked for a migration that this QP is not armed for
+                    state_q <= ST_FINISH;
                   end else begin
                     words_q[WordMask] <= 32'(MaskState);
                     new_state_q       <= QPS_ERR;

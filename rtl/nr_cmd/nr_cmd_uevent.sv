@@ -63,7 +63,8 @@ module nr_cmd_uevent
   logic       [          $clog2(DirectDepth+1)-1:0] unused_direct_count;
 
   assign granted    = uevent[grant_index];
-  assign granted_qp = (granted.kind == UEV_QP_ERROR) || (granted.kind == UEV_RETRY_EXC);
+  assign granted_qp = (granted.kind == UEV_QP_ERROR) || (granted.kind == UEV_RETRY_EXC) ||
+      (granted.kind == UEV_MIG_REQ);
 
   // A QP job is always taken, because its slot has a place in the ticket
   // ring. A put-back takes the RAM write ports for its cycle.
@@ -130,6 +131,7 @@ module nr_cmd_uevent
   nr_uevent_t              qp_in;
   logic     [NumSlots-1:0] error_q;
   logic     [NumSlots-1:0] retry_q;
+  logic     [NumSlots-1:0] migrate_q;
   logic                    slot_pending;
   logic     [  CountW-1:0] count_q;
   nr_slot_t                write_ptr_q;
@@ -145,7 +147,7 @@ module nr_cmd_uevent
 
   assign qp_push      = requeue || (accept && granted_qp);
   assign qp_in        = requeue ? requeue_data : granted;
-  assign slot_pending = (error_q[qp_in.slot] || retry_q[qp_in.slot]) &&
+  assign slot_pending = (error_q[qp_in.slot] || retry_q[qp_in.slot] || migrate_q[qp_in.slot]) &&
       !(job_take && ticket_slot_q == qp_in.slot);
   assign ring_write   = qp_push && !slot_pending;
   assign ring_read    = (ticket_q == TICKET_IDLE) && (count_q != '0);
@@ -183,6 +185,7 @@ module nr_cmd_uevent
     if (!rst_n) begin
       error_q       <= '0;
       retry_q       <= '0;
+      migrate_q     <= '0;
       count_q       <= '0;
       write_ptr_q   <= '0;
       read_ptr_q    <= '0;
@@ -191,15 +194,16 @@ module nr_cmd_uevent
       ticket_qpn_q  <= '0;
     end else begin
       if (job_take) begin
-        error_q[ticket_slot_q] <= 1'b0;
-        retry_q[ticket_slot_q] <= 1'b0;
+        error_q[ticket_slot_q]   <= 1'b0;
+        retry_q[ticket_slot_q]   <= 1'b0;
+        migrate_q[ticket_slot_q] <= 1'b0;
       end
       if (qp_push) begin
-        if (qp_in.kind == UEV_QP_ERROR) begin
-          error_q[qp_in.slot] <= 1'b1;
-        end else begin
-          retry_q[qp_in.slot] <= 1'b1;
-        end
+        unique case (qp_in.kind)
+          UEV_QP_ERROR:  error_q[qp_in.slot] <= 1'b1;
+          UEV_RETRY_EXC: retry_q[qp_in.slot] <= 1'b1;
+          default:       migrate_q[qp_in.slot] <= 1'b1;
+        endcase
       end
 
       if (ring_write) begin
@@ -235,12 +239,14 @@ module nr_cmd_uevent
   end
 
   // An error beats a retry run-out, so a QP with both is moved to Error
-  // without a migration.
+  // without a migration. A run-out beats the peer's migration request,
+  // because it migrates an Armed QP as well.
   assign job_valid = (ticket_q == TICKET_READY);
 
   always_comb begin
     job      = '0;
-    job.kind = error_q[ticket_slot_q] ? UEV_QP_ERROR : UEV_RETRY_EXC;
+    job.kind = error_q[ticket_slot_q] ? UEV_QP_ERROR :
+        retry_q[ticket_slot_q] ? UEV_RETRY_EXC : UEV_MIG_REQ;
     job.slot = ticket_slot_q;
     job.qpn  = QPN_W'(ticket_qpn_q);
   end
@@ -273,7 +279,7 @@ module nr_cmd_uevent
 
   job_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> error_q[ticket_slot_q] || retry_q[ticket_slot_q])
+      job_valid |-> error_q[ticket_slot_q] || retry_q[ticket_slot_q] || migrate_q[ticket_slot_q])
   else $error("nr_cmd_uevent job for a slot with no pending event");
 
   take_when_valid :
