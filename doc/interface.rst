@@ -590,7 +590,12 @@ When the retry or RNR retry count of an Armed QP runs out, the engine reads
 the alternate path from the host image, loads it as the primary path together
 with its P_Key index and timeout, sets the migration state to Migrated and
 raises path migrated. If that read fails, path migration failed is raised and
-the QP moves to Error.
+the QP moves to Error. A QP sets the MigReq bit of the BTH in every packet it
+sends while its migration state is Migrated. A request that arrives with
+MigReq set for a responder QP whose migration state is Armed migrates that
+QP in the same way, and a request with MigReq set for a QP in any other
+migration state changes nothing. Device fatal is raised with the QPN of a QP
+whose context writeback got an error response.
 
 9. Wire protocol
 ================
@@ -729,7 +734,12 @@ Error response on a context image read       The QP is not loaded: ``QP_ERROR`` 
                                              ``HOST_ERROR``. A later access loads the QP again
 Error response on a context writeback        ``DEVICE_FATAL`` event with the QPN. The QP stays
                                              cached and is never evicted. Only a reset of the
-                                             block recovers
+                                             block recovers. Until the QP is back in its way,
+                                             its packets are dropped and counted, a command on
+                                             it returns ``BUSY``, and the QP that was being
+                                             loaded in its place is not loaded (its waiting
+                                             packets and doorbells are dropped and a waiting
+                                             command returns ``BUSY``)
 Error response on a page-table read          The translation fails as an access error of its
                                              client (remote access NAK for an inbound Write or
                                              Read, ``LOC_PROT_ERR`` for a gather or a receive

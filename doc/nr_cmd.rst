@@ -53,7 +53,7 @@ Port                  Dir    Use
 ``mr_done``           in     Completion of a key command, with an error flag
 ``dma_rd_*``          out    Read of the alternate path line (client ``DMA_RD_CMD``)
 ``dma_wr_*``          out    Ring clear and alternate path writes (client ``DMA_WR_CMD``)
-``uevent``            in     Unit events from ``nr_rtx``, ``nr_rsp`` and ``nr_cq``
+``uevent``            in     Unit events from ``nr_rtx``, ``nr_rsp``, ``nr_cq`` and ``nr_ctx``
 ``ev_msix``           out    MSI-X request for the async event FIFO, toward ``nr_cq``
 ====================  =====  ==============================================================
 
@@ -74,6 +74,7 @@ Module                 Function
 ``nr_cmd``             Register port, registers, command, result and event queues
 ``nr_cmd_doorbell``    SQ, RQ and CQ doorbell queues and the shared CQ command port
 ``nr_cmd_exec``        Job selection and the sequencer of each command and unit event
+``nr_cmd_uevent``      Unit event intake, pending bits per slot and the ticket ring
 ``nr_cmd_decode``      Argument ranges, transition table, mask and attribute checks, and
                        the images sent to ``nr_ctx``, ``nr_cq`` and ``nr_mpt``
 ``nr_cmd_map``         QP map RAM, its sweep after reset and its read-modify-write
@@ -105,17 +106,50 @@ Command queue       ``Cfg.cmd_depth`` x 816    Opcode, token and mailbox words 0
                     bits (``nr_ram_1r1w``)     written by ``CMD_SUBMIT`` in one cycle
 Result queue        ``Cfg.cmd_depth``          Status, token and opcode for ``CMD_RESULT``
 Event queue         ``Cfg.event_depth``        Event type and QPN, CQN or result
-Unit event queue    8                          Arbitrated round robin from three sources
+Ticket ring         ``Cfg.num_slots`` x 11     Slots with a pending QP event, each at most
+                    bits (``nr_ram_1r1w``)     once
+Direct event queue  4                          Unit events that need no command
 SQ, RQ, CQ          4 each                     Doorbells
 doorbell queues
 ==================  =========================  ============================================
 
 A command is taken from the queue only while the result queue has room, so
-``CMD_FREE`` drops to zero when software stops reading results. The unit
-event queue accepts at most seven entries and keeps one place free, because an
-event that meets a busy cache set is put back into it by the executor.
+``CMD_FREE`` drops to zero when software stops reading results.
 
-3.3 Executor
+3.3 Unit events
+---------------
+
+Unit events arrive from four sources, arbitrated round robin, and one is
+taken per cycle whatever the executor is doing, so no unit waits on a
+command in progress. The events split into two groups.
+
+=========================  ==================================================================
+Event                      Handling
+=========================  ==================================================================
+``UEV_QP_ERROR``,          Pending bit of the event's kind set for its slot. The first bit of
+``UEV_RETRY_EXC``,         a slot writes the slot into the ticket ring and the QPN into a
+``UEV_MIG_REQ``            QPN RAM indexed by slot, and later events of the slot only set
+                           their bit. The ring therefore never holds a slot twice.
+``UEV_SQ_DRAINED``,        Direct event queue, then the event FIFO as SQ drained, flush
+``UEV_FLUSH_DONE``,        done, CQ error (with the CQN), QP error and device fatal
+``UEV_CQ_OVERRUN``,        respectively
+``UEV_CQE_WR_ERR``,
+``UEV_CTX_RD_ERR``,
+``UEV_CTX_WR_ERR``
+=========================  ==================================================================
+
+The ring is read one slot at a time. Two cycles later the slot and its QPN
+are offered to the executor as one job, whose kind is taken from the pending
+bits when the job starts, and the bits are cleared then. A QP error beats a
+retry run-out, which beats a migration request. The executor's own events go
+into the event FIFO ahead of the direct queue, and either kind is dropped and
+counted when the FIFO is full.
+
+A merged event is right only while its slot still holds the QP of the first
+event. Units keep their hold on a slot while its error is outstanding, and a
+simulation-only assertion (``merged_same_qp``) checks it.
+
+3.4 Executor
 ------------
 
 Each job passes through a fixed sequence. The first cycle after a job is
@@ -145,31 +179,30 @@ DESTROY_CQ
 REG_MR, DEREG_MR  ``mr_cmd`` and ``mr_done``. An error is returned as ``BAD_RESOURCE``
 ================  ==========================================================================
 
-The job then pushes its result and its events, one event per cycle. A
-``LOOKUP_BUSY`` answer returns ``BUSY`` and ``LOOKUP_INVALID`` returns
-``BAD_PARAM``.
+The job then pushes its result and its events, one event per cycle. An
+answer with ``host_error`` set returns ``HOST_ERROR``, ``LOOKUP_BUSY``
+returns ``BUSY`` and ``LOOKUP_INVALID`` returns ``BAD_PARAM``.
 
-Unit events are jobs of their own and are picked ahead of submitted commands.
-``UEV_QP_ERROR`` and ``UEV_RETRY_EXC`` query the QP and do nothing if it is in
-Reset or Error. Otherwise ``UEV_QP_ERROR`` sends ``CTXCMD_MODIFY`` with only
+Unit events are jobs of their own and are picked ahead of submitted
+commands. Each job queries the QP and does nothing if it is in Reset or
+Error, or if its image cannot be read (``nr_ctx`` raises that QP error event
+itself). Otherwise ``UEV_QP_ERROR`` sends ``CTXCMD_MODIFY`` with only
 ``ATTR_STATE`` and state Error. ``UEV_RETRY_EXC`` does the same unless the
-migration state is Armed, in which case the alternate path is read from the
-host image and sent as the primary path under ``ATTR_AV``, ``ATTR_PKEY_INDEX``,
+migration state is Armed, and ``UEV_MIG_REQ`` migrates an Armed QP and leaves
+any other QP alone. A migration reads the alternate path from the host image
+and sends it as the primary path under ``ATTR_AV``, ``ATTR_PKEY_INDEX``,
 ``ATTR_TIMEOUT`` and ``ATTR_PATH_MIG_STATE`` with state Migrated, and the map
-marks the alternate path as no longer loaded. ``UEV_SQ_DRAINED`` and
-``UEV_CQ_OVERRUN`` only raise their events (SQ drained and CQ error).
-``UEV_CQE_WR_ERR`` raises CQ error with its CQN, and ``UEV_FLUSH_DONE`` raises
-flush done with its QPN. The events owed by a job are pushed in the order of
-their event codes, which is the order in which one job raises them.
-An event whose QP meets a busy set is put back into the unit event queue. It
-is picked again no earlier than 64 cycles later, and a waiting submitted
-command goes first.
+marks the alternate path as no longer loaded. A job whose QP meets a busy set
+is put back through the pending bits of its slot. It is picked again no
+earlier than 64 cycles later, and a waiting submitted command goes first.
 
 4 RAMs and rates
 ================
 
-Both RAMs serve the executor, which runs one job at a time, so neither has an
-access conflict. Their accesses are listed below.
+The command queue and the QP map serve the executor, which runs one job at a
+time, so neither has an access conflict. The two RAMs of the unit event
+intake have one write and one read port each. A put-back from the executor
+takes the write ports for its cycle, and a unit event waits that cycle. Their accesses are listed below.
 
 =============  =====================  =================================================
 RAM            Organization           Accesses
@@ -179,6 +212,10 @@ Command queue  ``nr_ram_1r1w``,       One write per accepted ``CMD_SUBMIT`` and 
 QP map         ``nr_ram_sp``,         One read and at most one write per QP command or
                2,048 x 64             QP unit event, and one write per cycle for
                                       2,048 cycles after reset
+Ticket ring    ``nr_ram_1r1w``,       One write per slot that gets its first pending
+               2,048 x 11             event, one read per QP job
+QPN by slot    ``nr_ram_1r1w``,       Written with the ticket, read two cycles before
+               2,048 x 16             the job is offered
 =============  =====================  =================================================
 
 No rate is specified for commands. A command on a resident QP takes about 10
@@ -195,8 +232,9 @@ cycle from each queue.
   map sweep after reset.
 * A doorbell on ``cq_cmd`` waits while the executor has a CQ command to send,
   except that a doorbell already presented stays until ``nr_cq`` takes it.
-* A unit event waits while the unit event queue holds seven entries, and an
-  event put back after a busy set waits 64 cycles.
+* A unit event waits for the arbiter, in the cycle of a put-back, and while
+  the direct event queue is full. A job put back after a busy set waits 64
+  cycles.
 * The MSI-X request stays pending until ``nr_cq`` takes it, and events that
   arrive meanwhile raise no second request.
 
@@ -253,9 +291,8 @@ fail, or raises ``UEV_FLUSH_DONE``.
 7 Not built
 ===========
 
-* The unit event queue holds eight entries. Units that raise more events at
-  once wait on ``uevent_ready``, and a unit whose slice port depends on that
-  wait could stall the executor's own ``nr_ctx`` command.
+* No unit raises ``UEV_MIG_REQ`` yet, so a migration request from the peer
+  (the MigReq bit of a received request) is not followed.
 * Timing at 400 MHz has not been checked. The register read multiplexer (a
   64-way choice of ``QUERY_DATA`` and counters) and the transition check are
   the likely critical paths.

@@ -66,6 +66,8 @@ Port                       Dir  Use
 ``hold``                   in   Per-unit pin bits, one per slot
 ``dma_rd_*``               out  Context image reads (client ``DMA_RD_CTX``)
 ``dma_wr_*``               out  Writebacks and producer-index writes (``DMA_WR_CTX``)
+``uevent``                 out  Host error outcomes to ``nr_cmd`` (``UEV_CTX_RD_ERR``,
+                                ``UEV_CTX_WR_ERR``)
 ``counters``               out  Counter words 16 to 23
 =========================  ===  ===============================================
 
@@ -128,7 +130,7 @@ the block's range (global index 16 + n) are as follows.
 n      Event
 =====  ======================================================================
 0      RX packet dropped: invalid QPN or opcode, or RQ doorbell for QPN 0 or 1
-1      RX packet dropped: no free miss entry
+1      RX packet dropped: no free miss entry, or waiting on a load that failed
 2      RX packet dropped: park queue full
 3      RX packet dropped: every way of the set pinned
 4      Context fetch (a miss that reads the host image)
@@ -149,10 +151,10 @@ written by the decision, once per operation.
 ========  ======================================================================
 Stage     Work
 ========  ======================================================================
-Issue     Pick one operation in this order: parked RX replay, command, doorbell
-          replay, new doorbell, new RQ doorbell, map load, new RX descriptor.
-          Read the tag row of its set (valid bits, tags and LRU age matrix of
-          all ways).
+Issue     Pick one operation in this order: parked RX replay, abort of a
+          failed miss entry, command, doorbell replay, new doorbell, new RQ
+          doorbell, map load, new RX descriptor. Read the tag row of its set
+          (valid bits, tags, stuck bits and LRU age matrix of all ways).
 Read      Forward the last tag write if it was to the same set. Compare the tag
           with all ways in parallel. Gather per way the holds of the six units,
           the miss entries, the hand-over windows and the command pin. Compare
@@ -162,10 +164,21 @@ Decision  Fold in the effect of the decision made in the previous cycle on the
           decide the outcome, write the tag row and update the queues.
 ========  ======================================================================
 
-The outcome of the decision (dispatch, park, drop, allocate, writer job, map
-update, command answer and counter events) is the combinational block
-``nr_ctx_decide``. It sees the operation and the view of the set that
-``nr_ctx`` prepares and drives nothing but those outcome signals.
+The stages are split over the following modules.
+
+==================  ===========================================================
+Module              Function
+==================  ===========================================================
+``nr_ctx_issue``    Input buffers, the issue choice, the places reserved for
+                    doorbells and the tag RAM clear after reset
+``nr_ctx_view``     Read stage and the view of the set at the decision: hits,
+                    pins, miss entry match, victim and requester room
+``nr_ctx_decide``   Combinational outcome of the decision (dispatch, park,
+                    drop, allocate, writer job, map update, command answer and
+                    counter events)
+``nr_ctx``          Tag RAM, operation registers, abort of failed entries, new
+                    row and write log, and the queues and engines below
+==================  ===========================================================
 
 The victim is a free way of the set if one is unpinned, otherwise the least
 recently used unpinned way, found from the 28-bit age matrix by a parallel
@@ -194,8 +207,10 @@ QP.
 Every host write holds a tracking entry (``Cfg.ctx_misses`` + 4 entries) from
 the decision until its write response. A fetch waits while any tracking entry
 holds its QPN, so a read never passes a write of the same image. A FILL waits
-until the READ of its victim has been sent, so the victim's state is read out
-before the slot is loaded.
+until the READ of its victim has been sent and the victim's writeback has its
+write response, so the victim's state is read out before the slot is loaded
+and can be put back if the writeback fails (section 3.6). The image waits in
+the assembly buffer meanwhile.
 
 3.3 Parked requests
 -------------------
@@ -240,6 +255,43 @@ instead. The remaining way serves inbound requests, whose holds end without
 the peer engine, so two engines whose sets are pinned by their own requester
 work still accept each other's requests.
 
+3.6 Host errors
+---------------
+
+A miss entry whose load fails is marked failed. The load fails when any beat
+of the image read returns an error, or when its victim's writeback gets an
+error response. A failed entry counts as filled, so its parked descriptors,
+doorbells and command replay at once and are dropped instead of dispatched.
+A replayed packet is dropped and counted in counter 1, a replayed doorbell is
+answered ``LOOKUP_INVALID``, and a replayed command is answered with
+``host_error`` set, or with ``LOOKUP_BUSY`` when the writeback failed. New
+lookups of the QP park on the entry as long as it lives.
+
+The entry retires through an abort, an operation of its own in the lookup
+pipeline. The abort is issued once the entry has no waiters, its victim has
+been read out and written back, and its image has returned. Only one abort is
+in the pipeline at a time, and one that finds new waiters at the decision does
+nothing and is issued again.
+
+=====================  ======================================================
+Failure                Abort
+=====================  ======================================================
+Image read error       The way is freed and ``UEV_CTX_RD_ERR`` is raised with
+                       the QPN. A later lookup fetches the image again.
+Writeback error        The victim's tag is written back into the way and the
+                       way is marked stuck, and ``UEV_CTX_WR_ERR`` is raised
+                       with the victim's QPN. The slices still hold the
+                       victim's state, because the FILL never happened.
+=====================  ======================================================
+
+A stuck way is pinned until reset, so the QP stays resident and is never
+written back again. While the failed writeback is outstanding its tracking
+entry is kept as poisoned. A lookup of the victim's QPN meanwhile gets no new
+way (packets are dropped, commands answer ``LOOKUP_BUSY`` and doorbells are
+deferred), and a fetch of that QPN already queued reads the image but fails
+without an event. The victim's tag is put back only when no other miss entry
+holds its QPN, so the QP is never in two ways.
+
 4 Storage and rates
 ===================
 
@@ -249,7 +301,7 @@ cycle.
 =================  ==========================  ==========  =========================
 Storage            Size (shipped)              Kind        Accesses per cycle
 =================  ==========================  ==========  =========================
-Tag rows           256 x 100 bits              1r1w RAM    1 read (issue), 1 write
+Tag rows           256 x 108 bits              1r1w RAM    1 read (issue), 1 write
                                                            (decision)
 Park payload       64 x 589 bits               1r1w RAM    1 write (park), 1 read
                                                            (replay)
@@ -300,7 +352,8 @@ The following conditions hold an operation back.
 * A replay waits until the miss entry of the oldest parked descriptor is
   filled, so a slow fill delays replays of later-filled QPs behind it.
 * A fetch waits for the write response of any host write of its QPN.
-* A FILL waits for its victim READ. Slice requests wait until all six owners
+* A FILL waits for its victim READ and the victim's write response. Slice
+  requests wait until all six owners
   are ready, and READs go ahead of FILLs, which go ahead of command
   operations.
 * Map writes take two cycles each and go ahead of the loader.
@@ -311,38 +364,22 @@ The following conditions hold an operation back.
 
 Because every operation passes the one decision stage in order, an RX
 descriptor or command that waits there for room on ``rx_req`` or ``rx_rsp``
-also holds back every doorbell lookup and context command behind it. A
-command at the decision stage waits for both of those queues even when it
-dispatches nothing. The pipeline is free of deadlock only if no unit that
-drains ``rx_req`` or ``rx_rsp`` can itself wait, directly or through other
-units, for a lookup or command answer of ``nr_ctx``.
+also holds back every doorbell lookup and context command behind it, and a
+slice operation waits until every owner takes it. The pipeline is free of
+deadlock only if no unit that drains ``rx_req``, ``rx_rsp`` or the slice bus
+can itself wait, directly or through other units, for a lookup or command
+answer of ``nr_ctx``.
 
-That condition does not hold. The RTL was read for the following cycle,
-which has not been produced in simulation.
-
-#. ``nr_rtx`` stops taking ``rx_rsp`` while its event queue toward
-   ``nr_cmd`` (8 entries) has fewer than 3 free places.
-#. ``nr_cmd`` takes unit events only while its own event queue (8 entries)
-   has at least two free places, and only its command executor drains that
-   queue.
-#. Each unit event that moves a QP to Error is executed as a context command,
-   and the executor waits for the ``ctx_cmd_rsp`` of each command.
-#. That command is queued in ``nr_ctx`` behind an ``rx_rsp`` descriptor that
-   waits for room on ``rx_rsp``.
-
-The cycle needs about 13 unit events outstanding at once, for example many
-QPs exhausting their retry counts together after a link failure. The request
-side has the same shape: ``nr_rsp`` stops taking ``rx_req`` while its
-placement queue is full, and the placement queue drains only as the
-acknowledgement stage sends its error events to ``nr_cmd``. An RQ doorbell,
-which may not be dropped, can be the operation that waits on ``rx_req``.
-The paths through ``nr_sched`` and ``nr_req`` were not examined.
-
-The cycle can be broken in any one unit of it. Possible fixes are a separate
-path for context commands that does not wait behind RX output space, unit
-events kept as one pending bit per slot so that ``nr_rtx`` and ``nr_rsp``
-never wait on ``nr_cmd``, or an ``nr_cmd`` that accepts unit events while a
-command waits. None is built, and the case is listed as a known issue.
+``nr_rtx`` stops its pipeline while its event queue toward ``nr_cmd`` has
+fewer than 3 free places, and ``nr_rsp`` stops taking ``rx_req`` while its
+placement queue, which drains through its own events, is full. Both wait
+only on ``nr_cmd`` taking their events. ``nr_cmd`` takes one unit event per
+cycle whatever its executor is doing: QP error, retry and migration events
+set a pending bit of their slot, and the other events go to a queue that
+drains into the event FIFO (nr_cmd unit document, section 3.3). The executor
+can therefore wait on a context command without holding back the units that
+the command waits on. The paths through ``nr_sched`` and ``nr_req`` were not
+examined.
 
 6 Verification
 ==============
@@ -398,10 +435,14 @@ Counters                                  Invalid drops, total drops, fetches, w
                                           (counted from the last reset)
 Reset                                     No transfer while in reset, doorbell taken in the
                                           first cycle after it
+No error outcome without an error         No ``uevent`` and no command answer with
+                                          ``host_error``, because the host stub always
+                                          answers OKAY
 ========================================  ====================================================
 
-Seeds 1 to 8 pass with the simulator options of the project's test target,
-each run taking 9 to 16 seconds. As a check of the bench, four one-line faults
+Seeds 1 to 3 pass with the simulator options of the project's test target
+after the host error outcomes were added, each run taking about a minute on a
+loaded host. Seeds 1 to 8 passed before that change. As a check of the bench, four one-line faults
 were built with the RTL assertions compiled out, and each was caught by the
 bench on seeds 1 and 2: no requester reservation (directed phase), strobes
 high on the alternate path (host memory stub), fetch not held behind writes
@@ -413,13 +454,14 @@ high on the alternate path (host memory stub), fetch not held behind writes
 * Timing at 400 MHz has not been checked. The decision stage holds the row
   forward, the victim choice, the outcome decode and the queue updates in one
   cycle and is the likely critical path.
-* A DMA read or write error is ignored, and the image is filled as returned.
-  The interface specification defines the outcomes (a fetch error frees the
-  way and the miss entry, drops and counts parked descriptors, fails a
-  waiting command and raises a QP error event with no flush; a writeback
-  error keeps the slot resident, dirty and pinned and raises a device-fatal
-  event). They are not built.
-* The wait cycle of section 5.1.
+* The unit testbench injects no host error. The outcomes of section 3.6 are
+  run only by the top-level tests ``ctx_fetch_error`` and
+  ``ctx_writeback_error``.
+* When both the image read and the victim's writeback of one entry fail, only
+  the device fatal event is raised.
+* An RQ doorbell parked on a failed load is dropped like a packet, and a
+  doorbell answered ``LOOKUP_INVALID`` for that reason is lost.
+* A failed producer-index write is not reported.
 * The QUERY READ of a QP and the writeback READ of the same QP cannot be
   told apart on the slice bus, so the testbench does not check pins on such a
   READ.

@@ -15,6 +15,8 @@ rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
 rtl/nr_ctx/nr_ctx_decide.sv
+rtl/nr_ctx/nr_ctx_issue.sv
+rtl/nr_ctx/nr_ctx_view.sv
 rtl/nr_ctx/nr_ctx_fetch.sv
 rtl/nr_ctx/nr_ctx_map.sv
 rtl/nr_ctx/nr_ctx_miss.sv

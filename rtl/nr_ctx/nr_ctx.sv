@@ -162,14 +162,6 @@ module nr_ctx
     return low * Ways - ((low * (low + 1)) >> 1) + (high - low - 1);
   endfunction
 
-  // True when way a was used less recently than way b
-  function automatic logic older(logic [AgeW-1:0] age, int unsigned a, int unsigned b);
-    if (a < b) begin
-      return age[age_index(a, b)];
-    end
-    return !age[age_index(b, a)];
-  endfunction
-
   function automatic logic [AgeW-1:0] touch(logic [AgeW-1:0] age, logic [WayW-1:0] way);
     logic [AgeW-1:0] result;
     result = age;
@@ -180,17 +172,6 @@ module nr_ctx
         end else if (WayW'(high) == way) begin
           result[age_index(low, high)] = 1'b1;
         end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [WayW-1:0] lowest_way(logic [Ways-1:0] ways);
-    logic [WayW-1:0] result;
-    result = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (ways[way]) begin
-        result = WayW'(way);
       end
     end
     return result;
@@ -211,10 +192,6 @@ module nr_ctx
     return SLOT_W'({set_index, way});
   endfunction
 
-  function automatic logic [SetW-1:0] set_of_slot(nr_slot_t slot);
-    return SetW'(slot >> WayW);
-  endfunction
-
   function automatic logic is_request(logic [7:0] opcode);
     return (opcode <= 8'h0c) || (opcode == 8'h13) || (opcode == 8'h14) ||
         (opcode == 8'h16) || (opcode == 8'h17);
@@ -228,34 +205,25 @@ module nr_ctx
   // Signals
   // ---------------------------------------------------------------------------
 
-  // Input buffers
-  logic                                rx_in_valid;
-  logic                                rx_in_pop;
-  rx_desc_t                            rx_in;
-  logic                                db_in_valid;
-  logic                                db_in_pop;
-  db_lookup_req_t                      db_in;
-  logic                                rq_in_valid;
-  logic                                rq_in_pop;
-  nr_sq_db_t                           rq_in;
-
   // Issue stage
-  logic                                clearing_q;
-  logic              [       SetW-1:0] clear_set_q;
+  logic                                clearing;
+  logic              [       SetW-1:0] clear_set;
   logic                                pick_park;
+  logic                                pick_abort;
   logic                                pick_cmd;
   logic                                pick_db_replay;
   logic                                pick_db;
   logic                                pick_rq;
   logic                                pick_load;
   logic                                pick_rx;
-  logic                                pick_abort;
-  logic                                abort_busy_q;
   logic              [      MissW-1:0] abort_pick;
   logic                                issue_fire;
   op_t                                 issue_op;
   rx_slot_desc_t                       issue_payload;
   logic              [       SetW-1:0] issue_set;
+  rx_desc_t                            rx_in;
+  db_lookup_req_t                      db_in;
+  nr_sq_db_t                           rq_in;
 
   // Read stage
   logic                                s1_valid_q;
@@ -263,34 +231,18 @@ module nr_ctx
   rx_slot_desc_t                       s1_payload_q;
   logic                                s1_advance;
   logic              [       SetW-1:0] s1_set;
-  logic              [       TagW-1:0] s1_tag;
   row_t                                s1_ram_row;
-  row_t                                s1_row;
-  logic              [       Ways-1:0] s1_hit;
-  logic              [       Ways-1:0] s1_hold_any;
-  logic              [       Ways-1:0] s1_hold_requester;
   logic              [       Ways-1:0] s1_miss_pin;
   logic              [       Ways-1:0] s1_miss_claim;
-  logic              [       Ways-1:0] s1_window;
-  logic              [       Ways-1:0] s1_window_claim;
-  logic              [       Ways-1:0] s1_cmd_pin;
   logic              [     Misses-1:0] s1_miss_match;
   logic                                s1_park_replay;
-  logic                                s1_poisoned;
 
   // Decision stage
   logic                                s2_valid_q;
   op_t                                 s2_op_q;
   rx_slot_desc_t                       s2_payload_q;
-  row_t                                s2_row_q;
-  logic              [       Ways-1:0] s2_hit_q;
-  logic              [       Ways-1:0] s2_pins_q;
-  logic              [       Ways-1:0] s2_free_of_requester_q;
-  logic              [     Misses-1:0] s2_miss_match_q;
-  logic                                s2_after_write_q;
-  logic                                s2_same_set_q;
-  logic                                s2_same_qpn_q;
-  logic                                s2_poisoned_q;
+  logic                                s2_poisoned;
+  logic                                s2_after_same_qpn;
   logic                                s2_fire;
   logic                                s2_resources;
 
@@ -309,13 +261,11 @@ module nr_ctx
   // Decision outcome
   logic              [       SetW-1:0] set;
   logic              [       TagW-1:0] tag;
-  logic                                predecessor;
   row_t                                row;
   row_t                                new_row;
   logic              [       Ways-1:0] hit;
   logic              [       Ways-1:0] pins;
   logic              [       Ways-1:0] free_of_requester;
-  logic              [     Misses-1:0] match;
   logic                                has_hit;
   logic              [       WayW-1:0] hit_way;
   logic                                has_entry;
@@ -323,8 +273,6 @@ module nr_ctx
   logic                                entry_waits;
   logic                                has_free_miss;
   logic              [      MissW-1:0] free_miss;
-  logic              [       Ways-1:0] eligible;
-  logic              [       Ways-1:0] lru_pick;
   logic                                has_victim;
   logic              [       WayW-1:0] victim;
   logic                                requester_room;
@@ -401,11 +349,10 @@ module nr_ctx
   logic              [      MissW-1:0] park_head_miss;
   rx_slot_desc_t                       park_data;
   logic              [      ParkW-1:0] park_used;
-  logic              [      ParkW-1:0] rq_reserved_q;
+  logic              [      ParkW-1:0] rq_reserved;
   logic                                db_wait_valid;
   db_wait_t                            db_wait_head;
   logic              [    DbWaitW-1:0] db_wait_count;
-  logic              [    DbWaitW-1:0] db_reserved_q;
 
   // Output queues
   logic                                rx_req_space;
@@ -469,116 +416,59 @@ module nr_ctx
   logic                                unused_command;
 
   // ---------------------------------------------------------------------------
-  // Input buffers
-  // ---------------------------------------------------------------------------
-
-  nr_skid #(
-      .T(rx_desc_t)
-  ) u_rx_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rx_valid),
-      .in_ready (rx_ready),
-      .in_data  (rx_desc),
-      .out_valid(rx_in_valid),
-      .out_ready(rx_in_pop),
-      .out_data (rx_in)
-  );
-
-  nr_skid #(
-      .T(db_lookup_req_t)
-  ) u_db_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (db_lookup_valid),
-      .in_ready (db_lookup_ready),
-      .in_data  (db_lookup),
-      .out_valid(db_in_valid),
-      .out_ready(db_in_pop),
-      .out_data (db_in)
-  );
-
-  nr_skid #(
-      .T(nr_sq_db_t)
-  ) u_rq_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rq_db_valid),
-      .in_ready (rq_db_ready),
-      .in_data  (rq_db),
-      .out_valid(rq_in_valid),
-      .out_ready(rq_in_pop),
-      .out_data (rq_in)
-  );
-
-  // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
 
-  // Replays go first so that parked work leaves ahead of new arrivals. New
-  // doorbells take a waiting place, and RQ doorbells a park entry, before
-  // they are issued, because neither may be dropped. An RQ doorbell leaves
-  // one more entry free for a packet that parks in the same cycle.
-  // Failed entries retire through the pipeline, one at a time, because the
-  // abort rewrites their tag row.
-  assign abort_pick = lowest_miss(miss_abort_ready);
-
-  always_comb begin
-    logic taken;
-    pick_park      = 1'b0;
-    pick_abort     = 1'b0;
-    pick_cmd       = 1'b0;
-    pick_db_replay = 1'b0;
-    pick_db        = 1'b0;
-    pick_rq        = 1'b0;
-    pick_load      = 1'b0;
-    pick_rx        = 1'b0;
-    taken          = 1'b0;
-    if (park_head_valid && miss_filled[park_head_miss]) begin
-      pick_park = 1'b1;
-      taken     = 1'b1;
-    end
-    if (!taken && (miss_abort_ready != '0) && !abort_busy_q) begin
-      pick_abort = 1'b1;
-      taken      = 1'b1;
-    end
-    if (!taken && cmd_issue_valid) begin
-      pick_cmd = 1'b1;
-      taken    = 1'b1;
-    end
-    if (!taken && db_wait_valid && miss_filled[db_wait_head.miss]) begin
-      pick_db_replay = 1'b1;
-      taken          = 1'b1;
-    end
-    if (!taken && db_in_valid && (32'(db_wait_count) + 32'(db_reserved_q) < DbWaitDepth)) begin
-      pick_db = 1'b1;
-      taken   = 1'b1;
-    end
-    if (!taken && rq_in_valid && (32'(park_used) + 32'(rq_reserved_q) + 1 < ParkDepth)) begin
-      pick_rq = 1'b1;
-      taken   = 1'b1;
-    end
-    if (!taken && load_valid) begin
-      pick_load = 1'b1;
-      taken     = 1'b1;
-    end
-    if (!taken && rx_in_valid) begin
-      pick_rx = 1'b1;
-    end
-  end
-
-  assign issue_fire = !clearing_q && (!s1_valid_q || s1_advance) && (pick_park || pick_abort ||
-      pick_cmd || pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_busy_q <= 1'b0;
-    end else if (issue_fire && pick_abort) begin
-      abort_busy_q <= 1'b1;
-    end else if (s2_fire && s2_op_q.kind == KIND_ABORT) begin
-      abort_busy_q <= 1'b0;
-    end
-  end
+  nr_ctx_issue #(
+      .rx_desc_t      (rx_desc_t),
+      .db_lookup_req_t(db_lookup_req_t),
+      .NumSets        (NumSets),
+      .Misses         (Misses),
+      .ParkDepth      (ParkDepth),
+      .DbWaitDepth    (DbWaitDepth)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_valid        (rx_valid),
+      .rx_ready        (rx_ready),
+      .rx_desc         (rx_desc),
+      .db_lookup_valid (db_lookup_valid),
+      .db_lookup_ready (db_lookup_ready),
+      .db_lookup       (db_lookup),
+      .rq_db_valid     (rq_db_valid),
+      .rq_db_ready     (rq_db_ready),
+      .rq_db           (rq_db),
+      .park_head_valid (park_head_valid),
+      .park_head_miss  (park_head_miss),
+      .park_used       (park_used),
+      .db_wait_valid   (db_wait_valid),
+      .db_wait_miss    (db_wait_head.miss),
+      .db_wait_count   (db_wait_count),
+      .miss_filled     (miss_filled),
+      .miss_abort_ready(miss_abort_ready),
+      .cmd_valid       (cmd_issue_valid),
+      .load_valid      (load_valid),
+      .stage_free      (!s1_valid_q || s1_advance),
+      .decide_db       (s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay),
+      .decide_rq       (s2_fire && s2_op_q.kind == KIND_RQ_DB),
+      .decide_abort    (s2_fire && s2_op_q.kind == KIND_ABORT),
+      .clearing        (clearing),
+      .clear_set       (clear_set),
+      .fire            (issue_fire),
+      .pick_park       (pick_park),
+      .pick_abort      (pick_abort),
+      .pick_cmd        (pick_cmd),
+      .pick_db_replay  (pick_db_replay),
+      .pick_db         (pick_db),
+      .pick_rq         (pick_rq),
+      .pick_load       (pick_load),
+      .pick_rx         (pick_rx),
+      .abort_pick      (abort_pick),
+      .rx_in           (rx_in),
+      .db_in           (db_in),
+      .rq_in           (rq_in),
+      .rq_reserved     (rq_reserved)
+  );
 
   always_comb begin
     issue_op           = '0;
@@ -622,7 +512,7 @@ module nr_ctx
       issue_op.kind    = KIND_LOAD;
       issue_op.qpn     = load_qpn;
       issue_op.invalid = (load_qpn < LQPN_W'(2)) || load_stale;
-    end else begin
+    end else if (pick_rx) begin
       issue_op.kind = KIND_RX;
       issue_op.qpn = rx_in.dest_qp[LQPN_W-1:0];
       issue_op.invalid   = (rx_in.dest_qp[QPN_W-1:LQPN_W] != '0) ||
@@ -633,27 +523,10 @@ module nr_ctx
   end
 
   assign issue_set = issue_op.qpn[SetW-1:0];
-  assign rx_in_pop = issue_fire && pick_rx;
-  assign db_in_pop = issue_fire && pick_db;
-  assign rq_in_pop = issue_fire && pick_rq;
 
   // ---------------------------------------------------------------------------
   // Tag RAM
   // ---------------------------------------------------------------------------
-
-  // The RAM holds no reset, so every set is written empty after reset before
-  // the first lookup issues.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clearing_q  <= 1'b1;
-      clear_set_q <= '0;
-    end else if (clearing_q) begin
-      clear_set_q <= clear_set_q + 1'b1;
-      if (clear_set_q == SetW'(NumSets - 1)) begin
-        clearing_q <= 1'b0;
-      end
-    end
-  end
 
   // One read per issued lookup and one write per decision. A read that
   // meets the write of the same set takes the write log instead.
@@ -663,9 +536,9 @@ module nr_ctx
   ) u_tags (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (s2_fire || clearing_q),
-      .waddr(clearing_q ? clear_set_q : set),
-      .wdata(clearing_q ? '0 : new_row),
+      .we   (s2_fire || clearing),
+      .waddr(clearing ? clear_set : set),
+      .wdata(clearing ? '0 : new_row),
       .re   (issue_fire),
       .raddr(issue_set),
       .rdata(s1_ram_row)
@@ -677,56 +550,7 @@ module nr_ctx
 
   assign s1_advance     = s1_valid_q && (!s2_valid_q || s2_fire);
   assign s1_set         = s1_op_q.qpn[SetW-1:0];
-  assign s1_tag         = s1_op_q.qpn[LQPN_W-1:SetW];
   assign s1_park_replay = (s1_op_q.kind == KIND_RX) && s1_op_q.replay;
-  assign s1_row         = (last_valid_q && last_set_q == s1_set) ? last_row_q : s1_ram_row;
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      s1_hit[way]            = s1_row.valid[way] && (s1_row.tag[way] == s1_tag);
-      s1_hold_any[way]       = 1'b0;
-      s1_hold_requester[way] = 1'b0;
-      for (int unit = 0; unit < NUM_HOLDERS; unit++) begin
-        s1_hold_any[way] = s1_hold_any[way] || hold[unit][32'(s1_set)*Ways+way];
-      end
-      s1_hold_requester[way] = hold[HOLD_SCHED][32'(s1_set)*Ways+way] ||
-          hold[HOLD_REQ][32'(s1_set)*Ways+way] || hold[HOLD_RTX][32'(s1_set)*Ways+way] ||
-          hold[HOLD_TMR][32'(s1_set)*Ways+way];
-    end
-  end
-
-  // A QPN whose writeback failed gets no new way until the victim is back
-  always_comb begin
-    s1_poisoned = 1'b0;
-    for (int track = 0; track < Tracks; track++) begin
-      if (track_valid[track] && track_poison[track] && track_qpn[track] == s1_op_q.qpn) begin
-        s1_poisoned = 1'b1;
-      end
-    end
-  end
-
-  // Miss entries, hand-over windows and the command in progress
-  always_comb begin
-    s1_window       = '0;
-    s1_window_claim = '0;
-    s1_cmd_pin      = '0;
-    for (int pin = 0; pin < Pins; pin++) begin
-      if (req_pin_valid[pin] && set_of_slot(req_pin_slot[pin]) == s1_set) begin
-        s1_window[req_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-      if (rsp_pin_valid[pin] && set_of_slot(rsp_pin_slot[pin]) == s1_set) begin
-        s1_window[rsp_pin_slot[pin][WayW-1:0]]       = 1'b1;
-        s1_window_claim[rsp_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-      if (db_pin_valid[pin] && set_of_slot(db_pin_slot[pin]) == s1_set) begin
-        s1_window[db_pin_slot[pin][WayW-1:0]]       = 1'b1;
-        s1_window_claim[db_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-    end
-    if (cmd_pin_valid && set_of_slot(cmd_pin_slot) == s1_set) begin
-      s1_cmd_pin[cmd_pin_slot[WayW-1:0]] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -752,29 +576,11 @@ module nr_ctx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q             <= 1'b0;
-      s2_op_q                <= '0;
-      s2_row_q               <= '0;
-      s2_hit_q               <= '0;
-      s2_pins_q              <= '0;
-      s2_free_of_requester_q <= '0;
-      s2_miss_match_q        <= '0;
-      s2_after_write_q       <= 1'b0;
-      s2_same_set_q          <= 1'b0;
-      s2_same_qpn_q          <= 1'b0;
-      s2_poisoned_q          <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_op_q    <= '0;
     end else if (s1_advance) begin
-      s2_valid_q             <= 1'b1;
-      s2_op_q                <= s1_op_q;
-      s2_row_q               <= s1_row;
-      s2_hit_q               <= s1_hit;
-      s2_pins_q              <= s1_hold_any | s1_miss_pin | s1_window | s1_cmd_pin;
-      s2_free_of_requester_q <= ~(s1_hold_requester | s1_miss_claim | s1_window_claim);
-      s2_miss_match_q        <= s1_miss_match;
-      s2_after_write_q       <= s2_fire;
-      s2_same_set_q          <= s2_valid_q && (s2_op_q.qpn[SetW-1:0] == s1_set);
-      s2_same_qpn_q          <= s2_valid_q && (s2_op_q.qpn == s1_op_q.qpn);
-      s2_poisoned_q          <= s1_poisoned;
+      s2_valid_q <= 1'b1;
+      s2_op_q    <= s1_op_q;
     end else if (s2_fire) begin
       s2_valid_q <= 1'b0;
     end
@@ -790,69 +596,74 @@ module nr_ctx
   // Decision: view of the set
   // ---------------------------------------------------------------------------
 
-  // The decision just before this one wrote its set after this lookup read
-  // it. Its row, its way and its miss entry are folded in here.
-  assign set         = s2_op_q.qpn[SetW-1:0];
-  assign tag         = s2_op_q.qpn[LQPN_W-1:SetW];
-  assign predecessor = s2_after_write_q && s2_same_set_q && last_touched_q;
-  assign row         = (s2_after_write_q && s2_same_set_q) ? last_row_q : s2_row_q;
+  assign set = s2_op_q.qpn[SetW-1:0];
+  assign tag = s2_op_q.qpn[LQPN_W-1:SetW];
 
-  always_comb begin
-    hit               = s2_hit_q;
-    pins              = s2_pins_q | row.stuck;
-    free_of_requester = s2_free_of_requester_q;
-    match             = s2_miss_match_q & miss_valid;
-    if (predecessor) begin
-      pins[last_way_q] = 1'b1;
-      if (last_retag_q) begin
-        hit[last_way_q] = s2_same_qpn_q && row.valid[last_way_q];
-      end
-      if (last_claim_q) begin
-        free_of_requester[last_way_q] = 1'b0;
-      end
-    end
-    if (s2_after_write_q && s2_same_qpn_q && last_allocated_q) begin
-      match[last_miss_q] = 1'b1;
-    end
-  end
+  nr_ctx_view #(
+      .row_t   (row_t),
+      .Ways    (Ways),
+      .NumSets (NumSets),
+      .Misses  (Misses),
+      .Tracks  (Tracks),
+      .Pins    (Pins),
+      .NumSlots(NumSlots)
+  ) u_view (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s1_advance       (s1_advance),
+      .s1_qpn           (s1_op_q.qpn),
+      .s1_ram_row       (s1_ram_row),
+      .s1_miss_match    (s1_miss_match),
+      .s1_miss_pin      (s1_miss_pin),
+      .s1_miss_claim    (s1_miss_claim),
+      .hold             (hold),
+      .req_pin_valid    (req_pin_valid),
+      .req_pin_slot     (req_pin_slot),
+      .rsp_pin_valid    (rsp_pin_valid),
+      .rsp_pin_slot     (rsp_pin_slot),
+      .db_pin_valid     (db_pin_valid),
+      .db_pin_slot      (db_pin_slot),
+      .cmd_pin_valid    (cmd_pin_valid),
+      .cmd_pin_slot     (cmd_pin_slot),
+      .track_valid      (track_valid),
+      .track_poison     (track_poison),
+      .track_qpn        (track_qpn),
+      .s2_valid         (s2_valid_q),
+      .s2_fire          (s2_fire),
+      .s2_qpn           (s2_op_q.qpn),
+      .last_valid       (last_valid_q),
+      .last_set         (last_set_q),
+      .last_row         (last_row_q),
+      .last_touched     (last_touched_q),
+      .last_way         (last_way_q),
+      .last_retag       (last_retag_q),
+      .last_claim       (last_claim_q),
+      .last_allocated   (last_allocated_q),
+      .last_miss        (last_miss_q),
+      .miss_valid       (miss_valid),
+      .row              (row),
+      .hit              (hit),
+      .pins             (pins),
+      .free_of_requester(free_of_requester),
+      .has_hit          (has_hit),
+      .hit_way          (hit_way),
+      .has_entry        (has_entry),
+      .entry            (entry),
+      .has_victim       (has_victim),
+      .victim           (victim),
+      .requester_room   (requester_room),
+      .poisoned         (s2_poisoned),
+      .after_same_qpn   (s2_after_same_qpn)
+  );
 
-  assign has_hit       = (hit != '0);
-  assign hit_way       = lowest_way(hit);
-  assign has_entry     = (match != '0);
-  assign entry         = lowest_miss(match);
   assign entry_waits   = has_entry &&
       (!miss_filled[entry] || miss_waiting[entry] || miss_failed[entry]);
   assign has_free_miss = (miss_valid != '1);
   assign free_miss     = lowest_miss(~miss_valid);
   assign hit_slot      = slot_of(set, hit_way);
+  assign victim_slot   = slot_of(set, victim);
 
-  // Victim: a free way first, otherwise the least recently used unpinned way
-  assign eligible      = ~pins;
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      lru_pick[way] = eligible[way];
-      for (int other = 0; other < Ways; other++) begin
-        if (other != way && eligible[other] && !older(row.age, way, other)) begin
-          lru_pick[way] = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign has_victim = (eligible != '0);
-  assign victim = ((eligible & ~row.valid) != '0) ? lowest_way(
-      eligible & ~row.valid
-  ) : lowest_way(
-      lru_pick
-  );
-  assign victim_slot = slot_of(set, victim);
-
-  // Requester work may not take the last way that no requester-side unit
-  // holds. The victim is one of those ways, so two must be free.
-  assign requester_room = (free_of_requester & (free_of_requester - 1'b1)) != '0;
-
-  assign park_room = (32'(park_used) + 32'(rq_reserved_q) < ParkDepth);
+  assign park_room = (32'(park_used) + 32'(rq_reserved) < ParkDepth);
   assign opcode_response = (s2_payload_q.kind == RX_PKT) && is_response(s2_payload_q.desc.opcode);
 
   // ---------------------------------------------------------------------------
@@ -880,7 +691,7 @@ module nr_ctx
       .hit_way         (hit_way),
       .hit_slot        (hit_slot),
       .hit_pinned      (pins[hit_way]),
-      .has_victim      (has_victim && !s2_poisoned_q),
+      .has_victim      (has_victim && !s2_poisoned),
       .victim          (victim),
       .victim_slot     (victim_slot),
       .victim_valid    (row.valid[victim]),
@@ -895,7 +706,7 @@ module nr_ctx
       .free_miss       (free_miss),
       .park_room       (park_room),
       .map_pending     (map_pending),
-      .load_cleared    (s2_after_write_q && s2_same_qpn_q && last_cleared_q),
+      .load_cleared    (s2_after_same_qpn && last_cleared_q),
       .do_touch        (do_touch),
       .touch_way       (touch_way),
       .do_allocate     (do_allocate),
@@ -1130,27 +941,8 @@ module nr_ctx
       .count     (db_wait_count)
   );
 
-  // Places held for doorbells between issue and decision
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_reserved_q <= '0;
-      rq_reserved_q <= '0;
-    end else begin
-      if ((issue_fire && pick_db) && !(s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay)) begin
-        db_reserved_q <= db_reserved_q + 1'b1;
-      end else if (!(issue_fire && pick_db) &&
-                   (s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay)) begin
-        db_reserved_q <= db_reserved_q - 1'b1;
-      end
-      if ((issue_fire && pick_rq) && !(s2_fire && s2_op_q.kind == KIND_RQ_DB)) begin
-        rq_reserved_q <= rq_reserved_q + 1'b1;
-      end else if (!(issue_fire && pick_rq) && (s2_fire && s2_op_q.kind == KIND_RQ_DB)) begin
-        rq_reserved_q <= rq_reserved_q - 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
+  // Output queues  // ---------------------------------------------------------------------------
   // Output queues
   // ---------------------------------------------------------------------------
 
@@ -1457,10 +1249,6 @@ module nr_ctx
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid_q && s2_op_q.replay |-> has_hit && hit_slot == miss_slot[s2_op_q.miss])
   else $error("nr_ctx replay did not find its filled slot");
-
-  hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $onehot0(hit))
-  else $error("nr_ctx QPN present in two ways");
 
   abort_own_way :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,6 +48,7 @@ module nr_ctx_check
     int unsigned qpn;
     int unsigned tag;
     int unsigned beat;
+    bit          error;
   } read_job_t;
 
   typedef struct packed {
@@ -241,6 +242,10 @@ module nr_ctx_check
   bit                      query_taken;
   int unsigned             cmd_resolved;
   nr_lookup_status_e       cmd_status_last;
+  bit                      cmd_error_last;
+  int                      read_fault_qpn = -1;
+  int unsigned             events_expected;
+  int unsigned             events_seen;
   int unsigned             cmd_busy_count;
 
   // Host memory traffic
@@ -432,14 +437,15 @@ module nr_ctx_check
         fail("a port can transfer while in reset");
       end
     end
-    // The host stub answers every access with OKAY, so no error outcome may
-    // appear
+    // The host stub answers with an error only where a directed phase asks
+    // for one, so every error outcome must be expected
     if (rst_n && uevent_valid) begin
-      fail($sformatf("host error event %0d for QP %0d without an error response", uevent.kind,
-                     uevent.qpn));
-    end
-    if (rst_n && ctx_cmd_rsp_valid && ctx_cmd_rsp.host_error) begin
-      fail("command answered with a host error without an error response");
+      if (uevent.kind == UEV_CTX_RD_ERR && events_seen < events_expected) begin
+        events_seen++;
+      end else begin
+        fail($sformatf("host error event %0d for QP %0d without an error response", uevent.kind,
+                       uevent.qpn));
+      end
     end
     if (!rst_n) begin
       rx_valid <= 1'b0;
@@ -794,12 +800,20 @@ module nr_ctx_check
     end
     qpn             = int'(cmd_sent.qpn);
     cmd_status_last = ctx_cmd_rsp.status;
+    cmd_error_last  = ctx_cmd_rsp.host_error;
     cmd_busy        = 1'b0;
     cmd_resolved++;
-    if (ctx_cmd_rsp.status == LOOKUP_BUSY) begin
+    if (ctx_cmd_rsp.status == LOOKUP_BUSY && !ctx_cmd_rsp.host_error) begin
       cmd_busy_count++;
     end
-    if (qpn < 2) begin
+    if (ctx_cmd_rsp.host_error) begin
+      if (events_expected == 0) begin
+        fail($sformatf("command for QP %0d answered with a host error", qpn));
+      end
+      if (where.exists(qpn)) begin
+        fail($sformatf("QP %0d resident after its image read failed", qpn));
+      end
+    end else if (qpn < 2) begin
       if (ctx_cmd_rsp.status != LOOKUP_INVALID) begin
         fail("command for QP 0 or 1 not answered invalid");
       end
@@ -889,7 +903,10 @@ module nr_ctx_check
           fail($sformatf("fetch of QP %0d issued ahead of the response to its host write", qpn));
         end
         read_jobs.push_back('{due: cycle + 20 + random_below(60), qpn: qpn, tag: dma_rd_req.tag,
-                            beat: 0});
+                            beat: 0, error: (int'(qpn) == read_fault_qpn)});
+        if (int'(qpn) == read_fault_qpn) begin
+          read_fault_qpn = -1;
+        end
         host_reads++;
       end
     end
@@ -906,7 +923,7 @@ module nr_ctx_check
       dma_rd_data.data  <= host[int'(read_jobs[0].qpn)][read_jobs[0].beat*DATA_W+:DATA_W];
       dma_rd_data.last  <= (read_jobs[0].beat == CTX_BYTES / BYTES_W - 1);
       dma_rd_data.tag   <= TAG_W'(read_jobs[0].tag);
-      dma_rd_data.error <= 1'b0;
+      dma_rd_data.error <= read_jobs[0].error && read_jobs[0].beat == 1;
     end
     dma_rd_req_ready <= chance(70);
 
@@ -1422,6 +1439,7 @@ module nr_ctx_check
 
     directed_tests();
     directed_lru();
+    directed_fetch_error();
 
     random_on = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
@@ -1432,6 +1450,34 @@ module nr_ctx_check
     final_checks();
     done = 1'b1;
   end
+
+  // A QUERY whose image reads back with an error fails with a host error and
+  // raises one QP error event, the QP is not loaded, and the next QUERY loads
+  // it from the same image.
+  task automatic directed_fetch_error();
+    nr_lookup_status_e status;
+    int unsigned       qpn;
+    int unsigned       limit;
+    qpn = qpn_of(2 % NumSets, 90);
+    ensure_qp(qpn);
+    read_fault_qpn = int'(qpn);
+    events_expected++;
+    directed_cmd(CTXCMD_QUERY, qpn, status);
+    if (!cmd_error_last) begin
+      fail($sformatf("fetch error: QUERY answered %0d without a host error", status));
+    end
+    limit = cycle + 2000;
+    while (events_seen != events_expected && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (events_seen != events_expected) begin
+      fail("fetch error: no QP error event");
+    end
+    directed_cmd(CTXCMD_QUERY, qpn, status);
+    if (status != LOOKUP_HIT || cmd_error_last) begin
+      fail($sformatf("fetch error: QUERY after the failure answered %0d", status));
+    end
+  endtask
 
   // Reset with traffic in flight. Every port must refuse transfers while the
   // reset is held, the model forgets what the cache held and takes the host
@@ -1584,9 +1630,9 @@ module nr_ctx_check
       fail($sformatf("busy counter %0d, %0d busy answers", counters[7], cmd_busy_count));
     end
     $display(
-        "[%s] %0d descriptors (%0d dropped), %0d doorbells deferred, %0d misses, %0d writebacks, %0d commands (%0d busy), %0d errors",
+        "[%s] %0d descriptors (%0d dropped), %0d doorbells deferred, %0d misses, %0d writebacks, %0d commands (%0d busy), %0d host error events, %0d errors",
         Name, next_seq, rx_dropped, db_deferred, host_reads, writebacks, cmd_resolved,
-        cmd_busy_count, errors);
+        cmd_busy_count, events_seen, errors);
   endtask
 
 endmodule

@@ -11,6 +11,8 @@ rtl/nr_ctx/nr_ctx_map.sv
 rtl/nr_ctx/nr_ctx_miss.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
 rtl/nr_ctx/nr_ctx_decide.sv
+rtl/nr_ctx/nr_ctx_issue.sv
+rtl/nr_ctx/nr_ctx_view.sv
 rtl/nr_ctx/nr_ctx.sv
 dv/unit/nr_ctx/nr_ctx_check.sv
 dv/unit/nr_ctx/nr_ctx_tb.sv
