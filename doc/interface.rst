@@ -735,11 +735,12 @@ Error response on a context image read       The QP is not loaded: ``QP_ERROR`` 
 Error response on a context writeback        ``DEVICE_FATAL`` event with the QPN. The QP stays
                                              cached and is never evicted. Only a reset of the
                                              block recovers. Until the QP is back in its way,
-                                             its packets are dropped and counted, a command on
-                                             it returns ``BUSY``, and the QP that was being
-                                             loaded in its place is not loaded (its waiting
-                                             packets and doorbells are dropped and a waiting
-                                             command returns ``BUSY``)
+                                             its packets are dropped and counted and a command
+                                             on it returns ``BUSY``. The QP that was being
+                                             loaded in its place is not loaded there: its
+                                             waiting packets and doorbells are dropped, and a
+                                             waiting command is run again and loads the QP
+                                             into another way when one is free
 Error response on a page-table read          The translation fails as an access error of its
                                              client (remote access NAK for an inbound Write or
                                              Read, ``LOC_PROT_ERR`` for a gather or a receive

@@ -262,10 +262,12 @@ A miss entry whose load fails is marked failed. The load fails when any beat
 of the image read returns an error, or when its victim's writeback gets an
 error response. A failed entry counts as filled, so its parked descriptors,
 doorbells and command replay at once and are dropped instead of dispatched.
-A replayed packet is dropped and counted in counter 1, a replayed doorbell is
-answered ``LOOKUP_INVALID``, and a replayed command is answered with
-``host_error`` set, or with ``LOOKUP_BUSY`` when the writeback failed. New
-lookups of the QP park on the entry as long as it lives.
+A replayed packet is dropped and counted in counter 1 and a replayed doorbell
+is answered ``LOOKUP_INVALID``. A replayed command is answered with
+``host_error`` set when the image read failed. When only the victim's
+writeback failed the command's own image is good, so the command is issued
+again as a new lookup and takes another way if one is free. New lookups of
+the QP park on the entry as long as it lives.
 
 The entry retires through an abort, an operation of its own in the lookup
 pipeline. The abort is issued once the entry has no waiters, its victim has
@@ -435,14 +437,21 @@ Counters                                  Invalid drops, total drops, fetches, w
                                           (counted from the last reset)
 Reset                                     No transfer while in reset, doorbell taken in the
                                           first cycle after it
-No error outcome without an error         No ``uevent`` and no command answer with
-                                          ``host_error``, because the host stub always
-                                          answers OKAY
+Host errors                               A QUERY whose image read fails (error on the second
+                                          beat) is answered with ``host_error``, raises one
+                                          ``UEV_CTX_RD_ERR``, leaves the QP out of the cache
+                                          and a second QUERY loads it. Eight QUERYs evict a
+                                          QP whose writeback fails: all eight succeed, one
+                                          ``UEV_CTX_WR_ERR`` names the QP and its old slot,
+                                          and a DESTROY of it answers BUSY. No other
+                                          ``uevent`` or ``host_error`` answer appears
 ========================================  ====================================================
 
 Seeds 1 to 3 pass with the simulator options of the project's test target
-after the host error outcomes were added, each run taking about a minute on a
-loaded host. Seeds 1 to 8 passed before that change. As a check of the bench, four one-line faults
+after the host error outcomes were added, each run taking one to two minutes
+on a loaded host. Seeds 1 to 8 passed before that change. The image error
+check was seen to fail on seed 1 with a copy of the RTL that ignores the
+read error. As a check of the bench, four one-line faults
 were built with the RTL assertions compiled out, and each was caught by the
 bench on seeds 1 and 2: no requester reservation (directed phase), strobes
 high on the alternate path (host memory stub), fetch not held behind writes
@@ -454,9 +463,9 @@ high on the alternate path (host memory stub), fetch not held behind writes
 * Timing at 400 MHz has not been checked. The decision stage holds the row
   forward, the victim choice, the outcome decode and the queue updates in one
   cycle and is the likely critical path.
-* The unit testbench injects no host error. The outcomes of section 3.6 are
-  run only by the top-level tests ``ctx_fetch_error`` and
-  ``ctx_writeback_error``.
+* The unit testbench runs each host error case once per seed, with no
+  traffic around it. Packets and doorbells parked on a failed load are run
+  only by the top-level tests ``ctx_fetch_error`` and ``ctx_writeback_error``.
 * When both the image read and the victim's writeback of one entry fail, only
   the device fatal event is raised.
 * An RQ doorbell parked on a failed load is dropped like a packet, and a

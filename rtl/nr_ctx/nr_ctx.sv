@@ -309,6 +309,7 @@ module nr_ctx
   logic                                do_cmd_rsp;
   nr_lookup_status_e                   cmd_status;
   logic                                cmd_error;
+  logic                                cmd_retry;
   nr_slot_t                            cmd_rsp_slot;
   logic                                do_cmd_slice;
   nr_slice_op_e                        cmd_slice_op;
@@ -735,6 +736,7 @@ module nr_ctx
       .do_cmd_rsp      (do_cmd_rsp),
       .cmd_status      (cmd_status),
       .cmd_error       (cmd_error),
+      .cmd_retry       (cmd_retry),
       .cmd_rsp_slot    (cmd_rsp_slot),
       .do_cmd_slice    (do_cmd_slice),
       .cmd_slice_op    (cmd_slice_op),
@@ -1158,6 +1160,7 @@ module nr_ctx
       .decide_respond     (do_cmd_rsp),
       .decide_status      (cmd_status),
       .decide_error       (cmd_error),
+      .decide_retry       (cmd_retry),
       .decide_rsp_slot    (cmd_rsp_slot),
       .decide_park        (do_park_cmd),
       .decide_park_miss   (park_entry),

@@ -32,6 +32,7 @@ module nr_ctx_cmd
     input logic                                   decide_respond,
     input nr_lookup_status_e                      decide_status,
     input logic                                   decide_error,
+    input logic                                   decide_retry,
     input nr_slot_t                               decide_rsp_slot,
     input logic                                   decide_park,
     input logic              [$clog2(Misses)-1:0] decide_park_miss,
@@ -196,6 +197,8 @@ module nr_ctx_cmd
             if (decide_respond) begin
               state_q     <= CMD_IDLE;
               rsp_valid_q <= 1'b1;
+            end else if (decide_retry) begin
+              state_q <= CMD_ISSUE;
             end else if (decide_park) begin
               state_q <= CMD_PARKED;
               miss_q  <= decide_park_miss;
@@ -273,7 +276,7 @@ module nr_ctx_cmd
 
   decision_complete :
   assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> $onehot(
-      {decide_respond, decide_park, decide_query, decide_slice}
+      {decide_respond, decide_retry, decide_park, decide_query, decide_slice}
   ))
   else $error("nr_ctx_cmd decision without exactly one outcome");
 

@@ -75,6 +75,7 @@ module nr_ctx_decide
     output logic                                   do_cmd_rsp,
     output nr_lookup_status_e                      cmd_status,
     output logic                                   cmd_error,
+    output logic                                   cmd_retry,
     output nr_slot_t                               cmd_rsp_slot,
     output logic                                   do_cmd_slice,
     output nr_slice_op_e                           cmd_slice_op,
@@ -126,6 +127,7 @@ module nr_ctx_decide
     do_cmd_rsp            = 1'b0;
     cmd_status            = LOOKUP_HIT;
     cmd_error             = 1'b0;
+    cmd_retry             = 1'b0;
     cmd_rsp_slot          = hit_slot;
     do_cmd_slice          = 1'b0;
     cmd_slice_op          = SLICE_MODIFY;
@@ -134,18 +136,19 @@ module nr_ctx_decide
 
     dispatch_payload.slot = hit_slot;
 
-    // Waiters of a failed load are dropped, and a command on it fails. A load
-    // undone by a failed writeback leaves the command a plain BUSY.
+    // Waiters of a failed load are dropped, and a command on it fails. A
+    // command on a load undone by a failed writeback is issued again as a new
+    // lookup, because its own image is good and another way may be free.
     if (op_replay && replay_failed) begin
       do_release                 = 1'b1;
       do_drop                    = op_rx;
       count_event[CntDropNoMiss] = op_rx;
       do_db_rsp                  = op_db;
       db_status                  = LOOKUP_INVALID;
-      do_cmd_rsp                 = op_cmd;
+      do_cmd_rsp                 = op_cmd && !replay_restore;
       cmd_status                 = LOOKUP_BUSY;
       cmd_error                  = op_cmd && !replay_restore;
-      count_event[CntBusy]       = op_cmd && replay_restore;
+      cmd_retry                  = op_cmd && replay_restore;
     end else if (op_rx || op_rq_db) begin
       if (op_replay) begin
         do_dispatch = 1'b1;

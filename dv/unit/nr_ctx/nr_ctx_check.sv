@@ -57,12 +57,14 @@ module nr_ctx_check
     int unsigned len;
     int unsigned tag;
     int unsigned beat;
+    bit          error;
   } write_job_t;
 
   typedef struct packed {
     int unsigned due;
     int unsigned qpn;
     int unsigned tag;
+    bit          error;
   } write_done_t;
 
   // ---------------------------------------------------------------------------
@@ -244,8 +246,11 @@ module nr_ctx_check
   nr_lookup_status_e       cmd_status_last;
   bit                      cmd_error_last;
   int                      read_fault_qpn = -1;
+  int                      write_fault_qpn = -1;
   int unsigned             events_expected;
   int unsigned             events_seen;
+  int unsigned             fatal_expected;
+  int unsigned             fatal_seen;
   int unsigned             cmd_busy_count;
 
   // Host memory traffic
@@ -442,6 +447,15 @@ module nr_ctx_check
     if (rst_n && uevent_valid) begin
       if (uevent.kind == UEV_CTX_RD_ERR && events_seen < events_expected) begin
         events_seen++;
+      end else if (uevent.kind == UEV_CTX_WR_ERR && fatal_seen < fatal_expected) begin
+        // The victim is back in its slot with the state its slices kept
+        fatal_seen++;
+        if (resident[int'(uevent.slot)] != -1 || where.exists(int'(uevent.qpn))) begin
+          fail($sformatf("QP %0d put back into slot %0d that holds QP %0d", uevent.qpn,
+                         uevent.slot, resident[int'(uevent.slot)]));
+        end
+        resident[int'(uevent.slot)] = int'(uevent.qpn);
+        where[int'(uevent.qpn)]     = int'(uevent.slot);
       end else begin
         fail($sformatf("host error event %0d for QP %0d without an error response", uevent.kind,
                        uevent.qpn));
@@ -935,7 +949,11 @@ module nr_ctx_check
         fail($sformatf("host write to unknown QP %0d", qpn));
       end
       write_jobs.push_back('{qpn: qpn, offset: offset % CTX_IMAGE_BYTES, len: dma_wr_req.len,
-                           tag: dma_wr_req.tag, beat: 0});
+                           tag: dma_wr_req.tag, beat: 0,
+                           error: (int'(qpn) == write_fault_qpn && dma_wr_req.len == CTX_BYTES)});
+      if (int'(qpn) == write_fault_qpn && dma_wr_req.len == CTX_BYTES) begin
+        write_fault_qpn = -1;
+      end
       if (!writes_open.exists(int'(qpn))) begin
         writes_open[int'(qpn)] = 0;
       end
@@ -949,7 +967,7 @@ module nr_ctx_check
         qpn = write_jobs[0].qpn;
         for (int lane = 0; lane < BYTES_W; lane++) begin
           byte_offset = write_jobs[0].offset + write_jobs[0].beat * BYTES_W + lane;
-          if (dma_wr_data.keep[lane]) begin
+          if (dma_wr_data.keep[lane] && !write_jobs[0].error) begin
             if (byte_offset >= write_jobs[0].offset + write_jobs[0].len) begin
               fail("write byte past the request length");
             end
@@ -983,7 +1001,7 @@ module nr_ctx_check
             fail($sformatf("unexpected host write of %0d bytes", write_jobs[0].len));
           end
           write_dones.push_back('{due: cycle + 5 + random_below(80), qpn: qpn,
-                                tag: write_jobs[0].tag});
+                                tag: write_jobs[0].tag, error: write_jobs[0].error});
           void'(write_jobs.pop_front());
         end
       end
@@ -995,7 +1013,7 @@ module nr_ctx_check
       if (write_dones[index].due <= cycle) begin
         dma_wr_done_valid <= 1'b1;
         dma_wr_done.tag   <= TAG_W'(write_dones[index].tag);
-        dma_wr_done.error <= 1'b0;
+        dma_wr_done.error <= write_dones[index].error;
         writes_open[int'(write_dones[index].qpn)]--;
         write_dones.delete(index);
         break;
@@ -1440,6 +1458,7 @@ module nr_ctx_check
     directed_tests();
     directed_lru();
     directed_fetch_error();
+    directed_writeback_error();
 
     random_on = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
@@ -1476,6 +1495,46 @@ module nr_ctx_check
     directed_cmd(CTXCMD_QUERY, qpn, status);
     if (status != LOOKUP_HIT || cmd_error_last) begin
       fail($sformatf("fetch error: QUERY after the failure answered %0d", status));
+    end
+  endtask
+
+  // The writeback of an evicted QP gets an error response. The QP goes back
+  // into its slot, one device fatal event is raised, every QUERY that needed
+  // a way still succeeds, and the QP cannot be destroyed.
+  task automatic directed_writeback_error();
+    nr_lookup_status_e status;
+    int unsigned       victim;
+    int unsigned       set;
+    int unsigned       limit;
+    set    = 3 % NumSets;
+    victim = qpn_of(set, 110);
+    ensure_qp(victim);
+    directed_cmd(CTXCMD_QUERY, victim, status);
+    if (status != LOOKUP_HIT) begin
+      fail($sformatf("writeback error: first QUERY answered %0d", status));
+    end
+    write_fault_qpn = int'(victim);
+    fatal_expected++;
+    for (int way = 0; way < Ways; way++) begin
+      directed_cmd(CTXCMD_QUERY, qpn_of(set, 111 + way), status);
+      if (status != LOOKUP_HIT || cmd_error_last) begin
+        fail($sformatf("writeback error: QUERY %0d answered %0d", way, status));
+      end
+    end
+    limit = cycle + 2000;
+    while (fatal_seen != fatal_expected && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (fatal_seen != fatal_expected || write_fault_qpn != -1) begin
+      fail("writeback error: no device fatal event");
+    end
+    directed_cmd(CTXCMD_QUERY, victim, status);
+    if (status != LOOKUP_HIT) begin
+      fail($sformatf("writeback error: QUERY of the kept QP answered %0d", status));
+    end
+    directed_cmd(CTXCMD_DESTROY, victim, status);
+    if (status != LOOKUP_BUSY) begin
+      fail($sformatf("writeback error: DESTROY of the kept QP answered %0d", status));
     end
   endtask
 
@@ -1632,7 +1691,7 @@ module nr_ctx_check
     $display(
         "[%s] %0d descriptors (%0d dropped), %0d doorbells deferred, %0d misses, %0d writebacks, %0d commands (%0d busy), %0d host error events, %0d errors",
         Name, next_seq, rx_dropped, db_deferred, host_reads, writebacks, cmd_resolved,
-        cmd_busy_count, events_seen, errors);
+        cmd_busy_count, events_seen + fatal_seen, errors);
   endtask
 
 endmodule
