@@ -10,10 +10,13 @@ rtl/nr_cmd/nr_cmd_decode.sv
 rtl/nr_cmd/nr_cmd_host.sv
 rtl/nr_cmd/nr_cmd_map.sv
 rtl/nr_cmd/nr_cmd_exec.sv
+rtl/nr_cmd/nr_cmd_uevent.sv
 rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
 rtl/nr_ctx/nr_ctx_decide.sv
+rtl/nr_ctx/nr_ctx_issue.sv
+rtl/nr_ctx/nr_ctx_view.sv
 rtl/nr_ctx/nr_ctx_fetch.sv
 rtl/nr_ctx/nr_ctx_map.sv
 rtl/nr_ctx/nr_ctx_miss.sv

@@ -88,6 +88,11 @@ module nr_ctx
     input  logic            dma_wr_done_valid,
     input  nr_dma_wr_done_t dma_wr_done,
 
+    // Host error outcomes, to nr_cmd
+    output logic       uevent_valid,
+    input  logic       uevent_ready,
+    output nr_uevent_t uevent,
+
     output logic [CNT_CTX_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -117,7 +122,9 @@ module nr_ctx
   // Counter position of completed writebacks, the rest are set by u_decide
   localparam int unsigned CntWriteback = 5;
 
+  // A stuck way holds a QP whose writeback failed. It is never a victim.
   typedef struct packed {
+    logic [Ways-1:0]           stuck;
     logic [AgeW-1:0]           age;
     logic [Ways-1:0][TagW-1:0] tag;
     logic [Ways-1:0]           valid;
@@ -128,7 +135,8 @@ module nr_ctx
     KIND_RQ_DB,
     KIND_DB,
     KIND_CMD,
-    KIND_LOAD
+    KIND_LOAD,
+    KIND_ABORT
   } kind_e;
 
   typedef struct packed {
@@ -154,14 +162,6 @@ module nr_ctx
     return low * Ways - ((low * (low + 1)) >> 1) + (high - low - 1);
   endfunction
 
-  // True when way a was used less recently than way b
-  function automatic logic older(logic [AgeW-1:0] age, int unsigned a, int unsigned b);
-    if (a < b) begin
-      return age[age_index(a, b)];
-    end
-    return !age[age_index(b, a)];
-  endfunction
-
   function automatic logic [AgeW-1:0] touch(logic [AgeW-1:0] age, logic [WayW-1:0] way);
     logic [AgeW-1:0] result;
     result = age;
@@ -172,17 +172,6 @@ module nr_ctx
         end else if (WayW'(high) == way) begin
           result[age_index(low, high)] = 1'b1;
         end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [WayW-1:0] lowest_way(logic [Ways-1:0] ways);
-    logic [WayW-1:0] result;
-    result = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (ways[way]) begin
-        result = WayW'(way);
       end
     end
     return result;
@@ -203,10 +192,6 @@ module nr_ctx
     return SLOT_W'({set_index, way});
   endfunction
 
-  function automatic logic [SetW-1:0] set_of_slot(nr_slot_t slot);
-    return SetW'(slot >> WayW);
-  endfunction
-
   function automatic logic is_request(logic [7:0] opcode);
     return (opcode <= 8'h0c) || (opcode == 8'h13) || (opcode == 8'h14) ||
         (opcode == 8'h16) || (opcode == 8'h17);
@@ -220,31 +205,25 @@ module nr_ctx
   // Signals
   // ---------------------------------------------------------------------------
 
-  // Input buffers
-  logic                                rx_in_valid;
-  logic                                rx_in_pop;
-  rx_desc_t                            rx_in;
-  logic                                db_in_valid;
-  logic                                db_in_pop;
-  db_lookup_req_t                      db_in;
-  logic                                rq_in_valid;
-  logic                                rq_in_pop;
-  nr_sq_db_t                           rq_in;
-
   // Issue stage
-  logic                                clearing_q;
-  logic              [       SetW-1:0] clear_set_q;
+  logic                                clearing;
+  logic              [       SetW-1:0] clear_set;
   logic                                pick_park;
+  logic                                pick_abort;
   logic                                pick_cmd;
   logic                                pick_db_replay;
   logic                                pick_db;
   logic                                pick_rq;
   logic                                pick_load;
   logic                                pick_rx;
+  logic              [      MissW-1:0] abort_pick;
   logic                                issue_fire;
   op_t                                 issue_op;
   rx_slot_desc_t                       issue_payload;
   logic              [       SetW-1:0] issue_set;
+  rx_desc_t                            rx_in;
+  db_lookup_req_t                      db_in;
+  nr_sq_db_t                           rq_in;
 
   // Read stage
   logic                                s1_valid_q;
@@ -252,17 +231,9 @@ module nr_ctx
   rx_slot_desc_t                       s1_payload_q;
   logic                                s1_advance;
   logic              [       SetW-1:0] s1_set;
-  logic              [       TagW-1:0] s1_tag;
   row_t                                s1_ram_row;
-  row_t                                s1_row;
-  logic              [       Ways-1:0] s1_hit;
-  logic              [       Ways-1:0] s1_hold_any;
-  logic              [       Ways-1:0] s1_hold_requester;
   logic              [       Ways-1:0] s1_miss_pin;
   logic              [       Ways-1:0] s1_miss_claim;
-  logic              [       Ways-1:0] s1_window;
-  logic              [       Ways-1:0] s1_window_claim;
-  logic              [       Ways-1:0] s1_cmd_pin;
   logic              [     Misses-1:0] s1_miss_match;
   logic                                s1_park_replay;
 
@@ -270,14 +241,8 @@ module nr_ctx
   logic                                s2_valid_q;
   op_t                                 s2_op_q;
   rx_slot_desc_t                       s2_payload_q;
-  row_t                                s2_row_q;
-  logic              [       Ways-1:0] s2_hit_q;
-  logic              [       Ways-1:0] s2_pins_q;
-  logic              [       Ways-1:0] s2_free_of_requester_q;
-  logic              [     Misses-1:0] s2_miss_match_q;
-  logic                                s2_after_write_q;
-  logic                                s2_same_set_q;
-  logic                                s2_same_qpn_q;
+  logic                                s2_poisoned;
+  logic                                s2_after_same_qpn;
   logic                                s2_fire;
   logic                                s2_resources;
 
@@ -296,13 +261,11 @@ module nr_ctx
   // Decision outcome
   logic              [       SetW-1:0] set;
   logic              [       TagW-1:0] tag;
-  logic                                predecessor;
   row_t                                row;
   row_t                                new_row;
   logic              [       Ways-1:0] hit;
   logic              [       Ways-1:0] pins;
   logic              [       Ways-1:0] free_of_requester;
-  logic              [     Misses-1:0] match;
   logic                                has_hit;
   logic              [       WayW-1:0] hit_way;
   logic                                has_entry;
@@ -310,8 +273,6 @@ module nr_ctx
   logic                                entry_waits;
   logic                                has_free_miss;
   logic              [      MissW-1:0] free_miss;
-  logic              [       Ways-1:0] eligible;
-  logic              [       Ways-1:0] lru_pick;
   logic                                has_victim;
   logic              [       WayW-1:0] victim;
   logic                                requester_room;
@@ -347,6 +308,8 @@ module nr_ctx
   logic                                map_pending;
   logic                                do_cmd_rsp;
   nr_lookup_status_e                   cmd_status;
+  logic                                cmd_error;
+  logic                                cmd_retry;
   nr_slot_t                            cmd_rsp_slot;
   logic                                do_cmd_slice;
   nr_slice_op_e                        cmd_slice_op;
@@ -357,8 +320,27 @@ module nr_ctx
   logic              [     Misses-1:0] miss_valid;
   logic              [     Misses-1:0] miss_filled;
   logic              [     Misses-1:0] miss_victim;
+  logic              [     Misses-1:0] miss_write;
   logic              [     Misses-1:0] miss_waiting;
+  logic              [     Misses-1:0] miss_failed;
+  logic              [     Misses-1:0] miss_restore;
+  logic              [     Misses-1:0] miss_quiet;
+  logic              [     Misses-1:0] miss_abort_ready;
+  nr_lqpn_t          [     Misses-1:0] miss_qpn;
+  nr_lqpn_t          [     Misses-1:0] miss_victim_qpn;
   nr_slot_t          [     Misses-1:0] miss_slot;
+
+  // Abort of a failed entry
+  logic              [      MissW-1:0] abort_entry;
+  logic                                abort_restore;
+  logic              [       WayW-1:0] abort_way;
+  logic                                abort_go;
+  logic                                abort_event;
+  logic                                event_space;
+  nr_uevent_t                          event_data;
+  logic              [            1:0] unused_event_count;
+  logic                                touch_any;
+  logic              [       WayW-1:0] touch_way_any;
   logic                                fill_grant;
   logic              [      MissW-1:0] fill_miss;
 
@@ -368,11 +350,10 @@ module nr_ctx
   logic              [      MissW-1:0] park_head_miss;
   rx_slot_desc_t                       park_data;
   logic              [      ParkW-1:0] park_used;
-  logic              [      ParkW-1:0] rq_reserved_q;
+  logic              [      ParkW-1:0] rq_reserved;
   logic                                db_wait_valid;
   db_wait_t                            db_wait_head;
   logic              [    DbWaitW-1:0] db_wait_count;
-  logic              [    DbWaitW-1:0] db_reserved_q;
 
   // Output queues
   logic                                rx_req_space;
@@ -393,10 +374,16 @@ module nr_ctx
   logic                                image_take;
   logic              [      MissW-1:0] image_miss;
   nr_qpc_t                             image;
+  logic                                image_error;
+  logic                                image_quiet;
   logic                                job_space;
   logic                                track_free;
   logic              [     Tracks-1:0] track_valid;
+  logic              [     Tracks-1:0] track_poison;
   nr_lqpn_t          [     Tracks-1:0] track_qpn;
+  logic                                victim_done_valid;
+  logic              [      MissW-1:0] victim_done_miss;
+  logic                                victim_done_error;
   logic                                read_valid;
   nr_slot_t                            read_slot;
   logic                                read_grant;
@@ -430,97 +417,59 @@ module nr_ctx
   logic                                unused_command;
 
   // ---------------------------------------------------------------------------
-  // Input buffers
-  // ---------------------------------------------------------------------------
-
-  nr_skid #(
-      .T(rx_desc_t)
-  ) u_rx_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rx_valid),
-      .in_ready (rx_ready),
-      .in_data  (rx_desc),
-      .out_valid(rx_in_valid),
-      .out_ready(rx_in_pop),
-      .out_data (rx_in)
-  );
-
-  nr_skid #(
-      .T(db_lookup_req_t)
-  ) u_db_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (db_lookup_valid),
-      .in_ready (db_lookup_ready),
-      .in_data  (db_lookup),
-      .out_valid(db_in_valid),
-      .out_ready(db_in_pop),
-      .out_data (db_in)
-  );
-
-  nr_skid #(
-      .T(nr_sq_db_t)
-  ) u_rq_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rq_db_valid),
-      .in_ready (rq_db_ready),
-      .in_data  (rq_db),
-      .out_valid(rq_in_valid),
-      .out_ready(rq_in_pop),
-      .out_data (rq_in)
-  );
-
-  // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
 
-  // Replays go first so that parked work leaves ahead of new arrivals. New
-  // doorbells take a waiting place, and RQ doorbells a park entry, before
-  // they are issued, because neither may be dropped. An RQ doorbell leaves
-  // one more entry free for a packet that parks in the same cycle.
-  always_comb begin
-    logic taken;
-    pick_park      = 1'b0;
-    pick_cmd       = 1'b0;
-    pick_db_replay = 1'b0;
-    pick_db        = 1'b0;
-    pick_rq        = 1'b0;
-    pick_load      = 1'b0;
-    pick_rx        = 1'b0;
-    taken          = 1'b0;
-    if (park_head_valid && miss_filled[park_head_miss]) begin
-      pick_park = 1'b1;
-      taken     = 1'b1;
-    end
-    if (!taken && cmd_issue_valid) begin
-      pick_cmd = 1'b1;
-      taken    = 1'b1;
-    end
-    if (!taken && db_wait_valid && miss_filled[db_wait_head.miss]) begin
-      pick_db_replay = 1'b1;
-      taken          = 1'b1;
-    end
-    if (!taken && db_in_valid && (32'(db_wait_count) + 32'(db_reserved_q) < DbWaitDepth)) begin
-      pick_db = 1'b1;
-      taken   = 1'b1;
-    end
-    if (!taken && rq_in_valid && (32'(park_used) + 32'(rq_reserved_q) + 1 < ParkDepth)) begin
-      pick_rq = 1'b1;
-      taken   = 1'b1;
-    end
-    if (!taken && load_valid) begin
-      pick_load = 1'b1;
-      taken     = 1'b1;
-    end
-    if (!taken && rx_in_valid) begin
-      pick_rx = 1'b1;
-    end
-  end
-
-  assign issue_fire = !clearing_q && (!s1_valid_q || s1_advance) &&
-      (pick_park || pick_cmd || pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
+  nr_ctx_issue #(
+      .rx_desc_t      (rx_desc_t),
+      .db_lookup_req_t(db_lookup_req_t),
+      .NumSets        (NumSets),
+      .Misses         (Misses),
+      .ParkDepth      (ParkDepth),
+      .DbWaitDepth    (DbWaitDepth)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_valid        (rx_valid),
+      .rx_ready        (rx_ready),
+      .rx_desc         (rx_desc),
+      .db_lookup_valid (db_lookup_valid),
+      .db_lookup_ready (db_lookup_ready),
+      .db_lookup       (db_lookup),
+      .rq_db_valid     (rq_db_valid),
+      .rq_db_ready     (rq_db_ready),
+      .rq_db           (rq_db),
+      .park_head_valid (park_head_valid),
+      .park_head_miss  (park_head_miss),
+      .park_used       (park_used),
+      .db_wait_valid   (db_wait_valid),
+      .db_wait_miss    (db_wait_head.miss),
+      .db_wait_count   (db_wait_count),
+      .miss_filled     (miss_filled),
+      .miss_abort_ready(miss_abort_ready),
+      .cmd_valid       (cmd_issue_valid),
+      .load_valid      (load_valid),
+      .stage_free      (!s1_valid_q || s1_advance),
+      .decide_db       (s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay),
+      .decide_rq       (s2_fire && s2_op_q.kind == KIND_RQ_DB),
+      .decide_abort    (s2_fire && s2_op_q.kind == KIND_ABORT),
+      .clearing        (clearing),
+      .clear_set       (clear_set),
+      .fire            (issue_fire),
+      .pick_park       (pick_park),
+      .pick_abort      (pick_abort),
+      .pick_cmd        (pick_cmd),
+      .pick_db_replay  (pick_db_replay),
+      .pick_db         (pick_db),
+      .pick_rq         (pick_rq),
+      .pick_load       (pick_load),
+      .pick_rx         (pick_rx),
+      .abort_pick      (abort_pick),
+      .rx_in           (rx_in),
+      .db_in           (db_in),
+      .rq_in           (rq_in),
+      .rq_reserved     (rq_reserved)
+  );
 
   always_comb begin
     issue_op           = '0;
@@ -531,6 +480,10 @@ module nr_ctx
       issue_op.replay = 1'b1;
       issue_op.miss   = park_head_miss;
       issue_op.qpn    = park_head_qpn;
+    end else if (pick_abort) begin
+      issue_op.kind = KIND_ABORT;
+      issue_op.miss = abort_pick;
+      issue_op.qpn  = miss_restore[abort_pick] ? miss_victim_qpn[abort_pick] : miss_qpn[abort_pick];
     end else if (pick_cmd) begin
       issue_op.kind    = KIND_CMD;
       issue_op.replay  = cmd_issue_replay;
@@ -560,7 +513,7 @@ module nr_ctx
       issue_op.kind    = KIND_LOAD;
       issue_op.qpn     = load_qpn;
       issue_op.invalid = (load_qpn < LQPN_W'(2)) || load_stale;
-    end else begin
+    end else if (pick_rx) begin
       issue_op.kind = KIND_RX;
       issue_op.qpn = rx_in.dest_qp[LQPN_W-1:0];
       issue_op.invalid   = (rx_in.dest_qp[QPN_W-1:LQPN_W] != '0) ||
@@ -571,27 +524,10 @@ module nr_ctx
   end
 
   assign issue_set = issue_op.qpn[SetW-1:0];
-  assign rx_in_pop = issue_fire && pick_rx;
-  assign db_in_pop = issue_fire && pick_db;
-  assign rq_in_pop = issue_fire && pick_rq;
 
   // ---------------------------------------------------------------------------
   // Tag RAM
   // ---------------------------------------------------------------------------
-
-  // The RAM holds no reset, so every set is written empty after reset before
-  // the first lookup issues.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clearing_q  <= 1'b1;
-      clear_set_q <= '0;
-    end else if (clearing_q) begin
-      clear_set_q <= clear_set_q + 1'b1;
-      if (clear_set_q == SetW'(NumSets - 1)) begin
-        clearing_q <= 1'b0;
-      end
-    end
-  end
 
   // One read per issued lookup and one write per decision. A read that
   // meets the write of the same set takes the write log instead.
@@ -601,9 +537,9 @@ module nr_ctx
   ) u_tags (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (s2_fire || clearing_q),
-      .waddr(clearing_q ? clear_set_q : set),
-      .wdata(clearing_q ? '0 : new_row),
+      .we   (s2_fire || clearing),
+      .waddr(clearing ? clear_set : set),
+      .wdata(clearing ? '0 : new_row),
       .re   (issue_fire),
       .raddr(issue_set),
       .rdata(s1_ram_row)
@@ -615,46 +551,7 @@ module nr_ctx
 
   assign s1_advance     = s1_valid_q && (!s2_valid_q || s2_fire);
   assign s1_set         = s1_op_q.qpn[SetW-1:0];
-  assign s1_tag         = s1_op_q.qpn[LQPN_W-1:SetW];
   assign s1_park_replay = (s1_op_q.kind == KIND_RX) && s1_op_q.replay;
-  assign s1_row         = (last_valid_q && last_set_q == s1_set) ? last_row_q : s1_ram_row;
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      s1_hit[way]            = s1_row.valid[way] && (s1_row.tag[way] == s1_tag);
-      s1_hold_any[way]       = 1'b0;
-      s1_hold_requester[way] = 1'b0;
-      for (int unit = 0; unit < NUM_HOLDERS; unit++) begin
-        s1_hold_any[way] = s1_hold_any[way] || hold[unit][32'(s1_set)*Ways+way];
-      end
-      s1_hold_requester[way] = hold[HOLD_SCHED][32'(s1_set)*Ways+way] ||
-          hold[HOLD_REQ][32'(s1_set)*Ways+way] || hold[HOLD_RTX][32'(s1_set)*Ways+way] ||
-          hold[HOLD_TMR][32'(s1_set)*Ways+way];
-    end
-  end
-
-  // Miss entries, hand-over windows and the command in progress
-  always_comb begin
-    s1_window       = '0;
-    s1_window_claim = '0;
-    s1_cmd_pin      = '0;
-    for (int pin = 0; pin < Pins; pin++) begin
-      if (req_pin_valid[pin] && set_of_slot(req_pin_slot[pin]) == s1_set) begin
-        s1_window[req_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-      if (rsp_pin_valid[pin] && set_of_slot(rsp_pin_slot[pin]) == s1_set) begin
-        s1_window[rsp_pin_slot[pin][WayW-1:0]]       = 1'b1;
-        s1_window_claim[rsp_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-      if (db_pin_valid[pin] && set_of_slot(db_pin_slot[pin]) == s1_set) begin
-        s1_window[db_pin_slot[pin][WayW-1:0]]       = 1'b1;
-        s1_window_claim[db_pin_slot[pin][WayW-1:0]] = 1'b1;
-      end
-    end
-    if (cmd_pin_valid && set_of_slot(cmd_pin_slot) == s1_set) begin
-      s1_cmd_pin[cmd_pin_slot[WayW-1:0]] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -680,27 +577,11 @@ module nr_ctx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q             <= 1'b0;
-      s2_op_q                <= '0;
-      s2_row_q               <= '0;
-      s2_hit_q               <= '0;
-      s2_pins_q              <= '0;
-      s2_free_of_requester_q <= '0;
-      s2_miss_match_q        <= '0;
-      s2_after_write_q       <= 1'b0;
-      s2_same_set_q          <= 1'b0;
-      s2_same_qpn_q          <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_op_q    <= '0;
     end else if (s1_advance) begin
-      s2_valid_q             <= 1'b1;
-      s2_op_q                <= s1_op_q;
-      s2_row_q               <= s1_row;
-      s2_hit_q               <= s1_hit;
-      s2_pins_q              <= s1_hold_any | s1_miss_pin | s1_window | s1_cmd_pin;
-      s2_free_of_requester_q <= ~(s1_hold_requester | s1_miss_claim | s1_window_claim);
-      s2_miss_match_q        <= s1_miss_match;
-      s2_after_write_q       <= s2_fire;
-      s2_same_set_q          <= s2_valid_q && (s2_op_q.qpn[SetW-1:0] == s1_set);
-      s2_same_qpn_q          <= s2_valid_q && (s2_op_q.qpn == s1_op_q.qpn);
+      s2_valid_q <= 1'b1;
+      s2_op_q    <= s1_op_q;
     end else if (s2_fire) begin
       s2_valid_q <= 1'b0;
     end
@@ -716,68 +597,74 @@ module nr_ctx
   // Decision: view of the set
   // ---------------------------------------------------------------------------
 
-  // The decision just before this one wrote its set after this lookup read
-  // it. Its row, its way and its miss entry are folded in here.
-  assign set         = s2_op_q.qpn[SetW-1:0];
-  assign tag         = s2_op_q.qpn[LQPN_W-1:SetW];
-  assign predecessor = s2_after_write_q && s2_same_set_q && last_touched_q;
-  assign row         = (s2_after_write_q && s2_same_set_q) ? last_row_q : s2_row_q;
+  assign set = s2_op_q.qpn[SetW-1:0];
+  assign tag = s2_op_q.qpn[LQPN_W-1:SetW];
 
-  always_comb begin
-    hit               = s2_hit_q;
-    pins              = s2_pins_q;
-    free_of_requester = s2_free_of_requester_q;
-    match             = s2_miss_match_q & miss_valid;
-    if (predecessor) begin
-      pins[last_way_q] = 1'b1;
-      if (last_retag_q) begin
-        hit[last_way_q] = s2_same_qpn_q && row.valid[last_way_q];
-      end
-      if (last_claim_q) begin
-        free_of_requester[last_way_q] = 1'b0;
-      end
-    end
-    if (s2_after_write_q && s2_same_qpn_q && last_allocated_q) begin
-      match[last_miss_q] = 1'b1;
-    end
-  end
+  nr_ctx_view #(
+      .row_t   (row_t),
+      .Ways    (Ways),
+      .NumSets (NumSets),
+      .Misses  (Misses),
+      .Tracks  (Tracks),
+      .Pins    (Pins),
+      .NumSlots(NumSlots)
+  ) u_view (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s1_advance       (s1_advance),
+      .s1_qpn           (s1_op_q.qpn),
+      .s1_ram_row       (s1_ram_row),
+      .s1_miss_match    (s1_miss_match),
+      .s1_miss_pin      (s1_miss_pin),
+      .s1_miss_claim    (s1_miss_claim),
+      .hold             (hold),
+      .req_pin_valid    (req_pin_valid),
+      .req_pin_slot     (req_pin_slot),
+      .rsp_pin_valid    (rsp_pin_valid),
+      .rsp_pin_slot     (rsp_pin_slot),
+      .db_pin_valid     (db_pin_valid),
+      .db_pin_slot      (db_pin_slot),
+      .cmd_pin_valid    (cmd_pin_valid),
+      .cmd_pin_slot     (cmd_pin_slot),
+      .track_valid      (track_valid),
+      .track_poison     (track_poison),
+      .track_qpn        (track_qpn),
+      .s2_valid         (s2_valid_q),
+      .s2_fire          (s2_fire),
+      .s2_qpn           (s2_op_q.qpn),
+      .last_valid       (last_valid_q),
+      .last_set         (last_set_q),
+      .last_row         (last_row_q),
+      .last_touched     (last_touched_q),
+      .last_way         (last_way_q),
+      .last_retag       (last_retag_q),
+      .last_claim       (last_claim_q),
+      .last_allocated   (last_allocated_q),
+      .last_miss        (last_miss_q),
+      .miss_valid       (miss_valid),
+      .row              (row),
+      .hit              (hit),
+      .pins             (pins),
+      .free_of_requester(free_of_requester),
+      .has_hit          (has_hit),
+      .hit_way          (hit_way),
+      .has_entry        (has_entry),
+      .entry            (entry),
+      .has_victim       (has_victim),
+      .victim           (victim),
+      .requester_room   (requester_room),
+      .poisoned         (s2_poisoned),
+      .after_same_qpn   (s2_after_same_qpn)
+  );
 
-  assign has_hit       = (hit != '0);
-  assign hit_way       = lowest_way(hit);
-  assign has_entry     = (match != '0);
-  assign entry         = lowest_miss(match);
-  assign entry_waits   = has_entry && (!miss_filled[entry] || miss_waiting[entry]);
+  assign entry_waits   = has_entry &&
+      (!miss_filled[entry] || miss_waiting[entry] || miss_failed[entry]);
   assign has_free_miss = (miss_valid != '1);
   assign free_miss     = lowest_miss(~miss_valid);
   assign hit_slot      = slot_of(set, hit_way);
+  assign victim_slot   = slot_of(set, victim);
 
-  // Victim: a free way first, otherwise the least recently used unpinned way
-  assign eligible      = ~pins;
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      lru_pick[way] = eligible[way];
-      for (int other = 0; other < Ways; other++) begin
-        if (other != way && eligible[other] && !older(row.age, way, other)) begin
-          lru_pick[way] = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign has_victim = (eligible != '0);
-  assign victim = ((eligible & ~row.valid) != '0) ? lowest_way(
-      eligible & ~row.valid
-  ) : lowest_way(
-      lru_pick
-  );
-  assign victim_slot = slot_of(set, victim);
-
-  // Requester work may not take the last way that no requester-side unit
-  // holds. The victim is one of those ways, so two must be free.
-  assign requester_room = (free_of_requester & (free_of_requester - 1'b1)) != '0;
-
-  assign park_room = (32'(park_used) + 32'(rq_reserved_q) < ParkDepth);
+  assign park_room = (32'(park_used) + 32'(rq_reserved) < ParkDepth);
   assign opcode_response = (s2_payload_q.kind == RX_PKT) && is_response(s2_payload_q.desc.opcode);
 
   // ---------------------------------------------------------------------------
@@ -805,7 +692,7 @@ module nr_ctx
       .hit_way         (hit_way),
       .hit_slot        (hit_slot),
       .hit_pinned      (pins[hit_way]),
-      .has_victim      (has_victim),
+      .has_victim      (has_victim && !s2_poisoned),
       .victim          (victim),
       .victim_slot     (victim_slot),
       .victim_valid    (row.valid[victim]),
@@ -813,12 +700,14 @@ module nr_ctx
       .requester_room  (requester_room),
       .has_entry       (has_entry),
       .entry_waits     (entry_waits),
+      .replay_failed   (miss_failed[s2_op_q.miss]),
+      .replay_restore  (miss_restore[s2_op_q.miss]),
       .entry           (entry),
       .has_free_miss   (has_free_miss),
       .free_miss       (free_miss),
       .park_room       (park_room),
       .map_pending     (map_pending),
-      .load_cleared    (s2_after_write_q && s2_same_qpn_q && last_cleared_q),
+      .load_cleared    (s2_after_same_qpn && last_cleared_q),
       .do_touch        (do_touch),
       .touch_way       (touch_way),
       .do_allocate     (do_allocate),
@@ -846,11 +735,51 @@ module nr_ctx
       .map_mark        (map_mark),
       .do_cmd_rsp      (do_cmd_rsp),
       .cmd_status      (cmd_status),
+      .cmd_error       (cmd_error),
+      .cmd_retry       (cmd_retry),
       .cmd_rsp_slot    (cmd_rsp_slot),
       .do_cmd_slice    (do_cmd_slice),
       .cmd_slice_op    (cmd_slice_op),
       .do_cmd_query    (do_cmd_query),
       .count_event     (count_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision: abort of a failed entry
+  // ---------------------------------------------------------------------------
+
+  // A failed fetch frees the way. A failed writeback puts the victim's tag
+  // back and marks the way stuck, once no other entry is loading the victim.
+  // An abort that finds new waiters does nothing and is issued again.
+  assign abort_entry   = s2_op_q.miss;
+  assign abort_restore = miss_restore[abort_entry];
+  assign abort_way     = miss_slot[abort_entry][WayW-1:0];
+  assign abort_go      = (s2_op_q.kind == KIND_ABORT) && miss_abort_ready[abort_entry] &&
+      !(abort_restore && has_entry);
+  assign abort_event   = abort_go && (abort_restore || !miss_quiet[abort_entry]);
+  assign touch_any     = do_touch || abort_go;
+  assign touch_way_any = abort_go ? abort_way : touch_way;
+
+  always_comb begin
+    event_data      = '0;
+    event_data.kind = abort_restore ? UEV_CTX_WR_ERR : UEV_CTX_RD_ERR;
+    event_data.slot = miss_slot[abort_entry];
+    event_data.qpn  = QPN_W'(s2_op_q.qpn);
+  end
+
+  nr_fifo #(
+      .T    (nr_uevent_t),
+      .Depth(2)
+  ) u_event (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s2_fire && abort_event),
+      .push_ready(event_space),
+      .push_data (event_data),
+      .pop_valid (uevent_valid),
+      .pop_ready (uevent_ready),
+      .pop_data  (uevent),
+      .count     (unused_event_count)
   );
 
   // Resources a decision may need are checked together, by kind
@@ -859,6 +788,7 @@ module nr_ctx
     unique case (s2_op_q.kind)
       KIND_RX, KIND_RQ_DB, KIND_CMD: s2_resources = s2_resources && rx_req_space && rx_rsp_space;
       KIND_DB: s2_resources = s2_resources && db_rsp_space;
+      KIND_ABORT: s2_resources = event_space;
       default: ;
     endcase
   end
@@ -875,8 +805,13 @@ module nr_ctx
     if (do_free_way) begin
       new_row.valid[hit_way] = 1'b0;
     end
-    if (do_touch) begin
-      new_row.age = touch(row.age, touch_way);
+    if (abort_go) begin
+      new_row.valid[abort_way] = abort_restore;
+      new_row.tag[abort_way]   = tag;
+      new_row.stuck[abort_way] = abort_restore;
+    end
+    if (touch_any) begin
+      new_row.age = touch(row.age, touch_way_any);
     end
   end
 
@@ -896,9 +831,9 @@ module nr_ctx
       last_valid_q <= 1'b1;
       last_set_q <= set;
       last_row_q <= new_row;
-      last_touched_q <= do_touch;
-      last_way_q <= touch_way;
-      last_retag_q <= do_allocate || do_free_way;
+      last_touched_q <= touch_any;
+      last_way_q <= touch_way_any;
+      last_retag_q <= do_allocate || do_free_way || abort_go;
       last_claim_q     <= allocate_claim || (s2_op_q.kind == KIND_DB) ||
           (do_dispatch && opcode_response);
       last_allocated_q <= do_allocate;
@@ -925,6 +860,8 @@ module nr_ctx
       .alloc_slot       (victim_slot),
       .alloc_claim      (allocate_claim),
       .alloc_victim     (row.valid[victim]),
+      .alloc_victim_qpn ({row.tag[victim], set}),
+      .alloc_fetch      (!allocate_create),
       .alloc_parks      (allocate_parks),
       .park_valid       (s2_fire && (do_park_rx || do_park_db || do_park_cmd)),
       .park_index       (park_entry),
@@ -932,8 +869,17 @@ module nr_ctx
       .release_index    (s2_op_q.miss),
       .victim_read_valid(victim_read_valid),
       .victim_read_index(victim_read_miss),
+      .victim_done_valid(victim_done_valid),
+      .victim_done_index(victim_done_miss),
+      .victim_done_error(victim_done_error),
+      .image_valid      (image_take),
+      .image_index      (image_miss),
+      .image_error      (image_error),
+      .image_quiet      (image_quiet),
       .fill_valid       (fill_grant),
       .fill_index       (fill_miss),
+      .abort_valid      (s2_fire && abort_go),
+      .abort_index      (abort_entry),
       .lookup_qpn       (s1_op_q.qpn),
       .lookup_set       (s1_set),
       .lookup_match     (s1_miss_match),
@@ -942,7 +888,14 @@ module nr_ctx
       .valid            (miss_valid),
       .filled           (miss_filled),
       .victim_pending   (miss_victim),
+      .write_pending    (miss_write),
       .waiting          (miss_waiting),
+      .failed           (miss_failed),
+      .restore          (miss_restore),
+      .quiet            (miss_quiet),
+      .abort_ready      (miss_abort_ready),
+      .qpn              (miss_qpn),
+      .victim_qpn       (miss_victim_qpn),
       .slot             (miss_slot)
   );
 
@@ -990,27 +943,8 @@ module nr_ctx
       .count     (db_wait_count)
   );
 
-  // Places held for doorbells between issue and decision
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_reserved_q <= '0;
-      rq_reserved_q <= '0;
-    end else begin
-      if ((issue_fire && pick_db) && !(s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay)) begin
-        db_reserved_q <= db_reserved_q + 1'b1;
-      end else if (!(issue_fire && pick_db) &&
-                   (s2_fire && s2_op_q.kind == KIND_DB && !s2_op_q.replay)) begin
-        db_reserved_q <= db_reserved_q - 1'b1;
-      end
-      if ((issue_fire && pick_rq) && !(s2_fire && s2_op_q.kind == KIND_RQ_DB)) begin
-        rq_reserved_q <= rq_reserved_q + 1'b1;
-      end else if (!(issue_fire && pick_rq) && (s2_fire && s2_op_q.kind == KIND_RQ_DB)) begin
-        rq_reserved_q <= rq_reserved_q - 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
+  // Output queues  // ---------------------------------------------------------------------------
   // Output queues
   // ---------------------------------------------------------------------------
 
@@ -1113,11 +1047,14 @@ module nr_ctx
       .push_miss        (free_miss),
       .push_qpn         (s2_op_q.qpn),
       .track_valid      (track_valid),
+      .track_poison     (track_poison),
       .track_qpn        (track_qpn),
       .image_valid      (image_valid),
       .image_ready      (image_take),
       .image_miss       (image_miss),
       .image            (image),
+      .image_error      (image_error),
+      .image_quiet      (image_quiet),
       .dma_rd_req_valid (dma_rd_req_valid),
       .dma_rd_req_ready (dma_rd_req_ready),
       .dma_rd_req       (dma_rd_req),
@@ -1142,7 +1079,13 @@ module nr_ctx
       .job_miss         (free_miss),
       .track_free       (track_free),
       .track_valid      (track_valid),
+      .track_poison     (track_poison),
       .track_qpn        (track_qpn),
+      .unpoison_valid   (s2_fire && abort_go && abort_restore),
+      .unpoison_miss    (abort_entry),
+      .victim_done_valid(victim_done_valid),
+      .victim_done_miss (victim_done_miss),
+      .victim_done_error(victim_done_error),
       .read_valid       (read_valid),
       .read_slot        (read_slot),
       .read_grant       (read_grant),
@@ -1216,6 +1159,8 @@ module nr_ctx
       .decide_valid       (s2_fire && s2_op_q.kind == KIND_CMD),
       .decide_respond     (do_cmd_rsp),
       .decide_status      (cmd_status),
+      .decide_error       (cmd_error),
+      .decide_retry       (cmd_retry),
       .decide_rsp_slot    (cmd_rsp_slot),
       .decide_park        (do_park_cmd),
       .decide_park_miss   (park_entry),
@@ -1230,6 +1175,8 @@ module nr_ctx
       .query_image        (query_image),
       .miss_filled        (miss_filled),
       .miss_victim_pending(miss_victim),
+      .miss_write_pending (miss_write),
+      .miss_failed        (miss_failed),
       .miss_slot          (miss_slot),
       .read_valid         (read_valid),
       .read_slot          (read_slot),
@@ -1237,6 +1184,7 @@ module nr_ctx
       .image_valid        (image_valid),
       .image_miss         (image_miss),
       .image              (image),
+      .image_error        (image_error),
       .image_take         (image_take),
       .fill_valid         (fill_grant),
       .fill_miss          (fill_miss),
@@ -1305,9 +1253,16 @@ module nr_ctx
       s2_valid_q && s2_op_q.replay |-> has_hit && hit_slot == miss_slot[s2_op_q.miss])
   else $error("nr_ctx replay did not find its filled slot");
 
-  hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $onehot0(hit))
-  else $error("nr_ctx QPN present in two ways");
+  abort_own_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire && abort_go |-> row.valid[abort_way] && !row.stuck[abort_way] &&
+      (abort_restore ? !has_hit : hit[abort_way]))
+  else $error("nr_ctx abort of a way that its entry does not hold");
+
+  stuck_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire |-> (new_row.stuck & row.stuck) == row.stuck && (new_row.valid & row.stuck) == row.stuck)
+  else $error("nr_ctx stuck way released or evicted");
 
   db_wait_room :
   assert property (@(posedge clk) disable iff (!rst_n)
