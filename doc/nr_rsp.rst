@@ -7,7 +7,7 @@ nr_rsp: Responder checks
 
 ``nr_rsp`` checks every request packet of a responder QP against its slice,
 updates the slice, and places the payload of Sends and RDMA Writes in host
-memory. It is built from four blocks.
+memory. It is built from six blocks.
 
 * ``nr_rsp_pipe`` holds the input queues, the slice RAM and the four-stage
   slice pipeline. Request packets, RQ doorbells, slice commands (FILL,
@@ -18,8 +18,12 @@ memory. It is built from four blocks.
 * ``nr_rsp_place`` is the placement queue. Every packet that leaves the
   pipeline takes one entry, in pipeline order, and keeps it until its RX
   buffer span is freed.
-* ``nr_rsp_xlat`` reads receive WQEs and sends the translation requests of the
-  placement queue to ``nr_mpt``.
+* ``nr_rsp_queues`` holds the translation, Read/Atomic and receive WQE
+  queues beside the placement queue and issues the receive WQE reads.
+* ``nr_rsp_xlat`` captures receive WQEs and sends the translation requests of
+  the placement queue to ``nr_mpt``.
+* ``nr_rsp_done`` writes the receive completions and frees the RX buffer
+  spans of the placement queue.
 
 Every response obligation (ACK, NAK, Read, Atomic, duplicates) leaves on
 ``rsp_op`` in placement-queue order, which is pipeline order, so the
@@ -260,10 +264,24 @@ Receive buffer too short, or over 16 SGEs      Invalid request     ``WC_LOC_LEN_
 Error response on a payload write              Remote operational  ``WC_LOC_QP_OP_ERR``
 =============================================  ==================  ======================
 
-A2 then raises ``UEV_QP_ERROR`` and latches an error bit for the slot. The
-latch drops every later packet of the slot in S2. The entries of the slot
-already in the queue lose their responses, and complete only a receive WQE
-they consumed, with a flush error. The latch is cleared by FILL and by a MODIFY to Reset.
+The error stops the slot in the cycle it is found: when the translation
+stage finishes the entry, when a translation piece fails, or when the write
+response arrives. An obligation that the checks already made fatal (section
+3.1) stops the slot when it enters the queue. The stop sets an error latch
+for the slot one cycle later, and the latch drops every later packet of the
+slot in S2. Every younger entry of the slot already in the queue, and an
+entry that passed S2 before the latch was set, is poisoned. A poisoned entry
+issues no further payload write, loses its response, and completes only a
+receive WQE it consumed, with a flush error. No packet after the failing
+one is therefore written to host memory, except a payload write that was
+already issued when a write error response arrived. A2 raises
+``UEV_QP_ERROR`` for the failing entry when it sends the NAK. The latch is
+cleared by FILL and by a MODIFY to Reset.
+
+A Send longer than its receive buffer is a case of this rule. The packet
+whose bytes run past the last SGE writes the part that fits and draws the
+NAK invalid request, its receive WQE completes with ``WC_LOC_LEN_ERR``, and
+the rest of the Send and every later request of the QP are not placed.
 
 An error from ``nr_rdat`` is raised on ``uevent`` unchanged and sets the same
 latch, so packets of the slot that reach S2 afterwards are dropped. Entries
@@ -376,7 +394,10 @@ to Error, because the flush work of the MODIFY raises ``hold`` only when it
 reaches S3. Without that wait a flush could still run into the rate run.
 
 Seeds 1 to 10 pass after the write-response change (seeds 1 to 90 passed
-before it). Four deliberate faults were each caught (no NAK-sent
+before it). Seeds 1 to 3 pass after the change that stops the slot when a
+placement error is found. That change is covered at the top level by
+``recv_too_small``, whose Write behind the short Send this testbench does
+not send. Four deliberate faults were each caught (no NAK-sent
 flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
 early).
 

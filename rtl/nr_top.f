@@ -52,6 +52,8 @@ rtl/nr_rtx/nr_rtx.sv
 rtl/nr_tmr/nr_tmr.sv
 rtl/nr_rsp/nr_rsp_check.sv
 rtl/nr_rsp/nr_rsp_pipe.sv
+rtl/nr_rsp/nr_rsp_done.sv
+rtl/nr_rsp/nr_rsp_queues.sv
 rtl/nr_rsp/nr_rsp_place.sv
 rtl/nr_rsp/nr_rsp_xlat.sv
 rtl/nr_rsp/nr_rsp.sv

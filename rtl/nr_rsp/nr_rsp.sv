@@ -192,8 +192,8 @@ module nr_rsp
   logic                           work_valid;
   nr_rsp_work_t                   work;
   logic         [            3:0] work_space;
-  logic                           fatal_valid;
-  nr_slot_t                       fatal_slot;
+  logic         [            3:0] place_stop_valid;
+  nr_slot_t     [            3:0] place_stop_slot;
   logic         [   PipeLive-1:0] pipe_live_valid;
   nr_slot_t     [   PipeLive-1:0] pipe_live_slot;
   logic                           pipe_retire_valid;
@@ -214,32 +214,32 @@ module nr_rsp
       .slice_cmd_t   (nr_rsp_slice_cmd_t),
       .work_t        (nr_rsp_work_t)
   ) u_pipe (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tbl_wr_valid   (tbl_wr_valid),
-      .tbl_wr         (tbl_wr),
-      .slice_req_valid(slice_req_valid),
-      .slice_req_ready(slice_req_ready),
-      .slice_req      (slice_req),
-      .slice_rsp_valid(slice_rsp_valid),
-      .slice_rsp      (slice_rsp),
-      .rx_req_valid   (rx_req_valid),
-      .rx_req_ready   (rx_req_ready),
-      .rx_req         (rx_req),
-      .work_valid     (work_valid),
-      .work           (work),
-      .work_space     (work_space),
-      .fatal_valid    (fatal_valid),
-      .fatal_slot     (fatal_slot),
-      .stop_valid     (rdat_error_fire),
-      .stop_slot      (rdat_error.slot),
-      .live_valid     (pipe_live_valid),
-      .live_slot      (pipe_live_slot),
-      .retire_valid   (pipe_retire_valid),
-      .retire_slot    (pipe_retire_slot),
-      .hold_set_valid (pipe_hold_set_valid),
-      .hold_set_slot  (pipe_hold_set_slot),
-      .count_event    (count_event)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbl_wr_valid    (tbl_wr_valid),
+      .tbl_wr          (tbl_wr),
+      .slice_req_valid (slice_req_valid),
+      .slice_req_ready (slice_req_ready),
+      .slice_req       (slice_req),
+      .slice_rsp_valid (slice_rsp_valid),
+      .slice_rsp       (slice_rsp),
+      .rx_req_valid    (rx_req_valid),
+      .rx_req_ready    (rx_req_ready),
+      .rx_req          (rx_req),
+      .work_valid      (work_valid),
+      .work            (work),
+      .work_space      (work_space),
+      .place_stop_valid(place_stop_valid),
+      .place_stop_slot (place_stop_slot),
+      .stop_valid      (rdat_error_fire),
+      .stop_slot       (rdat_error.slot),
+      .live_valid      (pipe_live_valid),
+      .live_slot       (pipe_live_slot),
+      .retire_valid    (pipe_retire_valid),
+      .retire_slot     (pipe_retire_slot),
+      .hold_set_valid  (pipe_hold_set_valid),
+      .hold_set_slot   (pipe_hold_set_slot),
+      .count_event     (count_event)
   );
 
   assign rx_accept = rx_req_valid && rx_req_ready;
@@ -268,8 +268,8 @@ module nr_rsp
       .work_valid          (work_valid),
       .work                (work),
       .work_space          (work_space),
-      .fatal_valid         (fatal_valid),
-      .fatal_slot          (fatal_slot),
+      .stop_valid          (place_stop_valid),
+      .stop_slot           (place_stop_slot),
       .rsp_op_valid        (rsp_op_valid),
       .rsp_op_ready        (rsp_op_ready),
       .rsp_op              (rsp_op),

@@ -37,10 +37,10 @@ module nr_rsp_pipe
     input  logic  [3:0] work_space,
 
     // Placement error that stops the slot until it is reloaded or reset
-    input logic     fatal_valid,
-    input nr_slot_t fatal_slot,
-    input logic     stop_valid,
-    input nr_slot_t stop_slot,
+    input logic     [3:0] place_stop_valid,
+    input nr_slot_t [3:0] place_stop_slot,
+    input logic           stop_valid,
+    input nr_slot_t       stop_slot,
 
     // Request items inside this block, and an RQ doorbell leaving it
     output logic     [PipeLive-1:0] live_valid,
@@ -449,8 +449,10 @@ module nr_rsp_pipe
       if (s3_valid_q && s3_clear_error_q) begin
         error_q[s3_slot_q[SlotIndexW-1:0]] <= 1'b0;
       end
-      if (fatal_valid) begin
-        error_q[fatal_slot[SlotIndexW-1:0]] <= 1'b1;
+      for (int s = 0; s < 4; s++) begin
+        if (place_stop_valid[s]) begin
+          error_q[place_stop_slot[s][SlotIndexW-1:0]] <= 1'b1;
+        end
       end
       if (stop_valid) begin
         error_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;

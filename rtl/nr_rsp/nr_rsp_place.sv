@@ -19,8 +19,9 @@ module nr_rsp_place
     input  work_t       work,
     output logic  [3:0] work_space,
 
-    output logic     fatal_valid,
-    output nr_slot_t fatal_slot,
+    // Slots stopped by an error found this cycle
+    output logic     [3:0] stop_valid,
+    output nr_slot_t [3:0] stop_slot,
 
     output logic    rsp_op_valid,
     input  logic    rsp_op_ready,
@@ -71,9 +72,6 @@ module nr_rsp_place
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
   localparam int unsigned IndexW = $clog2(Entries);
-  localparam int unsigned XDepth = 16;
-  localparam int unsigned BigDepth = 8;
-  localparam int unsigned RwqeDepth = 4;
 
   typedef logic [IndexW-1:0] nr_rsp_index_t;
 
@@ -97,26 +95,6 @@ module nr_rsp_place
     nr_slot_t         slot;
     nr_qpn_t          qpn;
   } nr_rsp_ack_info_t;
-
-  // Fields read by the completion stage
-  typedef struct packed {
-    nr_slot_t              slot;
-    nr_qpn_t               qpn;
-    nr_qpn_t               src_qp;
-    logic [15:0]           rcq;
-    logic                  has_wqe;
-    logic                  flush;
-    logic                  consumes_wqe;
-    logic                  free_rxb;
-    logic                  need_cqe;
-    logic                  cqe_rdma_imm;
-    logic                  imm_valid;
-    logic [31:0]           imm;
-    logic [31:0]           byte_len;
-    nr_idx_t               wqe_index;
-    logic [RXB_ADDR_W-1:0] rxb_addr;
-    logic [PLEN_W-1:0]     pay_len;
-  } nr_rsp_done_info_t;
 
   // Translation work, in queue order
   typedef struct packed {
@@ -147,193 +125,58 @@ module nr_rsp_place
     logic [PD_W-1:0] pd;
   } nr_rsp_big_t;
 
-  typedef struct packed {
-    logic [63:0]       base;
-    logic [31:0]       offset;
-    logic [PLEN_W-1:0] len;
-  } nr_rsp_rwqe_t;
-
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
 
-  logic              [            Entries-1:0]                 valid_q;
-  logic              [            Entries-1:0]                 acked_q;
-  logic              [            Entries-1:0]                 poison_q;
-  logic              [            Entries-1:0]                 payload_q;
-  logic              [            Entries-1:0]                 xlat_done_q;
-  nr_slot_t          [            Entries-1:0]                 slot_q;
-  logic              [            Entries-1:0][           5:0] xlat_out_q;
-  logic              [            Entries-1:0][           6:0] write_out_q;
-  nr_rsp_place_err_e [            Entries-1:0]                 error_q;
-  logic              [            Entries-1:0][RXB_ADDR_W-1:0] rxb_next_q;
-  nr_rsp_index_t                                               tail_q;
-  nr_rsp_index_t                                               ack_q;
-  nr_rsp_index_t                                               head_q;
-  logic              [               IndexW:0]                 count_q;
+  logic              [Entries-1:0]                 valid_q;
+  logic              [Entries-1:0]                 acked_q;
+  logic              [Entries-1:0]                 poison_q;
+  logic              [Entries-1:0]                 payload_q;
+  logic              [Entries-1:0]                 xlat_done_q;
+  nr_slot_t          [Entries-1:0]                 slot_q;
+  logic              [Entries-1:0][           5:0] xlat_out_q;
+  logic              [Entries-1:0][           6:0] write_out_q;
+  nr_rsp_place_err_e [Entries-1:0]                 error_q;
+  logic              [Entries-1:0][RXB_ADDR_W-1:0] rxb_next_q;
+  nr_rsp_index_t                                   tail_q;
+  nr_rsp_index_t                                   ack_q;
+  logic              [   IndexW:0]                 count_q;
 
   // ---------------------------------------------------------------------------
   // Side queues
   // ---------------------------------------------------------------------------
 
-  nr_rsp_xlat_work_t                                           xlat_in;
-  nr_rsp_xlat_work_t                                           xlat_head;
-  logic                                                        xlat_head_valid;
-  logic                                                        xlat_pop;
-  logic              [   $clog2(XDepth+1)-1:0]                 xlat_count;
-  logic                                                        xlat_push;
-  logic                                                        xlat_push_ready;
-  logic                                                        big_push_ready;
-  logic                                                        rwqe_push_ready;
-  nr_rsp_big_t                                                 big_in;
-  nr_rsp_big_t                                                 big_head;
-  logic                                                        big_head_valid;
-  logic                                                        big_pop;
-  logic              [ $clog2(BigDepth+1)-1:0]                 big_count;
-  nr_rsp_rwqe_t                                                rwqe_in;
-  nr_rsp_rwqe_t                                                rwqe_head;
-  logic                                                        rwqe_head_valid;
-  logic                                                        rwqe_pop;
-  logic              [$clog2(RwqeDepth+1)-1:0]                 rwqe_count;
+  nr_rsp_xlat_work_t                               xlat_head;
+  logic                                            xlat_head_valid;
+  logic                                            xlat_pop;
+  nr_rsp_big_t                                     big_head;
+  logic                                            big_head_valid;
+  logic                                            big_pop;
 
-  always_comb begin
-    xlat_in                   = '0;
-    xlat_in.index             = tail_q;
-    xlat_in.slot              = work.slot;
-    xlat_in.pd                = work.pd;
-    xlat_in.place_write       = work.place_write;
-    xlat_in.place_send        = work.place_send;
-    xlat_in.need_rwqe         = work.need_rwqe;
-    xlat_in.va                = work.va;
-    xlat_in.rkey              = work.rkey;
-    xlat_in.position          = work.position;
-    xlat_in.pay_len           = work.pay_len;
-
-    big_in                    = '0;
-    big_in.va                 = work.va;
-    big_in.rkey               = work.rkey;
-    big_in.dma_len            = work.dma_len;
-    big_in.opcode             = work.opcode;
-    big_in.swap_add           = work.swap_add;
-    big_in.compare            = work.compare;
-    big_in.pmtu               = work.pmtu;
-    big_in.num_rsp            = work.num_rsp;
-    big_in.max_dest_rd_atomic = work.max_dest_rd_atomic;
-    big_in.ring_index         = work.ring_index;
-    big_in.ring_count         = work.ring_count;
-    big_in.pd                 = work.pd;
-
-    rwqe_in                   = '0;
-    rwqe_in.base              = work.rq_base;
-    rwqe_in.offset            = work.rwqe_offset;
-    rwqe_in.len               = work.rwqe_len;
-  end
-
-  assign xlat_push = work_valid && (work.place_write || work.place_send || work.need_rwqe);
-
-  nr_fifo #(
-      .T    (nr_rsp_xlat_work_t),
-      .Depth(XDepth)
-  ) u_xlat_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(xlat_push),
-      .push_ready(xlat_push_ready),
-      .push_data (xlat_in),
-      .pop_valid (xlat_head_valid),
-      .pop_ready (xlat_pop),
-      .pop_data  (xlat_head),
-      .count     (xlat_count)
+  nr_rsp_queues #(
+      .Entries    (Entries),
+      .work_t     (work_t),
+      .xlat_work_t(nr_rsp_xlat_work_t),
+      .big_t      (nr_rsp_big_t)
+  ) u_queues (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .work_valid       (work_valid),
+      .work             (work),
+      .tail             (tail_q),
+      .used             (count_q),
+      .work_space       (work_space),
+      .xlat_head_valid  (xlat_head_valid),
+      .xlat_head        (xlat_head),
+      .xlat_pop         (xlat_pop),
+      .big_head_valid   (big_head_valid),
+      .big_head         (big_head),
+      .big_pop          (big_pop),
+      .rwqe_rd_req_valid(rwqe_rd_req_valid),
+      .rwqe_rd_req_ready(rwqe_rd_req_ready),
+      .rwqe_rd_req      (rwqe_rd_req)
   );
-
-  nr_fifo #(
-      .T    (nr_rsp_big_t),
-      .Depth(BigDepth)
-  ) u_big_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(work_valid && work.big_rsp),
-      .push_ready(big_push_ready),
-      .push_data (big_in),
-      .pop_valid (big_head_valid),
-      .pop_ready (big_pop),
-      .pop_data  (big_head),
-      .count     (big_count)
-  );
-
-  nr_fifo #(
-      .T    (nr_rsp_rwqe_t),
-      .Depth(RwqeDepth)
-  ) u_rwqe_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(work_valid && work.need_rwqe),
-      .push_ready(rwqe_push_ready),
-      .push_data (rwqe_in),
-      .pop_valid (rwqe_head_valid),
-      .pop_ready (rwqe_pop),
-      .pop_data  (rwqe_head),
-      .count     (rwqe_count)
-  );
-
-  // Space is the smallest free count, saturated, so the pipeline can hand
-  // off every packet it has issued.
-  always_comb begin
-    int unsigned space;
-    space = Entries - int'(count_q);
-    if (XDepth - int'(xlat_count) < space) space = XDepth - int'(xlat_count);
-    if (BigDepth - int'(big_count) < space) space = BigDepth - int'(big_count);
-    if (RwqeDepth - int'(rwqe_count) < space) space = RwqeDepth - int'(rwqe_count);
-    work_space = (space > 15) ? 4'd15 : 4'(space);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Receive WQE reads
-  // ---------------------------------------------------------------------------
-
-  // The 64-bit address add is split over two registers.
-  logic                        rwqe_low_valid_q;
-  logic           [      31:0] rwqe_high_q;
-  logic           [      32:0] rwqe_low_q;
-  logic           [PLEN_W-1:0] rwqe_len_q;
-  logic                        rwqe_req_valid_q;
-  nr_dma_rd_req_t              rwqe_req_q;
-  logic                        rwqe_out_open;
-  logic                        rwqe_low_open;
-
-  assign rwqe_out_open = !rwqe_req_valid_q || rwqe_rd_req_ready;
-  assign rwqe_low_open = !rwqe_low_valid_q || rwqe_out_open;
-  assign rwqe_pop      = rwqe_head_valid && rwqe_low_open;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rwqe_low_valid_q <= 1'b0;
-      rwqe_req_valid_q <= 1'b0;
-    end else begin
-      if (rwqe_low_open) begin
-        rwqe_low_valid_q <= rwqe_head_valid;
-      end
-      if (rwqe_out_open) begin
-        rwqe_req_valid_q <= rwqe_low_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rwqe_pop) begin
-      rwqe_high_q <= rwqe_head.base[63:32];
-      rwqe_low_q  <= {1'b0, rwqe_head.base[31:0]} + {1'b0, rwqe_head.offset};
-      rwqe_len_q  <= rwqe_head.len;
-    end
-    if (rwqe_out_open && rwqe_low_valid_q) begin
-      rwqe_req_q.addr <= {rwqe_high_q + 32'(rwqe_low_q[32]), rwqe_low_q[31:0]};
-      rwqe_req_q.len  <= rwqe_len_q;
-      rwqe_req_q.tag  <= '0;
-    end
-  end
-
-  assign rwqe_rd_req_valid = rwqe_req_valid_q;
-  assign rwqe_rd_req       = rwqe_req_q;
 
   // ---------------------------------------------------------------------------
   // Translation requests
@@ -385,12 +228,14 @@ module nr_rsp_place
   logic                             piece_fire;
   nr_rsp_index_t                    piece_index;
   logic                             piece_ok;
+  logic                             piece_denied;
   logic           [$clog2(2+1)-1:0] wr_count_unused;
 
   assign piece_index          = nr_rsp_index_t'(place_xlat_rsp.tag);
   assign place_xlat_rsp_ready = wr_push_ready;
   assign piece_fire           = place_xlat_rsp_valid && wr_push_ready;
-  assign piece_ok             = (place_xlat_rsp.status == XLAT_OK);
+  assign piece_denied         = (place_xlat_rsp.status != XLAT_OK);
+  assign piece_ok             = !piece_denied && !poison_q[piece_index];
 
   always_comb begin
     wr_in          = '0;
@@ -551,185 +396,137 @@ module nr_rsp_place
   end
 
   assign uevent_valid = a2_valid_q && a2_send_event && !a2_event_sent_q;
-  assign fatal_valid  = a2_finish && a2_send_event;
-  assign fatal_slot   = ack_rdata.slot;
 
   // ---------------------------------------------------------------------------
   // Completion stage
   // ---------------------------------------------------------------------------
 
-  // C1 reads the oldest entry once it is acknowledged and its payload writes
-  // have their responses. C2 writes the receive CQE and frees the RX span.
-  logic                     c2_valid_q;
-  nr_rsp_index_t            c2_index_q;
-  logic                     c2_cq_sent_q;
-  logic                     c2_free_sent_q;
-  nr_rsp_done_info_t        done_wdata;
-  nr_rsp_done_info_t        done_rdata;
-  logic              [63:0] wr_id_rdata;
-  logic                     c1_read;
-  logic                     c2_finish;
-  logic                     c2_send_cqe;
-  logic                     c2_error;
-  logic                     retirable;
+  nr_rsp_index_t done_index;
+  logic          head_ready;
+  nr_rsp_index_t head_index;
+  logic          done_failed;
+  nr_wc_status_e done_status;
+
+  assign head_ready = valid_q[head_index] && acked_q[head_index] && (write_out_q[head_index] == '0);
+  assign done_failed = (error_q[done_index] != PLACE_OK);
 
   always_comb begin
-    done_wdata              = '0;
-    done_wdata.slot         = work.slot;
-    done_wdata.qpn          = work.qpn;
-    done_wdata.src_qp       = work.src_qp;
-    done_wdata.rcq          = work.rcq;
-    done_wdata.has_wqe      = work.need_rwqe;
-    done_wdata.flush        = work.flush;
-    done_wdata.consumes_wqe = work.consumes_wqe;
-    done_wdata.free_rxb     = work.free_rxb;
-    done_wdata.need_cqe     = work.need_cqe;
-    done_wdata.cqe_rdma_imm = work.cqe_rdma_imm;
-    done_wdata.imm_valid    = work.imm_valid;
-    done_wdata.imm          = work.imm;
-    done_wdata.byte_len     = work.byte_len;
-    done_wdata.wqe_index    = work.wqe_index;
-    done_wdata.rxb_addr     = work.rxb_addr;
-    done_wdata.pay_len      = work.pay_len;
-  end
-
-  nr_ram_1r1w #(
-      .Depth(Entries),
-      .Width($bits(nr_rsp_done_info_t))
-  ) u_done_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (work_valid),
-      .waddr(tail_q),
-      .wdata(done_wdata),
-      .re   (c1_read),
-      .raddr(head_q),
-      .rdata(done_rdata)
-  );
-
-  nr_ram_1r1w #(
-      .Depth(Entries),
-      .Width(64)
-  ) u_wr_id_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (wr_id_we),
-      .waddr(wr_id_index),
-      .wdata(wr_id_wdata),
-      .re   (c1_read),
-      .raddr(head_q),
-      .rdata(wr_id_rdata)
-  );
-
-  assign retirable = valid_q[head_q] && acked_q[head_q] && (write_out_q[head_q] == '0);
-  assign c1_read = retirable && (!c2_valid_q || c2_finish);
-
-  assign c2_error = (error_q[c2_index_q] != PLACE_OK);
-  // An entry stopped by an earlier error still completes the receive WQE it
-  // consumed, with a flush error.
-  assign c2_send_cqe = poison_q[c2_index_q] ? done_rdata.consumes_wqe :
-      c2_error ? done_rdata.has_wqe : done_rdata.need_cqe;
-  assign c2_finish = c2_valid_q && (!c2_send_cqe || c2_cq_sent_q || cq_ready) &&
-      (!done_rdata.free_rxb || c2_free_sent_q || rxb_free_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c2_valid_q     <= 1'b0;
-      c2_index_q     <= '0;
-      c2_cq_sent_q   <= 1'b0;
-      c2_free_sent_q <= 1'b0;
-      head_q         <= '0;
-    end else begin
-      if (c1_read) begin
-        head_q         <= head_q + 1'b1;
-        c2_valid_q     <= 1'b1;
-        c2_index_q     <= head_q;
-        c2_cq_sent_q   <= 1'b0;
-        c2_free_sent_q <= 1'b0;
-      end else if (c2_finish) begin
-        c2_valid_q <= 1'b0;
-      end else begin
-        if (cq_valid && cq_ready) begin
-          c2_cq_sent_q <= 1'b1;
-        end
-        if (rxb_free_valid && rxb_free_ready) begin
-          c2_free_sent_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    cq                         = '0;
-    cq.cqn                     = done_rdata.rcq;
-    cq.cqe.wr_id               = wr_id_rdata;
-    cq.cqe.byte_len            = done_rdata.byte_len;
-    cq.cqe.imm                 = done_rdata.imm;
-    cq.cqe.qpn                 = 32'(done_rdata.qpn);
-    cq.cqe.src_qp              = 32'(done_rdata.src_qp);
-    cq.cqe.wqe_index           = done_rdata.wqe_index;
-    cq.cqe.opcode              = done_rdata.cqe_rdma_imm ? WC_OP_RECV_RDMA_IMM : WC_OP_RECV;
-    cq.cqe.status              = WC_SUCCESS;
-    cq.cqe.flags[CQE_FLAG_IMM] = done_rdata.imm_valid;
-    unique case (error_q[c2_index_q])
-      PLACE_ACCESS: cq.cqe.status = WC_LOC_PROT_ERR;
-      PLACE_LENGTH: cq.cqe.status = WC_LOC_LEN_ERR;
-      PLACE_HOST:   cq.cqe.status = WC_LOC_QP_OP_ERR;
-      default:      ;
+    unique case (error_q[done_index])
+      PLACE_ACCESS: done_status = WC_LOC_PROT_ERR;
+      PLACE_LENGTH: done_status = WC_LOC_LEN_ERR;
+      PLACE_HOST:   done_status = WC_LOC_QP_OP_ERR;
+      default:      done_status = WC_SUCCESS;
     endcase
-    if (poison_q[c2_index_q] || done_rdata.flush) begin
-      cq.cqe.status = WC_WR_FLUSH_ERR;
-    end
   end
 
-  assign cq_valid       = c2_valid_q && c2_send_cqe && !c2_cq_sent_q;
-  assign rxb_free_valid = c2_valid_q && done_rdata.free_rxb && !c2_free_sent_q;
-  assign rxb_free.addr  = done_rdata.rxb_addr;
-  assign rxb_free.len   = done_rdata.pay_len;
-  assign done_valid     = c2_finish;
-  assign done_slot      = done_rdata.slot;
+  nr_rsp_done #(
+      .Entries (Entries),
+      .cq_req_t(cq_req_t),
+      .work_t  (work_t)
+  ) u_done (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .work_valid    (work_valid),
+      .work          (work),
+      .tail          (tail_q),
+      .wr_id_we      (wr_id_we),
+      .wr_id_index   (wr_id_index),
+      .wr_id_wdata   (wr_id_wdata),
+      .head          (head_index),
+      .head_ready    (head_ready),
+      .index         (done_index),
+      .failed        (done_failed),
+      .status        (done_status),
+      .poisoned      (poison_q[done_index]),
+      .cq_valid      (cq_valid),
+      .cq_ready      (cq_ready),
+      .cq            (cq),
+      .rxb_free_valid(rxb_free_valid),
+      .rxb_free_ready(rxb_free_ready),
+      .rxb_free      (rxb_free),
+      .done_valid    (done_valid),
+      .done_slot     (done_slot)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry bookkeeping
   // ---------------------------------------------------------------------------
 
-  logic     [Entries-1:0] poison_now;
-  logic                   alloc_poison;
-  logic                   fatal_prev_q;
-  nr_slot_t               fatal_prev_slot_q;
+  localparam int unsigned Stops = 4;
 
-  // A fatal error stops every later entry of the slot that is not yet
-  // acknowledged. Work that passed the checks in the cycle before the error
-  // latch was set is caught on its way in.
+  logic          [Entries-1:0] poison_now;
+  logic                        alloc_poison;
+  logic                        fatal_stop;
+  logic          [  Stops-1:1] found_valid;
+  nr_slot_t      [  Stops-1:1] found_slot;
+  nr_rsp_index_t [  Stops-1:0] stop_index;
+  logic          [  Stops-1:0] stop_prev_q;
+  nr_slot_t      [  Stops-1:0] stop_prev_slot_q;
+  nr_rsp_index_t               done_tag;
+
+  assign done_tag = place_wr_done.tag[IndexW-1:0];
+
+  // An error stops the slot in the cycle it is found, so no later packet of
+  // the QP reaches host memory while the failing entry waits for its NAK.
+  // The check latch is set a cycle later, and work checked before it is
+  // caught on its way in.
+  always_comb begin
+    found_valid[1] = x_finish && x_error && !poison_q[x_finish_index];
+    found_slot[1]  = slot_q[x_finish_index];
+    found_valid[2] = piece_fire && piece_denied && !poison_q[piece_index];
+    found_slot[2]  = slot_q[piece_index];
+    found_valid[3] = place_wr_done_valid && place_wr_done.error && !poison_q[done_tag];
+    found_slot[3]  = slot_q[done_tag];
+
+    alloc_poison   = 1'b0;
+    for (int s = 1; s < Stops; s++) begin
+      if (found_valid[s] && found_slot[s] == work.slot) alloc_poison = 1'b1;
+    end
+    for (int s = 0; s < Stops; s++) begin
+      if (stop_prev_q[s] && stop_prev_slot_q[s] == work.slot) alloc_poison = 1'b1;
+    end
+  end
+
+  assign fatal_stop = work_valid && work.fatal && !alloc_poison;
+  assign stop_valid = {found_valid, fatal_stop};
+  assign stop_slot  = {found_slot, work.slot};
+  assign stop_index = {done_tag, piece_index, x_finish_index, tail_q};
+
+  // Entries younger than the failing one, by queue position from the head
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      poison_now[e] = fatal_valid && valid_q[e] && !acked_q[e] &&
-          (nr_rsp_index_t'(e) != a2_index_q) && (slot_q[e] == fatal_slot);
+      nr_rsp_index_t position;
+      position = nr_rsp_index_t'(e) - head_index;
+      poison_now[e] = 1'b0;
+      for (int s = 0; s < Stops; s++) begin
+        if (stop_valid[s] && valid_q[e] && slot_q[e] == stop_slot[s] &&
+            position > stop_index[s] - head_index) begin
+          poison_now[e] = 1'b1;
+        end
+      end
     end
-    alloc_poison = (fatal_valid && fatal_slot == work.slot) ||
-        (fatal_prev_q && fatal_prev_slot_q == work.slot);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q           <= '0;
-      acked_q           <= '0;
-      poison_q          <= '0;
-      payload_q         <= '0;
-      xlat_done_q       <= '0;
-      slot_q            <= '0;
-      xlat_out_q        <= '0;
-      write_out_q       <= '0;
-      error_q           <= {Entries{PLACE_OK}};
-      rxb_next_q        <= '0;
-      tail_q            <= '0;
-      count_q           <= '0;
-      fatal_prev_q      <= 1'b0;
-      fatal_prev_slot_q <= '0;
+      valid_q          <= '0;
+      acked_q          <= '0;
+      poison_q         <= '0;
+      payload_q        <= '0;
+      xlat_done_q      <= '0;
+      slot_q           <= '0;
+      xlat_out_q       <= '0;
+      write_out_q      <= '0;
+      error_q          <= {Entries{PLACE_OK}};
+      rxb_next_q       <= '0;
+      tail_q           <= '0;
+      count_q          <= '0;
+      stop_prev_q      <= '0;
+      stop_prev_slot_q <= '0;
     end else begin
-      fatal_prev_q      <= fatal_valid;
-      fatal_prev_slot_q <= fatal_slot;
-      poison_q          <= poison_q | poison_now;
+      stop_prev_q      <= stop_valid;
+      stop_prev_slot_q <= stop_slot;
+      poison_q         <= poison_q | poison_now;
 
       // Translation counts
       for (int e = 0; e < Entries; e++) begin
@@ -760,14 +557,13 @@ module nr_rsp_place
       if (piece_fire && piece_ok) begin
         rxb_next_q[piece_index] <= rxb_next_q[piece_index] + RXB_ADDR_W'(place_xlat_rsp.len);
       end
-      if (piece_fire && !piece_ok && error_q[piece_index] == PLACE_OK) begin
+      if (piece_fire && piece_denied && error_q[piece_index] == PLACE_OK) begin
         error_q[piece_index] <= PLACE_ACCESS;
       end
 
       // A write error response is kept unless the entry already failed
-      if (place_wr_done_valid && place_wr_done.error &&
-          error_q[place_wr_done.tag[IndexW-1:0]] == PLACE_OK) begin
-        error_q[place_wr_done.tag[IndexW-1:0]] <= PLACE_HOST;
+      if (place_wr_done_valid && place_wr_done.error && error_q[done_tag] == PLACE_OK) begin
+        error_q[done_tag] <= PLACE_HOST;
       end
 
       if (x_finish) begin
@@ -781,9 +577,9 @@ module nr_rsp_place
         acked_q[a2_index_q] <= 1'b1;
       end
 
-      if (c2_finish) begin
-        valid_q[c2_index_q]   <= 1'b0;
-        payload_q[c2_index_q] <= 1'b0;
+      if (done_valid) begin
+        valid_q[done_index]   <= 1'b0;
+        payload_q[done_index] <= 1'b0;
       end
 
       // Allocation
@@ -799,9 +595,9 @@ module nr_rsp_place
         rxb_next_q[tail_q]  <= work.rxb_addr;
       end
 
-      if (work_valid && !c2_finish) begin
+      if (work_valid && !done_valid) begin
         count_q <= count_q + 1'b1;
-      end else if (c2_finish && !work_valid) begin
+      end else if (done_valid && !work_valid) begin
         count_q <= count_q - 1'b1;
       end
     end
@@ -809,7 +605,7 @@ module nr_rsp_place
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      live_valid[e] = valid_q[e] && !(c2_finish && c2_index_q == nr_rsp_index_t'(e));
+      live_valid[e] = valid_q[e] && !(done_valid && done_index == nr_rsp_index_t'(e));
       live_slot[e]  = slot_q[e];
     end
   end
@@ -824,8 +620,8 @@ module nr_rsp_place
   always_comb begin
     busy_last = 1'b1;
     for (int e = 0; e < Entries; e++) begin
-      if (valid_q[e] && payload_q[e] && nr_rsp_index_t'(e) != c2_index_q &&
-          slot_q[e] == done_rdata.slot) begin
+      if (valid_q[e] && payload_q[e] && nr_rsp_index_t'(e) != done_index &&
+          slot_q[e] == done_slot) begin
         busy_last = 1'b0;
       end
     end
@@ -835,8 +631,8 @@ module nr_rsp_place
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
-      if (c2_finish && payload_q[c2_index_q] && busy_last) begin
-        busy_q[done_rdata.slot[SlotIndexW-1:0]] <= 1'b0;
+      if (done_valid && payload_q[done_index] && busy_last) begin
+        busy_q[done_slot[SlotIndexW-1:0]] <= 1'b0;
       end
       if (work_valid && (work.place_write || work.place_send)) begin
         busy_q[work.slot[SlotIndexW-1:0]] <= 1'b1;
@@ -858,12 +654,6 @@ module nr_rsp_place
   assert property (@(posedge clk) disable iff (!rst_n)
       work_valid |-> !valid_q[tail_q] && count_q < (IndexW + 1)'(Entries))
   else $error("nr_rsp_place queue overflow");
-
-  side_queues_have_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid |-> (xlat_push_ready || !xlat_push) && (big_push_ready || !work.big_rsp) &&
-      (rwqe_push_ready || !work.need_rwqe))
-  else $error("nr_rsp_place side queue overflow");
 
   big_rsp_present :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -887,20 +677,6 @@ module nr_rsp_place
       rsp_op
   ))
   else $error("nr_rsp_place rsp_op changed under stall");
-
-  cq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cq_valid && !cq_ready |=> cq_valid && $stable(
-      cq
-  ))
-  else $error("nr_rsp_place cq changed under stall");
-
-  rwqe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rwqe_rd_req_valid && !rwqe_rd_req_ready |=> rwqe_rd_req_valid && $stable(
-      rwqe_rd_req
-  ))
-  else $error("nr_rsp_place WQE read changed under stall");
 
   // verilator lint_on SYNCASYNCNET
 `endif
