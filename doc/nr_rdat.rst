@@ -228,8 +228,8 @@ Response queue      8 obligations          Flops        One push, one pop
 Fetch queue         2 entries              Flops        One push, one pop
 Translation window  8 packets, 2 pieces    Flops        One allocation, one piece
                     each                                written, one issue
-Packet records      64 records             Flops        One push, one pop
-Host reads open     64 pieces              Flops        One push, one pop
+Packet records      176 records            Flops        One push, one pop
+Host reads open     176 pieces             Flops        One push, one pop
 Rows to write       8 rows                 Flops        One push, one pop
 Packets written     16 packets             Flops        One push, one pop
 Ring write queue    4 entries              Flops        One push, one pop
@@ -245,8 +245,18 @@ rate, in the cycles between. A write waits at most two cycles, at the start
 of a packet when the lane reads two rows back to back. The packer stops
 taking read data while three rows wait to be written. The 40 KB cover the
 time a row is held (the host read latency, the data arrival and the frame on
-the wire) at PMTU 4096 for responses at the port rate. At PMTU 256 the 64 packet records
-bound the data in flight to 16 KB.
+the wire) at PMTU 4096 for responses at the port rate.
+
+The packet records and the queue of open host reads hold half the buffer
+rows plus 16, which is 176 in the shipped build and never fewer than 64. At
+PMTU 256 a packet takes two rows, so the buffer (160 packets, 40 KB) and
+not these queues bounds the data in flight. A PMTU 256 frame carries 256
+payload bytes in about 346 bytes on the wire, so the port rate is about 46
+payload bytes a cycle, and a row is held for about 510 cycles. The 40 KB
+allow about 80 bytes a cycle, so Reads at PMTU 256 run at the port rate.
+With 64 records the bound was 16 KB, or about 32 bytes a cycle (70 % of
+the port rate). These figures are computed from the latencies above and
+were not measured.
 
 The fetch stage issues at most one translation every two cycles, because
 the 64-bit VA add is split over two cycles, and one host read a cycle. An

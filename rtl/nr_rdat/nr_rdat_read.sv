@@ -88,6 +88,11 @@ module nr_rdat_read
   localparam int unsigned BufRows = Cfg.rspbuf_bytes / (2 * BYTES_W);
   localparam int unsigned RowW = $clog2(BufRows);
 
+  // Records and open host reads are sized for a full buffer of PMTU 256
+  // packets, two rows each, plus the closing records and split pieces, so
+  // the buffer and not these queues bounds the data in flight.
+  localparam int unsigned InFlight = (BufRows / 2 + 16 > 64) ? BufRows / 2 + 16 : 64;
+
   // One response packet of a Read or Atomic, or the close of an entry
   typedef struct packed {
     logic              has_packet;
@@ -123,10 +128,11 @@ module nr_rdat_read
   logic            [      RowW:0] rows_free;
 
   nr_rdat_fetch #(
-      .Cfg     (Cfg),
-      .fetch_t (fetch_t),
-      .record_t(nr_rdat_record_t),
-      .piece_t (nr_rdat_piece_t)
+      .Cfg        (Cfg),
+      .fetch_t    (fetch_t),
+      .record_t   (nr_rdat_record_t),
+      .piece_t    (nr_rdat_piece_t),
+      .RecordDepth(InFlight)
   ) u_fetch (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -160,8 +166,9 @@ module nr_rdat_read
   );
 
   nr_rdat_pack #(
-      .Cfg    (Cfg),
-      .piece_t(nr_rdat_piece_t)
+      .Cfg       (Cfg),
+      .piece_t   (nr_rdat_piece_t),
+      .PieceDepth(InFlight)
   ) u_pack (
       .clk               (clk),
       .rst_n             (rst_n),
