@@ -47,9 +47,12 @@ Request           Effect
 ================= ================================================================
 Arm, not linked   Records the deadline and links the entry into its bucket.
 Arm, linked       Records the new deadline. When the deadline falls before the
-                  drain time of the bucket holding the entry, the entry is
-                  unlinked and linked again, so a stale entry of a reused slot
-                  never delays the new timer.
+                  drain time of the bucket holding the entry and the cursor
+                  has not reached that bucket, the entry is unlinked and
+                  linked again, so a stale entry of a reused slot never
+                  delays the new timer. A bucket the cursor has reached is
+                  being walked or is about to be, and the walk reads the new
+                  deadline.
 Cancel            Clears the armed bit and leaves the entry linked. The entry is
                   dropped when its bucket drains.
 ================= ================================================================
@@ -69,6 +72,17 @@ accepted while it was offered.
 3 Structure and pipeline
 ========================
 
+The unit is built from the modules below.
+
+================= ==========================================================
+Module            Role
+================= ==========================================================
+``nr_tmr``        Tables, tick counters, request register, pipeline, walk,
+                  armed and linked bits, holds
+``nr_tmr_heads``  Bucket heads with four read ports and decoded writes
+``nr_tmr_expiry`` Expiry queue with withdrawal of replaced timers
+================= ==========================================================
+
 Requests and wheel work share one three-stage pipeline.
 
 ===== ======================================================================
@@ -77,7 +91,8 @@ Stage Work
 Issue Pick one operation: replayed relink, wheel step, bucket walk, request.
       Read the link and deadline RAMs for its entry.
 1     Subtract the wheel cursor from the deadline. Compare the deadline with
-      the drain time of the bucket that holds the entry.
+      the drain time of the bucket that holds the entry, and that drain time
+      with the cursor.
 2     Place the entry (level, bucket, drain time), update the bucket head,
       write the RAMs, update the armed and linked bits, queue an expiry.
 ===== ======================================================================
@@ -100,8 +115,10 @@ Next pointers  4,096 x 13 bits              1r1w RAM 1 read, 1 write
 Prev pointers  4,096 x 12 bits              1r1w RAM 1 read (unlink only), 1 write
 Entry words    4,096 x 76 bits: deadline,   1r1w RAM 1 read, 1 write
                drain time, level, bucket
-Bucket heads   512 x 13 bits                flops    read and written in stage 2
-Armed, linked  2 x 4,096 bits               flops    stage 2
+Bucket heads   512 x 13 bits                flops    4 reads (AND-OR trees), up to
+                                                     3 decoded writes
+Armed, linked  2 x 4,096 bits               flops    stage 2, one decoder shared by
+                                                     the reads and writes
 Duration table 2 x 32 x 32 bits             flops    read at acceptance
 Expiry queue   8 x 13 bits: entry and       flops    1 push, 1 pop, marks on
                withdrawn mark                        acceptance
@@ -193,4 +210,7 @@ build (bound 32,860 with a 64-cycle tick), 50 in the reduced build (bound
 
 Timing at 400 MHz has not been checked. The placement stage holds a 34-bit
 compare, a level select and a 512-way head read in one cycle and is the likely
-critical path.
+critical path. Every indexed access to the head array and to the armed and
+linked bits is written as a decoder with an AND-OR read or a decoded write
+enable, so no variable shift over the flattened arrays reaches technology
+mapping. Synthesis of this structure has not been run.

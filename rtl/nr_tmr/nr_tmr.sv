@@ -185,7 +185,6 @@ module nr_tmr
 
   logic   [NumEntries-1:0] armed_q;
   logic   [NumEntries-1:0] linked_q;
-  link_t                   head_q     [NumHeads];
 
   // Link RAMs: next and previous pointers, deadline and bucket location
   logic                    next_re;
@@ -439,12 +438,18 @@ module nr_tmr
   logic  s1_kind;
   time_t s1_deadline;
   time_t early_diff;
+  time_t drain_ahead;
   time_t s1_ref;
 
   assign s1_kind = s1_q.entry[EntryW-1];
   assign s1_ref = (start_go && start_kind == s1_kind) ? ref_plus_one_q[s1_kind] : ref_q[s1_kind];
   assign s1_deadline = (s1_q.op == OP_WALK) ? meta_rdata.deadline : s1_q.deadline;
+  // A relink is made only for a bucket the cursor has not reached. An arm
+  // that waited behind the walks can come in behind the cursor, and its
+  // entry then sits in a bucket being walked, whose detached list an unlink
+  // would corrupt. The walk reads the new deadline instead.
   assign early_diff = s1_deadline - meta_rdata.drain;
+  assign drain_ahead = meta_rdata.drain - s1_ref;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,7 +475,7 @@ module nr_tmr
         s2_next_q     <= next_rdata;
         s2_prev_q     <= prev_rdata;
         s2_delta_q    <= s1_deadline - s1_ref;
-        s2_early_q    <= early_diff[TimeW-1];
+        s2_early_q    <= early_diff[TimeW-1] && !drain_ahead[TimeW-1] && (drain_ahead != '0);
       end
     end
   end
@@ -523,27 +528,41 @@ module nr_tmr
       end
     end
 
-    place_head     = head_of(s2_kind, place_level, place_bucket);
-    place_old_head = head_q[place_head];
+    place_head = head_of(s2_kind, place_level, place_bucket);
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: commit
   // ---------------------------------------------------------------------------
 
-  logic      do_insert;
-  logic      do_unlink;
-  logic      do_fire;
-  logic      do_drop;
-  logic      do_update;
-  logic      do_replay;
-  head_idx_t unlink_head;
-  logic      unlink_was_head;
-  logic      expiry_push;
-  logic      expiry_push_ready;
+  logic                       do_insert;
+  logic                       do_unlink;
+  logic                       do_fire;
+  logic                       do_drop;
+  logic                       do_update;
+  logic                       do_replay;
+  head_idx_t                  unlink_head;
+  logic                       unlink_was_head;
+  logic                       expiry_push;
+  logic                       push_stale;
+  entry_t                     req_entry;
+  logic                       s2_linked;
+  logic                       s2_armed;
+  logic      [NumEntries-1:0] s2_select;
+  link_t                      unlink_old_head;
+  link_t                      start_old_head;
+  link_t                      detach_old_head;
 
   assign unlink_head     = head_of(s2_kind, s2_meta_q.level, s2_meta_q.bucket);
-  assign unlink_was_head = head_q[unlink_head].valid && head_q[unlink_head].entry == s2_q.entry;
+  assign unlink_was_head = unlink_old_head.valid && unlink_old_head.entry == s2_q.entry;
+  assign s2_linked       = |(linked_q & s2_select);
+  assign s2_armed        = |(armed_q & s2_select);
+
+  // Entry flags are read through a decoder and an AND-OR tree
+  always_comb begin
+    s2_select = '0;
+    s2_select[s2_q.entry] = 1'b1;
+  end
 
   always_comb begin
     do_insert = 1'b0;
@@ -555,7 +574,7 @@ module nr_tmr
     if (s2_valid_q) begin
       case (s2_q.op)
         OP_ARM: begin
-          if (!linked_q[s2_q.entry]) begin
+          if (!s2_linked) begin
             do_insert = 1'b1;
           end else if (s2_early_q) begin
             do_replay = 1'b1;
@@ -564,7 +583,7 @@ module nr_tmr
           end
         end
         OP_WALK: begin
-          if (!armed_q[s2_q.entry]) begin
+          if (!s2_armed) begin
             do_drop = 1'b1;
           end else if (!delta_positive) begin
             do_fire = 1'b1;
@@ -613,14 +632,60 @@ module nr_tmr
     end
   end
 
-  // Bucket heads, entry flags and the replay register
+  // ---------------------------------------------------------------------------
+  // Bucket heads and entry flags
+  // ---------------------------------------------------------------------------
+
+  nr_tmr_heads #(
+      .NumHeads(NumHeads),
+      .link_t  (link_t)
+  ) u_heads (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .place_head (place_head),
+      .place_old  (place_old_head),
+      .insert     (do_insert),
+      .insert_link('{valid: 1'b1, entry: s2_q.entry}),
+      .unlink_head(unlink_head),
+      .unlink_old (unlink_old_head),
+      .unlink     (do_unlink && unlink_was_head),
+      .unlink_link(s2_next_q),
+      .start_head (start_head),
+      .start_old  (start_old_head),
+      .start      (start_go),
+      .detach_head(detach_head),
+      .detach_old (detach_old_head),
+      .detach     (detach_go)
+  );
+
+  // Flags are written through a decoder of the committing entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned index = 0; index < NumHeads; index++) begin
-        head_q[index] <= '0;
+      armed_q  <= '0;
+      linked_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NumEntries; index++) begin
+        if (s2_select[index] && s2_valid_q) begin
+          if (s2_q.op == OP_ARM) begin
+            armed_q[index] <= 1'b1;
+          end
+          if (s2_q.op == OP_CANCEL || do_fire) begin
+            armed_q[index] <= 1'b0;
+          end
+          if (do_fire || do_drop || do_unlink) begin
+            linked_q[index] <= 1'b0;
+          end
+          if (do_insert) begin
+            linked_q[index] <= 1'b1;
+          end
+        end
       end
-      armed_q           <= '0;
-      linked_q          <= '0;
+    end
+  end
+
+  // Replay register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       replay_valid_q    <= 1'b0;
       replay_arm_q      <= 1'b0;
       replay_entry_q    <= '0;
@@ -629,35 +694,6 @@ module nr_tmr
       spare_entry_q     <= '0;
       spare_deadline_q  <= '0;
     end else begin
-      if (s2_valid_q && s2_q.op == OP_ARM) begin
-        armed_q[s2_q.entry] <= 1'b1;
-      end
-      if (s2_valid_q && s2_q.op == OP_CANCEL) begin
-        armed_q[s2_q.entry] <= 1'b0;
-      end
-      if (do_fire) begin
-        armed_q[s2_q.entry] <= 1'b0;
-      end
-      if (do_fire || do_drop || do_unlink) begin
-        linked_q[s2_q.entry] <= 1'b0;
-      end
-      if (do_insert) begin
-        linked_q[s2_q.entry] <= 1'b1;
-        head_q[place_head]   <= '{valid: 1'b1, entry: s2_q.entry};
-      end
-      if (do_unlink && unlink_was_head) begin
-        head_q[unlink_head] <= s2_next_q;
-      end
-
-      // The bucket being detached is never one a commit can insert into,
-      // because every insert lands after the current step.
-      if (start_go) begin
-        head_q[start_head] <= '0;
-      end
-      if (detach_go) begin
-        head_q[detach_head] <= '0;
-      end
-
       // The operation issued right behind a relink can need one too, and
       // waits in the spare register.
       if (do_replay && !replay_valid_q) begin
@@ -694,11 +730,11 @@ module nr_tmr
         walk_active_q <= 1'b1;
         walk_kind_q   <= start_kind;
         walk_level_q  <= start_level;
-        walk_cur_q    <= head_q[start_head];
+        walk_cur_q    <= start_old_head;
         last_kind_q   <= start_kind;
       end else if (detach_go) begin
         walk_level_q <= detach_level;
-        walk_cur_q   <= head_q[detach_head];
+        walk_cur_q   <= detach_old_head;
       end else if (walk_active_q) begin
         if (walk_go) begin
           walk_cur_q.valid <= 1'b0;
@@ -717,74 +753,28 @@ module nr_tmr
   // ---------------------------------------------------------------------------
 
   assign expiry_push = do_fire;
-
-  // An expiry fired before nr_tmr accepted a later request for the same
-  // entry is withdrawn, because that request replaces the arm it fired for.
-  // The expiry already offered on the port stays, to keep the handshake.
-  localparam int unsigned ExpiryPointerW = $clog2(ExpiryDepth);
-
-  entry_t [ExpiryDepth-1:0] expiry_entry_q;
-  logic [ExpiryDepth-1:0] expiry_stale_q;
-  logic [ExpiryPointerW-1:0] expiry_head_q;
-  logic [ExpiryPointerW-1:0] expiry_tail_q;
-  logic [ExpiryCountW-1:0] expiry_count_q;
-  logic [ExpiryDepth-1:0] expiry_live;
-  logic expiry_head_stale;
-  logic expiry_pop;
-  logic push_stale;
-  entry_t req_entry;
-
   assign req_entry = entry_of(tmr_req.kind, tmr_req.slot);
-  assign push_stale = (in_valid_q && in_q.entry == s2_q.entry) ||
+  assign push_stale  = (in_valid_q && in_q.entry == s2_q.entry) ||
       (req_fire && req_entry == s2_q.entry);
-  assign expiry_head_stale = expiry_stale_q[expiry_head_q];
-  assign tmr_expiry_valid = (expiry_count_q != '0) && !expiry_head_stale;
-  assign expiry_pop = (expiry_count_q != '0) && (expiry_head_stale || tmr_expiry_ready);
-  assign expiry_push_ready = 32'(expiry_count_q) < ExpiryDepth;
-  assign expiry_count = expiry_count_q;
 
-  always_comb begin
-    tmr_expiry      = '0;
-    tmr_expiry.slot = nr_slot_t'(expiry_entry_q[expiry_head_q][SlotIdxW-1:0]);
-    tmr_expiry.kind = nr_tmr_kind_e'(expiry_entry_q[expiry_head_q][EntryW-1]);
-  end
-
-  // Entries between head and tail, the head included
-  always_comb begin
-    for (int unsigned index = 0; index < ExpiryDepth; index++) begin
-      logic [ExpiryPointerW-1:0] offset;
-      offset = ExpiryPointerW'(index) - expiry_head_q;
-      expiry_live[index] = 32'(offset) < 32'(expiry_count_q);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expiry_entry_q <= '0;
-      expiry_stale_q <= '0;
-      expiry_head_q  <= '0;
-      expiry_tail_q  <= '0;
-      expiry_count_q <= '0;
-    end else begin
-      if (req_fire) begin
-        for (int unsigned index = 0; index < ExpiryDepth; index++) begin
-          if (expiry_live[index] && expiry_entry_q[index] == req_entry &&
-              !(tmr_expiry_valid && ExpiryPointerW'(index) == expiry_head_q)) begin
-            expiry_stale_q[index] <= 1'b1;
-          end
-        end
-      end
-      if (expiry_push) begin
-        expiry_entry_q[expiry_tail_q] <= s2_q.entry;
-        expiry_stale_q[expiry_tail_q] <= push_stale;
-        expiry_tail_q                 <= expiry_tail_q + 1'b1;
-      end
-      if (expiry_pop) begin
-        expiry_head_q <= expiry_head_q + 1'b1;
-      end
-      expiry_count_q <= expiry_count_q + ExpiryCountW'(expiry_push) - ExpiryCountW'(expiry_pop);
-    end
-  end
+  nr_tmr_expiry #(
+      .NumSlots    (NumSlots),
+      .Depth       (ExpiryDepth),
+      .entry_t     (entry_t),
+      .tmr_expiry_t(tmr_expiry_t)
+  ) u_expiry (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (expiry_push),
+      .push_entry      (s2_q.entry),
+      .push_stale      (push_stale),
+      .req_fire        (req_fire),
+      .req_entry       (req_entry),
+      .count           (expiry_count),
+      .tmr_expiry_valid(tmr_expiry_valid),
+      .tmr_expiry_ready(tmr_expiry_ready),
+      .tmr_expiry      (tmr_expiry)
+  );
 
   // ---------------------------------------------------------------------------
   // Hold
@@ -858,7 +848,7 @@ module nr_tmr
 
   expiry_never_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expiry_push |-> expiry_push_ready && 32'(expiry_count) < ExpiryDepth)
+      expiry_push |-> 32'(expiry_count) < ExpiryDepth)
   else $error("nr_tmr expiry FIFO overflow");
 
   one_spare :
@@ -869,20 +859,9 @@ module nr_tmr
   assert property (@(posedge clk) disable iff (!rst_n) ((armed_q & ~linked_q & ~replay_mask) == '0))
   else $error("nr_tmr armed entry outside the wheel");
 
-  detach_not_inserted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (start_go || detach_go) && do_insert |-> place_head != (start_go ? start_head : detach_head))
-  else $error("nr_tmr insert into the bucket being drained");
-
-  unlink_not_detached :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (start_go || detach_go) && do_unlink && unlink_was_head |->
-      unlink_head != (start_go ? start_head : detach_head))
-  else $error("nr_tmr unlink from the bucket being drained");
-
   walk_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid_q && s2_q.op == OP_ARM && linked_q[s2_q.entry] && s2_early_q |->
+      s2_valid_q && s2_q.op == OP_ARM && s2_linked && s2_early_q |->
       !(walk_active_q && s2_meta_q.drain == ref_q[s2_kind]))
   else $error("nr_tmr relink of an entry in the bucket being drained");
 
