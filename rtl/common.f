@@ -4,5 +4,6 @@ rtl/common/nr_skid.sv
 rtl/common/nr_prio_arb.sv
 rtl/common/nr_rr_arb.sv
 rtl/common/nr_rst_sync.sv
+rtl/common/nr_ram_macro.sv
 rtl/common/nr_ram_sp.sv
 rtl/common/nr_ram_1r1w.sv

@@ -18,10 +18,8 @@ module nr_ram_1r1w #(
 );
 
 `ifdef NR_ASAP7
-  localparam int unsigned AddrWidth = unsigned'($clog2(Depth));
   localparam int unsigned FlopLimit = 4096;
   localparam bit UseMacro = (Depth * Width > FlopLimit);
-  localparam bit TwoPort = 1'b1;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -35,122 +33,20 @@ module nr_ram_1r1w #(
   // ---------------------------------------------------------------------------
 
   if (UseMacro) begin : g_macro
-`ifdef NR_ASAP7
-    localparam int unsigned Macro = nr_pkg::ram_macro_pick(TwoPort, Depth, Width);
-    localparam int unsigned MacroDepth = nr_pkg::ram_macro_depth(TwoPort, Macro);
-    localparam int unsigned MacroWidth = nr_pkg::ram_macro_width(TwoPort, Macro);
-    localparam int unsigned MacroAddrWidth = unsigned'($clog2(MacroDepth));
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? unsigned'($clog2(Rows)) : 1;
-    localparam int unsigned PaddedWidth = Columns * MacroWidth;
-
-    logic [MacroAddrWidth-1:0] write_macro_addr;
-    logic [MacroAddrWidth-1:0] read_macro_addr;
-    logic [      RowWidth-1:0] write_row;
-    logic [      RowWidth-1:0] read_row;
-    logic [      RowWidth-1:0] read_row_q;
-    logic [   PaddedWidth-1:0] padded_wdata;
-    logic [   PaddedWidth-1:0] row_rdata        [2**RowWidth];
-
-    // Address split
-    if (Rows > 1) begin : g_split
-      assign write_macro_addr = waddr[MacroAddrWidth-1:0];
-      assign read_macro_addr  = raddr[MacroAddrWidth-1:0];
-      assign write_row        = waddr[AddrWidth-1:MacroAddrWidth];
-      assign read_row         = raddr[AddrWidth-1:MacroAddrWidth];
-    end else begin : g_single_row
-      always_comb begin
-        write_macro_addr = '0;
-        read_macro_addr = '0;
-        write_macro_addr[AddrWidth-1:0] = waddr;
-        read_macro_addr[AddrWidth-1:0] = raddr;
-      end
-      assign write_row = '0;
-      assign read_row  = '0;
-    end
-
-    always_comb begin
-      padded_wdata = '0;
-      padded_wdata[Width-1:0] = wdata;
-    end
-
-    // Row select follows the last read
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_row_q <= '0;
-      end else if (re) begin
-        read_row_q <= read_row;
-      end
-    end
-
-    assign rdata = row_rdata[read_row_q][Width-1:0];
-
-    // Macro tiles
-    for (genvar row_index = 0; row_index < 2 ** RowWidth; row_index++) begin : g_row
-      if (row_index >= Rows) begin : g_absent
-        assign row_rdata[row_index] = '0;
-      end else begin : g_present
-        localparam logic [RowWidth-1:0] RowNumber = row_index[RowWidth-1:0];
-
-        logic write_row_en;
-        logic read_row_en;
-        assign write_row_en = we && (write_row == RowNumber);
-        assign read_row_en  = re && (read_row == RowNumber);
-
-        for (genvar column = 0; column < Columns; column++) begin : g_column
-          logic [MacroWidth-1:0] macro_wdata;
-          logic [MacroWidth-1:0] macro_rdata;
-
-          assign macro_wdata = padded_wdata[column*MacroWidth+:MacroWidth];
-          assign row_rdata[row_index][column*MacroWidth+:MacroWidth] = macro_rdata;
-
-          case (Macro)
-            0: begin : g_128x64
-              fakeregfile_128x64 u_macro (
-                  .rclk     (clk),
-                  .ren_in   (read_row_en),
-                  .raddr_in (read_macro_addr),
-                  .rdata_out(macro_rdata),
-                  .wclk     (clk),
-                  .wen_in   (write_row_en),
-                  .waddr_in (write_macro_addr),
-                  .wdata_in (macro_wdata),
-                  .wmask_in ('1)
-              );
-            end
-            1: begin : g_64x64
-              fakeregfile_64x64 u_macro (
-                  .rclk     (clk),
-                  .ren_in   (read_row_en),
-                  .raddr_in (read_macro_addr),
-                  .rdata_out(macro_rdata),
-                  .wclk     (clk),
-                  .wen_in   (write_row_en),
-                  .waddr_in (write_macro_addr),
-                  .wdata_in (macro_wdata),
-                  .wmask_in ('1)
-              );
-            end
-            default:
-            begin : g_32x46
-              fakeregfile_32x46 u_macro (
-                  .rclk     (clk),
-                  .ren_in   (read_row_en),
-                  .raddr_in (read_macro_addr),
-                  .rdata_out(macro_rdata),
-                  .wclk     (clk),
-                  .wen_in   (write_row_en),
-                  .waddr_in (write_macro_addr),
-                  .wdata_in (macro_wdata),
-                  .wmask_in ('1)
-              );
-            end
-          endcase
-        end
-      end
-    end
-`endif
+    nr_ram_macro #(
+        .TwoPort(1'b1),
+        .Depth  (Depth),
+        .Width  (Width)
+    ) u_tiles (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
   end else begin : g_array
     logic [Width-1:0] memory_q[Depth];
     logic [Width-1:0] rdata_q;
