@@ -4,6 +4,7 @@ rtl/common/nr_skid.sv
 rtl/common/nr_prio_arb.sv
 rtl/common/nr_rr_arb.sv
 rtl/common/nr_rst_sync.sv
+rtl/common/nr_ram_macro.sv
 rtl/common/nr_ram_sp.sv
 rtl/common/nr_ram_1r1w.sv
 rtl/nr_cmd/nr_cmd_decode.sv
@@ -52,6 +53,8 @@ rtl/nr_rtx/nr_rtx_pipe.sv
 rtl/nr_rtx/nr_rtx_loop.sv
 rtl/nr_rtx/nr_rtx_decide.sv
 rtl/nr_rtx/nr_rtx.sv
+rtl/nr_tmr/nr_tmr_heads.sv
+rtl/nr_tmr/nr_tmr_expiry.sv
 rtl/nr_tmr/nr_tmr.sv
 rtl/nr_rsp/nr_rsp_check.sv
 rtl/nr_rsp/nr_rsp_pipe.sv
