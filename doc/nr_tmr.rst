@@ -77,9 +77,12 @@ The unit is built from the modules below.
 ================= ==========================================================
 Module            Role
 ================= ==========================================================
-``nr_tmr``        Tables, tick counters, request register, pipeline, walk,
-                  armed and linked bits, holds
+``nr_tmr``        Request register, issue, pipeline, link RAMs, commit,
+                  walk and replay registers
+``nr_tmr_clock``  Duration tables, tick counters and wheel cursors
+``nr_tmr_place``  Level, bucket and drain time of a placed entry
 ``nr_tmr_heads``  Bucket heads with four read ports and decoded writes
+``nr_tmr_flags``  Armed and linked bits, slot holds
 ``nr_tmr_expiry`` Expiry queue with withdrawal of replaced timers
 ================= ==========================================================
 

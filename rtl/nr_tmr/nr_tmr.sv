@@ -47,7 +47,6 @@ module nr_tmr
   localparam int unsigned SpanW = BucketW * Levels;
   localparam int unsigned HeadIdxW = 1 + LevelW + BucketW;
   localparam int unsigned NumHeads = 2 ** HeadIdxW;
-  localparam int unsigned TableWords = 32;
   localparam int unsigned ExpiryDepth = 8;
   localparam int unsigned ExpiryCountW = $clog2(ExpiryDepth + 1);
 
@@ -84,8 +83,6 @@ module nr_tmr
     time_t  deadline;
   } op_t;
 
-  localparam time_t SpanLast = time_t'((64'd1 << SpanW) - 1);
-
   if (Cfg.tmr_buckets != (1 << BucketW) || Levels < 1 || Levels > 2 ** LevelW) begin : g_bad_wheel
     $error("nr_tmr needs a power-of-two bucket count and at least one level");
   end
@@ -115,69 +112,41 @@ module nr_tmr
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Duration tables
-  // ---------------------------------------------------------------------------
-
-  logic [1:0][TableWords-1:0][31:0] table_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_q <= '0;
-    end else if (tbl_wr_valid) begin
-      if (tbl_wr.addr[REG_ADDR_W-1:7] == REG_ACK_TIMER_TABLE[REG_ADDR_W-1:7]) begin
-        table_q[TMR_ACK][tbl_wr.addr[6:2]] <= tbl_wr.data;
-      end
-      if (tbl_wr.addr[REG_ADDR_W-1:7] == REG_RNR_TIMER_TABLE[REG_ADDR_W-1:7]) begin
-        table_q[TMR_RNR][tbl_wr.addr[6:2]] <= tbl_wr.data;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Tick counters and wheel cursors
+  // Duration tables, tick counters and wheel cursors
   // ---------------------------------------------------------------------------
 
   // now_q counts ticks of each kind. ref_q is the step the wheel has reached,
   // which trails now_q while a backlog of buckets is drained.
-  logic  [1:0][31:0] tick_div_q;
-  logic  [1:0]       tick_pulse;
-  time_t [1:0]       now_q;
-  time_t [1:0]       ref_q;
-  time_t [1:0]       ref_plus_one_q;
-  time_t [1:0]       ref_plus_span_q;
-  logic  [1:0]       step_pending;
-  logic              start_go;
-  logic              start_kind;
+  logic  [31:0] duration;
+  time_t [ 1:0] now_q;
+  time_t [ 1:0] ref_q;
+  time_t [ 1:0] ref_plus_one_q;
+  time_t [ 1:0] ref_plus_span_q;
+  logic  [ 1:0] step_pending;
+  logic         start_go;
+  logic         start_kind;
 
-  for (genvar kind = 0; kind < 2; kind++) begin : g_tick
-    logic [31:0] tick_len;
-
-    assign tick_len           = (kind == TMR_ACK) ? csr.ack_tick : csr.rnr_tick;
-    assign tick_pulse[kind]   = (tick_div_q[kind] == '0);
-    assign step_pending[kind] = (now_q[kind] != ref_q[kind]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tick_div_q[kind]      <= '0;
-        now_q[kind]           <= '0;
-        ref_q[kind]           <= '0;
-        ref_plus_one_q[kind]  <= time_t'(1);
-        ref_plus_span_q[kind] <= SpanLast;
-      end else begin
-        if (tick_pulse[kind]) begin
-          tick_div_q[kind] <= (tick_len == '0) ? '0 : tick_len - 1'b1;
-          now_q[kind]      <= now_q[kind] + 1'b1;
-        end else begin
-          tick_div_q[kind] <= tick_div_q[kind] - 1'b1;
-        end
-        if (start_go && start_kind == kind) begin
-          ref_q[kind]           <= ref_plus_one_q[kind];
-          ref_plus_one_q[kind]  <= ref_plus_one_q[kind] + 1'b1;
-          ref_plus_span_q[kind] <= ref_plus_span_q[kind] + 1'b1;
-        end
-      end
-    end
-  end
+  nr_tmr_clock #(
+      .TimeW(TimeW),
+      .SpanW(SpanW)
+  ) u_clock (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ack_tick       (csr.ack_tick),
+      .rnr_tick       (csr.rnr_tick),
+      .tbl_wr_valid   (tbl_wr_valid),
+      .tbl_wr         (tbl_wr),
+      .lookup_kind    (tmr_req.kind),
+      .lookup_code    (tmr_req.code),
+      .duration       (duration),
+      .step_go        (start_go),
+      .step_kind      (start_kind),
+      .now_q          (now_q),
+      .ref_q          (ref_q),
+      .ref_plus_one_q (ref_plus_one_q),
+      .ref_plus_span_q(ref_plus_span_q),
+      .step_pending   (step_pending)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -185,6 +154,8 @@ module nr_tmr
 
   logic   [NumEntries-1:0] armed_q;
   logic   [NumEntries-1:0] linked_q;
+  logic   [           4:0] arm_pending;
+  entry_t [           4:0] arm_pending_entry;
 
   // Link RAMs: next and previous pointers, deadline and bucket location
   logic                    next_re;
@@ -264,8 +235,7 @@ module nr_tmr
 
   // The deadline is taken at acceptance, one tick past the duration, so a
   // timer never fires before its full duration has passed.
-  assign req_deadline  = now_q[tmr_req.kind] + time_t'(table_q[tmr_req.kind][tmr_req.code]) +
-      time_t'(1);
+  assign req_deadline = now_q[tmr_req.kind] + time_t'(duration) + time_t'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,85 +454,57 @@ module nr_tmr
   // Stage 2: placement
   // ---------------------------------------------------------------------------
 
-  // A deadline already reached goes to the next step's bucket, and one past
-  // the span is parked at the top level's furthest bucket.
   logic                    s2_kind;
   logic                    delta_positive;
-  logic                    delta_beyond;
-  logic      [  SpanW-1:0] target_delta;
-  time_t                   target;
   logic      [ LevelW-1:0] place_level;
   logic      [BucketW-1:0] place_bucket;
   time_t                   place_drain;
   head_idx_t               place_head;
   link_t                   place_old_head;
 
-  assign s2_kind        = s2_q.entry[EntryW-1];
-  assign delta_positive = !s2_delta_q[TimeW-1] && (s2_delta_q != '0);
-  assign delta_beyond   = delta_positive && (|s2_delta_q[TimeW-2:SpanW]);
+  assign s2_kind    = s2_q.entry[EntryW-1];
+  assign place_head = head_of(s2_kind, place_level, place_bucket);
 
-  always_comb begin
-    if (!delta_positive) begin
-      target_delta = SpanW'(1);
-      target       = ref_plus_one_q[s2_kind];
-    end else if (delta_beyond) begin
-      target_delta = '1;
-      target       = ref_plus_span_q[s2_kind];
-    end else begin
-      target_delta = s2_delta_q[SpanW-1:0];
-      target       = s2_q.deadline;
-    end
-
-    place_level = '0;
-    for (int unsigned level = 1; level < Levels; level++) begin
-      if ((target_delta >> (BucketW * level)) != '0) begin
-        place_level = LevelW'(level);
-      end
-    end
-
-    place_bucket = digit(target, place_level);
-    place_drain  = target;
-    for (int unsigned level = 1; level < Levels; level++) begin
-      if (place_level == LevelW'(level)) begin
-        place_drain = target & ~time_t'((64'd1 << (BucketW * level)) - 1);
-      end
-    end
-
-    place_head = head_of(s2_kind, place_level, place_bucket);
-  end
+  nr_tmr_place #(
+      .TimeW  (TimeW),
+      .SpanW  (SpanW),
+      .Levels (Levels),
+      .BucketW(BucketW)
+  ) u_place (
+      .delta         (s2_delta_q),
+      .deadline      (s2_q.deadline),
+      .next_step     (ref_plus_one_q[s2_kind]),
+      .span_step     (ref_plus_span_q[s2_kind]),
+      .delta_positive(delta_positive),
+      .level         (place_level),
+      .bucket        (place_bucket),
+      .drain         (place_drain)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 2: commit
   // ---------------------------------------------------------------------------
 
-  logic                       do_insert;
-  logic                       do_unlink;
-  logic                       do_fire;
-  logic                       do_drop;
-  logic                       do_update;
-  logic                       do_replay;
-  head_idx_t                  unlink_head;
-  logic                       unlink_was_head;
-  logic                       expiry_push;
-  logic                       push_stale;
-  entry_t                     req_entry;
-  logic                       s2_linked;
-  logic                       s2_armed;
-  logic      [NumEntries-1:0] s2_select;
-  link_t                      unlink_old_head;
-  link_t                      start_old_head;
-  link_t                      detach_old_head;
+  logic      do_insert;
+  logic      do_unlink;
+  logic      do_fire;
+  logic      do_drop;
+  logic      do_update;
+  logic      do_replay;
+  head_idx_t unlink_head;
+  logic      unlink_was_head;
+  logic      expiry_push;
+  logic      push_stale;
+  entry_t    req_entry;
+  logic      s2_linked;
+  logic      s2_armed;
+  link_t     unlink_old_head;
+  link_t     start_old_head;
+  link_t     detach_old_head;
 
   assign unlink_head     = head_of(s2_kind, s2_meta_q.level, s2_meta_q.bucket);
   assign unlink_was_head = unlink_old_head.valid && unlink_old_head.entry == s2_q.entry;
-  assign s2_linked       = |(linked_q & s2_select);
-  assign s2_armed        = |(armed_q & s2_select);
 
-  // Entry flags are read through a decoder and an AND-OR tree
-  always_comb begin
-    s2_select = '0;
-    s2_select[s2_q.entry] = 1'b1;
-  end
 
   always_comb begin
     do_insert = 1'b0;
@@ -658,30 +600,27 @@ module nr_tmr
       .detach     (detach_go)
   );
 
-  // Flags are written through a decoder of the committing entry
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q  <= '0;
-      linked_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < NumEntries; index++) begin
-        if (s2_select[index] && s2_valid_q) begin
-          if (s2_q.op == OP_ARM) begin
-            armed_q[index] <= 1'b1;
-          end
-          if (s2_q.op == OP_CANCEL || do_fire) begin
-            armed_q[index] <= 1'b0;
-          end
-          if (do_fire || do_drop || do_unlink) begin
-            linked_q[index] <= 1'b0;
-          end
-          if (do_insert) begin
-            linked_q[index] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  nr_tmr_flags #(
+      .NumSlots(NumSlots),
+      .entry_t (entry_t)
+  ) u_flags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_valid (s2_valid_q),
+      .commit_entry (s2_q.entry),
+      .commit_arm   (s2_q.op == OP_ARM),
+      .commit_cancel(s2_q.op == OP_CANCEL),
+      .commit_fire  (do_fire),
+      .commit_insert(do_insert),
+      .commit_remove(do_fire || do_drop || do_unlink),
+      .armed        (s2_armed),
+      .linked       (s2_linked),
+      .pending      (arm_pending),
+      .pending_entry(arm_pending_entry),
+      .armed_bits   (armed_q),
+      .linked_bits  (linked_q),
+      .hold         (hold)
+  );
 
   // Replay register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -781,28 +720,14 @@ module nr_tmr
   // ---------------------------------------------------------------------------
 
   // An arm holds its slot from acceptance, before it reaches the armed bits
-  logic [NumSlots-1:0] pending_hold;
-
-  always_comb begin
-    pending_hold = '0;
-    if (in_valid_q && in_q.op == OP_ARM) begin
-      pending_hold[in_q.entry[SlotIdxW-1:0]] = 1'b1;
-    end
-    if (s1_valid_q && s1_q.op == OP_ARM) begin
-      pending_hold[s1_q.entry[SlotIdxW-1:0]] = 1'b1;
-    end
-    if (s2_valid_q && s2_q.op == OP_ARM) begin
-      pending_hold[s2_q.entry[SlotIdxW-1:0]] = 1'b1;
-    end
-    if (replay_valid_q) begin
-      pending_hold[replay_entry_q[SlotIdxW-1:0]] = 1'b1;
-    end
-    if (spare_valid_q) begin
-      pending_hold[spare_entry_q[SlotIdxW-1:0]] = 1'b1;
-    end
-  end
-
-  assign hold = armed_q[NumSlots-1:0] | armed_q[NumEntries-1:NumSlots] | pending_hold;
+  assign arm_pending = {
+    spare_valid_q,
+    replay_valid_q,
+    s2_valid_q && s2_q.op == OP_ARM,
+    s1_valid_q && s1_q.op == OP_ARM,
+    in_valid_q && in_q.op == OP_ARM
+  };
+  assign arm_pending_entry = {spare_entry_q, replay_entry_q, s2_q.entry, s1_q.entry, in_q.entry};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -811,11 +736,8 @@ module nr_tmr
 `ifndef SYNTHESIS
   // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
-  logic  [NumEntries-1:0] replay_mask;
-  time_t [           1:0] backlog;
+  logic [NumEntries-1:0] replay_mask;
 
-  assign backlog[0] = now_q[0] - ref_q[0];
-  assign backlog[1] = now_q[1] - ref_q[1];
 
   // The replayed arm is outside the wheel until its own commit
   always_comb begin
@@ -865,11 +787,6 @@ module nr_tmr
       !(walk_active_q && s2_meta_q.drain == ref_q[s2_kind]))
   else $error("nr_tmr relink of an entry in the bucket being drained");
 
-  for (genvar kind = 0; kind < 2; kind++) begin : g_cursor_check
-    cursor_behind_now :
-    assert property (@(posedge clk) disable iff (!rst_n) !backlog[kind][TimeW-1])
-    else $error("nr_tmr cursor ahead of the tick count");
-  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
