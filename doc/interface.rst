@@ -563,9 +563,18 @@ late.
 
 Send queues are scheduled by deficit round robin over the 16 SLs, each SL
 receiving ``SL_QUANTUM`` bytes per round. Within an SL, QPs are served in the
-order they became ready. A QP whose path has a nonzero static rate code is
-paced so that it sends at most 64 bytes per ``RATE_TABLE`` entry cycles on
-average.
+order they became ready. A grant of a QP ends at the first message boundary
+at which its SL's quantum is used up, so the last message may overrun the
+quantum. The overrun is the SL's debt, and the SL is passed over at each
+visit until one quantum per visit has paid it. An SL with a quantum of 0
+takes one message per grant.
+
+A QP whose path has a nonzero static rate code is paced between grants.
+After a grant that sent *B* bytes, counting each message as at least 64
+bytes, the QP is not granted again until ``RATE_TABLE`` entry times
+ceil(*B* / 64) cycles have passed since the grant started. The messages of
+one grant leave without pacing. Entries above 65,535 are taken as 65,535,
+and a charge is limited to 2^30 - 1 cycles.
 
 8. Events and MSI-X
 ===================

@@ -16,10 +16,12 @@ The unit is built from the modules below.
 ===================== ===========================================================
 Module                Role
 ===================== ===========================================================
-``nr_sched``          Doorbell queue, input queues, update pipeline, slot phases,
-                      holds
-``nr_sched_grant``    Ready lists, SL round robin, grant pipeline, quantum and
-                      rate tables, pacing state
+``nr_sched``          Input queues and the connections between the blocks
+``nr_sched_db``       Coalescing doorbell queue and lookup requests
+``nr_sched_update``   Update pipeline over the scheduler slice
+``nr_sched_hold``     Slot phases and hold bits
+``nr_sched_charge``   Quantum and rate tables, grant charges, append delay
+``nr_sched_grant``    Ready lists, SL deficit round robin, grant pipeline
 ``nr_sched_list``     FIFO lists linked over slots (16 SL lists and the record
                       wait list)
 ``nr_sched_pace``     Pacing calendar of linked buckets
@@ -34,7 +36,7 @@ doorbell lookup hit or a FILL until its event has passed the update pipeline.
 Phase      Meaning
 ========== ==================================================================
 Idle       Nothing to send, or the QP cannot be granted
-Queued     On a ready list or in the pacing calendar
+Queued     On a ready list, in the append delay or in the pacing calendar
 Granted    In the grant pipeline or holding a grant in ``nr_req``
 Waiting    Refused and waiting for a wake (credit, record or window), or
            parked until its RNR backoff ends
@@ -77,7 +79,13 @@ Pace due     QP whose calendar bucket came due goes back to its ready list
 A QP is queued only from the idle, granted or waiting phase, and the update
 pipeline never changes the phase of a queued QP. The grant side changes only
 queued slots to granted, and granted slots it still holds back to queued or
-idle, so the two writers never meet on one slot.
+idle, so the two writers never meet on one slot. Stage 1 also writes the
+slot's producer index and grant mode (run, flush or stop) into a copy that
+the grant pipeline reads.
+
+An append leaves the update pipeline four cycles after its event, in the
+cycle that the charge of the same event is written (section 1.6), so a pop
+always reads the charge of the grant that returned.
 
 1.3 Grant returns
 -----------------
@@ -116,6 +124,11 @@ an idle QP whose RNR wake flag is set. An RNR rewind that found no live
 grant moves the fetch index of ``nr_req`` back without a return, so only a
 grant in flush mode can tell whether WQEs remain.
 
+Every return carries ``quantum_left``, the grant's quantum less the bytes of
+the messages it accepted (each charged at least 64 bytes). It is negative
+when the last message overran the quantum. The return sends it to the charge
+block with the slot's SL and rate code.
+
 1.4 Wakes
 ---------
 
@@ -124,42 +137,57 @@ matching wake flag of a QP that still holds its grant, so a wake that arrives
 before the return is kept. ``WAKE_RNR_EXPIRED`` queues a QP parked for its
 RNR backoff. In any other phase it sets the RNR wake flag, and it also queues
 an idle QP in RTS and a QP waiting for credits or the window, because the
-``GRANT_RNR_WAIT`` return it ends may still be ahead of it in ``nr_req``. ``WAKE_RESTART`` queues an idle or waiting QP and
-sets restart-pending on a granted one. ``WAKE_RECORD`` is global. It drains
-as many QPs from the record wait list as the list held at that moment, one
-per cycle, and each is queued again. A refusal can be reported after the
-record wake that follows it, so a record refusal within 1,023 cycles of a
-record wake queues the QP at once.
+``GRANT_RNR_WAIT`` return it ends may still be ahead of it in ``nr_req``.
+``WAKE_RESTART`` queues an idle or waiting QP and sets restart-pending on a
+granted one. ``WAKE_RECORD`` is global. It drains as many QPs from the record
+wait list as the list held at that moment, one per cycle, and each is queued
+again. A refusal can be reported after the record wake that follows it, so a
+record refusal within 1,023 cycles of a record wake queues the QP at once.
 
-1.5 Grants and round robin
---------------------------
+1.5 Deficit round robin and grants
+----------------------------------
 
-A round-robin arbiter picks one non-empty SL list per cycle and pops its head.
-Each list keeps its head and second entry in flops, and the link RAM read for
-the entry after the second is issued with the pop, so one list can be popped
-every cycle. The grant pipeline then reads the slot's producer index and
-pacing state (stage 0), looks up the rate table and compares the time (stage
-1), multiplies the charge (stage 2) and grants, defers or drops (stage 3).
+A round-robin arbiter visits one non-empty SL list per cycle. A grant carries
+the slot, the producer index and the SL's whole ``SL_QUANTUM``. ``nr_req``
+accepts messages while the quantum is positive, so the last message of a
+grant can overrun it. When the grant is returned in RTS, the overrun
+(``-quantum_left`` when negative) is added to the SL's debt. A visit to an SL
+with debt pops nothing, pays one quantum off the debt and moves the arbiter
+on. A visit to an SL without debt pops its head. The visit that finds one
+quantum of debt or less clears it and still pops nothing, so an SL receives
+its quantum per visit less at most one quantum per overrun. An SL with a
+quantum of 0 has its debt cleared at the next visit, and each of its grants
+carries one message.
 
-A grant carries the slot, the producer index and the SL's quantum from
-``SL_QUANTUM`` (bytes, one word per SL). Each SL gets one grant per round,
-so the SLs share bytes in the ratio of their quanta when their QPs use the
-whole quantum. A QP in a state other than RTS, SQ Error or Error is dropped
-at stage 3.
+The grant pipeline has two stages after the pop and never stalls. A pop or a
+visit is made only while the 4-entry grant output queue has room for every
+grant in flight, counted from registered occupancy, so ``grant_ready`` reaches
+nothing but that queue. Stage 1 reads the producer index and mode copy, the
+start cycle of the slot's last grant and its charge, and computes the cycles
+until the slot is eligible. Stage 2 grants the QP and records the current
+cycle as its start, puts it in the calendar, or drops a stopped QP to idle. A
+copy written while its slot is in the pipeline is patched into the stage.
 
 1.6 Pacing
 ----------
 
 A QP whose rate code selects a nonzero ``RATE_TABLE`` entry (cycles per 64
-bytes) is paced. A grant sets its next eligible time to the current cycle
-plus the entry times the quantum in 64-byte units (at most 2,047 units). A QP
-popped before its time is put in the calendar at
-``(ahead >> ceil(log2(PACE_TICK))) + 1`` buckets, at most 63, and checked
-again when it comes due. The calendar has ``Cfg.pace_buckets`` buckets of
+bytes) is paced. When a grant returns, the charge block computes its charge
+as the entry times the bytes used, rounded up to 64 bytes, where the bytes
+used are the SL quantum less ``quantum_left``. The charge is saturated below
+2^30 cycles, and a FILL writes a charge of 0. A popped QP is eligible once
+the start cycle of its last grant plus the charge has passed. A QP popped
+before that is put in the calendar at ``(ahead >> ceil(log2(PACE_TICK))) + 1``
+buckets, at most 63, and checked again when it comes due. A distance larger
+than the charge means that the start cycle wrapped around after a long idle
+time, and the QP is granted. The calendar has ``Cfg.pace_buckets`` buckets of
 ``PACE_TICK`` cycles. Each bucket is a linked list, and a due bucket is
 detached and walked one slot per cycle. Ticks that pass during a walk are
-served afterwards in order. A time more than 2^30 cycles ahead is treated as
-left over from an earlier QP in the slot and is ignored.
+served afterwards in order.
+
+Pacing acts between grants. The messages of one grant leave at the rate the
+requester and the port allow, so over *n* grants the bound of the interface
+specification holds from the start of the first to the start of the last.
 
 2 RAMs and rates
 ================
@@ -170,9 +198,10 @@ The RAMs of the unit and their accesses per cycle are listed below.
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
 Slice               2,048 x 51    1r1w    1 read, 1 write per update event
-Producer index copy 2,048 x 16    1r1w    1 write per update, 1 read per grant
-Pacing state        2,048 x 40    1r1w    1 read per grant, 1 write per paced grant
-                                          or configuration change
+Index and mode copy 2,048 x 18    1r1w    1 write per update, 1 read per pop
+Grant start         2,048 x 32    1r1w    1 write per grant, 1 read per pop
+Grant charge        2,048 x 32    1r1w    1 write per return or FILL, 1 read
+                                          per pop
 List links          2,048 x 11    1r1w    1 write per append, 1 read per pop
 Calendar links      2,048 x 11    1r1w    1 write per insert, 1 read per due slot
 =================== ============= ======= ==========================================
@@ -184,33 +213,55 @@ pipeline limits the unit to one grant every two cycles, within the rate of
 one 64-byte packet every three cycles. These rates follow from the pipeline
 structure and were not measured at the top level.
 
-The conflict stalls are the following.
+The RAM writes never share a port, so the only conflict is that a record
+drain and a grant share the list read port and alternate.
 
-* A configuration write to the pacing state (FILL, or a MODIFY of the state or
-  path) holds the grant commit for one cycle.
-* A slice op waits while the pacing configuration queue is full.
-* A record drain and a grant share the list read port and alternate.
+3 Timing structure
+==================
 
-3 Measured
+The path that failed at 400 MHz ran from ``grant_ready`` through the stall
+chain of the old three-stage grant pipeline to the slot phase flops. The grant
+pipeline now has no stall. ``grant_ready`` drives only the output queue, and
+the pop is decided from registered occupancy, the list counts, the SL debt
+flags and the arbiter state. The charge multiply (16 by 24 bits) is split
+into two partial products and a sum over three stages beside the update
+pipeline. Synthesis of this structure has not been run.
+
+4 Measured
 ==========
 
-The unit was run in a throwaway testbench with a requester model that holds
-grants for 1 to 30 cycles and returns them with random fetch progress and
-reasons, a lookup model with 2 to 10 cycles of latency, and wakes sent before
-or after the return. With 23 QPs on three SLs, 400 doorbells, a MODIFY to
-Error and one paced QP, every QP reached its last producer index, no QP held
-two grants, every grant carried its SL's quantum, the paced QP was granted
-no sooner than its charge allowed (3,103 cycles for a 3,072-byte quantum at
-64 cycles per 64 bytes) and every hold bit was clear at the end. With 23
-queued QPs on one SL, 23 grants were issued in 23 cycles.
+The unit was run alone in a throwaway testbench at the reduced build (64
+slots), with a requester model that takes grants on 5 to 100 percent of the
+cycles, holds each for 10 to 40 cycles and returns it with the fetch index
+and ``quantum_left`` of whole messages. The results are listed below. The
+top-level tests have not been run on this version of the unit.
 
-4 Not built and open points
-===========================
+=================================== ==========================================
+Case                                Result
+=================================== ==========================================
+16 QPs on SL 1 (quantum 4 KB) and   Share of SL 2: 0.734 at 60 percent ready,
+16 on SL 2 (12 KB), 64 KB messages  0.740 at 5 percent (0.75 expected; the
+                                    debt below one quantum is dropped)
+One QP on each of those SLs         Share of SL 2: 0.500 (see section 5)
+Rate code 13 (26 cycles per 64 B),  Shortest time between grants 13,329
+32 KB messages, 8 KB quantum        cycles against a charge of 13,312
+48 QPs on 4 SLs, some paced, 400    Every QP reached its last producer index,
+doorbells during grants             no hold bit left set, no assertion failed
+=================================== ==========================================
 
-* A grant return carries no byte count, so the DRR charge and the pacing
-  charge assume the whole quantum was used.
+5 Open points
+=============
+
+* The grant quantum charged for a refusal (``GRANT_RD_LIMIT``,
+  ``GRANT_NO_RECORD``, ``GRANT_PSN_WINDOW``) includes the messages accepted
+  after the refused one, which ``nr_req`` fetches again. The charge is then
+  larger than the bytes sent.
 * A MODIFY to SQ Error or Error leaves a queued QP on its list. It is granted
   in flush mode when it reaches the head, which ``nr_req`` needs to flush the
   send queue.
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
-* The DRR share between SLs was not measured.
+* Deficit round robin divides grants, not the bytes on the wire. A QP holds
+  one grant at a time, and ``nr_req`` accepts a grant as soon as it has room,
+  so an SL whose only QP is granted has an empty list and is skipped. The
+  wire share follows the quanta only while every SL has a QP on its list at
+  each visit.

@@ -1016,11 +1016,28 @@ package nr_pkg;
     GRANT_RNR_WAIT   = 3'd7
   } nr_grant_reason_e;
 
+  // The quantum left is two's complement and goes negative when the last
+  // message of the grant overran it
   typedef struct packed {
     nr_slot_t         slot;
     nr_idx_t          fetch_index;
     nr_grant_reason_e reason;
+    logic [31:0]      quantum_left;
   } nr_grant_ret_t;
+
+  // Scheduler slot phases and the grant modes that follow from QP state
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_QUEUED,
+    PHASE_GRANTED,
+    PHASE_WAITING
+  } nr_sched_phase_e;
+
+  typedef enum logic [1:0] {
+    SCHED_STOP,
+    SCHED_RUN,
+    SCHED_FLUSH
+  } nr_sched_mode_e;
 
   // WAKE_RNR_EXPIRED ends the RNR wait that a GRANT_RNR_WAIT return parked
   typedef enum logic [2:0] {

@@ -26,6 +26,10 @@ rtl/nr_sched/nr_sq_slice.sv
 rtl/nr_sched/nr_sched_grant.sv
 rtl/nr_sched/nr_sched_list.sv
 rtl/nr_sched/nr_sched_pace.sv
+rtl/nr_sched/nr_sched_db.sv
+rtl/nr_sched/nr_sched_hold.sv
+rtl/nr_sched/nr_sched_charge.sv
+rtl/nr_sched/nr_sched_update.sv
 rtl/nr_sched/nr_sched.sv
 rtl/nr_req/nr_req_pkg.sv
 rtl/nr_req/nr_req_fetch.sv

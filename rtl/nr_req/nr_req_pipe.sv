@@ -129,6 +129,7 @@ module nr_req_pipe
     nr_qpn_t           qpn;
     nr_idx_t           gpi;
     logic [31:0]       quantum;
+    logic [31:0]       quantum_left;
   } slice_t;
 
   typedef enum logic [2:0] {
@@ -471,11 +472,12 @@ module nr_req_pipe
         end
 
         EV_GRANT: begin
-          row_we          = 1'b1;
-          row_out.gseq    = row_in.gseq + 1'b1;
-          row_out.gpi     = p1_grant_q.pi;
-          row_out.quantum = p1_grant_q.quantum;
-          set_active_p1   = 1'b1;
+          row_we               = 1'b1;
+          row_out.gseq         = row_in.gseq + 1'b1;
+          row_out.gpi          = p1_grant_q.pi;
+          row_out.quantum      = p1_grant_q.quantum;
+          row_out.quantum_left = p1_grant_q.quantum;
+          set_active_p1        = 1'b1;
           if (rnr_wait_at_p1) begin
             // First grant after a rewind: the QP waits out its RNR backoff
             ret_p1_push       = 1'b1;
@@ -541,6 +543,7 @@ module nr_req_pipe
           end else begin
             row_we = 1'b1;
             row_out.fetch_index = row_in.fetch_index + 1'b1;
+            row_out.quantum_left = p1_wqe_q.batch.quantum;
             set_busy_p1 = 1'b1;
 
             hdr.slot = p1_slot_q;
@@ -698,6 +701,8 @@ module nr_req_pipe
           batch_p1.pmtu = row_in.pmtu;
         end
       end
+
+      ret_p1.quantum_left = row_out.quantum_left;
     end
   end
 

@@ -237,6 +237,7 @@ module nr_req_rec
     ret_h.slot = pend_head.batch.slot;
     ret_h.fetch_index = next_index;
     ret_h.reason = GRANT_SQ_EMPTY;
+    ret_h.quantum_left = pend_head.batch.quantum;
     batch_h_push = 1'b0;
     batch_h = pend_head.batch;
     batch_h.tail = 1'b0;
