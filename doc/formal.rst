@@ -257,8 +257,8 @@ nr_rr_arb, Width 3    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 4    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 5    abc pdr            unbounded           Pass      1
 nr_skid               abc pdr            unbounded           Pass      1
-nr_tmr, bmc           smtbmc bitwuzla    bmc, 20 cycles      Pass      17
-nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      51
+nr_tmr, bmc           smtbmc bitwuzla    bmc, 20 cycles      Pass      48
+nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      64
 ====================  =================  ==================  ========  ========
 
 The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
@@ -285,9 +285,10 @@ write error event can be taken.
 Every harness builds in Verilator with ``--assert``. The ``nr_fifo``,
 ``nr_skid``, ``nr_rr_arb``, ``nr_cq`` and ``nr_mpt`` harnesses run 200,000
 random cycles without an assertion failure (the ``nr_mpt`` harness was run
-alone, with the commands of ``run.sh``). The ``nr_tmr`` run stops on the
-unit's own ``walk_not_early`` (section 4.3), so ``make formal`` still exits
-non-zero. The whole script has not been run since the ``nr_mpt`` change.
+alone, with the commands of ``run.sh``). The ``nr_tmr`` harness, run alone
+in the same way after the fix of section 4.3, also runs 200,000 cycles
+without a failure, and its two ``nr_tmr`` rows above come from that version
+of the unit. The whole script has not been run since the ``nr_mpt`` change.
 
 4. Failures
 ===========
@@ -319,11 +320,15 @@ marked dropped is not visible at the ports and was not checked.
 4.3 nr_tmr assertion in simulation
 ----------------------------------
 
-The ``nr_tmr`` harness passes its bounded proof, but its Verilator run stops
-on the unit's own assertion ``walk_not_early`` (relink of an entry in the
-bucket being drained). The assertion also fires at 4 levels of 64 buckets,
-and when the duration tables are written only in the first cycles. The
-result holds for the present text of the unit.
+The Verilator run of the ``nr_tmr`` harness stopped on the unit's own
+assertion ``walk_not_early`` (relink of an entry in the bucket being
+drained), while the bounded proof passed. The unit was wrong. An arm waits
+in the request register while wheel steps and walks take the issue slot, so
+its deadline can fall behind the cursor. When its entry sat in the bucket
+being walked, the deadline was earlier than that bucket's drain time and the
+arm was taken as a relink, which unlinked the entry from the detached list.
+A relink is now made only when the cursor has not reached the entry's
+bucket. Otherwise the deadline is recorded and the walk reads it.
 
 4.4 Deregistration not reached
 ------------------------------
