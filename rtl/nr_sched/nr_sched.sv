@@ -212,6 +212,8 @@ module nr_sched
   logic                   row_wr_valid;
   nr_idx_t                row_wr_pi;
   nr_sched_mode_e         row_wr_mode;
+  logic                   mode_wr_valid;
+  nr_sched_mode_e         mode_wr;
   logic                   return_valid;
   logic                   return_clear;
   logic                   return_run;
@@ -260,6 +262,8 @@ module nr_sched
       .row_wr_valid   (row_wr_valid),
       .row_wr_pi      (row_wr_pi),
       .row_wr_mode    (row_wr_mode),
+      .mode_wr_valid  (mode_wr_valid),
+      .mode_wr        (mode_wr),
       .return_valid   (return_valid),
       .return_clear   (return_clear),
       .return_run     (return_run),
@@ -372,6 +376,8 @@ module nr_sched
       .row_wr_slot   (u1_slot),
       .row_wr_pi     (row_wr_pi),
       .row_wr_mode   (row_wr_mode),
+      .mode_wr_valid (mode_wr_valid),
+      .mode_wr       (mode_wr),
       .charge_we     (charge_we),
       .charge_slot   (charge_slot),
       .charge_cycles (charge_cycles),

@@ -28,6 +28,8 @@ module nr_sched_grant
     input nr_slot_t       row_wr_slot,
     input nr_idx_t        row_wr_pi,
     input nr_sched_mode_e row_wr_mode,
+    input logic           mode_wr_valid,
+    input nr_sched_mode_e mode_wr,
 
     // Pacing charge of the last grant, and SL overruns
     input logic            charge_we,
@@ -352,7 +354,7 @@ module nr_sched_grant
     g2_charge_q     <= charge_rdata;
   end
 
-  assign g2_mode  = (row_wr_valid && row_wr_slot == g2_slot_q) ? row_wr_mode : g2_mode_q;
+  assign g2_mode  = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
 
   // A QP in RTS waits while its next eligible cycle is ahead. A distance
   // larger than the charge means the start cycle wrapped around. A flush

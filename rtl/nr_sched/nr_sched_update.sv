@@ -55,6 +55,8 @@ module nr_sched_update
     output logic           row_wr_valid,
     output nr_idx_t        row_wr_pi,
     output nr_sched_mode_e row_wr_mode,
+    output logic           mode_wr_valid,
+    output nr_sched_mode_e mode_wr,
 
     output logic        return_valid,
     output logic        return_clear,
@@ -242,7 +244,6 @@ module nr_sched_update
 
   logic           [9:0] record_recent_q;
   logic                 pi_wr_valid;
-  logic                 mode_wr_valid;
   nr_sched_mode_e       mode;
 
   always_comb begin
@@ -481,7 +482,10 @@ module nr_sched_update
     end
   end
 
+  // A mode change depends on the event registers alone, so the grant side
+  // can patch it into its last stage without the slice read in the path
   assign row_wr_valid = pi_wr_valid || mode_wr_valid;
+  assign mode_wr      = mode_of(u1_op_q.state);
   assign row_wr_pi    = row_out.pi;
   assign row_wr_mode  = mode_of(row_out.state);
   assign return_run   = mode_of(row_in.state) == SCHED_RUN;
