@@ -29,6 +29,10 @@ rtl/nr_sched/nr_sq_slice.sv
 rtl/nr_sched/nr_sched_grant.sv
 rtl/nr_sched/nr_sched_list.sv
 rtl/nr_sched/nr_sched_pace.sv
+rtl/nr_sched/nr_sched_db.sv
+rtl/nr_sched/nr_sched_hold.sv
+rtl/nr_sched/nr_sched_charge.sv
+rtl/nr_sched/nr_sched_update.sv
 rtl/nr_sched/nr_sched.sv
 rtl/nr_req/nr_req_pkg.sv
 rtl/nr_req/nr_req_fetch.sv
@@ -53,7 +57,10 @@ rtl/nr_rtx/nr_rtx_pipe.sv
 rtl/nr_rtx/nr_rtx_loop.sv
 rtl/nr_rtx/nr_rtx_decide.sv
 rtl/nr_rtx/nr_rtx.sv
+rtl/nr_tmr/nr_tmr_clock.sv
+rtl/nr_tmr/nr_tmr_flags.sv
 rtl/nr_tmr/nr_tmr_heads.sv
+rtl/nr_tmr/nr_tmr_place.sv
 rtl/nr_tmr/nr_tmr_expiry.sv
 rtl/nr_tmr/nr_tmr.sv
 rtl/nr_rsp/nr_rsp_check.sv
