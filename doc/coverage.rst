@@ -5,18 +5,37 @@ Nanning-RDMA Coverage
 1 Measurement
 =============
 
-Coverage is measured by ``make coverage``. It rebuilds every unit testbench
-and the top-level testbench in ``build/cov`` with Verilator's line coverage
-and user coverage (``--coverage-line --coverage-user``), with toggle coverage
-off. It then runs exactly the tests and seeds of ``make test``: every unit
-testbench on seeds 1, 2 and 3, and every line of the suite file with its own
-seed and plusargs, including the packet check. Each run writes its own data
-file, and the data of the passing runs is merged with ``verilator_coverage``.
+Coverage is measured by ``make coverage``, outside CI. It rebuilds every unit
+testbench and the top-level testbench in ``build/cov`` with Verilator's line
+coverage and user coverage (``--coverage-line --coverage-user``), with toggle
+coverage off. The top-level build also contains the covergroups of
+``nr_tb_cover.sv`` (section 3). The target then runs every unit testbench on
+seeds 1, 2 and 3, and the top-level tests listed in
+``dv/tests/cases/coverage.txt``, each with the seed and plusargs of its line
+and followed by the packet check. Each run writes its own data file, and the
+data of the passing runs is merged with ``verilator_coverage``. ``JOBS`` sets
+the compile jobs of each build, and ``NR_TEST_JOBS`` the runs started at once.
+
+The top-level runs are a subset of the suite, chosen to reach every unit in a
+short run. The following tests are run.
+
+==========================  ===================================================
+Test                        Reason for its place in the list
+==========================  ===================================================
+``psn_wrap_mid_message``    PSN wrap inside a message in both directions
+``loss_random`` seed 1      Every opcode under drops, duplicates, delays and
+                            ICRC damage, with Reads and atomics
+``atomics``                 Compare-and-swap and fetch-and-add
+``read_nak_mid_response``   NAK inside a multi-packet read response
+``retry_exhausted``         ACK timeout, go-back-N and retry exhaustion
+``remote_access_error``     Remote access NAK, Error state and flushes
+``cq_arm_msix``             CQ arming and MSI-X requests
+==========================  ===================================================
 
 Only sources under ``rtl/`` are counted. A point reached in any testbench
-counts once for its source position, so a block that the unit testbench
-reaches and the top level does not is still covered. Verilator 5.052 has no
-separate branch option. Its line coverage records the following points.
+counts once for its source position, so a block that a unit testbench reaches
+and the top level does not is still covered. Verilator 5.052 has no separate
+branch option. Its line coverage records the following points.
 
 =============  ==========================================================
 Point type     What one point is
@@ -49,29 +68,26 @@ File                Contents
 2 Results
 =========
 
-The figures below were measured by ``make coverage`` on the sources as they
-stand with this document. Every unit testbench built and passed on its three
-seeds. Every one of the 28 top-level runs failed in its first clock edges
-(``msix_valid`` and the ``nr_pkt`` ready outputs high during reset, reported by
-the testbench and by the ``no_ready_in_reset`` assertion of ``nr_pkt``). The
-plain build of ``make test`` fails in the same way, so the failure does not
-come from the coverage build. No top-level run left data, and the run of
-``make coverage`` failed. Its report step was then run again on the same
-merged data, with the exclusion of the ASAP7 macro models and the check for
-files without data, which gives the figures below.
+The figures below were measured on the unit testbenches alone, with the
+builds and the steps of ``make coverage`` run by hand. The unit testbenches
+were built by the target, run on seeds 1, 2 and 3 by the suite script (24
+runs, all passing), and merged and reported by the last step of the
+target's script. The coverage build of the top-level testbench was started
+but did not finish, so none of the top-level runs of section 1 has been made
+and no cover point has been measured.
 
-The following table gives the figures from the 21 passing unit runs. A unit
-without data has no passing run that reaches it.
+The following table gives the figures of the 24 unit runs. A unit without
+data has no unit testbench that reaches it.
 
 ==========  ===============  ===========  ===============  =============  ========
 Unit        Line points hit  Line         Branch points    Branch         Excluded
                                           hit
 ==========  ===============  ===========  ===============  =============  ========
-common      28 of 72         38.9%        48 of 52         92.3%          41
-nr_ctx      187 of 197       94.9%        246 of 252       97.6%          0
-nr_rdat     99 of 102        97.1%        251 of 258       97.3%          0
-nr_rsp      145 of 149       97.3%        269 of 284       94.7%          0
-nr_rtx      115 of 128       89.8%        267 of 304       87.8%          0
+common      28 of 28         100.0%       48 of 48         100.0%         41
+nr_ctx      185 of 195       94.9%        248 of 254       97.6%          2
+nr_rdat     121 of 124       97.6%        340 of 344       98.8%          0
+nr_rsp      152 of 156       97.4%        267 of 282       94.7%          0
+nr_rtx      127 of 139       91.4%        293 of 330       88.8%          0
 nr_tmr      52 of 52         100.0%       103 of 104       99.0%          9
 nr_cmd      no data
 nr_sched    no data
@@ -81,15 +97,14 @@ nr_dma      no data
 nr_cq       no data
 nr_pkt      no data
 nr_top      no data
-Measured    626 of 700       89.4%        1184 of 1254     94.4%          50
+Measured    665 of 694       95.8%        1299 of 1362     95.4%          52
 ==========  ===============  ===========  ===============  =============  ========
 
-The measured total covers 35 of the 75 module files of the design, so it is
-not the coverage of the RTL. The 40 files without data, ``nr_rtx_queues``
-among them because the ``nr_rtx`` unit testbench does not build it, are named
-by the script. Most unhit points in ``common`` are the macro selection
-functions of the RAM wrappers under ``NR_ASAP7``, which are evaluated during
-elaboration and never at run time. They have not been excluded yet.
+The measured total covers 38 of the 88 module files of the design, so it is
+not the coverage of the RTL, and the script fails on the 50 files without
+data and on the missing cover point data. ``nr_rtx_queues``, ``nr_rdat_read``
+and the units without a testbench of their own are reached only by the
+top-level runs.
 
 3 Cover points
 ==============
@@ -127,14 +142,11 @@ Covergroup              Bins
 ``command``             Every command opcode, and every command status
 ======================  ==========================================================
 
-None of these bins has been measured, because no top-level run passed. The
-covergroups compile and elaborate in the coverage build. Section 6 of the
-Nanning-RDMA Top-Level Verification lists CQ overrun, SQ drain and host
-memory errors as not covered by any test, so
-the ``cq_overrun``, ``sq_drained``, ``local_qp_operation`` and
-``nak_remote_operational`` bins are expected to stay unhit until such tests
-exist. The design writes no ``LOC_QP_OP_ERR`` completion, although the
-interface specification names it for a host memory error at the requester.
+None of these bins has been measured yet. The covergroups pass a Verilator
+lint run together with the design and the rest of the testbench. The runs of
+section 1 contain no CQ overrun, no SQ drain and no host memory error, so the
+``cq_overrun``, ``sq_drained``, ``local_qp_operation`` and
+``nak_remote_operational`` bins are expected to stay unhit with that list.
 
 Send with Invalidate has no bins because no send WQE opcode produces it. The
 invalid RD request NAK has no bin because it belongs to the RD transport.
@@ -160,6 +172,4 @@ Files                   Lines                    Reason
                                                  replaced by the macros in synthesis
 ======================  =======================  =========================================
 
-In the measurement of section 2 the first entry excluded 14 points and the
-second 36. No unreachable default or other line has been examined for
-exclusion yet.
+No unreachable default or other line has been examined for exclusion yet.
