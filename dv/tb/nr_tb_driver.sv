@@ -1183,6 +1183,9 @@ package nr_tb_drv_pkg;
               fail(nr_ref_message());
             end
           end
+
+          // Each event is matched once, so a later finish sees only new ones
+          drivers[e].qp_errors.delete();
           if (nr_ref_events_pending(e) != 0) begin
             fail($sformatf(
                  "%s: engine %s raised %0d fewer QP error events than QPs moved to Error",
