@@ -589,7 +589,8 @@ at least 64 cycles later, after the next submitted command if one is waiting.
 When the retry or RNR retry count of an Armed QP runs out, the engine reads
 the alternate path from the host image, loads it as the primary path together
 with its P_Key index and timeout, sets the migration state to Migrated and
-raises path migrated. If that read fails, path migration failed is raised and
+raises path migrated. The QP then resends from its oldest unacknowledged PSN
+on the new path, with its retry and RNR retry counts started again. If that read fails, path migration failed is raised and
 the QP moves to Error. A QP sets the MigReq bit of the BTH in every packet it
 sends while its migration state is Migrated. A request that arrives with
 MigReq set for a responder QP whose migration state is Armed migrates that

@@ -281,8 +281,8 @@ lints clean with Verilator ``-Wall`` and slang, elaborates in Yosys without
 latches or loops, and elaborates in the full top with slang.
 
 That bench was not run again after the split into the modules of section 3,
-the host write error statuses, the CQ existence check of ``CREATE_QP`` and the
-flush done event. Those were run only through the top-level tests
+the host write error statuses, the CQ existence check of ``CREATE_QP``, the
+flush done event and the unit event intake of section 3.3. Those were run only through the top-level tests
 ``reset_idle``, ``reset_mid_traffic`` and ``reset_first_cycle`` (seed 1), in
 which every QP is created on existing CQs and no host write fails. No test yet
 creates a QP on a missing CQ, makes a ring clear or an alternate path write
