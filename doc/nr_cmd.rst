@@ -282,9 +282,13 @@ latches or loops, and elaborates in the full top with slang.
 
 That bench was not run again after the split into the modules of section 3,
 the host write error statuses, the CQ existence check of ``CREATE_QP``, the
-flush done event and the unit event intake of section 3.3. Those were run only through the top-level tests
-``reset_idle``, ``reset_mid_traffic`` and ``reset_first_cycle`` (seed 1), in
-which every QP is created on existing CQs and no host write fails. No test yet
+flush done event and the unit event intake of section 3.3. Those were run only through top-level tests. ``ctx_fetch_error`` (a command
+answered ``HOST_ERROR`` and one QP error event), ``ctx_writeback_error``,
+``modify_checks``, ``cq_overrun``, ``cq_arm_msix``, ``cqe_write_error``,
+``reset_mid_traffic`` and ``dr01_doorbell_during_grant`` pass on seed 1 with
+the unit event intake. In ``path_migration`` the migration of section 3.4 is
+seen on the wire. In those tests every QP is created on existing CQs and no
+ring clear or alternate path write fails. No test yet
 creates a QP on a missing CQ, makes a ring clear or an alternate path write
 fail, or raises ``UEV_FLUSH_DONE``.
 
