@@ -276,7 +276,9 @@ receive WQE it consumed, with a flush error. No packet after the failing
 one is therefore written to host memory, except a payload write that was
 already issued when a write error response arrived. A2 raises
 ``UEV_QP_ERROR`` for the failing entry when it sends the NAK. The latch is
-cleared by FILL and by a MODIFY to Reset.
+cleared by FILL and by a MODIFY to Reset. Packets that passed S2 before the
+latch was set have already advanced the slice (ePSN, MSN, ring fields), so
+those fields of a stopped QP are not used again before it is reloaded.
 
 A Send longer than its receive buffer is a case of this rule. The packet
 whose bytes run past the last SGE writes the part that fits and draws the
@@ -394,10 +396,17 @@ to Error, because the flush work of the MODIFY raises ``hold`` only when it
 reaches S3. Without that wait a flush could still run into the rate run.
 
 Seeds 1 to 10 pass after the write-response change (seeds 1 to 90 passed
-before it). Seeds 1 to 3 pass after the change that stops the slot when a
-placement error is found. That change is covered at the top level by
-``recv_too_small``, whose Write behind the short Send this testbench does
-not send. Four deliberate faults were each caught (no NAK-sent
+before it).
+
+The bad-rkey and short-buffer QPs are each followed, right behind the
+failing packet, by the rest of the failing message and a one-packet Write
+to the top 4 KB of the QP's region, which no other Write reaches. Any
+placement write there fails the test. With the slot stopped only when A2
+raised the error, every one of seeds 1 to 3 failed with a write of that
+Write. With the stop taken when the error is found, seeds 1 to 10 pass.
+Packets behind the failing one pass S2 before the error is found and
+advance the slice, so the ePSN, MSN, ring and NAK-sent fields of a QP
+stopped by an error are not compared with the model. Its RQ indices are. Four deliberate faults were each caught (no NAK-sent
 flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
 early).
 

@@ -492,14 +492,16 @@ module nr_rsp_place
   assign stop_slot  = {found_slot, work.slot};
   assign stop_index = {done_tag, piece_index, x_finish_index, tail_q};
 
-  // Entries younger than the failing one, by queue position from the head
+  // Entries younger than the failing one, by queue position from the head.
+  // The entry in C2 is behind the head pointer already, so only entries not
+  // yet acknowledged are compared.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       nr_rsp_index_t position;
       position = nr_rsp_index_t'(e) - head_index;
       poison_now[e] = 1'b0;
       for (int s = 0; s < Stops; s++) begin
-        if (stop_valid[s] && valid_q[e] && slot_q[e] == stop_slot[s] &&
+        if (stop_valid[s] && valid_q[e] && !acked_q[e] && slot_q[e] == stop_slot[s] &&
             position > stop_index[s] - head_index) begin
           poison_now[e] = 1'b1;
         end

@@ -372,15 +372,17 @@ module nr_rsp_tb;
     M_ACCEPT
   } model_outcome_e;
 
-  model_qp_t             mq        [NumQps];
-  exp_rsp_t              exp_rsp   [NumQps]                    [$];
-  exp_cqe_t              exp_cqe   [NumQps]                    [$];
-  int unsigned           exp_events[NumQps];
-  logic            [7:0] exp_mem   [longint unsigned];
-  int unsigned           exp_owner [longint unsigned];
-  longint unsigned       exp_bytes [NumQps];
-  int unsigned           deep_sge  [NumQps];
-  int unsigned           exp_free  [logic              [28:0]];
+  model_qp_t             mq          [NumQps];
+  exp_rsp_t              exp_rsp     [NumQps]                    [$];
+  exp_cqe_t              exp_cqe     [NumQps]                    [$];
+  int unsigned           exp_events  [NumQps];
+  logic            [7:0] exp_mem     [longint unsigned];
+  int unsigned           exp_owner   [longint unsigned];
+  longint unsigned       exp_bytes   [NumQps];
+  longint unsigned       barred_first[NumQps];
+  longint unsigned       barred_stop [NumQps];
+  int unsigned           deep_sge    [NumQps];
+  int unsigned           exp_free    [logic              [28:0]];
 
   function automatic exp_rsp_t plain_rsp(nr_rsp_op_e op, nr_psn_t psn, logic [1:0] kind,
                                          logic [4:0] code, logic [23:0] msn);
@@ -816,6 +818,34 @@ module nr_rsp_tb;
     end
   endfunction
 
+  // Packets already in flight behind a placement error: the rest of the
+  // failing message and a Write right behind it must place nothing. The
+  // Write targets the top 4 KB of the region, which no other Write reaches.
+  function automatic void push_trailing(int unsigned q);
+    nr_rx_desc_t d;
+    int unsigned length;
+    if (q < QpBadRkey || q > QpShortBuffer || !mq[q].dead || barred_stop[q] != 0) return;
+    for (int i = cursor[q]; i < sent_pkts[q].size(); i++) begin
+      logic [7:0] op;
+      op = sent_pkts[q][i].desc.opcode;
+      if (!(op == OP_SEND_MIDDLE || op == OP_SEND_LAST || op == OP_SEND_LAST_IMM ||
+            op == OP_WRITE_MIDDLE || op == OP_WRITE_LAST || op == OP_WRITE_LAST_IMM))
+        break;
+      push_packet(q, sent_pkts[q][i].desc);
+    end
+    cursor[q] = sent_pkts[q].size();
+    length = mtu_len(qp[q].pmtu);
+    d = base_desc(q, OP_WRITE_ONLY, next_psn[q], length);
+    d.ack_req = 1'b1;
+    d.va = qp[q].region + RegionSize - 64'd4096;
+    d.rkey = qp[q].rkey;
+    d.dma_len = length;
+    next_psn[q]++;
+    barred_first[q] = d.va;
+    barred_stop[q]  = d.va + 64'(length);
+    push_packet(q, d);
+  endfunction
+
   task automatic generate_stream();
     stream.delete();
     stream_qp.delete();
@@ -831,17 +861,19 @@ module nr_rsp_tb;
       sent_pkts[q].delete();
       exp_rsp[q].delete();
       exp_cqe[q].delete();
-      mq[q]         = '{dead: 0, default: '0};
-      mq[q].epsn    = qp[q].start_psn;
-      next_psn[q]   = qp[q].start_psn;
-      cursor[q]     = 0;
-      posted[q]     = (q == 1) ? 0 : 2;
-      mq[q].rq_pi   = posted[q];
-      rewind_in[q]  = 0;
-      error_done[q] = 0;
-      exp_events[q] = 0;
-      exp_bytes[q]  = 0;
-      deep_sge[q]   = 0;
+      mq[q]           = '{dead: 0, default: '0};
+      mq[q].epsn      = qp[q].start_psn;
+      next_psn[q]     = qp[q].start_psn;
+      cursor[q]       = 0;
+      posted[q]       = (q == 1) ? 0 : 2;
+      mq[q].rq_pi     = posted[q];
+      rewind_in[q]    = 0;
+      error_done[q]   = 0;
+      exp_events[q]   = 0;
+      exp_bytes[q]    = 0;
+      deep_sge[q]     = 0;
+      barred_first[q] = 0;
+      barred_stop[q]  = 0;
     end
     rxb_cursor = 0;
 
@@ -901,6 +933,7 @@ module nr_rsp_tb;
 
       push_packet(q, sent_pkts[q][cursor[q]].desc);
       cursor[q]++;
+      push_trailing(q);
     end
 
     // Finish each error case with a clean tail of its QP's traffic
@@ -921,6 +954,7 @@ module nr_rsp_tb;
         end
         push_packet(q, sent_pkts[q][cursor[q]].desc);
         cursor[q]++;
+        push_trailing(q);
       end
     end
   endtask
@@ -1011,7 +1045,11 @@ module nr_rsp_tb;
       end else begin
         q = read_order.pop_front();
         if (slice_rsp.slot != nr_slot_t'(qp[q].slot)) fail("slice response slot");
-        if (slice_rsp.qpc.dyn.epsn != mq[q].epsn || slice_rsp.qpc.attr.rq_psn != mq[q].epsn)
+        // Packets behind a placement error pass S2 before the error is found,
+        // so the PSN, MSN, ring and NAK fields of a QP stopped that way are
+        // not the model's. Its RQ indices are.
+        if (!mq[q].dead && (slice_rsp.qpc.dyn.epsn != mq[q].epsn ||
+                            slice_rsp.qpc.attr.rq_psn != mq[q].epsn))
           fail($sformatf("qp %0d slice epsn %h, model %h", q, slice_rsp.qpc.dyn.epsn, mq[q].epsn));
         if (!mq[q].dead && slice_rsp.qpc.dyn.msn != mq[q].msn)
           fail($sformatf("qp %0d slice msn %h, model %h", q, slice_rsp.qpc.dyn.msn, mq[q].msn));
@@ -1025,14 +1063,14 @@ module nr_rsp_tb;
                mq[q].rq_pi,
                mq[q].rq_ci
                ));
-        if (slice_rsp.qpc.dyn.ring_count != 8'(mq[q].ring_count))
+        if (!mq[q].dead && slice_rsp.qpc.dyn.ring_count != 8'(mq[q].ring_count))
           fail($sformatf(
                "qp %0d ring count %0d, model %0d", q, slice_rsp.qpc.dyn.ring_count, mq[q].ring_count
                ));
-        if (slice_rsp.qpc.dyn.ring_head != 8'(mq[q].ring_head))
+        if (!mq[q].dead && slice_rsp.qpc.dyn.ring_head != 8'(mq[q].ring_head))
           fail($sformatf(
                "qp %0d ring head %0d, model %0d", q, slice_rsp.qpc.dyn.ring_head, mq[q].ring_head));
-        if (slice_rsp.qpc.dyn.resp_flags[RESP_FLAG_NAK_SENT] != mq[q].nak_sent)
+        if (!mq[q].dead && slice_rsp.qpc.dyn.resp_flags[RESP_FLAG_NAK_SENT] != mq[q].nak_sent)
           fail($sformatf("qp %0d NAK-sent flag", q));
         if (slice_rsp.qpc.attr.qpn != '0 || slice_rsp.qpc.path != '0)
           fail("slice read returned a field owned by another unit");
@@ -1415,6 +1453,10 @@ module nr_rsp_tb;
         if (q == NumQps) begin
           fail($sformatf("placement write outside every region at %h", wr_req.addr));
         end else begin
+          if (wr_req.addr < barred_stop[q] && wr_req.addr + 64'(wr_req.len) > barred_first[q]) begin
+            fail($sformatf(
+                 "qp %0d: write at %h for a packet behind a placement error", q, wr_req.addr));
+          end
           for (int i = 0; i < wr_req.len; i++) begin
             dut_mem[wr_req.addr+i] = rxb_byte(32'(wr_req.rxb_addr) + i);
             dut_bytes[q]++;
