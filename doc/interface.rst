@@ -674,7 +674,10 @@ when one arrived, and ``WR_FLUSH_ERR`` otherwise, and every later WR carries
 10. Errors
 ==========
 
-The outcome of each error is given below.
+The outcome of each error is given below. When a responder error moves a QP
+to Error, no request packet of the QP after the failing one is placed in
+host memory, except a payload write that was already issued when a write
+error response arrives.
 
 ===========================================  ========================================================
 Case                                         Outcome
@@ -698,8 +701,12 @@ inbound Read                                 NAK at the Read's PSN + *k*, QP to 
 Host error response on the data of packet    Read responses before *k* sent, then a
 *k* of an inbound Read, or on an inbound     remote-operational NAK at the Read's PSN + *k* (the
 Atomic                                       Atomic's PSN), QP to Error
-Receive buffer too small                     Invalid-request NAK, QP to Error, receive WR completes
-                                             with ``LOC_LEN_ERR``
+Receive buffer too small                     Invalid-request NAK at the packet whose bytes run
+                                             past the last SGE, QP to Error, receive WR
+                                             completes with ``LOC_LEN_ERR``. The bytes of that
+                                             packet that fit may be written, nothing is written
+                                             past the buffer, and no later packet of the QP is
+                                             placed
 No receive WQE for a Send                    RNR NAK, the expected PSN does not advance
 Read/Atomic beyond max_dest_rd_atomic        Invalid-request NAK, QP to Error
 lkey check failure on a send WR              WR completes with ``LOC_PROT_ERR``, QP to Error
