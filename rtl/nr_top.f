@@ -32,6 +32,7 @@ rtl/nr_req/nr_req_flags.sv
 rtl/nr_req/nr_req_gather.sv
 rtl/nr_req/nr_req_lanes.sv
 rtl/nr_req/nr_req_ram_fifo.sv
+rtl/nr_req/nr_req_decide.sv
 rtl/nr_req/nr_req_pipe.sv
 rtl/nr_req/nr_req_rec.sv
 rtl/nr_req/nr_req_restart.sv

@@ -129,7 +129,7 @@ module nr_req
     output logic [Cfg.num_slots-1:0] hold
 );
 
-  localparam int unsigned EpochW = 4;
+  localparam int unsigned EpochW = ReqEpochW;
   localparam int unsigned PendDepth = 16;
   localparam int unsigned FifoDepth = 4;
 
@@ -184,6 +184,8 @@ module nr_req
     logic [63:0]       compare;
     logic              solicited;
     logic [PD_W-1:0]   pd;
+    logic [63:0]       wr_id;
+    nr_idx_t           wqe_index;
   } msg_t;
 
   typedef struct packed {
@@ -327,7 +329,7 @@ module nr_req
   wqe_t                                     wqe;
   logic                                     error_in_valid;
   logic                                     error_pop;
-  logic           [       SLOT_W+PSN_W-1:0] error_head;
+  nr_req_fail_t                             error_head;
   logic                                     refuse_valid;
   logic                                     refuse_take;
   nr_slot_t                                 refuse_slot;

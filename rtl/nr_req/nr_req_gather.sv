@@ -5,6 +5,7 @@
 
 module nr_req_gather
   import nr_pkg::*;
+  import nr_req_pkg::*;
 #(
     parameter type         msg_t     = logic,
     parameter int unsigned BufBytes  = 32768,
@@ -69,11 +70,10 @@ module nr_req_gather
     input  logic     [EpochW-1:0] epoch_value,
 
     // Message retired (last packet sent or dropped), and translation errors
-    output logic     done_valid,
-    output nr_slot_t done_slot,
-    output logic     error_valid,
-    output nr_slot_t error_slot,
-    output nr_psn_t  error_psn
+    output logic         done_valid,
+    output nr_slot_t     done_slot,
+    output logic         error_valid,
+    output nr_req_fail_t error
 );
 
   localparam int unsigned BeatBytes = DATA_W / 8;
@@ -83,11 +83,15 @@ module nr_req_gather
   localparam int unsigned RowShift = $clog2(RowBytes);
   localparam int unsigned SeqW = 8;
 
+  // The WR fields name a failed message in its error report
   typedef struct packed {
     nr_tx_desc_t       desc;
     logic [EpochW-1:0] epoch;
     logic [6:0]        rows;
     logic              msg_last;
+    logic [63:0]       wr_id;
+    nr_idx_t           wqe_index;
+    logic [7:0]        op;
   } pkt_t;
 
   typedef struct packed {
@@ -676,8 +680,7 @@ module nr_req_gather
       .done_valid   (done_valid),
       .done_slot    (done_slot),
       .error_valid  (error_valid),
-      .error_slot   (error_slot),
-      .error_psn    (error_psn)
+      .error        (error)
   );
 
   // ---------------------------------------------------------------------------

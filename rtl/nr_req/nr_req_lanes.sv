@@ -5,6 +5,7 @@
 
 module nr_req_lanes
   import nr_pkg::*;
+  import nr_req_pkg::*;
 #(
     parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
     parameter type msg_t = logic,
@@ -41,9 +42,9 @@ module nr_req_lanes
     output nr_slot_t msg_dec_slot,
 
     // Translation errors of both lanes
-    output logic                    error_in_valid,
-    input  logic                    error_pop,
-    output logic [SLOT_W+PSN_W-1:0] error_head,
+    output logic         error_in_valid,
+    input  logic         error_pop,
+    output nr_req_fail_t error_head,
 
     // Restart engine
     input  logic                  start_valid,
@@ -157,13 +158,11 @@ module nr_req_lanes
   // Request lane
   // ---------------------------------------------------------------------------
 
-  logic     normal_sent_valid;
-  logic     normal_sent_ready;
-  nr_sent_t normal_sent;
-  logic     normal_error;
-  nr_slot_t normal_error_slot;
-  nr_psn_t  normal_error_psn;
-
+  logic         normal_sent_valid;
+  logic         normal_sent_ready;
+  nr_sent_t     normal_sent;
+  logic         normal_error;
+  nr_req_fail_t normal_error_info;
 
   nr_req_gather #(
       .msg_t    (msg_t),
@@ -213,39 +212,37 @@ module nr_req_lanes
       .done_valid    (msg_dec),
       .done_slot     (msg_dec_slot),
       .error_valid   (normal_error),
-      .error_slot    (normal_error_slot),
-      .error_psn     (normal_error_psn)
+      .error         (normal_error_info)
   );
 
   // Translation errors of both lanes wait for their turn in the slice
   // pipeline. A lane reports at most one error per message, and a QP stops
   // after its first, so eight entries each cover every QP in flight.
-  logic                        errors_ready;
-  logic                        rtx_errors_ready;
-  logic                        normal_error_valid;
-  logic                        normal_error_pop;
-  logic     [SLOT_W+PSN_W-1:0] normal_error_head;
-  logic                        rtx_error;
-  nr_slot_t                    rtx_error_slot;
-  nr_psn_t                     rtx_error_psn;
-  logic                        rtx_error_valid;
-  logic                        rtx_error_pop;
-  logic     [SLOT_W+PSN_W-1:0] rtx_error_head;
+  logic                           errors_ready;
+  logic                           rtx_errors_ready;
+  logic                           normal_error_valid;
+  logic                           normal_error_pop;
+  nr_req_fail_t                   normal_error_head;
+  logic                           rtx_error;
+  nr_req_fail_t                   rtx_error_info;
+  logic                           rtx_error_valid;
+  logic                           rtx_error_pop;
+  nr_req_fail_t                   rtx_error_head;
   // Occupancy not needed
   // verilator lint_off UNUSEDSIGNAL
-  logic     [ $clog2(8+1)-1:0] errors_count_unused;
-  logic     [ $clog2(8+1)-1:0] rtx_errors_count_unused;
+  logic         [$clog2(8+1)-1:0] errors_count_unused;
+  logic         [$clog2(8+1)-1:0] rtx_errors_count_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   nr_fifo #(
-      .T    (logic [SLOT_W+PSN_W-1:0]),
+      .T    (nr_req_fail_t),
       .Depth(8)
   ) u_errors (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(normal_error),
       .push_ready(errors_ready),
-      .push_data ({normal_error_slot, normal_error_psn}),
+      .push_data (normal_error_info),
       .pop_valid (normal_error_valid),
       .pop_ready (normal_error_pop),
       .pop_data  (normal_error_head),
@@ -253,14 +250,14 @@ module nr_req_lanes
   );
 
   nr_fifo #(
-      .T    (logic [SLOT_W+PSN_W-1:0]),
+      .T    (nr_req_fail_t),
       .Depth(8)
   ) u_rtx_errors (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(rtx_error),
       .push_ready(rtx_errors_ready),
-      .push_data ({rtx_error_slot, rtx_error_psn}),
+      .push_data (rtx_error_info),
       .pop_valid (rtx_error_valid),
       .pop_ready (rtx_error_pop),
       .pop_data  (rtx_error_head),
@@ -381,15 +378,28 @@ module nr_req_lanes
       .done_valid    (rtx_done),
       .done_slot     (rtx_done_slot),
       .error_valid   (rtx_error),
-      .error_slot    (rtx_error_slot),
-      .error_psn     (rtx_error_psn)
+      .error         (rtx_error_info)
   );
 
-  // Sent reports of both lanes share one port, retransmissions first
+  // Sent reports of both lanes share one port, retransmissions first. A
+  // request-lane report that is stalled keeps the port until it is taken,
+  // because a retransmission arriving behind it must not replace it.
+  logic sent_hold_normal_q;
+  logic sent_pick_rtx;
+
+  assign sent_pick_rtx     = rtx_sent_valid && !sent_hold_normal_q;
   assign sent_valid        = rtx_sent_valid || normal_sent_valid;
-  assign sent              = rtx_sent_valid ? rtx_sent : normal_sent;
-  assign rtx_sent_ready    = sent_ready;
-  assign normal_sent_ready = sent_ready && !rtx_sent_valid;
+  assign sent              = sent_pick_rtx ? rtx_sent : normal_sent;
+  assign rtx_sent_ready    = sent_ready && sent_pick_rtx;
+  assign normal_sent_ready = sent_ready && !sent_pick_rtx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_hold_normal_q <= 1'b0;
+    end else begin
+      sent_hold_normal_q <= normal_sent_valid && !sent_pick_rtx && !sent_ready;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -41,12 +41,12 @@ module nr_req_pipe
     input  restart_t   restart_head,
 
     // Parsed WQEs and translation errors
-    input  logic                    wqe_valid,
-    output logic                    wqe_pop,
-    input  wqe_t                    wqe,
-    input  logic                    error_in_valid,
-    output logic                    error_pop,
-    input  logic [SLOT_W+PSN_W-1:0] error_head,
+    input  logic         wqe_valid,
+    output logic         wqe_pop,
+    input  wqe_t         wqe,
+    input  logic         error_in_valid,
+    output logic         error_pop,
+    input  nr_req_fail_t error_head,
 
     // Refused record request
     input  logic           refuse_valid,
@@ -131,16 +131,6 @@ module nr_req_pipe
     logic [31:0]       quantum;
   } slice_t;
 
-  typedef enum logic [2:0] {
-    EV_OP,
-    EV_REFUSE,
-    EV_RESTART,
-    EV_ERROR,
-    EV_RESUME,
-    EV_WQE,
-    EV_GRANT
-  } event_e;
-
   function automatic logic [SlotIdxW-1:0] slot_index(nr_slot_t slot);
     return SlotIdxW'(slot);
   endfunction
@@ -168,19 +158,16 @@ module nr_req_pipe
   // ---------------------------------------------------------------------------
 
   logic                                     p1_valid_q;
-  event_e                                   p1_event_q;
+  nr_req_event_e                            p1_event_q;
   nr_slot_t                                 p1_slot_q;
-  // The slot of these event registers is carried in p1_slot_q
-  // verilator lint_off UNUSEDSIGNAL
   op_t                                      p1_op_q;
   grant_t                                   p1_grant_q;
   restart_t                                 p1_restart_q;
-  // verilator lint_on UNUSEDSIGNAL
+  nr_req_fail_t                             p1_error_q;
   wqe_t                                     p1_wqe_q;
   nr_idx_t                                  p1_refuse_index_q;
   nr_psn_t                                  p1_refuse_psn_q;
   nr_rec_status_e                           p1_status_q;
-  nr_psn_t                                  p1_error_psn_q;
 
   logic                                     resume_valid_q;
   nr_slot_t                                 resume_slot_q;
@@ -200,7 +187,7 @@ module nr_req_pipe
   logic                                     sel_wqe;
   logic                                     sel_grant;
   logic                                     p0_valid;
-  event_e                                   p0_event;
+  nr_req_event_e                            p0_event;
   nr_slot_t                                 p0_slot;
   logic                                     restart_block;
 
@@ -233,7 +220,7 @@ module nr_req_pipe
   );
   assign sel_error = !sel_op && !sel_refuse && !sel_restart && error_in_valid && room_ret &&
       room_alloc && !busy(
-      error_head[PSN_W+:SLOT_W]
+      error_head.slot
   );
   assign sel_resume = !sel_op && !sel_refuse && !sel_restart && !sel_error && resume_valid_q &&
       room_ret && room_batch;
@@ -274,7 +261,7 @@ module nr_req_pipe
       end
       sel_error: begin
         p0_event = EV_ERROR;
-        p0_slot  = error_head[PSN_W+:SLOT_W];
+        p0_slot  = error_head.slot;
       end
       sel_resume: begin
         p0_event = EV_RESUME;
@@ -320,7 +307,7 @@ module nr_req_pipe
       p1_status_q <= refuse_status;
     end
     if (sel_restart) p1_restart_q <= restart_head;
-    if (sel_error) p1_error_psn_q <= error_head[PSN_W-1:0];
+    if (sel_error) p1_error_q <= error_head;
   end
 
   // ---------------------------------------------------------------------------
@@ -352,354 +339,64 @@ module nr_req_pipe
   logic restart_start;
   logic epoch_we;
 
-  always_comb begin
-    logic rts;
-    logic flushing;
-    logic grant_live;
-    logic [2:0] new_state;
-    logic start_grant;
-    nr_idx_t gpi;
-    logic [31:0] quantum;
-
-    row_out             = row_in;
-    row_we              = 1'b0;
-    ret_p1_push         = 1'b0;
-    ret_p1              = '0;
-    ret_p1.slot         = p1_slot_q;
-    ret_p1.fetch_index  = row_in.fetch_index;
-    batch_p1_push       = 1'b0;
-    batch_p1            = '0;
-    hdr_push            = 1'b0;
-    hdr                 = '0;
-    job_push            = 1'b0;
-    job                 = '0;
-    pend_push           = 1'b0;
-    pend                = '0;
-    park_drop           = 1'b0;
-    restart_start       = 1'b0;
-    clear_granted_p1    = 1'b0;
-    set_busy_p1         = 1'b0;
-    set_active_p1       = 1'b0;
-    clear_busy_p1       = 1'b0;
-    set_restarting_p1   = 1'b0;
-    clear_restarting_p1 = 1'b0;
-    set_rnr_wait_p1     = 1'b0;
-    clear_rnr_wait_p1   = 1'b0;
-    slice_rsp_valid     = 1'b0;
-    slice_rsp           = '0;
-    start_grant         = 1'b0;
-    gpi                 = p1_grant_q.pi;
-    quantum             = p1_grant_q.quantum;
-    new_state           = row_in.state;
-    rts                 = row_in.state == QPS_RTS;
-    flushing            = (row_in.state == QPS_SQE) || (row_in.state == QPS_ERR);
-    grant_live          = live_at_p1;
-
-    if (p1_valid_q) begin
-      unique case (p1_event_q)
-        EV_OP: begin
-          unique case (p1_op_q.op)
-            SLICE_FILL: begin
-              clear_rnr_wait_p1   = 1'b1;
-              row_we              = 1'b1;
-              row_out             = '0;
-              row_out.epoch       = row_in.epoch + 1'b1;
-              row_out.gseq        = row_in.gseq;
-              row_out.state       = p1_op_q.state;
-              row_out.sq_base     = p1_op_q.sq_base;
-              row_out.log_stride  = p1_op_q.log_stride;
-              row_out.log_depth   = p1_op_q.log_depth;
-              row_out.fetch_index = p1_op_q.sq_ci;
-              row_out.next_psn    = p1_op_q.sq_psn;
-              row_out.pmtu        = p1_op_q.pmtu;
-              row_out.pd          = p1_op_q.pd;
-              row_out.scq         = p1_op_q.scq;
-              row_out.flags       = p1_op_q.flags;
-              row_out.qpn         = p1_op_q.qpn;
-            end
-            SLICE_MODIFY: begin
-              row_we = 1'b1;
-              if (p1_op_q.set_sq_psn) begin
-                row_out.next_psn = p1_op_q.sq_psn;
-              end
-              if (p1_op_q.set_pmtu) begin
-                row_out.pmtu = p1_op_q.pmtu;
-              end
-              if (p1_op_q.set_state) begin
-                new_state     = p1_op_q.state;
-                row_out.state = new_state;
-                // Leaving RTS ends the grant and drops the slot's work in
-                // flight. Records already written finish in nr_rtx.
-                if (new_state != QPS_RTS && new_state != QPS_SQD) begin
-                  clear_rnr_wait_p1 = 1'b1;
-                  row_out.epoch = row_in.epoch + 1'b1;
-                  row_out.parked = 1'b0;
-                  if (grant_live) begin
-                    ret_p1_push      = 1'b1;
-                    ret_p1.reason    = GRANT_STOPPED;
-                    clear_granted_p1 = 1'b1;
-                  end
-                end
-                if (new_state == QPS_RESET) begin
-                  row_out.fetch_index = '0;
-                  row_out.next_psn    = '0;
-                end
-              end
-            end
-            SLICE_READ: begin
-              slice_rsp_valid                  = 1'b1;
-              slice_rsp.slot                   = p1_slot_q;
-              slice_rsp.qpc.attr.qpn           = row_in.qpn;
-              slice_rsp.qpc.attr.state         = 8'(row_in.state);
-              slice_rsp.qpc.attr.pmtu          = 8'(row_in.pmtu);
-              slice_rsp.qpc.attr.pd            = row_in.pd;
-              slice_rsp.qpc.attr.scq           = row_in.scq;
-              slice_rsp.qpc.attr.sq_base       = row_in.sq_base;
-              slice_rsp.qpc.attr.sq_log_depth  = row_in.log_depth;
-              slice_rsp.qpc.attr.sq_log_stride = row_in.log_stride;
-              slice_rsp.qpc.attr.flags         = row_in.flags;
-              slice_rsp.qpc.attr.sq_psn        = row_in.next_psn;
-              slice_rsp.qpc.dyn.sq_ci          = row_in.fetch_index;
-              slice_rsp.qpc.dyn.next_psn       = row_in.next_psn;
-            end
-            default: begin
-              // FREE: a new epoch makes anything still in flight stale
-              row_we        = 1'b1;
-              row_out.epoch = row_in.epoch + 1'b1;
-            end
-          endcase
-        end
-
-        EV_GRANT: begin
-          row_we          = 1'b1;
-          row_out.gseq    = row_in.gseq + 1'b1;
-          row_out.gpi     = p1_grant_q.pi;
-          row_out.quantum = p1_grant_q.quantum;
-          set_active_p1   = 1'b1;
-          if (rnr_wait_at_p1) begin
-            // First grant after a rewind: the QP waits out its RNR backoff
-            ret_p1_push       = 1'b1;
-            ret_p1.reason     = GRANT_RNR_WAIT;
-            clear_granted_p1  = 1'b1;
-            clear_rnr_wait_p1 = 1'b1;
-          end else if (restarting_at_p1) begin
-            row_out.parked = 1'b1;
-          end else begin
-            start_grant = 1'b1;
-          end
-        end
-
-        EV_RESUME: begin
-          row_we              = 1'b1;
-          row_out.parked      = 1'b0;
-          clear_restarting_p1 = 1'b1;
-          gpi                 = row_in.gpi;
-          quantum             = row_in.quantum;
-          start_grant         = row_in.parked;
-        end
-
-        EV_WQE: begin
-          if (p1_wqe_q.batch.epoch != row_in.epoch || p1_wqe_q.batch.gseq != row_in.gseq ||
-              p1_wqe_q.batch.index != row_in.fetch_index || !grant_live) begin
-            // Stale read from a grant that already ended
-            park_drop = p1_wqe_q.multi;
-          end else if (p1_wqe_q.rd_error) begin
-            // Host error on the WQE read: the WR completes with
-            // LOC_QP_OP_ERR through an error record and the WRs after it
-            // are flushed from the next index
-            row_we              = 1'b1;
-            row_out.epoch       = row_in.epoch + 1'b1;
-            row_out.gseq        = row_in.gseq + 1'b1;
-            row_out.state       = flushing ? row_in.state : QPS_ERR;
-            row_out.fetch_index = row_in.fetch_index + 1'b1;
-            ret_p1.fetch_index  = row_in.fetch_index + 1'b1;
-            ret_p1_push         = 1'b1;
-            ret_p1.reason       = GRANT_STOPPED;
-            clear_granted_p1    = 1'b1;
-            hdr.slot            = p1_slot_q;
-            hdr.wqe_index       = p1_wqe_q.batch.index;
-            hdr.flush           = 1'b1;
-            hdr.status          = WC_LOC_QP_OP_ERR;
-            hdr.first_psn       = row_in.next_psn;
-            hdr_push            = 1'b1;
-            set_busy_p1         = 1'b1;
-            pend_push           = 1'b1;
-            pend.kind           = PEND_ERROR;
-            pend.msg.slot       = p1_slot_q;
-          end else if ((!p1_wqe_q.batch.flush && !rts) || p1_wqe_q.refetch ||
-                       32'(msg_count_at_p1) >= MsgLimit) begin
-            // SQD, a multi-SGE WQE that found the park taken, or too many
-            // messages of this QP in flight: stop here and read this WQE
-            // again on the next grant
-            park_drop          = p1_wqe_q.multi;
-            ret_p1_push        = 1'b1;
-            ret_p1.reason      = rts ? GRANT_QUANTUM : GRANT_STOPPED;
-            ret_p1.fetch_index = p1_wqe_q.batch.index;
-            clear_granted_p1   = 1'b1;
-            row_we             = 1'b1;
-            row_out.gseq       = row_in.gseq + 1'b1;
-          end else begin
-            row_we = 1'b1;
-            row_out.fetch_index = row_in.fetch_index + 1'b1;
-            set_busy_p1 = 1'b1;
-
-            hdr.slot = p1_slot_q;
-            hdr.wr_id = p1_wqe_q.ctrl.wr_id;
-            hdr.wqe_index = p1_wqe_q.batch.index;
-            hdr.opcode = p1_wqe_q.ctrl.opcode;
-            hdr.signaled = p1_wqe_q.ctrl.flags[WQE_FLAG_SIGNALED] || row_in.flags[QP_FLAG_SIG_ALL];
-            hdr.solicited = p1_wqe_q.ctrl.flags[WQE_FLAG_SOLICITED];
-            hdr.flush = p1_wqe_q.batch.flush;
-            hdr.imm = p1_wqe_q.ctrl.imm;
-            hdr.status = p1_wqe_q.batch.flush ? WC_WR_FLUSH_ERR : WC_SUCCESS;
-            hdr.raddr = p1_wqe_q.remote.raddr;
-            hdr.rkey = p1_wqe_q.remote.rkey;
-            hdr.swap_add = p1_wqe_q.atomic.swap_add;
-            hdr.compare = p1_wqe_q.atomic.compare;
-            hdr.length = p1_wqe_q.length;
-            hdr.first_psn = row_in.next_psn;
-            hdr.num_psn = p1_wqe_q.num_psn;
-            hdr.num_sge = p1_wqe_q.batch.flush ? '0 : 5'(p1_wqe_q.ctrl.num_sge);
-            hdr_push = 1'b1;
-
-            if (!p1_wqe_q.batch.flush) begin
-              row_out.next_psn = row_in.next_psn + p1_wqe_q.num_psn;
-            end
-
-            job.sge0 = p1_wqe_q.sge0;
-            job.multi = p1_wqe_q.multi;
-            job.count = hdr.num_sge;
-            job.to_gather = (p1_wqe_q.ctrl.opcode != WQE_READ) &&
-                (p1_wqe_q.ctrl.opcode != WQE_CMP_SWAP) && (p1_wqe_q.ctrl.opcode != WQE_FETCH_ADD);
-            job_push = hdr.num_sge != '0;
-            park_drop = p1_wqe_q.multi && hdr.num_sge == '0;
-
-            pend_push = 1'b1;
-            pend.kind = p1_wqe_q.batch.flush ? PEND_FLUSH : PEND_NORMAL;
-            pend.batch = p1_wqe_q.batch;
-            pend.num_sge = hdr.num_sge;
-            pend.to_gather = job.to_gather;
-            pend.batch_last = p1_wqe_q.batch_last;
-            pend.end_grant = p1_wqe_q.end_grant;
-            pend.msg.slot = p1_slot_q;
-            pend.msg.epoch = row_in.epoch;
-            pend.msg.op = p1_wqe_q.ctrl.opcode;
-            pend.msg.pmtu = p1_wqe_q.batch.pmtu;
-            pend.msg.psn = row_in.next_psn;
-            pend.msg.offset = '0;
-            pend.msg.length = p1_wqe_q.length;
-            pend.msg.raddr = p1_wqe_q.remote.raddr;
-            pend.msg.rkey = p1_wqe_q.remote.rkey;
-            pend.msg.imm = p1_wqe_q.ctrl.imm;
-            pend.msg.swap_add = p1_wqe_q.atomic.swap_add;
-            pend.msg.compare = p1_wqe_q.atomic.compare;
-            pend.msg.solicited = p1_wqe_q.ctrl.flags[WQE_FLAG_SOLICITED];
-            pend.msg.pd = row_in.pd;
-          end
-        end
-
-        EV_REFUSE: begin
-          // Roll back to the refused WQE, which is read again later
-          row_we              = 1'b1;
-          row_out.fetch_index = p1_refuse_index_q;
-          row_out.next_psn    = p1_refuse_psn_q;
-          row_out.gseq        = row_in.gseq + 1'b1;
-          clear_busy_p1       = 1'b1;
-          ret_p1.fetch_index  = p1_refuse_index_q;
-          unique case (p1_status_q)
-            REC_NO_CREDIT:  ret_p1.reason = GRANT_RD_LIMIT;
-            REC_NO_RECORD:  ret_p1.reason = GRANT_NO_RECORD;
-            REC_PSN_WINDOW: ret_p1.reason = GRANT_PSN_WINDOW;
-            default:        ret_p1.reason = GRANT_STOPPED;
-          endcase
-          if (grant_live) begin
-            ret_p1_push      = 1'b1;
-            clear_granted_p1 = 1'b1;
-          end
-        end
-
-        EV_RESTART: begin
-          row_we        = 1'b1;
-          row_out.epoch = row_in.epoch + 1'b1;
-          row_out.gseq  = row_in.gseq + 1'b1;
-          if (p1_restart_q.kind == RESTART_REWIND) begin
-            // RNR rewind: the records are gone, so the WQEs are read again
-            // from the saved index once the backoff ends
-            row_out.fetch_index = p1_restart_q.wqe_index;
-            row_out.next_psn    = p1_restart_q.psn;
-            ret_p1.fetch_index  = p1_restart_q.wqe_index;
-            if (grant_live) begin
-              ret_p1_push      = 1'b1;
-              ret_p1.reason    = GRANT_RNR_WAIT;
-              clear_granted_p1 = 1'b1;
-            end else begin
-              set_rnr_wait_p1 = rts || row_in.state == QPS_SQD;
-            end
-          end else begin
-            set_restarting_p1 = 1'b1;
-            restart_start     = 1'b1;
-            // A live grant waits, parked, until the resend is set up
-            if (grant_live) begin
-              row_out.parked = 1'b1;
-            end
-          end
-        end
-
-        default: begin
-          // Translation error: stop the QP and report the failed message.
-          // A QP already stopped reports nothing more, because its records
-          // are being flushed.
-          row_we        = 1'b1;
-          row_out.epoch = row_in.epoch + 1'b1;
-          row_out.gseq  = row_in.gseq + 1'b1;
-          row_out.state = QPS_ERR;
-          if (grant_live) begin
-            ret_p1_push      = 1'b1;
-            ret_p1.reason    = GRANT_STOPPED;
-            clear_granted_p1 = 1'b1;
-          end
-          hdr.slot      = p1_slot_q;
-          hdr.wqe_index = row_in.fetch_index;
-          hdr.flush     = 1'b1;
-          hdr.status    = WC_LOC_PROT_ERR;
-          hdr.first_psn = p1_error_psn_q;
-          hdr_push      = !flushing;
-          set_busy_p1   = !flushing;
-          pend_push     = !flushing;
-          pend.kind     = PEND_ERROR;
-          pend.msg.slot = p1_slot_q;
-        end
-      endcase
-
-      // Start of a grant: first read, an empty queue, or a stopped QP
-      if (start_grant) begin
-        if (!rts && !flushing) begin
-          ret_p1_push      = 1'b1;
-          ret_p1.reason    = GRANT_STOPPED;
-          clear_granted_p1 = 1'b1;
-        end else if (row_in.fetch_index == gpi) begin
-          ret_p1_push      = 1'b1;
-          ret_p1.reason    = GRANT_SQ_EMPTY;
-          clear_granted_p1 = 1'b1;
-        end else begin
-          batch_p1_push = 1'b1;
-          batch_p1.slot = p1_slot_q;
-          batch_p1.epoch = row_out.epoch;
-          batch_p1.gseq = row_out.gseq;
-          batch_p1.flush = flushing;
-          batch_p1.index = row_in.fetch_index;
-          batch_p1.count =
-              batch_count(row_in.fetch_index, gpi, row_in.log_depth, row_in.log_stride);
-          batch_p1.gpi = gpi;
-          batch_p1.quantum = quantum;
-          batch_p1.base = row_in.sq_base;
-          batch_p1.log_stride = row_in.log_stride;
-          batch_p1.log_depth = row_in.log_depth;
-          batch_p1.pmtu = row_in.pmtu;
-        end
-      end
-    end
-  end
+  nr_req_decide #(
+      .row_t      (slice_t),
+      .grant_t    (grant_t),
+      .grant_ret_t(grant_ret_t),
+      .rec_hdr_t  (rec_hdr_t),
+      .restart_t  (restart_t),
+      .slice_rsp_t(slice_rsp_t),
+      .batch_t    (batch_t),
+      .wqe_t      (wqe_t),
+      .pend_t     (pend_t),
+      .sge_job_t  (sge_job_t),
+      .op_t       (op_t),
+      .CountW     (CountW),
+      .MsgLimit   (MsgLimit)
+  ) u_decide (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid           (p1_valid_q),
+      .event_kind      (p1_event_q),
+      .slot            (p1_slot_q),
+      .op              (p1_op_q),
+      .grant           (p1_grant_q),
+      .wqe             (p1_wqe_q),
+      .restart         (p1_restart_q),
+      .error           (p1_error_q),
+      .refuse_index    (p1_refuse_index_q),
+      .refuse_psn      (p1_refuse_psn_q),
+      .refuse_status   (p1_status_q),
+      .row_in          (row_in),
+      .grant_live      (live_at_p1),
+      .restarting      (restarting_at_p1),
+      .rnr_wait        (rnr_wait_at_p1),
+      .msg_count       (msg_count_at_p1),
+      .row_out         (row_out),
+      .row_we          (row_we),
+      .ret_push        (ret_p1_push),
+      .ret             (ret_p1),
+      .batch_push      (batch_p1_push),
+      .batch           (batch_p1),
+      .hdr_push        (hdr_push),
+      .hdr             (hdr),
+      .job_push        (job_push),
+      .job             (job),
+      .pend_push       (pend_push),
+      .pend            (pend),
+      .park_drop       (park_drop),
+      .restart_start   (restart_start),
+      .slice_rsp_valid (slice_rsp_valid),
+      .slice_rsp       (slice_rsp),
+      .clear_granted   (clear_granted_p1),
+      .set_active      (set_active_p1),
+      .set_busy        (set_busy_p1),
+      .clear_busy      (clear_busy_p1),
+      .set_restarting  (set_restarting_p1),
+      .clear_restarting(clear_restarting_p1),
+      .set_rnr_wait    (set_rnr_wait_p1),
+      .clear_rnr_wait  (clear_rnr_wait_p1)
+  );
 
   assign epoch_we = row_we && (row_out.epoch != row_in.epoch);
 
@@ -793,6 +490,22 @@ module nr_req_pipe
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
+  one_request_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && hdr_push |-> !alloc_busy[slot_index(
+      p1_slot_q
+  )])
+  else $error("nr_req_pipe second record request for one slot");
+
+  pend_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pend_used_q) <= PendDepth)
+  else $error("nr_req_pipe more record requests than pending entries");
+
+  one_event_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sel_op, sel_refuse, sel_restart, sel_error, sel_resume, sel_wqe, sel_grant}
+  ))
+  else $error("nr_req_pipe two events selected in one cycle");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -16,6 +16,30 @@ package nr_req_pkg;
     PEND_ERROR
   } nr_req_pend_e;
 
+  // Slice pipeline events, highest priority first
+  typedef enum logic [2:0] {
+    EV_OP,
+    EV_REFUSE,
+    EV_RESTART,
+    EV_ERROR,
+    EV_RESUME,
+    EV_WQE,
+    EV_GRANT
+  } nr_req_event_e;
+
+  // Slot epoch, bumped whenever the slot's work in flight is dropped
+  localparam int unsigned ReqEpochW = 4;
+
+  // A message that failed its gather, as the lanes report it
+  typedef struct packed {
+    nr_slot_t             slot;
+    logic [ReqEpochW-1:0] epoch;
+    nr_psn_t              psn;
+    logic [63:0]          wr_id;
+    nr_idx_t              wqe_index;
+    logic [7:0]           opcode;
+  } nr_req_fail_t;
+
   // Up to MaxBatch WQEs per read when the stride is 64 bytes, never past
   // the end of the ring or the granted producer index
   function automatic logic [3:0] batch_count(nr_idx_t index, nr_idx_t gpi, logic [3:0] log_depth,

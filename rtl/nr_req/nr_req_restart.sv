@@ -148,6 +148,8 @@ module nr_req_restart
     msg.compare   = hdr_q.compare;
     msg.solicited = hdr_q.solicited;
     msg.pd        = pd_q;
+    msg.wr_id     = hdr_q.wr_id;
+    msg.wqe_index = hdr_q.wqe_index;
     // A reissued Read starts past the responses already received
     if (hdr_q.opcode == WQE_READ) begin
       msg.raddr = {hdr_q.raddr[63:32] + 32'(low_q[32]), low_q[31:0]};

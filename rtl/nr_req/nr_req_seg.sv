@@ -114,6 +114,9 @@ module nr_req_seg
     pkt.epoch         = cur_q.epoch;
     pkt.rows          = 7'((32'(pay_len) + RowBytes - 1) >> RowShift);
     pkt.msg_last      = last;
+    pkt.wr_id         = cur_q.wr_id;
+    pkt.wqe_index     = cur_q.wqe_index;
+    pkt.op            = cur_q.op;
   end
 
   assign pkt_valid = busy_q;

@@ -5,6 +5,7 @@
 
 module nr_req_txbuf
   import nr_pkg::*;
+  import nr_req_pkg::*;
 #(
     parameter type         pkt_t    = logic,
     parameter int unsigned BufRows  = 256,
@@ -46,11 +47,10 @@ module nr_req_txbuf
     input  logic     [EpochW-1:0] epoch_value,
 
     // Message retired (last packet sent or dropped), and translation errors
-    output logic     done_valid,
-    output nr_slot_t done_slot,
-    output logic     error_valid,
-    output nr_slot_t error_slot,
-    output nr_psn_t  error_psn
+    output logic         done_valid,
+    output nr_slot_t     done_slot,
+    output logic         error_valid,
+    output nr_req_fail_t error
 );
 
   localparam int unsigned BeatBytes = DATA_W / 8;
@@ -204,6 +204,8 @@ module nr_req_txbuf
   logic     cand_valid_q;
   logic     cand_ready;
   logic     cand_stale;
+  logic     cand_failed;
+  logic     fail_open_q;
   logic     cand_drop;
   logic     cand_send;
   logic     cand_leaving;
@@ -221,9 +223,13 @@ module nr_req_txbuf
   assign cand_ready = cand_valid_q && ((cand_q.desc.pay_len == '0) || done_avail);
   assign cand_stale = epoch_value != cand_q.epoch;
 
+  // A host error marks only the packet it hit, so the packets after it in
+  // the same message are dropped here too. Sending them would leave a gap
+  // that the peer NAKs and the retransmission meets again.
+  assign cand_failed = fail_open_q || ((cand_q.desc.pay_len != '0) && done_error);
+
   // Once offered, a descriptor stays offered even if its epoch moves on
-  assign cand_drop    = cand_ready && !offer_q && row_job_push_ready &&
-      (cand_stale || ((cand_q.desc.pay_len != '0) && done_error));
+  assign cand_drop = cand_ready && !offer_q && row_job_push_ready && (cand_stale || cand_failed);
   assign cand_send    = cand_ready && (offer_q ||
       (!cand_drop && sent_push_ready && row_job_push_ready && beat_job_push_ready));
   assign cand_leaving = cand_drop || (cand_send && tx_desc_ready);
@@ -237,7 +243,11 @@ module nr_req_txbuf
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
       offer_q      <= 1'b0;
+      fail_open_q  <= 1'b0;
     end else begin
+      if (cand_leaving) begin
+        fail_open_q <= cand_drop && cand_failed && !cand_q.msg_last;
+      end
       if (head_pop) begin
         cand_valid_q <= 1'b1;
       end else if (cand_leaving) begin
@@ -404,8 +414,15 @@ module nr_req_txbuf
   assign done_valid  = cand_leaving && cand_q.msg_last;
   assign done_slot   = cand_q.desc.slot;
   assign error_valid = cand_drop && !cand_stale && cand_q.msg_last;
-  assign error_slot  = cand_q.desc.slot;
-  assign error_psn   = cand_q.desc.psn;
+
+  always_comb begin
+    error.slot      = cand_q.desc.slot;
+    error.epoch     = ReqEpochW'(cand_q.epoch);
+    error.psn       = cand_q.desc.psn;
+    error.wr_id     = cand_q.wr_id;
+    error.wqe_index = cand_q.wqe_index;
+    error.opcode    = cand_q.op;
+  end
 
 `ifndef SYNTHESIS
   // A frame is in progress from its first payload beat to its last
