@@ -702,7 +702,8 @@ Receive buffer too small                     Invalid-request NAK, QP to Error, r
                                              with ``LOC_LEN_ERR``
 No receive WQE for a Send                    RNR NAK, the expected PSN does not advance
 Read/Atomic beyond max_dest_rd_atomic        Invalid-request NAK, QP to Error
-lkey check failure on a send WR              WR completes with ``LOC_PROT_ERR``, QP to Error
+lkey check failure on a send WR              WR completes with ``LOC_PROT_ERR`` and its own
+                                             wr_id, QP to Error, later WRs flushed
 Remote-access, invalid-request or            WR completes with ``REM_ACCESS_ERR``,
 remote-operational NAK received              ``REM_INV_REQ_ERR`` or ``REM_OP_ERR``, QP to Error
 Retry count exhausted                        Migration if Armed, else ``RETRY_EXC_ERR``, QP to Error
@@ -710,8 +711,8 @@ RNR retry count exhausted                    Migration if Armed, else ``RNR_RETR
                                              Error
 Host memory error response on a WQE read     That WR completes with ``LOC_QP_OP_ERR``, QP to
                                              Error, later WRs flushed
-Host memory error response on a gather or    The WR completes with ``LOC_PROT_ERR``, QP to Error,
-page-table read of a send WR                 later WRs flushed
+Host memory error response on a gather or    The WR completes with ``LOC_PROT_ERR`` and its own
+page-table read of a send WR                 wr_id, QP to Error, later WRs flushed
 Host memory error response elsewhere         The QP moves to Error (responder)
 Error response (SLVERR or DECERR) on a       NAK remote operational error at the packet's PSN,
 responder payload write of a Send or Write   with the MSN of the last message completed before
@@ -747,6 +748,14 @@ Command queue full                           Submit ignored, ``STATUS[0]`` set
 
 Every move of a QP to Error raises a ``QP_ERROR`` event and flushes the QP as
 section 4.3 describes.
+
+A send WR that fails in the requester (lkey check, gather read or page-table
+read) sends no packet from the one whose payload failed to the end of its
+message. Packets of that WR before the failed one, and packets of later WRs,
+may already have left when the failure is seen. The later WRs still complete
+with ``WR_FLUSH_ERR``, in posting order after the failed WR. A WR whose WQE
+cannot be read completes with ``LOC_QP_OP_ERR``, and the wr_id of that CQE
+has no meaning, because the WQE was never read.
 
 11. Collisions
 ==============

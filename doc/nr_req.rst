@@ -18,8 +18,10 @@ The unit is built from the modules below.
 Module                Role
 ===================== ===========================================================
 ``nr_req``            Input queues, WQE batch queues, sub-block wiring
-``nr_req_pipe``       Slice pipeline (event select, slice read, decision,
-                      write back), record request count
+``nr_req_pipe``       Slice pipeline first stage (event select, slice
+                      read), record request count
+``nr_req_decide``     Slice pipeline second stage (decision, write back,
+                      pushes)
 ``nr_req_flags``      Per-slot grant, record request, restart, RNR-wait and
                       message flags, holds
 ``nr_req_rec``        Record headers and SGEs to ``nr_rtx``, record responses,
@@ -35,7 +37,8 @@ Module                Role
                       transmit lane
 ``nr_req_seg``        Message to packet segmentation (opcodes, PSNs, AckReq)
 ``nr_req_ram_fifo``   Deep FIFO on a RAM with a prefetch buffer
-``nr_req_pkg``        Record request kinds and WQE batch sizing
+``nr_req_pkg``        Record request kinds, pipeline events, failure
+                      reports and WQE batch sizing
 ``nr_sq_slice``       Slice RAM with write forwarding, shared with ``nr_sched``
 ===================== ===========================================================
 
@@ -43,8 +46,9 @@ Module                Role
 ------------------
 
 Every change to a slot's requester slice passes through one two-stage
-pipeline. Stage 0 picks one event and reads the slice RAM, stage 1 decides,
-writes the slice back and pushes the results. A write is forwarded to the next
+pipeline. Stage 0 (``nr_req_pipe``) picks one event and reads the slice RAM,
+and stage 1 (``nr_req_decide``) decides, writes the slice back and pushes the
+results. A write is forwarded to the next
 event when it names the same slot. The events, in priority order, are the
 following.
 
@@ -56,8 +60,8 @@ Refusal      Roll the fetch index and next PSN back to a refused WQE, return the
              grant with the matching reason
 Restart      Go-back-N: bump the epoch, park a live grant, start the restart
              engine. RNR rewind: see 1.7
-Error        Translation error: bump the epoch, move the slice to Error, write
-             the error record, return the grant
+Error        Failed gather (see 1.8): bump the epoch, move the slice to Error,
+             write the error record, return the grant
 Resume       Restart finished: clear restarting, start a parked grant
 WQE          Allocate one parsed WQE: record header, SGEs, PSNs, fetch index
 Grant        New grant: first WQE read batch, or an immediate return (empty
@@ -155,9 +159,11 @@ whose data holds until the next read. The read of the next row is issued in
 the cycle the last beat of the current row leaves and takes the RAM port
 ahead of a waiting row write, so once a frame has started every remaining
 beat is offered in consecutive cycles. The assertion ``frame_without_gap``
-checks this rule. A ``sent`` report (slot, PSN, AckReq)
-goes to ``nr_rtx`` for every descriptor handed over, the retransmission lane
-first when both have one.
+checks this rule. A ``sent`` report (slot, PSN, AckReq) goes to ``nr_rtx``
+for every descriptor handed over. The retransmission lane wins the port when
+both lanes have a report, except that a request-lane report already offered
+and stalled keeps the port until ``nr_rtx`` takes it, so an offered report
+never changes under a stall.
 
 1.6 Restart
 -----------
@@ -209,24 +215,49 @@ A MODIFY to SQ Error or Error bumps the epoch and returns a live grant with
 ``GRANT_STOPPED``. ``nr_sched`` then grants the QP while WQEs remain, and a
 grant on a stopped slice reads WQEs from the fetch index to the granted
 producer index in flush mode. Each becomes a record with ``flush`` set, no
-SGEs, no PSNs and ``imm`` holding ``WC_WR_FLUSH_ERR``, so every posted WQE
+SGEs, no PSNs and ``status`` set to ``WC_WR_FLUSH_ERR``, so every posted WQE
 completes in order through ``nr_rtx``.
 
-A translation error on either lane drops the rest of its message, bumps the
-epoch, moves the slice to Error and writes an error record: ``flush`` set,
-``imm`` holding ``WC_LOC_PROT_ERR`` and ``first_psn`` holding a PSN of the
-failed message. The record asks ``nr_rtx`` to complete the record that holds
-that PSN with the status in ``imm``. A slice already stopped writes no error
-record. WQEs after the failed one are flushed as above once ``nr_cmd`` moves
-the QP to Error. A host error response on a gather read marks the packet
-like a translation error, so it ends the same way with ``WC_LOC_PROT_ERR``.
+A gather can fail in three ways: the lkey check or the translation fails
+(``nr_mpt`` answers with an error, which covers a failed page-table read),
+or a payload read returns ``SLVERR`` or ``DECERR``. A translation error turns
+the rest of the message into skipped bytes. A read error marks only the
+packet it hit, so the transmit lane drops that packet and every later packet
+of the same message. The last packet of the message then raises a failure
+report (slot, epoch, PSN, wr_id, WQE index and opcode) into an eight-entry
+queue per lane. In the slice pipeline the report bumps the epoch, moves the
+slice to Error, returns a live grant with ``GRANT_STOPPED`` and writes an
+error record. The table below gives the fields of the error records.
+
+============== ============================== ==============================
+Field          Failed gather                  Unreadable WQE
+============== ============================== ==============================
+``flush``      1                              1
+``status``     ``WC_LOC_PROT_ERR``            ``WC_LOC_QP_OP_ERR``
+``wr_id``      wr_id of the failed WR         0 (never read)
+``wqe_index``  SQ index of the failed WR      SQ index of the WQE
+``opcode``     WQE opcode of the failed WR    0
+``signaled``   1                              1
+``first_psn``  PSN of the message's last      next PSN of the slice
+               packet
+``num_psn``,   0                              0
+``num_sge``
+============== ============================== ==============================
+
+The failed WR already holds a tracker record, because its record was
+written before its gather started. ``nr_rtx`` must retire that record
+without a completion of its own and complete the WR once, from the error
+record, which names it by ``wqe_index`` and by a PSN inside its range. A
+report from an older epoch is dropped, because a restart or rewind since
+then resends the message and a new failure reports again. A slice already
+in SQ Error or Error writes no error record. WQEs after the failed one are
+flushed as above once ``nr_cmd`` moves the QP to Error.
 
 A host error response on a WQE read (``SLVERR`` or ``DECERR`` on any of its
 beats) ends the grant with ``GRANT_STOPPED``, bumps the epoch, moves the
-slice to Error and writes an error record for that WQE: ``flush`` set,
-``wqe_index`` of the WQE, ``imm`` holding ``WC_LOC_QP_OP_ERR``, no SGEs and no
-PSNs. The fetch index moves past the WQE, so the flush that follows starts
-with the next one. The rest of the read batch is dropped.
+slice to Error and writes the error record of the table above. The fetch
+index moves past the WQE, so the flush that follows starts with the next
+one. The rest of the read batch is dropped.
 
 1.9 Holds
 ---------
@@ -251,7 +282,7 @@ Epoch (two copies)     2,048 x 4        1r1w    1 write per epoch change, 1 read
 WQE batches in flight  176 x 169        1r1w    1 write per read, 1 read per batch
 Record requests        16 x 582         1r1w    1 write per WQE, 1 read per response
 Staged SGEs            128 x 128        1r1w    1 write, 1 read per SGE
-Packets                256 x 390        1r1w    1 write, 1 read per packet
+Packets                256 x 478        1r1w    1 write, 1 read per packet
 Read cuts              192 x 15         1r1w    1 write, 1 read per payload read
 TX payload buffer      384 x 1,024      sp      1 row write per 2 beats packed,
                                                 1 row read per 2 beats sent
@@ -264,7 +295,8 @@ WQE otherwise, so the pipeline sustains one 64-byte Write every two cycles
 across many QPs. One QP has at most one record request in flight, so the
 WQEs of one QP are accepted no faster than one per record round trip (grant
 or WQE event, the record request to ``nr_rtx`` and its response, then the
-refusal or continuation event). Section 3 gives the measured rates. The TX payload buffer has one port. A row read is needed at
+refusal or continuation event). Section 3 gives the rates. The TX payload
+buffer has one port. A row read is needed at
 most every other cycle and takes priority, and row writes use the cycles
 between, so both streams run at one beat per cycle.
 
@@ -278,46 +310,37 @@ The conflict stalls are the following.
   and for the resume of the walk that has just finished.
 * A row write waits one cycle when a row read takes the port.
 
-3 Measured
-==========
+3 Rates
+=======
 
-The unit was run in a throwaway testbench with models of ``nr_sched``,
-``nr_rtx``, ``nr_mpt`` (identity translation cut at 4 KB) and ``nr_dma``
-(in-order reads, 1 beat per cycle). Host reads returned after 480 to 488
-cycles, translation after 6 cycles, record responses at once. These
-results were obtained with the shipped configuration.
+The rates below follow from the pipeline and are not measured. Host reads
+are taken to return after 480 cycles and record responses after six cycles.
 
-===================================================== ==================== =============
-Case                                                  Target               Result
-===================================================== ==================== =============
-64-byte Writes, 1,000 QPs, one WQE each               1 packet / 3 cycles  2.67 cycles
-64-byte Writes, 1,000 QPs, three WQEs each            1 packet / 3 cycles  3.67 cycles
-4 KB packets (64 KB Writes, PMTU 4096), 64 QPs        92% of bus           100%
-===================================================== ==================== =============
+======================================================= ==================== ======================
+Case                                                    Target               Rate by design
+======================================================= ==================== ======================
+64-byte Writes over many QPs, one WQE per grant         1 packet / 3 cycles  1 packet / 2 cycles
+                                                                             (slice pipeline)
+One QP with many queued 64-byte Writes (64-byte stride) 1 packet / 3 cycles  about 1 packet / 67
+                                                                             cycles
+======================================================= ==================== ======================
 
-With a 32 KB TX payload buffer the PMTU 4096 case measured 83.2%, because a
-packet keeps its rows from its first read (480 cycles) until it has been
-sent. The shipped size is 48 KB.
-
-The functional runs checked every packet's opcode, PSN, AckReq, SE, RETH,
-ImmDt and payload bytes against a model written from the rules above, with
-random backpressure, PSN wrap, PMTU 256 and 1024, 0 to 4 SGEs, refusals,
-small quanta, restarts inside messages and Reads, MODIFY to Error and a bad
-lkey. A stopped QP was checked to have exactly one record per posted WQE, in
-order.
+One QP reads its WQEs in batches of eight. The next batch is read only when
+the record response of the last WQE of the batch returns, so each batch
+costs one host read (480 cycles) and eight record round trips (about 48
+cycles), and about 67 cycles per Write follow. The top-level tests that
+measure the small-Write rate (``make test TEST=perf_small_writes``) and the
+PMTU 4096 rate (``make test TEST=perf_write_4k``) do not finish today, so
+neither target has a measured figure.
 
 4 Not built and open points
 ===========================
 
-* Error records (translation, gather read and WQE read errors) complete in
-  ``nr_rtx`` as flush records with ``WC_WR_FLUSH_ERR``. Completing the
-  record that holds ``first_psn``, or the error record itself for a WQE read
-  error, with the status in ``imm`` and raising the QP error are not built in
-  ``nr_rtx``, so an lkey failure still completes with ``WR_FLUSH_ERR`` and
-  wr_id 0, and nothing moves the QP to Error outside ``nr_req``.
 * One record request per QP is in flight (below), which keeps one QP with
   many queued 64-byte Writes under the target of one packet every three
-  cycles. Several requests and WQE reads in flight per QP are not built.
+  cycles. Several requests in flight per QP need ``nr_rtx`` to refuse every
+  later request of a slot after it refuses one, until the slot's requests
+  start again from the refused WQE. That rule is not built on either side.
 * A ``num_sge`` above 16 is not rejected.
 * Back-to-back WQEs of one QP are limited by the record request round trip
   (about six cycles with an immediate response).
