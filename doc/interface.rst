@@ -652,10 +652,12 @@ the QP from the oldest unacknowledged PSN, resending every later packet
 (go-back-N). A restart from a PSN inside a message resumes at the matching
 byte offset. While a restart is pending, repeated sequence-error NAKs for its
 PSN are ignored, and RNR and fatal NAKs are processed. The retry count
-limits timeouts and sequence-error NAKs in a row without progress, the RNR
-retry count limits RNR NAKs (7 means no limit). When a limit is reached the
-QP migrates to its alternate path if its migration state is Armed, and enters
-Error otherwise.
+limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
+a row without progress, the RNR retry count limits RNR NAKs (7 means no
+limit). Progress is an ACK, NAK or response that acknowledges a PSN not
+acknowledged before, including a read response at the next expected PSN of
+a Read in progress. When a limit is reached the QP migrates to its alternate
+path if its migration state is Armed, and enters Error otherwise.
 
 An RNR NAK is not a go-back-N restart. The requester drops every packet of
 the NAKed message and of later messages that it has not yet sent, waits for

@@ -21,7 +21,7 @@ The unit is built from the modules in the following table.
 ==================== ==========================================================
 Module               Contents
 ==================== ==========================================================
-``nr_rtx``           Ports, waiter queue, holds, slice READ, counters, wiring
+``nr_rtx``           Ports, slice READ, counters, wiring
 ``nr_rtx_queues``    Input queues and output queues with their room check
 ``nr_rtx_pipe``      Issue, loop forwarding, slice and record RAMs, stages 0
                      and 1
@@ -29,6 +29,8 @@ Module               Contents
                      placement operations
 ``nr_rtx_loop``      Stage 2 for loop passes: pops, flush and end actions
 ``nr_rtx_timer``     Timer request queue and stale expiry filter
+``nr_rtx_slots``     Record flags, slot holds and the record waiter queue
+``nr_rtx_records``   Record pool, store, deferred release and placement
 ``nr_rtx_defer``     Record release held back behind retransmission reads
 ``nr_rtx_store``     Record headers, SGE chains, record reads, release walk
 ``nr_rtx_freelist``  Free index lists of the record and SGE pools
@@ -94,8 +96,16 @@ Status             Condition
 
 SGEs of a refused record are consumed and dropped. A record of a flushing QP,
 or one marked as a flush record, is not stored. It is answered ``REC_OK`` with
-record 0 and completes at once with ``WC_WR_FLUSH_ERR``, after every record
-still in the list.
+record 0 and completes at once, after every record still in the list. A flush
+record completes with its own ``status`` and ``wr_id``. A record of a
+flushing QP that is not a flush record completes with ``WC_WR_FLUSH_ERR``.
+
+A flush record whose status is neither ``WC_SUCCESS`` nor ``WC_WR_FLUSH_ERR``
+is a WR that failed in ``nr_req`` (``WC_LOC_QP_OP_ERR`` for an unreadable WQE,
+``WC_LOC_PROT_ERR`` for a gather, page-table or lkey failure). When the QP is
+neither flushing nor halted, it also raises ``UEV_QP_ERROR`` and halts the QP,
+so later records are refused with ``REC_STOPPED`` until the move to Error
+flushes them.
 
 2.2 Acknowledges and completions
 --------------------------------
@@ -107,10 +117,11 @@ and unexpected otherwise. Stale responses are dropped with no effect.
 Unexpected responses are dropped and counted. Only current responses are acted
 on.
 
-For an ACK, NAK or atomic acknowledge, *N* is the PSN after the newest packet
-sent. A Read request is one packet whose responses take all the Read's PSNs,
-so for a read response *N* is the next new PSN (the last PSN of the newest
-record plus one).
+For an ACK, RNR NAK or atomic acknowledge, *N* is the PSN after the newest
+packet sent. A Read request is one packet whose responses take all the Read's
+PSNs, so for a read response *N* is the next new PSN (the last PSN of the
+newest record plus one). A NAK also uses the next new PSN, because a
+responder that fails packet *k* of a Read NAKs at the Read's PSN plus *k*.
 
 A current ACK with PSN *p* pops every Send or Write record whose last PSN is
 at or before *p* and advances the oldest unacknowledged PSN inside a partly
@@ -166,7 +177,9 @@ The rules of *Protocol Models*, section 5.1, apply as follows.
 * The retry counter counts every ACK timeout, sequence-error NAK and
   implicit NAK that restarts the QP. The RNR counter counts every RNR NAK
   acted on, except with ``rnr_retry`` 7. Both reload whenever the oldest
-  unacknowledged PSN advances, before the event's own count is taken.
+  unacknowledged PSN advances or a response of the oldest Read is taken at
+  its expected PSN, before the event's own count is taken. A taken read
+  response does not move the ACK timer.
 
 When a counter is already zero, the event raises ``UEV_RETRY_EXC`` instead,
 and the QP waits without retransmitting. A MODIFY that sets the migration
@@ -178,7 +191,9 @@ count is handled as section 2.5 describes.
 A NAK for an invalid request, remote access or remote operational error
 completes the WR at its PSN with ``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR``
 or ``WC_REM_OP_ERR``, raises ``UEV_QP_ERROR`` and halts the QP until the move
-to Error.
+to Error. When placements of the slot are still in flight (a NAK after some
+responses of a Read), the head record is kept with its SGEs, and the flush
+completes it with the NAK's status after the last placement.
 
 2.5 RNR wait
 ------------
@@ -243,7 +258,9 @@ queue. A stale expiry is dropped without any other effect.
 
 A MODIFY to SQE or Error cancels both timers, drops later expiries, restarts
 and responses, and completes every record with ``WC_WR_FLUSH_ERR`` in order,
-after any placement still in flight for the slot. A FILL loads the slice from
+after any placement still in flight for the slot. The flush pass that leaves
+the list empty with no placement in flight raises ``UEV_FLUSH_DONE``, which
+``nr_cmd`` delivers as the flush done event. A FILL loads the slice from
 the image, and a READ returns ``retry_cnt``, ``rnr_retry``, ``max_rd_atomic``,
 ``path_mig_state`` and ``una_psn``.
 
@@ -336,6 +353,9 @@ The pipeline issues one operation per cycle. The following limits apply.
   and one record per *n* cycles for records of *n* SGEs, while ``nr_cq``
   takes a CQE every cycle and no record read uses the chain RAM.
 * Operations wait while any output queue has fewer than three free entries.
+* Responses also wait while the placement job queue has fewer than three free
+  entries. Other sources do not, because the job queue drains only behind
+  the placed responses, which must keep issuing.
 * A record read for retransmission returns the header after three cycles and
   one SGE every two cycles. Placement uses the same engine behind it and
   re-reads the whole SGE list for every response.
@@ -435,17 +455,28 @@ Record reuse        Records popped before the restart walk reads them are
                     not given to another QP (``REC_NO_RECORD`` with 61 of
                     64 records taken), the walk reads them unchanged, and
                     ``WAKE_RECORD`` follows the walk.
+Long read           A 40-packet Read across the PSN wrap answered back to
+                    back completes with every placement, so the placed
+                    responses retire while the job queue is full.
 Two Reads           A lost middle response of the first of two Reads
                     restarts it. Responses of the second that overtake the
                     resend are dropped, and the resent responses of both
                     complete them with no unexpected count.
+Error record        An error record with ``WC_LOC_PROT_ERR`` waits behind
+                    two outstanding records, then completes with its own
+                    status and ``wr_id`` and raises ``UEV_QP_ERROR``. A later
+                    record is refused with ``REC_STOPPED`` until the move
+                    to Error.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
                     counters cleared, then a record completes normally.
 =================== ======================================================
 
-The counters are compared with the counts the cases produce. The seven cases
+The counters are compared with the counts the cases produce, and every
+case that moves the QP to Error expects one ``UEV_FLUSH_DONE``. Long read
+times out on the tracker whose every source waited for room in the job
+queue (seed 1, run on a copy). The seven cases
 from Recovery PSN to Record reuse fail on the tracker as it was before the
 rules of section 2.4 and the deferred release of section 2.7 were built. Two
 Reads and Read gap fail on the tracker as it was when read responses were
@@ -464,6 +495,15 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
   event.
 * The record waiter queue holds 64 slots. More slots refused at once overflow
   it, which an assertion reports.
+* ``UEV_FLUSH_DONE`` covers the records the tracker held at the move to
+  Error. WRs that ``nr_req`` fetches afterwards in flush mode complete after
+  the event, because the tracker cannot tell which flush record is the last.
+* A fatal NAK that arrives while an earlier Read still writes its responses
+  gives its status to that Read, which is then the head record.
+* Responses of a Read do not move the ACK timer, and an ACK timeout restarts
+  from the oldest unacknowledged PSN, which is the first PSN of a Read at
+  the head. A Read whose responses take longer than the ACK timeout is
+  therefore restarted from its beginning at every timeout.
 * The walk table assumes that ``nr_req`` walks every go-back restart exactly
   once, in order, including one that an RNR rewind overtakes. The testbench
   models this, but the pair has not run together in the top-level test.

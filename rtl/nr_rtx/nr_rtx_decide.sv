@@ -127,6 +127,7 @@ module nr_rtx_decide
   logic fatal_nak;
   logic [7:0] fatal_status;
   logic resend_start;
+  logic own_error;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -214,6 +215,8 @@ module nr_rtx_decide
   assign quiet = s.restart_pending || s.rnr_wait;
   assign resend_start = s.rnr_wait && alloc_head.first_psn == s.restart_psn &&
       alloc_head.wqe_index == s.rnr_index;
+  assign own_error = alloc_head.flush && alloc_head.status != WC_SUCCESS &&
+      alloc_head.status != WC_WR_FLUSH_ERR;
 
   // Fatal NAK codes and the completion status they give
   always_comb begin
@@ -241,6 +244,7 @@ module nr_rtx_decide
     loop_data.status     = status;
     loop_data.counted    = counted;
     loop_data.progress   = 1'b0;
+    loop_data.refill     = 1'b0;
   endtask
 
   task automatic arm_ack();
@@ -510,6 +514,7 @@ module nr_rtx_decide
                 ns.rd_fresh   = 1'b1;
               end
               start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
+              loop_data.refill = 1'b1;
             end
           end else begin
             count_up[CntIgnored] = 1'b1;
@@ -562,8 +567,23 @@ module nr_rtx_decide
             cq_push = 1'b1;
             cq_data.cqn = s.scq;
             cq_data.cqe.wr_id = alloc_head.wr_id;
-            cq_data.cqe.status = (s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR;
-            ns.flush_status = WC_SUCCESS;
+            if (own_error) begin
+              cq_data.cqe.status = alloc_head.status;
+            end else begin
+              cq_data.cqe.status = (s.flush_status != WC_SUCCESS) ? s.flush_status :
+                  WC_WR_FLUSH_ERR;
+              ns.flush_status = WC_SUCCESS;
+            end
+
+            // A WR that failed in nr_req moves the QP to Error
+            if (own_error && !s.flushing && !s.halted) begin
+              uevent_push      = 1'b1;
+              uevent_data.kind = UEV_QP_ERROR;
+              uevent_data.slot = op.slot;
+              uevent_data.qpn  = s.qpn;
+              uevent_data.cqn  = s.scq;
+              ns.halted        = 1'b1;
+            end
             cq_data.cqe.opcode = wc_opcode_of(alloc_head.opcode);
             cq_data.cqe.qpn = 32'(s.qpn);
             cq_data.cqe.wqe_index = alloc_head.wqe_index;

@@ -208,8 +208,8 @@ module nr_rtx_loop
     end
 
     // Progress refills the counters before this event's own retry is taken
-    retry_left    = progress ? s.retry_limit : s.retry_left;
-    rnr_left      = progress ? s.rnr_limit : s.rnr_left;
+    retry_left    = (progress || lp.refill) ? s.retry_limit : s.retry_left;
+    rnr_left      = (progress || lp.refill) ? s.rnr_limit : s.rnr_left;
     ns.retry_left = retry_left;
     ns.rnr_left   = rnr_left;
     exc           = EXC_NONE;
@@ -270,8 +270,12 @@ module nr_rtx_loop
         end
       end
       END_FATAL: begin
-        if (s.list_valid) begin
+        // A Read still writing earlier responses keeps its record and SGEs
+        // until the flush, which completes it with the kept status.
+        if (s.list_valid && s.place_pending == '0) begin
           pop_head(lp.status);
+        end else if (s.list_valid) begin
+          ns.flush_status = lp.status;
         end
         uevent_push        = 1'b1;
         uevent_data.kind   = UEV_QP_ERROR;
@@ -392,6 +396,15 @@ module nr_rtx_loop
             ns.rd_out      = '0;
             ns.credit_wait = 1'b0;
             ns.dropping    = 1'b0;
+          end
+
+          // Flush of the held records done
+          if (lp.mode == LOOP_FLUSH && !ns.list_valid && s.place_pending == '0) begin
+            uevent_push      = 1'b1;
+            uevent_data.kind = UEV_FLUSH_DONE;
+            uevent_data.slot = lp.slot;
+            uevent_data.qpn  = s.qpn;
+            uevent_data.cqn  = s.scq;
           end
         end
         default: begin

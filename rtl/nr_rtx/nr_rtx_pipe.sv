@@ -23,7 +23,7 @@ module nr_rtx_pipe
     input  nr_rtx_loop_t                  loop_head,
     output logic                          loop_pop,
     input  nr_psn_t                       rx_psn,
-    input  logic                          rx_read_data,
+    input  logic                          rx_next_bound,
 
     // Whether the loop pass in stage 2 goes on, its next pass and its slice
     input logic         loop_continue,
@@ -299,8 +299,9 @@ module nr_rtx_pipe
         s2_op_q      <= s1_q;
         s2_ram_q     <= slice_rdata;
         // A Read request is one packet, so the newest sent PSN falls short of
-        // its later responses. Read responses are bounded by the next new PSN.
-        rx_current_q <= rx_past_una && (rx_read_data ? rx_before_next : rx_within_sent);
+        // its later responses. Read responses and NAKs are bounded by the
+        // next new PSN.
+        rx_current_q <= rx_past_una && (rx_next_bound ? rx_before_next : rx_within_sent);
         rx_stale_q   <= !rx_past_una;
       end
       for (int source = 0; source < NumSources; source++) begin

@@ -86,7 +86,8 @@ package nr_rtx_pkg;
   } nr_rtx_mode_e;
 
   // A loop pops one record per pass and runs its end action once no more
-  // records are covered.
+  // records are covered. A response of the oldest Read refills the retry
+  // counters without moving the ACK timer.
   typedef struct packed {
     nr_slot_t     slot;
     nr_rtx_mode_e mode;
@@ -96,6 +97,7 @@ package nr_rtx_pkg;
     logic [7:0]   status;
     nr_rtx_exc_e  counted;
     logic         progress;
+    logic         refill;
   } nr_rtx_loop_t;
 
   typedef struct packed {

@@ -171,19 +171,21 @@ module nr_rtx_tb;
   // Output monitors
   // ---------------------------------------------------------------------------
 
-  nr_cq_req_t        seen_cq       [$];
-  nr_wake_t          seen_wake     [$];
-  nr_restart_t       seen_restart  [$];
-  nr_tmr_req_t       seen_tmr      [$];
-  nr_uevent_t        seen_uevent   [$];
-  nr_rec_alloc_rsp_t seen_rsp      [$];
-  nr_rxb_span_t      seen_rxb      [$];
-  nr_slice_rsp_t     seen_slice    [$];
+  nr_cq_req_t        seen_cq         [$];
+  nr_wake_t          seen_wake       [$];
+  nr_restart_t       seen_restart    [$];
+  nr_tmr_req_t       seen_tmr        [$];
+  nr_uevent_t        seen_uevent     [$];
+  int unsigned       flush_done_seen;
+  int unsigned       flush_done_owed;
+  nr_rec_alloc_rsp_t seen_rsp        [$];
+  nr_rxb_span_t      seen_rxb        [$];
+  nr_slice_rsp_t     seen_slice      [$];
   int unsigned       stall_percent;
   int unsigned       rng;
   bit                verbose;
   bit                tmr_block;
-  nr_restart_t       walk_queue    [$];
+  nr_restart_t       walk_queue      [$];
 
   function automatic int unsigned next_random();
     rng = rng * 1103515245 + 12345;
@@ -214,7 +216,11 @@ module nr_rtx_tb;
         if (restart.kind == RESTART_GO_BACK) walk_queue.push_back(restart);
       end
       if (tmr_req_valid && tmr_req_ready) seen_tmr.push_back(tmr_req);
-      if (uevent_valid && uevent_ready) seen_uevent.push_back(uevent);
+      // Flush done events are counted against the moves to Error
+      if (uevent_valid && uevent_ready) begin
+        if (uevent.kind == UEV_FLUSH_DONE) flush_done_seen++;
+        else seen_uevent.push_back(uevent);
+      end
       if (rec_alloc_rsp_valid && rec_alloc_rsp_ready) seen_rsp.push_back(rec_alloc_rsp);
       if (rxb_free_valid && rxb_free_ready) seen_rxb.push_back(rxb_free);
       if (slice_rsp_valid) seen_slice.push_back(slice_rsp);
@@ -506,6 +512,7 @@ module nr_rtx_tb;
     request.slot             = slot;
     request.mask[ATTR_STATE] = 1'b1;
     request.qpc.attr.state   = 8'(state);
+    if (state == QPS_ERR || state == QPS_SQE) flush_done_owed++;
     drive_slice(request);
   endtask
 
@@ -830,8 +837,9 @@ module nr_rtx_tb;
 
   // Every record is back in the pool
   task automatic expect_pool_full(string name);
-    check(32'(u_dut.rec_available) == Cfg.num_records, $sformatf(
-          "%s: %0d records free, expected %0d", name, u_dut.rec_available, Cfg.num_records));
+    check(32'(u_dut.u_records.rec_available) == Cfg.num_records, $sformatf(
+          "%s: %0d records free, expected %0d", name, u_dut.u_records.rec_available, Cfg.num_records
+          ));
   endtask
 
   task automatic expect_wake(nr_slot_t slot, nr_wake_reason_e reason);
@@ -877,6 +885,11 @@ module nr_rtx_tb;
     check(seen_wake.size() == 0, $sformatf("%s: %0d extra wakes", name, seen_wake.size()));
     check(seen_restart.size() == 0, $sformatf("%s: %0d extra restarts", name, seen_restart.size()));
     check(seen_uevent.size() == 0, $sformatf("%s: extra unit events", name));
+    check(flush_done_seen == flush_done_owed, $sformatf(
+          "%s: %0d flush done events for %0d moves to Error", name, flush_done_seen, flush_done_owed
+          ));
+    flush_done_seen = 0;
+    flush_done_owed = 0;
     check(seen_rsp.size() == 0, $sformatf("%s: extra allocation responses", name));
     check(seen_rxb.size() == expected_rxb.size(), $sformatf(
           "%s: %0d RX spans freed, expected %0d", name, seen_rxb.size(), expected_rxb.size()));
@@ -1170,6 +1183,78 @@ module nr_rtx_tb;
     expect_quiet("fatal");
   endtask
 
+  // A WR that failed in nr_req: its error record completes with its own
+  // status and wr_id behind the records ahead of it, and moves the QP to Error
+  task automatic case_error_record(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    nr_sge_t     none   [$];
+    wr_t         failed;
+    fill(slot, 24'h000e00, 3, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    failed.wr_id     = 64'h0e11_0000_0000_0077;
+    failed.wqe_index = 16'd9;
+    failed.opcode    = WQE_WRITE;
+    header           = '0;
+    header.slot      = slot;
+    header.wr_id     = failed.wr_id;
+    header.wqe_index = failed.wqe_index;
+    header.opcode    = failed.opcode;
+    header.signaled  = 1'b0;
+    header.flush     = 1'b1;
+    header.status    = WC_LOC_PROT_ERR;
+    header.first_psn = next_psn;
+    drive_alloc(header, none);
+    settle();
+    check(seen_rsp.size() == 0 && seen_cq.size() == 0 && seen_uevent.size() == 0,
+          "error record completed ahead of the records before it");
+
+    ack(slot, posted[1].first);
+    settle();
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    wait_for_rsp(slot, REC_OK, rec);
+    expect_cqe(failed, WC_LOC_PROT_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+
+    // Later WRs wait for the move to Error
+    post(slot, WQE_WRITE, 1, 1'b1, REC_STOPPED, rec);
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("error record");
+  endtask
+
+  // A long Read answered back to back: placements retire while the job
+  // queue is full, so the responses behind them are never stuck
+  task automatic case_long_read(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'hffffea, 3, 3, 4);
+    post(slot, WQE_READ, 40, 1'b1, REC_OK, rec, 1);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    for (int unsigned index = 0; index < 40; index++) begin
+      read_response(slot, first + nr_psn_t'(index),
+                    (index == 0) ? OP_READ_RSP_FIRST :
+                    (index == 39) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
+    end
+    settle(400);
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set after the long Read");
+    expect_quiet("long read");
+  endtask
+
   // Refusals: stopped QP, PSN window, empty pool
   task automatic case_refusals(nr_slot_t slot);
     nr_rec_t rec;
@@ -1238,7 +1323,7 @@ module nr_rtx_tb;
     for (int unsigned round = 0; round < 3; round++) begin
       ack(slot, posted[7].first + posted[7].count - 1);
       for (int unsigned index = 0; index < 8; index++) begin
-        while (u_dut.rec_available == '0) @(negedge clk);
+        while (u_dut.u_records.rec_available == '0) @(negedge clk);
         post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 1 + round);
       end
       settle();
@@ -1925,6 +2010,8 @@ module nr_rtx_tb;
     seen_restart.delete();
     seen_tmr.delete();
     seen_uevent.delete();
+    flush_done_seen = 0;
+    flush_done_owed = 0;
     seen_rsp.delete();
     seen_rxb.delete();
     seen_slice.delete();
@@ -1967,6 +2054,8 @@ module nr_rtx_tb;
     errors           = 0;
     checks           = 0;
     cycle            = 0;
+    flush_done_seen  = 0;
+    flush_done_owed  = 0;
     stall_percent    = 0;
     rst_n            = 1'b0;
     slice_req_valid  = 1'b0;
@@ -2032,6 +2121,8 @@ module nr_rtx_tb;
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
       case_two_reads(nr_slot_t'(36 + pass));
+      case_error_record(nr_slot_t'(48 + pass));
+      case_long_read(nr_slot_t'(52 + pass));
     end
 
     // Counters clear with the reset case below
