@@ -655,9 +655,10 @@ PSN are ignored, and RNR and fatal NAKs are processed. The retry count
 limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
-acknowledged before, including a read response at the next expected PSN of
-a Read in progress. When a limit is reached the QP migrates to its alternate
-path if its migration state is Armed, and enters Error otherwise.
+acknowledged before. A read response at the next expected PSN of a Read in
+progress acknowledges that PSN. When a limit is reached the QP migrates to
+its alternate path if its migration state is Armed, and enters Error
+otherwise.
 
 An RNR NAK is not a go-back-N restart. The requester drops every packet of
 the NAKed message and of later messages that it has not yet sent, waits for

@@ -160,8 +160,9 @@ per piece with ``keep`` set for the bytes of that piece.
 
 A restart resends from a PSN *P* inside the head record. A sequence-error NAK
 for PSN *q* acknowledges up to *q* - 1 and restarts from *q*. An ACK timeout
-restarts from the oldest unacknowledged PSN, and an implicit NAK from the
-first missing response PSN of the Read. A restart sends
+restarts from the oldest unacknowledged PSN, or from the first missing
+response of a Read at the head whose first responses were taken. An implicit
+NAK restarts from the first missing response PSN of the Read. A restart sends
 ``restart`` (slot, head record, *P*) to ``nr_req`` and ``WAKE_RESTART`` to
 ``nr_sched``, sets restart-pending and records the recovery PSN, which is the
 next new PSN at that moment (the last PSN of the newest record plus one).
@@ -458,6 +459,9 @@ Record reuse        Records popped before the restart walk reads them are
 Long read           A 40-packet Read across the PSN wrap answered back to
                     back completes with every placement, so the placed
                     responses retire while the job queue is full.
+Timeout mid Read    An ACK timeout after two of five responses restarts
+                    the Read at its third response, and the resent
+                    responses complete it.
 Two Reads           A lost middle response of the first of two Reads
                     restarts it. Responses of the second that overtake the
                     resend are dropped, and the resent responses of both
@@ -500,10 +504,9 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
   the event, because the tracker cannot tell which flush record is the last.
 * A fatal NAK that arrives while an earlier Read still writes its responses
   gives its status to that Read, which is then the head record.
-* Responses of a Read do not move the ACK timer, and an ACK timeout restarts
-  from the oldest unacknowledged PSN, which is the first PSN of a Read at
-  the head. A Read whose responses take longer than the ACK timeout is
-  therefore restarted from its beginning at every timeout.
+* Responses of a Read do not move the ACK timer. A Read whose responses take
+  longer than the ACK timeout is therefore restarted at its first missing
+  response at every timeout, and each such restart takes a retry.
 * The walk table assumes that ``nr_req`` walks every go-back restart exactly
   once, in order, including one that an RNR rewind overtakes. The testbench
   models this, but the pair has not run together in the top-level test.

@@ -128,6 +128,7 @@ module nr_rtx_decide
   logic [7:0] fatal_status;
   logic resend_start;
   logic own_error;
+  nr_psn_t timeout_psn;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -217,6 +218,10 @@ module nr_rtx_decide
       alloc_head.wqe_index == s.rnr_index;
   assign own_error = alloc_head.flush && alloc_head.status != WC_SUCCESS &&
       alloc_head.status != WC_WR_FLUSH_ERR;
+
+  // The responses of a Read at the head acknowledge its PSNs, so a timeout
+  // resumes it at its first missing response instead of its first PSN.
+  assign timeout_psn = (s.rd_valid && s.rd_rec == s.head && !s.rd_fresh) ? s.rd_epsn : s.una;
 
   // Fatal NAK codes and the completion status they give
   always_comb begin
@@ -418,7 +423,7 @@ module nr_rtx_decide
             if (s.ack_armed && s.list_valid && !s.rnr_wait && !s.exc_wait && !s.halted &&
                 !s.flushing) begin
               count_up[CntTimeouts] = 1'b1;
-              start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, s.una, '0, EXC_RETRY);
+              start_loop(LOOP_ACK, s.una - 1'b1, END_RESTART, timeout_psn, '0, EXC_RETRY);
             end
           end else if (!expiry_stale && expiry_head.kind == TMR_RNR && s.rnr_wait &&
                        !s.rnr_woken && !s.halted && !s.flushing && !s.exc_wait) begin

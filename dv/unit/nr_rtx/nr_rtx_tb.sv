@@ -1244,15 +1244,42 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     first = posted[0].first;
     for (int unsigned index = 0; index < 40; index++) begin
-      read_response(slot, first + nr_psn_t'(index),
-                    (index == 0) ? OP_READ_RSP_FIRST :
-                    (index == 39) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
+      read_response(
+          slot, first + nr_psn_t'(index),
+          (index == 0) ? OP_READ_RSP_FIRST : (index == 39) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
     end
     settle(400);
     expect_completions(1);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(!hold[slot[5:0]], "hold set after the long Read");
     expect_quiet("long read");
+  endtask
+
+  // An ACK timeout with part of a Read answered resumes the Read at its
+  // first missing response
+  task automatic case_timeout_mid_read(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h000f00, 3, 3, 4);
+    post(slot, WQE_READ, 5, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    settle();
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first + 2);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    read_response(slot, first + 2, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 3, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 4, OP_READ_RSP_LAST);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("timeout mid read");
   endtask
 
   // Refusals: stopped QP, PSN window, empty pool
@@ -2123,6 +2150,7 @@ module nr_rtx_tb;
       case_two_reads(nr_slot_t'(36 + pass));
       case_error_record(nr_slot_t'(48 + pass));
       case_long_read(nr_slot_t'(52 + pass));
+      case_timeout_mid_read(nr_slot_t'(54 + pass));
     end
 
     // Counters clear with the reset case below
