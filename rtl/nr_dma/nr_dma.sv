@@ -106,19 +106,18 @@ module nr_dma
   // Reads
   // ---------------------------------------------------------------------------
 
-  logic    [ CountWidth-1:0] main_free;
-  logic    [ CountWidth-1:0] restart_free;
-  logic    [ NUM_DMA_RD-1:0] desc_room;
-  logic    [    ReadIds-1:0] id_room;
-  logic                      alloc_valid;
-  logic    [ClientWidth-1:0] alloc_client;
-  logic    [   AXI_ID_W-1:0] alloc_id;
-  logic    [            6:0] alloc_host_beats;
-  logic                      alloc_split;
-  logic    [            5:0] alloc_offset;
-  logic    [            6:0] alloc_out_beats;
-  logic    [            5:0] alloc_last_bytes;
-  nr_tag_t                   alloc_tag;
+  logic    [ NUM_DMA_RD-1:0][CountWidth-1:0] room;
+  logic    [ NUM_DMA_RD-1:0]                 desc_room;
+  logic    [    ReadIds-1:0]                 id_room;
+  logic                                      alloc_valid;
+  logic    [ClientWidth-1:0]                 alloc_client;
+  logic    [   AXI_ID_W-1:0]                 alloc_id;
+  logic    [            6:0]                 alloc_host_beats;
+  logic                                      alloc_split;
+  logic    [            5:0]                 alloc_offset;
+  logic    [            6:0]                 alloc_out_beats;
+  logic    [            5:0]                 alloc_last_bytes;
+  nr_tag_t                                   alloc_tag;
 
   nr_dma_rd #(
       .Cfg        (Cfg),
@@ -132,8 +131,7 @@ module nr_dma
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (rd_req_ready),
       .rd_req          (rd_req),
-      .main_free       (main_free),
-      .restart_free    (restart_free),
+      .room            (room),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),
@@ -197,8 +195,7 @@ module nr_dma
   ) u_rob (
       .clk             (clk),
       .rst_n           (rst_n),
-      .main_free       (main_free),
-      .restart_free    (restart_free),
+      .room            (room),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),

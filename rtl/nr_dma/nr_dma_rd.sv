@@ -21,10 +21,9 @@ module nr_dma_rd
     input  rd_req_t [NUM_DMA_RD-1:0] rd_req,
 
     // Room in the reorder buffer and its queues
-    input logic [CountWidth-1:0] main_free,
-    input logic [CountWidth-1:0] restart_free,
-    input logic [NUM_DMA_RD-1:0] desc_room,
-    input logic [   ReadIds-1:0] id_room,
+    input logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
+    input logic [NUM_DMA_RD-1:0]                 desc_room,
+    input logic [   ReadIds-1:0]                 id_room,
 
     // Allocation of one read
     output logic                      alloc_valid,
@@ -179,11 +178,9 @@ module nr_dma_rd
 
   always_comb begin
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
-      logic [CountWidth-1:0] room;
       client_id[client] = AXI_ID_W'(id_base(client)) + AXI_ID_W'(id_pointer_q[client]);
-      room = (client == DMA_RD_RESTART) ? restart_free : main_free;
       eligible[client] = job_valid[client] && desc_room[client] && id_room[client_id[client]] &&
-          (CountWidth'(job[client].host_beats) <= room) && ar_push_ready;
+          (CountWidth'(job[client].host_beats) <= room[client]) && ar_push_ready;
     end
   end
 
@@ -191,7 +188,7 @@ module nr_dma_rd
   // Arbitration
   // ---------------------------------------------------------------------------
 
-  // Restart reads go first and have their own buffer region and IDs, so
+  // Restart reads go first and have their own IDs and buffer reserve, so
   // they never queue behind ordinary gathers.
   always_comb begin
     rr_request                 = eligible;

@@ -16,10 +16,9 @@ module nr_dma_rob
     input logic rst_n,
 
     // Room for new reads
-    output logic [CountWidth-1:0] main_free,
-    output logic [CountWidth-1:0] restart_free,
-    output logic [NUM_DMA_RD-1:0] desc_room,
-    output logic [   ReadIds-1:0] id_room,
+    output logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
+    output logic [NUM_DMA_RD-1:0]                 desc_room,
+    output logic [   ReadIds-1:0]                 id_room,
 
     // Allocation of one read
     input logic                      alloc_valid,
@@ -53,19 +52,15 @@ module nr_dma_rob
   // Sizes
   // ---------------------------------------------------------------------------
 
-  // The restart region holds two reads of the largest size, so a restart
-  // gather finds room without waiting for ordinary reads to drain.
-  localparam int unsigned MaxReadBeats = 65;
   localparam int unsigned RobBeats = Cfg.rob_bytes / (DATA_W / 8);
-  localparam int unsigned RestartBeats = 2 * MaxReadBeats;
-  localparam int unsigned MainBeats = RobBeats - RestartBeats;
   localparam int unsigned SlotWidth = $clog2(RobBeats);
+  localparam int unsigned VirtualWidth = SlotWidth + 1;
   localparam int unsigned RowWidth = $clog2(RobBeats / 2);
   localparam int unsigned IdDepth = 12;
   localparam int unsigned OpWidth = 7;
 
-  if (MainBeats < MaxReadBeats || RobBeats % 2 != 0) begin : g_bad_size
-    $error("nr_dma_rob needs room for a 4 KB read outside the restart region");
+  if (RobBeats % 2 != 0) begin : g_bad_size
+    $error("nr_dma_rob needs an even number of beats");
   end
 
   function automatic int unsigned desc_depth(int unsigned client);
@@ -92,9 +87,10 @@ module nr_dma_rob
   endfunction
 
   typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [VirtualWidth-1:0] virtual_t;
 
   typedef struct packed {
-    slot_t      start;
+    virtual_t   start;
     logic [6:0] host_beats;
     logic [5:0] offset;
     logic [6:0] out_beats;
@@ -103,65 +99,59 @@ module nr_dma_rob
   } desc_t;
 
   typedef struct packed {
-    slot_t start;
-    logic  split;
+    logic [ClientWidth-1:0] client;
+    virtual_t               start;
+    logic                   split;
   } id_entry_t;
 
-  function automatic slot_t next_slot(slot_t slot, logic [6:0] step);
-    logic [SlotWidth:0] sum;
-    sum = (SlotWidth + 1)'(slot) + (SlotWidth + 1)'(step);
-    if (32'(slot) >= MainBeats) begin
-      return (32'(sum) >= RobBeats) ? slot_t'(sum - (SlotWidth + 1)'(RestartBeats)) : slot_t'(sum);
-    end
-    return (32'(sum) >= MainBeats) ? slot_t'(sum - (SlotWidth + 1)'(MainBeats)) : slot_t'(sum);
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Regions
+  // Space
   // ---------------------------------------------------------------------------
 
-  logic  [         1:0][CountWidth-1:0] used_q;
-  slot_t [         1:0]                 alloc_pointer_q;
-  slot_t [         1:0]                 tail_pointer_q;
-  logic  [         1:0]                 tail_free;
-  logic                                 alloc_region;
-  logic  [RobBeats-1:0]                 arrived_q;
-  logic  [RobBeats-1:0]                 done_q;
-  logic  [RobBeats-1:0]                 error_q;
-  slot_t                                alloc_start;
+  // Each client fills and frees its own ring of blocks, so a client that
+  // stops taking data never holds back the space of another one.
+  logic     [   RobBeats-1:0] arrived_q;
+  logic     [   RobBeats-1:0] done_q;
+  logic     [   RobBeats-1:0] error_q;
+  virtual_t                   alloc_start;
+  virtual_t [ NUM_DMA_RD-1:0] op_virtual;
+  slot_t    [ NUM_DMA_RD-1:0] op_slot;
+  slot_t    [ NUM_DMA_RD-1:0] tail_slot;
+  logic     [ NUM_DMA_RD-1:0] tail_done;
+  logic     [ NUM_DMA_RD-1:0] tail_free;
+  logic     [ClientWidth-1:0] write_client;
+  virtual_t                   write_virtual;
+  slot_t                      r_slot;
 
-  assign alloc_region = (alloc_client == ClientWidth'(DMA_RD_RESTART));
-  assign alloc_start  = alloc_pointer_q[alloc_region];
-  assign main_free    = CountWidth'(MainBeats) - used_q[0];
-  assign restart_free = CountWidth'(RestartBeats) - used_q[1];
-
-  // Slots return in allocation order as the reader marks them done
   always_comb begin
-    for (int unsigned region = 0; region < 2; region++) begin
-      tail_free[region] = (used_q[region] != '0) && done_q[tail_pointer_q[region]];
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      tail_done[client] = done_q[tail_slot[client]];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used_q          <= '0;
-      alloc_pointer_q <= {slot_t'(MainBeats), slot_t'(0)};
-      tail_pointer_q  <= {slot_t'(MainBeats), slot_t'(0)};
-    end else begin
-      for (int unsigned region = 0; region < 2; region++) begin
-        logic taken;
-        taken = alloc_valid && (alloc_region == region[0]);
-        used_q[region] <= used_q[region] + (taken ? CountWidth'(alloc_host_beats) : '0) -
-            CountWidth'(tail_free[region]);
-        if (taken) begin
-          alloc_pointer_q[region] <= next_slot(alloc_pointer_q[region], alloc_host_beats);
-        end
-        if (tail_free[region]) begin
-          tail_pointer_q[region] <= next_slot(tail_pointer_q[region], 7'd1);
-        end
-      end
-    end
-  end
+  nr_dma_rob_space #(
+      .Cfg         (Cfg),
+      .CountWidth  (CountWidth),
+      .ClientWidth (ClientWidth),
+      .SlotWidth   (SlotWidth),
+      .VirtualWidth(VirtualWidth)
+  ) u_space (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .room            (room),
+      .alloc_valid     (alloc_valid),
+      .alloc_client    (alloc_client),
+      .alloc_host_beats(alloc_host_beats),
+      .alloc_start     (alloc_start),
+      .read_virtual    (op_virtual),
+      .read_slot       (op_slot),
+      .write_client    (write_client),
+      .write_virtual   (write_virtual),
+      .write_slot      (r_slot),
+      .tail_slot       (tail_slot),
+      .tail_done       (tail_done),
+      .tail_free       (tail_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Per-client read order
@@ -228,8 +218,9 @@ module nr_dma_rob
   logic      [ReadIds-1:0]              second_part_q;
   id_entry_t                            alloc_entry;
 
-  assign alloc_entry.start = alloc_start;
-  assign alloc_entry.split = alloc_split;
+  assign alloc_entry.client = alloc_client;
+  assign alloc_entry.start  = alloc_start;
+  assign alloc_entry.split  = alloc_split;
 
   for (genvar id = 0; id < ReadIds; id++) begin : g_id
     nr_fifo #(
@@ -258,12 +249,12 @@ module nr_dma_rob
   nr_data_t write_data_q;
   logic     write_error_q;
   logic     write_go;
-  slot_t    r_slot;
   logic     read_final;
 
   assign r_ready = !write_valid_q || write_go;
   assign r_fire = r_valid && r_ready;
-  assign r_slot = next_slot(id_head[r_id].start, beat_count_q[r_id]);
+  assign write_client = id_head[r_id].client;
+  assign write_virtual = id_head[r_id].start + virtual_t'(beat_count_q[r_id]);
   assign read_final = r_last && (!id_head[r_id].split || second_part_q[r_id]);
 
   always_comb begin
@@ -305,24 +296,30 @@ module nr_dma_rob
   // Reader selection
   // ---------------------------------------------------------------------------
 
-  logic  [ NUM_DMA_RD-1:0][OpWidth-1:0] op_q;
-  slot_t [ NUM_DMA_RD-1:0]              slot_q;
-  logic  [ NUM_DMA_RD-1:0][        2:0] credit_q;
-  logic  [ NUM_DMA_RD-1:0]              out_pop;
-  slot_t [ NUM_DMA_RD-1:0]              op_slot;
-  logic  [ NUM_DMA_RD-1:0]              op_reads;
-  logic  [ NUM_DMA_RD-1:0]              op_emits;
-  logic  [ NUM_DMA_RD-1:0]              op_last;
-  logic  [ NUM_DMA_RD-1:0]              unblocked;
-  logic  [ NUM_DMA_RD-1:0]              eligible;
+  logic     [ NUM_DMA_RD-1:0][OpWidth-1:0] op_q;
+  virtual_t [ NUM_DMA_RD-1:0]              slot_q;
+  logic     [ NUM_DMA_RD-1:0][        2:0] credit_q;
+  logic     [ NUM_DMA_RD-1:0]              out_pop;
+  logic     [ NUM_DMA_RD-1:0]              op_reads;
+  logic     [ NUM_DMA_RD-1:0]              op_emits;
+  logic     [ NUM_DMA_RD-1:0]              op_last;
+  logic     [ NUM_DMA_RD-1:0]              unblocked;
+  logic     [ NUM_DMA_RD-1:0]              eligible;
   // The arbiter index is used, its one-hot grant is not
   // verilator lint_off UNUSEDSIGNAL
-  logic  [ NUM_DMA_RD-1:0]              select;
+  logic     [ NUM_DMA_RD-1:0]              select;
   // verilator lint_on UNUSEDSIGNAL
-  logic  [ClientWidth-1:0]              select_index;
-  logic                                 select_valid;
-  logic                                 reader_first_q;
-  logic                                 bank_blocked;
+  logic     [ClientWidth-1:0]              select_index;
+  logic                                    select_valid;
+  logic                                    reader_first_q;
+  logic                                    bank_blocked;
+
+  // Kept apart from the block below, which reads the slot looked up from it
+  always_comb begin
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      op_virtual[client] = (op_q[client] == '0) ? desc_head[client].start : slot_q[client];
+    end
+  end
 
   always_comb begin
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
@@ -336,7 +333,6 @@ module nr_dma_rob
       logic  credit_ok;
       head = desc_head[client];
       aligned = (head.offset == '0);
-      op_slot[client] = (op_q[client] == '0) ? head.start : slot_q[client];
       op_reads[client] = op_q[client] < head.host_beats;
       op_emits[client] = aligned || (op_q[client] != '0);
       op_last[client] = aligned ? (op_q[client] == head.host_beats - 1'b1) :
@@ -389,7 +385,7 @@ module nr_dma_rob
         taken = select_valid && (select_index == ClientWidth'(client));
         if (taken) begin
           op_q[client]   <= op_last[client] ? '0 : op_q[client] + 1'b1;
-          slot_q[client] <= next_slot(op_slot[client], 7'd1);
+          slot_q[client] <= op_virtual[client] + 1'b1;
         end
         credit_q[client] <= credit_q[client] - 3'(taken && op_emits[client]) + 3'(out_pop[client]);
       end
@@ -418,9 +414,9 @@ module nr_dma_rob
       if (select_valid && op_reads[select_index]) begin
         consumed[op_slot[select_index]] = 1'b1;
       end
-      for (int unsigned region = 0; region < 2; region++) begin
-        if (tail_free[region]) begin
-          released[tail_pointer_q[region]] = 1'b1;
+      for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+        if (tail_free[client]) begin
+          released[tail_slot[client]] = 1'b1;
         end
       end
       arrived_q <= (arrived_q | written) & ~consumed;
@@ -646,20 +642,6 @@ module nr_dma_rob
       op_slot[select_index][0] != write_slot_q[0])
   else $error("nr_dma_rob two accesses to one bank");
 
-  region_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(used_q[0]) <= MainBeats && 32'(used_q[1]) <= RestartBeats)
-  else $error("nr_dma_rob region overfilled");
-
-  alloc_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> CountWidth'(alloc_host_beats) <= (alloc_region ? restart_free : main_free))
-  else $error("nr_dma_rob allocation without room");
-
-  restart_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid[DMA_RD_RESTART] |-> 32'(desc_head[DMA_RD_RESTART].start) >= MainBeats)
-  else $error("nr_dma_rob restart read outside its region");
   // verilator lint_on SYNCASYNCNET
 `endif
 
