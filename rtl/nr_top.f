@@ -70,6 +70,7 @@ rtl/nr_dma/nr_dma_align.sv
 rtl/nr_dma/nr_dma_done.sv
 rtl/nr_dma/nr_dma_ram_fifo.sv
 rtl/nr_dma/nr_dma_rd.sv
+rtl/nr_dma/nr_dma_epoch.sv
 rtl/nr_dma/nr_dma_rob_space.sv
 rtl/nr_dma/nr_dma_rob.sv
 rtl/nr_dma/nr_dma_wr.sv

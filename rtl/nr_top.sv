@@ -112,6 +112,8 @@ module nr_top
   logic       [  CNT_CQ_NUM-1:0][STAT_W-1:0] cq_counters;
   logic       [ CNT_DMA_NUM-1:0][STAT_W-1:0] dma_counters;
   logic       [ CNT_MPT_NUM-1:0][STAT_W-1:0] mpt_counters;
+  logic                                      dma_epoch;
+  logic       [             1:0]             dma_epoch_busy;
 
   always_comb begin
     counters = '0;
@@ -820,6 +822,8 @@ module nr_top
       .pt_rd_data_valid(dma_rd_data_valid[DMA_RD_MPT]),
       .pt_rd_data_ready(dma_rd_data_ready[DMA_RD_MPT]),
       .pt_rd_data      (dma_rd_data[DMA_RD_MPT]),
+      .dma_epoch       (dma_epoch),
+      .dma_epoch_busy  (dma_epoch_busy),
       .counters        (mpt_counters)
   );
 
@@ -888,6 +892,8 @@ module nr_top
       .m_axi_rlast      (m_axi_rlast),
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
+      .epoch            (dma_epoch),
+      .epoch_busy       (dma_epoch_busy),
       .counters         (dma_counters)
   );
 

@@ -74,6 +74,8 @@ module nr_mpt_formal
   logic                                          pt_rd_data_ready;
   nr_dma_rd_data_t                               pt_rd_data;
   logic            [CNT_MPT_NUM-1:0][STAT_W-1:0] counters;
+  logic                                          dma_epoch;
+  logic            [            1:0]             epoch_busy;
 
   nr_mpt #(
       .Cfg(Cfg)
@@ -97,6 +99,8 @@ module nr_mpt_formal
       .pt_rd_data_valid(pt_rd_data_valid),
       .pt_rd_data_ready(pt_rd_data_ready),
       .pt_rd_data      (pt_rd_data),
+      .dma_epoch       (dma_epoch),
+      .dma_epoch_busy  (epoch_busy),
       .counters        (counters)
   );
 
@@ -348,6 +352,31 @@ module nr_mpt_formal
     end
   end
 
+  // A DEREG_MR must flip the epoch and then see the old value drained. The
+  // busy inputs are free, so a drained cycle is recorded only after the flip
+  // and only for the value that was left.
+  logic epoch_seen_q;
+  logic flipped_q;
+  logic drained_q;
+  logic flip;
+  logic flipped_now;
+
+  assign epoch_busy  = {stimulus[63], stimulus[59]};
+  assign flip        = dma_epoch != epoch_seen_q;
+  assign flipped_now = flipped_q || flip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_seen_q <= 1'b0;
+      flipped_q    <= 1'b0;
+      drained_q    <= 1'b0;
+    end else begin
+      epoch_seen_q <= dma_epoch;
+      flipped_q    <= !cmd_fire && flipped_now;
+      drained_q    <= !cmd_fire && (drained_q || (flipped_now && !epoch_busy[!dma_epoch]));
+    end
+  end
+
   logic marked_ok;
 
   always_comb begin
@@ -376,6 +405,7 @@ module nr_mpt_formal
       done_after_accept : assert (!mr_done_valid || (pending_q && mr_done.key == pending_key_q));
       dereg_after_walks : assert (!dereg_done || walks_q[pending_index] == '0);
       no_translation_after_dereg : assert (!marked_ok);
+      dereg_after_drain : assert (!dereg_done || drained_q);
     end
   end
 
@@ -395,6 +425,8 @@ module nr_mpt_formal
   assert property (@(posedge clk) disable iff (!rst_n) dereg_done |-> walks_q[pending_index] == '0);
   no_translation_after_dereg :
   assert property (@(posedge clk) disable iff (!rst_n) !marked_ok);
+  dereg_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) dereg_done |-> drained_q);
 
   reach_dereg_done :
   cover property (@(posedge clk) disable iff (!rst_n) dereg_done);

@@ -87,6 +87,10 @@ module nr_dma
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
 
+    // Translation epoch and accesses outstanding under each value
+    input  logic       epoch,
+    output logic [1:0] epoch_busy,
+
     output logic [CNT_DMA_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -275,6 +279,49 @@ module nr_dma
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
       .write_error      (write_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Deregistration drain
+  // ---------------------------------------------------------------------------
+
+  // Only the clients that carry translated addresses are counted. A read
+  // ends when its last beat reaches the client, a write at its completion.
+  localparam int unsigned Streams = 6;
+
+  logic [Streams-1:0] epoch_start;
+  logic [Streams-1:0] epoch_finish;
+
+  always_comb begin
+    epoch_start = {
+      atomic_req_valid && atomic_req_ready,
+      wr_req_valid[DMA_WR_RPLACE] && wr_req_ready[DMA_WR_RPLACE],
+      wr_req_valid[DMA_WR_PLACE] && wr_req_ready[DMA_WR_PLACE],
+      rd_req_valid[DMA_RD_RDAT] && rd_req_ready[DMA_RD_RDAT],
+      rd_req_valid[DMA_RD_RESTART] && rd_req_ready[DMA_RD_RESTART],
+      rd_req_valid[DMA_RD_GATHER] && rd_req_ready[DMA_RD_GATHER]
+    };
+    epoch_finish = {
+      atomic_rsp_valid && atomic_rsp_ready,
+      wr_done_valid[DMA_WR_RPLACE],
+      wr_done_valid[DMA_WR_PLACE],
+      rd_data_valid[DMA_RD_RDAT] && rd_data_ready[DMA_RD_RDAT] && rd_data[DMA_RD_RDAT].last,
+      rd_data_valid[DMA_RD_RESTART] && rd_data_ready[DMA_RD_RESTART] &&
+          rd_data[DMA_RD_RESTART].last,
+      rd_data_valid[DMA_RD_GATHER] && rd_data_ready[DMA_RD_GATHER] && rd_data[DMA_RD_GATHER].last
+    };
+  end
+
+  nr_dma_epoch #(
+      .Streams   (Streams),
+      .CountWidth(10)
+  ) u_epoch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .epoch (epoch),
+      .start (epoch_start),
+      .finish(epoch_finish),
+      .busy  (epoch_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -38,6 +38,10 @@ module nr_mpt
     output logic            pt_rd_data_ready,
     input  nr_dma_rd_data_t pt_rd_data,
 
+    // Translation epoch and host accesses outstanding under each value
+    output logic       dma_epoch,
+    input  logic [1:0] dma_epoch_busy,
+
     output logic [CNT_MPT_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -133,6 +137,7 @@ module nr_mpt
     CMD_READ,
     CMD_CHECK,
     CMD_DRAIN,
+    CMD_FENCE,
     CMD_DONE
   } cmd_state_e;
 
@@ -149,6 +154,7 @@ module nr_mpt
   logic                           mr_done_valid_q;
   logic       [ Cfg.num_keys-1:0] key_valid_q;
   logic                           open_q;
+  logic                           epoch_q;
 
   assign cmd_index     = KeyIndexWidth'(cmd_q.key[31:8]);
   assign cmd_uses_port = (cmd_state_q == CMD_READ) || cmd_write;
@@ -196,7 +202,12 @@ module nr_mpt
           cmd_state_q <= (cmd_write && cmd_q.op == MR_DEREG) ? CMD_DRAIN : CMD_DONE;
         end
         CMD_DRAIN: begin
-          if (!key_in_flight) begin
+          if (!key_in_flight && !dma_epoch_busy[!epoch_q]) begin
+            cmd_state_q <= CMD_FENCE;
+          end
+        end
+        CMD_FENCE: begin
+          if (!dma_epoch_busy[!epoch_q]) begin
             cmd_state_q <= CMD_DONE;
           end
         end
@@ -213,6 +224,20 @@ module nr_mpt
       cmd_q <= mr_cmd;
     end
   end
+
+  // The epoch flips after the last answer under the key, and the command then
+  // waits for the host accesses that nr_dma took under the old value. A piece
+  // that a client still holds at the flip and issues later counts under the
+  // new value and is not waited for.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (cmd_state_q == CMD_DRAIN && !key_in_flight && !dma_epoch_busy[!epoch_q]) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
+  assign dma_epoch = epoch_q;
 
   // Valid bits live in flops so that reset clears the table without a sweep
   // of the RAM
