@@ -204,10 +204,14 @@ Property                        Statement
 ``no_translation_after_dereg``  No marked request gets an ``XLAT_OK`` response, so a
                                 translation requested two or more cycles after a
                                 ``DEREG_MR`` is taken fails
+``dereg_after_drain``           A ``DEREG_MR`` completes without error only after the
+                                unit has flipped ``dma_epoch`` and then seen
+                                ``dma_epoch_busy`` low for the value it left
 ==============================  ============================================================
 
-The cover task looks for a completed ``DEREG_MR`` and for the last response
-to a marked request.
+The two ``dma_epoch_busy`` inputs are free at every cycle. The cover task
+looks for a completed ``DEREG_MR`` and for the last response to a marked
+request.
 
 2.6 nr_tmr
 ----------
@@ -250,8 +254,8 @@ nr_fifo, Depth 1      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 2      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 3      abc pdr            unbounded           Pass      1
 nr_fifo, Depth 4      abc pdr            unbounded           Pass      1
-nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      118
-nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      155
+nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      107
+nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      938
 nr_rr_arb, Width 2    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 3    abc pdr            unbounded           Pass      1
 nr_rr_arb, Width 4    abc pdr            unbounded           Pass      1
@@ -266,10 +270,14 @@ and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
 the RTL. The ``nr_mpt`` rows give the proof and cover of the fixed design
 with the marker of section 2.5, run alone with the commands of ``run.sh``
 (``sby -f dv/formal/nr_mpt.sby bmc`` and ``cover``), not as part of a whole
-run of the script, with other jobs sharing the two cores. The cover tasks
+run of the script, with other jobs sharing the cores. The ``nr_mpt`` cover took
+101 s of process time, and its wall time reflects the load. ``run.sh`` stops
+a proof at 600 s, so under such load that task fails in ``make formal``. An
+earlier cover run, stopped at 25 minutes on a busier machine, had reached
+both events and was still writing the second trace. The cover tasks
 reach their events at the following cycles: ``nr_cq`` token request and beat
 7, overrun 9, owner bit clear 11, MSI-X and write error event 12, ``nr_mpt``
-answer to a marked request 11 and completed ``DEREG_MR`` 12, ``nr_tmr``
+answer to a marked request 11 and completed ``DEREG_MR`` 13, ``nr_tmr``
 expiry 12 and expiry after a re-arm 13. The ``nr_cq`` rows come from a later
 run of its two tasks alone, after the query command, the CQE write error
 event and the reset gating of its readies were added. Its events come one
@@ -344,9 +352,9 @@ the proof. The completion rule is still checked by ``dereg_after_walks``.
 5. Not covered
 ==============
 
-* ``nr_dma`` has no proof. Its reorder buffer must hold a 4 KB read outside
-  the restart region, at least 196 beats of 512 bits (12,544 bytes), and no
-  harness of that size was attempted within the five-minute limit. Request
+* ``nr_dma`` has no proof. Its reorder buffer must hold the reserve of every
+  read client, 119 blocks of 2 beats in the reduced build, and no harness of
+  that size was attempted within the five-minute limit. Request
   order per client, writes completing once and the 4 KB rule are left to
   simulation, where the unit's own assertions check the last.
 * ``nr_ctx``, ``nr_rtx``, ``nr_rsp``, ``nr_rdat``, ``nr_req`` and

@@ -14,11 +14,14 @@ arrives. It has three parts:
 * ``nr_dma_rd`` arbitrates the read clients, splits each read at 4 KB,
   reserves reorder-buffer space and issues AR.
 * ``nr_dma_rob`` writes R beats into the reorder buffer, keeps the order per
-  client and realigns the data for the client.
+  client and realigns the data for the client. Its ``nr_dma_rob_space``
+  lends buffer blocks to the clients' rings.
 * ``nr_dma_wr`` arbitrates the write clients and atomics, issues AW and
   builds the W beats.
 * ``nr_dma_done`` turns B responses into write completions and pairs the R
   and B responses of atomics.
+* ``nr_dma_epoch`` counts the translated accesses in flight for
+  ``DEREG_MR``.
 
 R is registered once at the top (``nr_skid``) and split by ID between the
 reorder buffer and the atomic results. ``nr_dma_align`` is the two-stage
@@ -64,28 +67,57 @@ queues of the WQE and gather clients hold 256 reads, so each of them can keep
 
 Each client request passes a two-entry skid buffer that also computes the
 beat counts and the 4 KB split. A client is eligible when its request is
-present, its ID has room, its order queue has room and its region of the
+present, its ID has room, its order queue has room and its own ring in the
 reorder buffer has room for all the request's beats. ``DMA_RD_RESTART`` wins
 whenever it is eligible. The other clients share round robin. One read is
 granted per cycle.
 
 The reorder buffer holds ``Cfg.rob_bytes`` / 64 beats (768 in the shipped
-build) in two regions. The restart region holds 130 beats, two reads of the
-largest size, and only ``DMA_RD_RESTART`` allocates there. The main region
-holds the rest (638 beats). Within a region, space is allocated contiguously
-in grant order and freed in the same order as beats are delivered, so a
-region is a ring with a head, a tail and a count. A restart gather therefore
-never waits for space behind ordinary gathers, and it gets the first AR slot
-after its request arrives.
+build), lent out in blocks of 8 beats (96 blocks). Each client fills its own
+ring of blocks. Space in a ring is allocated contiguously in the client's
+grant order and freed in the same order as its beats are delivered, and a
+block goes back to the shared pool when its last beat is freed. A client
+whose consumer stops taking data therefore holds only its own blocks, and
+the other clients keep allocating and freeing around it. Blocks are added to
+a ring, one per cycle for the whole buffer, while the ring has less room than
+the client's largest read. Restart reads take blocks first and the others
+take them in round robin.
+
+Every client has a reserve that covers its largest read started at any beat
+of a block. A client below its reserve may always take a block. A client at
+or above it takes one only while the pool holds more blocks than the
+reserves still owed to the other clients. Once a client's earlier reads have
+been delivered, it can therefore always allocate its largest read, whatever
+the other clients hold. The shipped sizes are as follows.
+
+================== ============= ======== ==========
+Client             Largest read  Reserve  Ring limit
+================== ============= ======== ==========
+``DMA_RD_CTX``     5 beats       2        8
+``DMA_RD_CMD``     2 beats       2        2
+``DMA_RD_MPT``     2 beats       2        2
+``DMA_RD_WQE``     9 beats       2        32
+``DMA_RD_GATHER``  65 beats      9        96
+``DMA_RD_RESTART`` 65 beats      9        32
+``DMA_RD_RWQE``    9 beats       2        8
+``DMA_RD_RDAT``    65 beats      9        96
+``DMA_RD_RING``    5 beats       2        2
+================== ============= ======== ==========
+
+Reserves and limits are in blocks. The reserves take 39 of the 96 blocks.
+A larger read than listed is caught by an assertion, because the reserve
+would no longer guarantee progress. A build with a smaller buffer uses
+blocks of 4 or 2 beats, the largest size at which every reserve fits.
 
 2.3 Reorder buffer and delivery
 -------------------------------
 
 The buffer is two beats wide, as two one-port ``nr_ram_sp`` banks of 512
-bits, with even slots in bank 0 and odd slots in bank 1. Each R beat is
-written to its slot (head slot of its ID's oldest read plus the beat count)
-one cycle after it is accepted. Per-slot flags record arrival, error and
-delivery.
+bits, with even slots in bank 0 and odd slots in bank 1. A read is placed by
+its position in its client's ring, and a block table per client turns a
+position into a buffer slot. Each R beat is written to its slot (ring
+position of its ID's oldest read plus the beat count) one cycle after it is
+accepted. Per-slot flags record arrival, error and delivery.
 
 Delivery is per client. Each client works through its reads in request
 order and reads one host beat per operation, so a client can take one beat
@@ -175,7 +207,24 @@ The lane rule for a compare at the upper half of its window was taken from
 the AMBA AXI5 atomic transaction rules as recalled by the designer, because
 the reference search found no copy of the specification text.
 
-5 RAMs and rates
+5 Deregistration drain
+======================
+
+The unit counts the accesses of the clients that carry translated addresses
+under the translation epoch that ``nr_mpt`` drives on ``epoch``. These are the
+``GATHER``, ``RESTART`` and ``RDAT`` reads, the ``PLACE`` and ``RPLACE`` writes
+and the atomics. An access counts from the cycle its request is taken until
+its last read beat is taken by the client, its write completion is sent, or
+its atomic response is taken. ``epoch_busy[e]`` is high while any access
+counted under value *e* is outstanding.
+
+``nr_mpt`` flips the epoch only while the other value has nothing left, so
+each client's accesses hold at most one run of the previous value ahead of
+the current one. Because each client's accesses finish in order, a finish is
+charged to the previous value while that count is not zero. Each of the six
+streams has a 10-bit count per value.
+
+6 RAMs and rates
 ================
 
 The reorder buffer is the only RAM on the data path. Its accesses per cycle
@@ -190,11 +239,12 @@ WQE, GATHER order   256x44  1 write + 1 read (1r1w)      1 per read each
 RDAT order          64x44   1 write + 1 read (1r1w)      1 per read
 =================== ======= ============================ ==========================
 
-Other state is in flops: 768 x 3 slot flags, 63 ID queues of 12 entries of 11
-bits, 9 previous-beat registers of 512 bits and the client output queues
-(33 entries of 530 bits).
+Other state is in flops: 768 x 3 slot flags, a 96-bit free-block map, block
+tables of 342 entries of 7 bits, 63 ID queues of 12 entries of 16 bits, 9
+previous-beat registers of 512 bits and the client output queues (33 entries
+of 530 bits).
 
-6 Counters
+7 Counters
 ==========
 
 The unit owns counters 44 to 47.
@@ -208,7 +258,7 @@ Index   Counts
 47      AW bursts issued, atomics included
 ======= ====================================================================
 
-7 Measured results
+8 Measured results
 ==================
 
 A unit bench drove every client at random against an AXI memory model with
@@ -231,14 +281,32 @@ Restart read, first beat after acceptance       At most 551 cycles (latency 480-
 =============================================== ===================================
 
 Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
-combinational loop at the shipped and reduced sizes. The 4 KB gather rate is
-bound by the 638-beat main region, because interleaved R beats delay the
-delivery of the oldest read of a client.
+combinational loop at the shipped and reduced sizes. The 4 KB gather rate of
+that revision was bound by its 638-beat shared region, because interleaved R
+beats delay the delivery of the oldest read of a client.
 
 The bench is not part of the repository, no make target reproduces these
 figures, and they were not repeated for this revision.
 
-7.1 Rates against the targets
+A second bench, also outside the repository, drove the nine read clients of
+the present revision with random lengths up to each client's largest read and
+random alignment, against a slave with 480 to 519 cycles of latency that
+interleaves bursts of different IDs. Client readies were random, and the
+``WQE`` client's ready was then held low for 20,000 cycles. Every beat, tag and
+``last`` was checked against the memory pattern.
+
+=============================================== ===================================
+Run                                             Result
+=============================================== ===================================
+Random reads, 60,000 cycles, all assertions on  Pass
+``GATHER`` reads while ``WQE`` stopped          71 (``RDAT`` 147)
+Same bench on the previous single-ring buffer   0 ``GATHER`` reads while ``WQE``
+                                                stopped; the main region stayed
+                                                full with its tail on a ``WQE``
+                                                slot that had arrived
+=============================================== ===================================
+
+8.1 Rates against the targets
 -----------------------------
 
 The stated targets need the following read rates from this unit. The
@@ -262,14 +330,19 @@ with an ideal slave, and with gaps on R it falls short by about 4%. Neither targ
 level (the tests ``perf_small_writes`` and ``perf_write_4k`` do not finish in
 their time limit).
 
-8 Limits
+9 Limits
 ========
 
-* The reduced configuration needs ``rob_bytes`` of at least 12,480 so that
-  a largest read fits beside the restart region. It uses 16,384.
-* A client that holds ``rd_data_ready`` low keeps its beats, and the slots
-  behind them in its region, from being freed. Other clients keep their
-  delivery, but the main region fills after 638 beats.
+* The reduced configuration (16,384 bytes) uses blocks of 2 beats, so its
+  block tables are four times as deep per byte as the shipped ones.
+* A client that holds ``rd_data_ready`` low keeps its own blocks. It can
+  still take blocks beyond its reserve from the pool before it stops, which
+  lowers what the other clients get above their reserves.
+* The bus writer looks up the block table of the beat's client in the cycle
+  the beat is accepted, behind the ID queue mux and a 10-bit add. This path
+  has not been timed.
+* The drain count starts when ``nr_dma`` takes a request, not when the piece
+  is translated (section 5).
 * The 13-bit beat counts and the 52-bit next-page address are computed in
   front of the input skid buffers, in the client's cycle.
 * The B responses of the bench return in order. Reordering of B across IDs

@@ -131,10 +131,18 @@ walk. The request parks, replays at once and ends with ``BAD_KEY``. Hits of
 requests that passed the check before the deregistration are still answered
 with the old registration, before ``mr_done``.
 
-The command completes, with ``mr_done``, only when none of these remain.
-From then on no page-table read under the key index is in flight and none
-can start under the old registration. Translations cached under the old
-generation cannot match again.
+When none of these remain, the unit flips its translation epoch
+(``dma_epoch``) and then waits until ``dma_epoch_busy`` shows no host access
+left under the previous value. ``nr_dma`` counts the accesses of the
+translated clients under the epoch that is current when it takes each
+request, so every such access taken before the flip has completed at
+``m_axi`` when the command ends. The flip itself also waits for the previous
+value to drain, so the two values never mix.
+
+The command completes, with ``mr_done``, only then. From then on no
+page-table read under the key index is in flight and none can start under
+the old registration. Translations cached under the old generation cannot
+match again.
 
 6 RAMs and rates
 ================
@@ -194,16 +202,18 @@ The bench is not part of the repository, and its runs were not repeated
 with the present deregistration wait. The formal harness of the unit
 (``make formal``, run alone for this unit) was run on the present RTL with the
 results below. A marked request names the key of a ``DEREG_MR`` taken two or
-more cycles before it, and must not be answered with ``XLAT_OK``. Its Verilator run drives two
-clients, four keys and reset pulses in mid-traffic.
+more cycles before it, and must not be answered with ``XLAT_OK``. A successful
+``DEREG_MR`` must follow an epoch flip and a cycle with no access left under
+the old value, with ``dma_epoch_busy`` free at every cycle. Its Verilator run
+drives two clients, four keys and reset pulses in mid-traffic.
 
 ============================================== ================================
 Run                                            Result
 ============================================== ================================
-Bounded proof, 14 cycles, three properties     Pass
+Bounded proof, 14 cycles, four properties      Pass
 Cover, 14 cycles                               Answer to a marked request at
                                                cycle 11, completed ``DEREG_MR``
-                                               at cycle 12
+                                               at cycle 13
 Harness in Verilator, 200,000 cycles           Pass
 ============================================== ================================
 
@@ -240,12 +250,13 @@ driver handing out key indices in order.
   rather than the two stages the clock budget allows for them.
 * The generation count is 8 bits. A translation that stays cached across 256
   registrations of the same key index would match again.
-* ``DEREG_MR`` waits for the unit's own walks and checked requests only.
-  Host accesses that other units issue with pieces obtained before the
-  command are not tracked here. The interface specification requires the
-  command to wait until they have completed at ``m_axi``, counted per
-  two-valued epoch in ``nr_dma``, with pieces that a client drops released
-  back to the count. That is not built.
+* ``DEREG_MR`` waits for the host accesses that ``nr_dma`` took before the
+  epoch flip. A piece that a client received before the flip but issues to
+  ``nr_dma`` after it counts under the new value and is not waited for. The
+  interface specification requires the wait for every access translated
+  before the command, which needs the epoch carried from the answer in the
+  clients' requests, and the release of pieces that a client drops. Neither
+  is built.
 * A page-table read error fails the translation with ``XLAT_BAD_PTE``, and
   each client maps it to its own access error. The clients' mappings were not
   checked for this revision.
