@@ -87,6 +87,10 @@ module nr_dma
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
 
+    // Translation epoch and accesses outstanding under each value
+    input  logic       epoch,
+    output logic [1:0] epoch_busy,
+
     output logic [CNT_DMA_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -106,19 +110,18 @@ module nr_dma
   // Reads
   // ---------------------------------------------------------------------------
 
-  logic    [ CountWidth-1:0] main_free;
-  logic    [ CountWidth-1:0] restart_free;
-  logic    [ NUM_DMA_RD-1:0] desc_room;
-  logic    [    ReadIds-1:0] id_room;
-  logic                      alloc_valid;
-  logic    [ClientWidth-1:0] alloc_client;
-  logic    [   AXI_ID_W-1:0] alloc_id;
-  logic    [            6:0] alloc_host_beats;
-  logic                      alloc_split;
-  logic    [            5:0] alloc_offset;
-  logic    [            6:0] alloc_out_beats;
-  logic    [            5:0] alloc_last_bytes;
-  nr_tag_t                   alloc_tag;
+  logic    [ NUM_DMA_RD-1:0][CountWidth-1:0] room;
+  logic    [ NUM_DMA_RD-1:0]                 desc_room;
+  logic    [    ReadIds-1:0]                 id_room;
+  logic                                      alloc_valid;
+  logic    [ClientWidth-1:0]                 alloc_client;
+  logic    [   AXI_ID_W-1:0]                 alloc_id;
+  logic    [            6:0]                 alloc_host_beats;
+  logic                                      alloc_split;
+  logic    [            5:0]                 alloc_offset;
+  logic    [            6:0]                 alloc_out_beats;
+  logic    [            5:0]                 alloc_last_bytes;
+  nr_tag_t                                   alloc_tag;
 
   nr_dma_rd #(
       .Cfg        (Cfg),
@@ -132,8 +135,7 @@ module nr_dma
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (rd_req_ready),
       .rd_req          (rd_req),
-      .main_free       (main_free),
-      .restart_free    (restart_free),
+      .room            (room),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),
@@ -197,8 +199,7 @@ module nr_dma
   ) u_rob (
       .clk             (clk),
       .rst_n           (rst_n),
-      .main_free       (main_free),
-      .restart_free    (restart_free),
+      .room            (room),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),
@@ -278,6 +279,49 @@ module nr_dma
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
       .write_error      (write_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Deregistration drain
+  // ---------------------------------------------------------------------------
+
+  // Only the clients that carry translated addresses are counted. A read
+  // ends when its last beat reaches the client, a write at its completion.
+  localparam int unsigned Streams = 6;
+
+  logic [Streams-1:0] epoch_start;
+  logic [Streams-1:0] epoch_finish;
+
+  always_comb begin
+    epoch_start = {
+      atomic_req_valid && atomic_req_ready,
+      wr_req_valid[DMA_WR_RPLACE] && wr_req_ready[DMA_WR_RPLACE],
+      wr_req_valid[DMA_WR_PLACE] && wr_req_ready[DMA_WR_PLACE],
+      rd_req_valid[DMA_RD_RDAT] && rd_req_ready[DMA_RD_RDAT],
+      rd_req_valid[DMA_RD_RESTART] && rd_req_ready[DMA_RD_RESTART],
+      rd_req_valid[DMA_RD_GATHER] && rd_req_ready[DMA_RD_GATHER]
+    };
+    epoch_finish = {
+      atomic_rsp_valid && atomic_rsp_ready,
+      wr_done_valid[DMA_WR_RPLACE],
+      wr_done_valid[DMA_WR_PLACE],
+      rd_data_valid[DMA_RD_RDAT] && rd_data_ready[DMA_RD_RDAT] && rd_data[DMA_RD_RDAT].last,
+      rd_data_valid[DMA_RD_RESTART] && rd_data_ready[DMA_RD_RESTART] &&
+          rd_data[DMA_RD_RESTART].last,
+      rd_data_valid[DMA_RD_GATHER] && rd_data_ready[DMA_RD_GATHER] && rd_data[DMA_RD_GATHER].last
+    };
+  end
+
+  nr_dma_epoch #(
+      .Streams   (Streams),
+      .CountWidth(10)
+  ) u_epoch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .epoch (epoch),
+      .start (epoch_start),
+      .finish(epoch_finish),
+      .busy  (epoch_busy)
   );
 
   // ---------------------------------------------------------------------------
