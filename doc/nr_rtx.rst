@@ -480,7 +480,8 @@ Reset               Reset with records and a placement outstanding: every
 The counters are compared with the counts the cases produce, and every
 case that moves the QP to Error expects one ``UEV_FLUSH_DONE``. Long read
 times out on the tracker whose every source waited for room in the job
-queue (seed 1, run on a copy). The seven cases
+queue, and Timeout mid Read fails on the tracker that restarted a timed-out
+Read at its first PSN (seed 1, each run on a copy). The seven cases
 from Recovery PSN to Record reuse fail on the tracker as it was before the
 rules of section 2.4 and the deferred release of section 2.7 were built. Two
 Reads and Read gap fail on the tracker as it was when read responses were
