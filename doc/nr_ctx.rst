@@ -383,6 +383,15 @@ can therefore wait on a context command without holding back the units that
 the command waits on. The paths through ``nr_sched`` and ``nr_req`` were not
 examined.
 
+A command still waits behind any RX descriptor ahead of it in the pipeline,
+so a response path that stops for another reason stops the commands too. In
+the top-level test ``evict_timer_read`` (seed 1) ``nr_rtx`` stops taking
+``rx_rsp`` on both engines because its read-response placement runs out of
+job room, and the next command waits behind a response descriptor at the
+decision stage. Issuing an RX descriptor only when its output queue has a
+place for it, or a command path of its own, would keep commands moving. Neither
+is built.
+
 6 Verification
 ==============
 
