@@ -23,7 +23,11 @@ commands wait in the queue.
 A ``MODIFY_QP`` first sends ``CTXCMD_QUERY`` to learn the current state, checks
 the transition, mask, ``CUR_STATE`` and attribute ranges of the interface
 specification (section 4.3), and then sends ``CTXCMD_MODIFY`` with the mask.
-Only the fields under the mask are meaningful in the image it sends. With
+Only the fields under the mask are meaningful in the image it sends. The
+slices load the whole path line under ``ATTR_AV``, so before the checks the
+executor puts the QP's current P_Key index and timeout from the query answer
+into the path words unless ``ATTR_PKEY_INDEX`` or ``ATTR_TIMEOUT`` is in the
+mask. With
 ``ALT_PATH``, the alternate path is written into the host image (byte 128,
 one 64-byte write) after the checks and before ``CTXCMD_MODIFY``, so a write
 that gets an error response returns ``HOST_ERROR`` with the QP unchanged,

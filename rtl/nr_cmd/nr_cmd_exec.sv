@@ -212,6 +212,20 @@ module nr_cmd_exec
   logic         attr_bad;
   nr_path_t     alt_path;
 
+  // Keep the P_Key index and timeout of a path load
+  localparam int unsigned PathPad = $bits(nr_path_t) - 32 * PathWords;
+
+  // The reserved bits above the path words are never read
+  // verilator lint_off UNUSEDSIGNAL
+  nr_path_t kept_path;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    kept_path = nr_path_t'({PathPad'(0), words_q[WordPath+:PathWords]});
+    if (!mask[ATTR_PKEY_INDEX]) kept_path.pkey_index = ctx_cmd_rsp.qpc.path.pkey_index;
+    if (!mask[ATTR_TIMEOUT]) kept_path.timeout = ctx_cmd_rsp.qpc.path.timeout;
+  end
+
   nr_cmd_decode #(
       .Cfg          (Cfg),
       .ctx_cmd_req_t(ctx_cmd_req_t),
@@ -497,7 +511,11 @@ module nr_cmd_exec
                     rd_for_query_q   <= 1'b1;
                     state_q          <= map_alt_q ? ST_RD_REQ : ST_FINISH;
                   end else if (!internal_q) begin
-                    state_q <= ST_CHECK;
+                    // The slices load the whole path line on AV, so the
+                    // current P_Key index and timeout go back into the
+                    // words unless the mask names them.
+                    words_q[WordPath+:PathWords] <= kept_path[32*PathWords-1:0];
+                    state_q                      <= ST_CHECK;
                   end else if (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_RESET)
                       || ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) begin
                     state_q <= ST_FINISH;
@@ -668,7 +686,7 @@ module nr_cmd_exec
 
   assign event_type   = pend_next;
 
-  assign event_id = (pend_next == EV_CMD_DONE) ? {status_q, token_q, opcode_q} : 24'(qpn);
+  assign event_id     = (pend_next == EV_CMD_DONE) ? {status_q, token_q, opcode_q} : 24'(qpn);
 
   // ---------------------------------------------------------------------------
   // Assertions
