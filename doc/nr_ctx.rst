@@ -95,7 +95,9 @@ have not been replayed.
      - ``rq_pi`` written into the host image (2 bytes at image byte 204). No
        fetch.
    * - SQ doorbell
-     - ``LOOKUP_HIT``, after the fill when the QP waits.
+     - ``LOOKUP_HIT``, after the fill when the QP waits. Deferred when the
+       QP's way is free of requester work and no other way of the set is
+       (section 3.5).
      - Fetched, then ``LOOKUP_HIT``. If the set has no way for requester work,
        ``sq_pi`` is written into the host image (2 bytes at byte 192), the QP
        is marked in the pending-doorbell map and ``LOOKUP_DEFERRED`` returns.
@@ -246,14 +248,35 @@ QP destroyed in the meantime is not loaded.
 3.5 Requester reservation
 -------------------------
 
-A doorbell lookup or map load that misses never takes the last way of its
-set that is free of requester work. A way counts as taken by requester work
-while ``nr_sched``, ``nr_req``, ``nr_rtx`` or ``nr_tmr`` holds it, while a
-doorbell answer or response descriptor for it is on its way to that unit, or
-while a doorbell or map load has a miss entry on it. The doorbell is deferred
-instead. The remaining way serves inbound requests, whose holds end without
-the peer engine, so two engines whose sets are pinned by their own requester
-work still accept each other's requests.
+Requester work never takes the last way of a set that is free of requester
+work. A way counts as taken by requester work while ``nr_sched``,
+``nr_req``, ``nr_rtx`` or ``nr_tmr`` holds it, while a doorbell answer or
+response descriptor for it is on its way to that unit, or while a doorbell or
+map load has a miss entry on it. The remaining way serves inbound requests,
+whose holds end without the peer engine, so two engines whose sets are pinned
+by their own requester work still accept each other's requests.
+
+A doorbell or map load that misses is deferred when the set has fewer than
+two such ways. A doorbell that hits a resident QP is checked the same way
+when the QP's own way is free of requester work, because answering it would
+take that way. Such a doorbell is answered ``LOOKUP_DEFERRED`` and marks the
+pending-doorbell map, and its ``sq_pi`` is kept in the tag row instead of
+host memory, because the QP's ``nr_sched`` slice still holds the older index
+and would overwrite the host copy at the next writeback. The row holds one
+such stale way per set, which is enough because a stale way is itself free of
+requester work, so no second way of the set can be deferred while it lasts.
+The stale way is resolved in one of three ways:
+
+* A later doorbell that finds room is answered ``LOOKUP_HIT`` with its own
+  index and clears the record.
+* The map load of the QP finds room and answers ``nr_sched`` with
+  ``LOOKUP_HIT`` and the kept index, unasked.
+* The way is chosen as a victim. Its writeback puts the kept index into
+  bytes 192 and 193 of the image, the map bit stays set, and the QP is loaded
+  later like any deferred doorbell.
+
+``DESTROY`` and a ``MODIFY`` to Reset of a resident QP clear its map bit and
+its record.
 
 3.6 Host errors
 ---------------
@@ -410,7 +433,12 @@ held by ``nr_sched``, the eighth is deferred, an inbound request for a ninth
 QP of the set is still delivered, and the deferred QP is loaded with its
 producer index once the holds end. In another set, eight requests are held by
 ``nr_rsp``, a request for a ninth QP is dropped, a doorbell is deferred and a
-QUERY answers BUSY. Then 30,000 cycles of random traffic follow (RX requests
+QUERY answers BUSY. In two more sets, eight QPs are loaded by requests and
+seven of them are given doorbells held by ``nr_sched``. Two doorbells of the
+eighth are deferred. In the first set the holds end and the second index
+must reach the slice through the map load, and in the second a request for
+a ninth QP is delivered first, so the index must survive the eighth QP's
+eviction. Then 30,000 cycles of random traffic follow (RX requests
 and responses, invalid QPNs and opcodes, SQ and RQ doorbells, CREATE, MODIFY,
 QUERY and DESTROY), and the bench waits until everything has drained. Half
 of the RX packets follow the previous packet's QP, so that several packets of
@@ -437,10 +465,12 @@ State kept across evictions               Every FILL matches the model image on 
 Fetch after writeback                     No context read while a write to the same image is
                                           open in host memory
 Alternate path                            No host write has a strobe on image bytes 128 to 191
-Requester reservation                     Directed phase above, and an assertion on every
-                                          requester allocation
-Doorbells                                 One answer per lookup, in order per QPN. Deferred
-                                          answers have a matching producer-index write.
+Requester reservation                     Directed phases above, and assertions on every
+                                          requester allocation and doorbell hit
+Doorbells                                 One answer per lookup, in order per QPN. Every
+                                          producer-index write was rung, and there are no
+                                          more of them than deferred answers, because a
+                                          resident QP's deferral writes none.
 Counters                                  Invalid drops, total drops, fetches, writebacks,
                                           deferred doorbells and BUSY answers match the bench
                                           (counted from the last reset)

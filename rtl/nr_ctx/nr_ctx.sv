@@ -122,8 +122,16 @@ module nr_ctx
   // Counter position of completed writebacks, the rest are set by u_decide
   localparam int unsigned CntWriteback = 5;
 
+  // Writer job kind of a victim writeback, as in u_decide
+  localparam logic [1:0] JobWriteback = 2'd0;
+
   // A stuck way holds a QP whose writeback failed. It is never a victim.
+  // A stale way holds a resident QP whose SQ doorbell was deferred, with
+  // the producer index that its nr_sched slice has not seen yet.
   typedef struct packed {
+    logic                      stale_valid;
+    logic [WayW-1:0]           stale_way;
+    nr_idx_t                   stale_pi;
     logic [Ways-1:0]           stuck;
     logic [AgeW-1:0]           age;
     logic [Ways-1:0][TagW-1:0] tag;
@@ -303,6 +311,13 @@ module nr_ctx
   nr_slot_t                            job_slot;
   nr_lqpn_t                            job_qpn;
   nr_idx_t                             job_pi;
+  nr_idx_t                             job_pi_kept;
+  logic                                job_keep_pi;
+  logic                                hit_stale;
+  logic                                victim_stale;
+  logic                                do_stale_set;
+  logic                                do_stale_clear;
+  logic                                command_resets;
   logic                                do_map;
   logic                                map_mark;
   logic                                map_pending;
@@ -408,7 +423,7 @@ module nr_ctx
   nr_slot_t                            cmd_pin_slot;
 
   // Counters
-  logic              [     STAT_W-1:0] counter_q              [CNT_CTX_NUM];
+  logic              [     STAT_W-1:0] counter_q            [CNT_CTX_NUM];
   logic                                unused_db_wait_ready;
   db_wait_t                            db_wait_entry;
   nr_rxb_span_t                        drop_span;
@@ -660,9 +675,9 @@ module nr_ctx
   assign entry_waits   = has_entry &&
       (!miss_filled[entry] || miss_waiting[entry] || miss_failed[entry]);
   assign has_free_miss = (miss_valid != '1);
-  assign free_miss     = lowest_miss(~miss_valid);
-  assign hit_slot      = slot_of(set, hit_way);
-  assign victim_slot   = slot_of(set, victim);
+  assign free_miss = lowest_miss(~miss_valid);
+  assign hit_slot = slot_of(set, hit_way);
+  assign victim_slot = slot_of(set, victim);
 
   assign park_room = (32'(park_used) + 32'(rq_reserved) < ParkDepth);
   assign opcode_response = (s2_payload_q.kind == RX_PKT) && is_response(s2_payload_q.desc.opcode);
@@ -676,73 +691,89 @@ module nr_ctx
       .Ways     (Ways),
       .Misses   (Misses)
   ) u_decide (
-      .op_rx           (s2_op_q.kind == KIND_RX),
-      .op_rq_db        (s2_op_q.kind == KIND_RQ_DB),
-      .op_db           (s2_op_q.kind == KIND_DB),
-      .op_cmd          (s2_op_q.kind == KIND_CMD),
-      .op_load         (s2_op_q.kind == KIND_LOAD),
-      .op_replay       (s2_op_q.replay),
-      .op_invalid      (s2_op_q.invalid),
-      .op_qpn          (s2_op_q.qpn),
-      .op_pi           (s2_op_q.pi),
-      .payload         (s2_payload_q),
-      .command_op      (command.op),
-      .command_rq_pi   (command.rq_pi),
-      .has_hit         (has_hit),
-      .hit_way         (hit_way),
-      .hit_slot        (hit_slot),
-      .hit_pinned      (pins[hit_way]),
-      .has_victim      (has_victim && !s2_poisoned),
-      .victim          (victim),
-      .victim_slot     (victim_slot),
-      .victim_valid    (row.valid[victim]),
-      .victim_qpn      ({row.tag[victim], set}),
-      .requester_room  (requester_room),
-      .has_entry       (has_entry),
-      .entry_waits     (entry_waits),
-      .replay_failed   (miss_failed[s2_op_q.miss]),
-      .replay_restore  (miss_restore[s2_op_q.miss]),
-      .entry           (entry),
-      .has_free_miss   (has_free_miss),
-      .free_miss       (free_miss),
-      .park_room       (park_room),
-      .map_pending     (map_pending),
-      .load_cleared    (s2_after_same_qpn && last_cleared_q),
-      .do_touch        (do_touch),
-      .touch_way       (touch_way),
-      .do_allocate     (do_allocate),
-      .allocate_create (allocate_create),
-      .allocate_claim  (allocate_claim),
-      .allocate_parks  (allocate_parks),
-      .do_free_way     (do_free_way),
-      .do_dispatch     (do_dispatch),
-      .dispatch_payload(dispatch_payload),
-      .do_drop         (do_drop),
-      .do_park_rx      (do_park_rx),
-      .park_payload    (park_payload),
-      .do_park_db      (do_park_db),
-      .do_park_cmd     (do_park_cmd),
-      .park_entry      (park_entry),
-      .do_release      (do_release),
-      .do_db_rsp       (do_db_rsp),
-      .db_status       (db_status),
-      .do_job          (do_job),
-      .job_kind        (job_kind),
-      .job_slot        (job_slot),
-      .job_qpn         (job_qpn),
-      .job_pi          (job_pi),
-      .do_map          (do_map),
-      .map_mark        (map_mark),
-      .do_cmd_rsp      (do_cmd_rsp),
-      .cmd_status      (cmd_status),
-      .cmd_error       (cmd_error),
-      .cmd_retry       (cmd_retry),
-      .cmd_rsp_slot    (cmd_rsp_slot),
-      .do_cmd_slice    (do_cmd_slice),
-      .cmd_slice_op    (cmd_slice_op),
-      .do_cmd_query    (do_cmd_query),
-      .count_event     (count_event)
+      .op_rx             (s2_op_q.kind == KIND_RX),
+      .op_rq_db          (s2_op_q.kind == KIND_RQ_DB),
+      .op_db             (s2_op_q.kind == KIND_DB),
+      .op_cmd            (s2_op_q.kind == KIND_CMD),
+      .op_load           (s2_op_q.kind == KIND_LOAD),
+      .op_replay         (s2_op_q.replay),
+      .op_invalid        (s2_op_q.invalid),
+      .op_qpn            (s2_op_q.qpn),
+      .op_pi             (s2_op_q.pi),
+      .payload           (s2_payload_q),
+      .command_op        (command.op),
+      .command_rq_pi     (command.rq_pi),
+      .command_resets    (command_resets),
+      .has_hit           (has_hit),
+      .hit_way           (hit_way),
+      .hit_slot          (hit_slot),
+      .hit_pinned        (pins[hit_way]),
+      .has_victim        (has_victim && !s2_poisoned),
+      .victim            (victim),
+      .victim_slot       (victim_slot),
+      .victim_valid      (row.valid[victim]),
+      .victim_qpn        ({row.tag[victim], set}),
+      .requester_room    (requester_room),
+      .hit_requester_free(free_of_requester[hit_way]),
+      .hit_stale         (hit_stale),
+      .has_entry         (has_entry),
+      .entry_waits       (entry_waits),
+      .replay_failed     (miss_failed[s2_op_q.miss]),
+      .replay_restore    (miss_restore[s2_op_q.miss]),
+      .entry             (entry),
+      .has_free_miss     (has_free_miss),
+      .free_miss         (free_miss),
+      .park_room         (park_room),
+      .map_pending       (map_pending),
+      .load_cleared      (s2_after_same_qpn && last_cleared_q),
+      .do_touch          (do_touch),
+      .touch_way         (touch_way),
+      .do_allocate       (do_allocate),
+      .allocate_create   (allocate_create),
+      .allocate_claim    (allocate_claim),
+      .allocate_parks    (allocate_parks),
+      .do_free_way       (do_free_way),
+      .do_dispatch       (do_dispatch),
+      .dispatch_payload  (dispatch_payload),
+      .do_drop           (do_drop),
+      .do_park_rx        (do_park_rx),
+      .park_payload      (park_payload),
+      .do_park_db        (do_park_db),
+      .do_park_cmd       (do_park_cmd),
+      .park_entry        (park_entry),
+      .do_release        (do_release),
+      .do_db_rsp         (do_db_rsp),
+      .db_status         (db_status),
+      .do_job            (do_job),
+      .job_kind          (job_kind),
+      .job_slot          (job_slot),
+      .job_qpn           (job_qpn),
+      .job_pi            (job_pi),
+      .do_map            (do_map),
+      .map_mark          (map_mark),
+      .do_cmd_rsp        (do_cmd_rsp),
+      .cmd_status        (cmd_status),
+      .cmd_error         (cmd_error),
+      .cmd_retry         (cmd_retry),
+      .cmd_rsp_slot      (cmd_rsp_slot),
+      .do_cmd_slice      (do_cmd_slice),
+      .cmd_slice_op      (cmd_slice_op),
+      .do_cmd_query      (do_cmd_query),
+      .do_stale_set      (do_stale_set),
+      .do_stale_clear    (do_stale_clear),
+      .count_event       (count_event)
   );
+
+  // Deferred doorbells of resident QPs
+  assign command_resets = (command.op == CTXCMD_MODIFY) && command.mask[ATTR_STATE] &&
+      (command.qpc.attr.state[2:0] == 3'(QPS_RESET));
+  assign hit_stale = has_hit && row.stale_valid && (row.stale_way == hit_way);
+  assign victim_stale = row.stale_valid && (row.stale_way == victim);
+
+  // An evicted stale way writes its deferred producer index into the image,
+  // because its nr_sched slice still holds the older one.
+  assign job_keep_pi = do_allocate && victim_stale && (job_kind == JobWriteback);
+  assign job_pi_kept = job_keep_pi ? row.stale_pi : job_pi;
 
   // ---------------------------------------------------------------------------
   // Decision: abort of a failed entry
@@ -751,13 +782,13 @@ module nr_ctx
   // A failed fetch frees the way. A failed writeback puts the victim's tag
   // back and marks the way stuck, once no other entry is loading the victim.
   // An abort that finds new waiters does nothing and is issued again.
-  assign abort_entry   = s2_op_q.miss;
+  assign abort_entry = s2_op_q.miss;
   assign abort_restore = miss_restore[abort_entry];
-  assign abort_way     = miss_slot[abort_entry][WayW-1:0];
+  assign abort_way = miss_slot[abort_entry][WayW-1:0];
   assign abort_go      = (s2_op_q.kind == KIND_ABORT) && miss_abort_ready[abort_entry] &&
       !(abort_restore && has_entry);
-  assign abort_event   = abort_go && (abort_restore || !miss_quiet[abort_entry]);
-  assign touch_any     = do_touch || abort_go;
+  assign abort_event = abort_go && (abort_restore || !miss_quiet[abort_entry]);
+  assign touch_any = do_touch || abort_go;
   assign touch_way_any = abort_go ? abort_way : touch_way;
 
   always_comb begin
@@ -787,7 +818,7 @@ module nr_ctx
     s2_resources = job_space && track_free && map_space && fetch_ready && drop_space;
     unique case (s2_op_q.kind)
       KIND_RX, KIND_RQ_DB, KIND_CMD: s2_resources = s2_resources && rx_req_space && rx_rsp_space;
-      KIND_DB: s2_resources = s2_resources && db_rsp_space;
+      KIND_DB, KIND_LOAD: s2_resources = s2_resources && db_rsp_space;
       KIND_ABORT: s2_resources = event_space;
       default: ;
     endcase
@@ -804,6 +835,14 @@ module nr_ctx
     end
     if (do_free_way) begin
       new_row.valid[hit_way] = 1'b0;
+    end
+    if (do_stale_set) begin
+      new_row.stale_valid = 1'b1;
+      new_row.stale_way   = hit_way;
+      new_row.stale_pi    = s2_op_q.pi;
+    end
+    if (do_stale_clear || (do_free_way && hit_stale) || (do_allocate && victim_stale)) begin
+      new_row.stale_valid = 1'b0;
     end
     if (abort_go) begin
       new_row.valid[abort_way] = abort_restore;
@@ -835,7 +874,7 @@ module nr_ctx
       last_way_q <= touch_way_any;
       last_retag_q <= do_allocate || do_free_way || abort_go;
       last_claim_q     <= allocate_claim || (s2_op_q.kind == KIND_DB) ||
-          (do_dispatch && opcode_response);
+          (s2_op_q.kind == KIND_LOAD && do_db_rsp) || (do_dispatch && opcode_response);
       last_allocated_q <= do_allocate;
       last_cleared_q <= do_map && !map_mark;
       last_miss_q <= free_miss;
@@ -991,7 +1030,7 @@ module nr_ctx
     db_rsp_data.status = db_status;
     db_rsp_data.slot   = (db_status == LOOKUP_HIT) ? hit_slot : '0;
     db_rsp_data.qpn    = s2_op_q.qpn;
-    db_rsp_data.pi     = s2_op_q.pi;
+    db_rsp_data.pi     = (s2_op_q.kind == KIND_LOAD) ? row.stale_pi : s2_op_q.pi;
   end
 
   nr_ctx_outq #(
@@ -1075,7 +1114,8 @@ module nr_ctx
       .job_kind         (job_kind),
       .job_slot         (job_slot),
       .job_qpn          (job_qpn),
-      .job_pi           (job_pi),
+      .job_pi           (job_pi_kept),
+      .job_keep_pi      (job_keep_pi),
       .job_miss         (free_miss),
       .track_free       (track_free),
       .track_valid      (track_valid),
@@ -1247,6 +1287,18 @@ module nr_ctx
       free_of_requester
   ) >= 2)
   else $error("nr_ctx requester work took the last way free of requester holds");
+
+  requester_hit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire && do_db_rsp && db_status == LOOKUP_HIT && free_of_requester[hit_way] |-> $countones(
+      free_of_requester
+  ) >= 2)
+  else $error("nr_ctx doorbell hit took the last way free of requester holds");
+
+  stale_resident :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_fire && row.stale_valid |-> row.valid[row.stale_way])
+  else $error("nr_ctx deferred doorbell recorded for an empty way");
 
   replay_hits :
   assert property (@(posedge clk) disable iff (!rst_n)

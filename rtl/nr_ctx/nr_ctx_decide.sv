@@ -23,6 +23,7 @@ module nr_ctx_decide
     input payload_t       payload,
     input nr_ctx_cmd_op_e command_op,
     input nr_idx_t        command_rq_pi,
+    input logic           command_resets,
 
     // View of the set
     input logic                          has_hit,
@@ -35,6 +36,8 @@ module nr_ctx_decide
     input logic                          victim_valid,
     input nr_lqpn_t                      victim_qpn,
     input logic                          requester_room,
+    input logic                          hit_requester_free,
+    input logic                          hit_stale,
     input logic                          has_entry,
     input logic                          entry_waits,
     input logic                          replay_failed,
@@ -80,6 +83,8 @@ module nr_ctx_decide
     output logic                                   do_cmd_slice,
     output nr_slice_op_e                           cmd_slice_op,
     output logic                                   do_cmd_query,
+    output logic                                   do_stale_set,
+    output logic                                   do_stale_clear,
     output logic              [   CNT_CTX_NUM-1:0] count_event
 );
 
@@ -132,6 +137,8 @@ module nr_ctx_decide
     do_cmd_slice          = 1'b0;
     cmd_slice_op          = SLICE_MODIFY;
     do_cmd_query          = 1'b0;
+    do_stale_set          = 1'b0;
+    do_stale_clear        = 1'b0;
     count_event           = '0;
 
     dispatch_payload.slot = hit_slot;
@@ -188,19 +195,29 @@ module nr_ctx_decide
         park_entry     = free_miss;
       end
     end else if (op_db) begin
-      if (op_replay) begin
-        do_db_rsp  = 1'b1;
-        do_release = 1'b1;
-        do_touch   = 1'b1;
-      end else if (op_invalid) begin
+      if (op_invalid && !op_replay) begin
         do_db_rsp = 1'b1;
         db_status = LOOKUP_INVALID;
-      end else if (entry_waits) begin
+      end else if (entry_waits && !op_replay) begin
         do_park_db = 1'b1;
         do_touch   = 1'b1;
       end else if (has_hit) begin
-        do_db_rsp = 1'b1;
-        do_touch  = 1'b1;
+        // A resident QP with no requester work takes on some only while
+        // another way of the set stays free of requester holds. Otherwise
+        // the doorbell is deferred and its index kept in the row.
+        do_db_rsp  = 1'b1;
+        do_release = op_replay;
+        do_touch   = 1'b1;
+        if (!hit_requester_free || requester_room) begin
+          do_stale_clear = hit_stale;
+          do_map         = hit_stale && map_pending;
+        end else begin
+          db_status                = LOOKUP_DEFERRED;
+          do_stale_set             = 1'b1;
+          do_map                   = 1'b1;
+          map_mark                 = 1'b1;
+          count_event[CntDeferred] = 1'b1;
+        end
       end else if (has_free_miss && has_victim && requester_room) begin
         do_allocate    = 1'b1;
         allocate_claim = 1'b1;
@@ -269,6 +286,7 @@ module nr_ctx_decide
               cmd_slice_op = SLICE_FREE;
               do_free_way  = 1'b1;
               do_touch     = 1'b1;
+              do_map       = map_pending;
             end else begin
               cmd_rsp_slot = '0;
               do_map       = map_pending;
@@ -305,8 +323,11 @@ module nr_ctx_decide
               job_qpn      = op_qpn;
               do_touch     = 1'b1;
             end else if (has_hit) begin
-              do_cmd_slice = 1'b1;
-              do_touch     = 1'b1;
+              // A move to Reset also drops a deferred doorbell
+              do_cmd_slice   = 1'b1;
+              do_touch       = 1'b1;
+              do_stale_clear = command_resets && hit_stale;
+              do_map         = command_resets && hit_stale && map_pending;
             end else if (has_free_miss && has_victim) begin
               do_allocate    = 1'b1;
               allocate_parks = 1'b1;
@@ -323,6 +344,14 @@ module nr_ctx_decide
     end else if (op_load) begin
       if (op_invalid || load_cleared) begin
         do_map = 1'b0;
+      end else if (has_hit && hit_stale) begin
+        // Deferred doorbell of a resident QP, answered once there is room
+        if (requester_room) begin
+          do_db_rsp      = 1'b1;
+          do_touch       = 1'b1;
+          do_stale_clear = 1'b1;
+          do_map         = map_pending;
+        end
       end else if (has_entry || has_hit) begin
         do_map = map_pending;
       end else if (has_free_miss && has_victim && requester_room) begin

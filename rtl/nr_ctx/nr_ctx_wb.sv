@@ -21,15 +21,16 @@ module nr_ctx_wb
     input  nr_slot_t                      job_slot,
     input  nr_lqpn_t                      job_qpn,
     input  nr_idx_t                       job_pi,
+    input  logic                          job_keep_pi,
     input  logic     [$clog2(Misses)-1:0] job_miss,
 
     // Write tracking, one entry per host write until its response. A failed
     // writeback stays poisoned until its miss entry is retired.
-    output logic                  track_free,
-    output logic     [Tracks-1:0] track_valid,
-    output logic     [Tracks-1:0] track_poison,
-    output nr_lqpn_t [Tracks-1:0] track_qpn,
-    input  logic                  unpoison_valid,
+    output logic                          track_free,
+    output logic     [        Tracks-1:0] track_valid,
+    output logic     [        Tracks-1:0] track_poison,
+    output nr_lqpn_t [        Tracks-1:0] track_qpn,
+    input  logic                          unpoison_valid,
     input  logic     [$clog2(Misses)-1:0] unpoison_miss,
 
     // Write response of a victim writeback, for its miss entry
@@ -84,12 +85,14 @@ module nr_ctx_wb
 
   // The alternate path is line 2 of the image and is written only by nr_cmd
   localparam logic [BeatW-1:0] AltPathBeat = BeatW'(CTX_LINE_ALT_PATH);
+  localparam logic [BeatW-1:0] DynBeat = BeatW'(CTX_LINE_DYN);
 
   typedef struct packed {
     logic [1:0]        kind;
     nr_slot_t          slot;
     nr_lqpn_t          qpn;
     nr_idx_t           pi;
+    logic              keep_pi;
     logic [MissW-1:0]  miss;
     logic [TrackW-1:0] track;
   } job_t;
@@ -102,35 +105,35 @@ module nr_ctx_wb
     WB_WRITE
   } wb_state_e;
 
-  wb_state_e                          state_q;
-  job_t                               job_q;
-  job_t                               head;
-  job_t                               pushed;
-  logic                               head_valid;
-  logic                               head_pop;
-  logic      [$clog2(JobDepth+1)-1:0] job_count;
-  logic      [   NUM_SLICE_UNITS-1:0] gathered_q;
-  nr_qpc_t                            merged_q;
-  logic      [                  32:0] sum_low_q;
-  nr_addr_t                           address_q;
-  logic                               request_sent_q;
-  logic      [             BeatW-1:0] beat_q;
-  logic                               data_done_q;
-  nr_qpc_t                            returned;
-  nr_data_t  [             Beats-1:0] merged_lines;
-  logic      [            Tracks-1:0] track_valid_q;
-  logic      [            Tracks-1:0] track_poison_q;
-  logic      [            Tracks-1:0] track_victim_q;
-  logic      [Tracks-1:0][ MissW-1:0] track_miss_q;
-  nr_lqpn_t  [            Tracks-1:0] track_qpn_q;
-  logic      [            TrackW-1:0] done_track;
-  logic      [            TrackW-1:0] track_index;
-  logic                               needs_track;
-  logic                               is_image_job;
-  logic                               last_beat;
-  logic                               write_finished;
-  logic                               unused_ready;
-  logic                               unused_job_qpn;
+  wb_state_e                                     state_q;
+  job_t                                          job_q;
+  job_t                                          head;
+  job_t                                          pushed;
+  logic                                          head_valid;
+  logic                                          head_pop;
+  logic      [$clog2(JobDepth+1)-1:0]            job_count;
+  logic      [   NUM_SLICE_UNITS-1:0]            gathered_q;
+  nr_qpc_t                                       merged_q;
+  logic      [                  32:0]            sum_low_q;
+  nr_addr_t                                      address_q;
+  logic                                          request_sent_q;
+  logic      [             BeatW-1:0]            beat_q;
+  logic                                          data_done_q;
+  nr_qpc_t                                       returned;
+  nr_data_t  [             Beats-1:0]            merged_lines;
+  logic      [            Tracks-1:0]            track_valid_q;
+  logic      [            Tracks-1:0]            track_poison_q;
+  logic      [            Tracks-1:0]            track_victim_q;
+  logic      [            Tracks-1:0][MissW-1:0] track_miss_q;
+  nr_lqpn_t  [            Tracks-1:0]            track_qpn_q;
+  logic      [            TrackW-1:0]            done_track;
+  logic      [            TrackW-1:0]            track_index;
+  logic                                          needs_track;
+  logic                                          is_image_job;
+  logic                                          last_beat;
+  logic                                          write_finished;
+  logic                                          unused_ready;
+  logic                                          unused_job_qpn;
 
   // ---------------------------------------------------------------------------
   // Write tracking
@@ -149,7 +152,7 @@ module nr_ctx_wb
 
   assign needs_track = job_valid && (job_kind != JobQuery);
 
-  assign done_track = TrackW'(dma_wr_done.tag);
+  assign done_track  = TrackW'(dma_wr_done.tag);
 
   // Producer-index writes carry no outcome, and their errors are dropped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,18 +192,19 @@ module nr_ctx_wb
   assign victim_done_valid = dma_wr_done_valid && track_victim_q[done_track];
   assign victim_done_miss  = track_miss_q[done_track];
   assign victim_done_error = dma_wr_done.error;
-  assign unused_job_qpn = ^job_q.qpn;
+  assign unused_job_qpn    = ^job_q.qpn;
 
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
 
-  assign pushed.kind  = job_kind;
-  assign pushed.slot  = job_slot;
-  assign pushed.qpn   = job_qpn;
-  assign pushed.pi    = job_pi;
-  assign pushed.miss  = job_miss;
-  assign pushed.track = track_index;
+  assign pushed.kind       = job_kind;
+  assign pushed.slot       = job_slot;
+  assign pushed.qpn        = job_qpn;
+  assign pushed.pi         = job_pi;
+  assign pushed.keep_pi    = job_keep_pi;
+  assign pushed.miss       = job_miss;
+  assign pushed.track      = track_index;
 
   nr_fifo #(
       .T    (job_t),
@@ -349,6 +353,9 @@ module nr_ctx_wb
     if (is_image_job) begin
       dma_wr_data.data = merged_lines[beat_q];
       dma_wr_data.keep = (beat_q == AltPathBeat) ? '0 : '1;
+      if (job_q.keep_pi && beat_q == DynBeat) begin
+        dma_wr_data.data[$bits(nr_idx_t)-1:0] = job_q.pi;
+      end
     end else begin
       dma_wr_data.data = nr_data_t'(job_q.pi);
       dma_wr_data.keep = nr_keep_t'(2'b11);

@@ -1331,6 +1331,63 @@ module nr_ctx_check
     wait_resident(qpn_of(set_b, 61 + Ways), "pinned set");
   endtask
 
+  // Waits until the resident QP's slice holds the producer index
+  task automatic wait_sq_pi(int unsigned qpn, int unsigned pi, string what);
+    int unsigned limit;
+    limit = cycle + 5000;
+    while (!(where.exists(int'(qpn)) && slot_image[where[int'(qpn)]].dyn.sq_pi == nr_idx_t'(pi))
+           && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (cycle >= limit) begin
+      fail($sformatf("%s: producer index %0d of QP %0d never reached its slice", what, pi, qpn));
+    end
+  endtask
+
+  // Eight resident QPs of a set, seven of them given requester work. The
+  // doorbell of the eighth is deferred, and its index reaches the slice once
+  // the holds end, either at once or after an eviction by a ninth QP.
+  task automatic directed_resident(int unsigned set, bit evict);
+    nr_lookup_status_e status;
+    int unsigned       result;
+    int unsigned       qpns    [$];
+    for (int way = 0; way < Ways; way++) begin
+      qpns.push_back(qpn_of(set, 80 + way));
+      directed_rx(qpns[way], result);
+      if (result != RxDelivered) begin
+        fail($sformatf("resident set: request %0d dropped", way));
+      end
+    end
+    wait_unheld(qpns);
+    foreach (qpns[way]) begin
+      wait_resident(qpns[way], "resident set");
+    end
+
+    sticky[HOLD_SCHED] = 1'b1;
+    for (int way = 0; way < Ways - 1; way++) begin
+      directed_db(qpns[way], 10 + way, status);
+      if (status != LOOKUP_HIT) begin
+        fail($sformatf("resident set: doorbell %0d answered %0d", way, status));
+      end
+    end
+    directed_db(qpns[Ways-1], 30, status);
+    if (status != LOOKUP_DEFERRED) begin
+      fail($sformatf("resident set: doorbell for the last free way answered %0d", status));
+    end
+    directed_db(qpns[Ways-1], 31, status);
+    if (status != LOOKUP_DEFERRED) begin
+      fail($sformatf("resident set: second doorbell for the last free way answered %0d", status));
+    end
+    if (evict) begin
+      directed_rx(qpn_of(set, 80 + Ways), result);
+      if (result != RxDelivered) begin
+        fail("resident set: inbound request dropped in a set full of requester work");
+      end
+    end
+    release_sticky(HOLD_SCHED);
+    wait_sq_pi(qpns[Ways-1], 31, evict ? "resident set after eviction" : "resident set");
+  endtask
+
   // Waits until no unit holds the slot of any listed QP
   task automatic wait_unheld(int unsigned qpns[$]);
     bit held;
@@ -1456,6 +1513,8 @@ module nr_ctx_check
     join_none
 
     directed_tests();
+    directed_resident(2 % NumSets, 1'b0);
+    directed_resident(3 % NumSets, 1'b1);
     directed_lru();
     directed_fetch_error();
     directed_writeback_error();
@@ -1677,7 +1736,8 @@ module nr_ctx_check
     if (counters[5] != writebacks) begin
       fail($sformatf("writeback counter %0d, %0d writebacks seen", counters[5], writebacks));
     end
-    if (counters[6] != db_deferred || sq_pi_writes != db_deferred) begin
+    // A deferred doorbell of a resident QP writes no index of its own
+    if (counters[6] != db_deferred || sq_pi_writes > db_deferred) begin
       fail($sformatf(
            "deferred counter %0d, %0d deferred answers, %0d index writes",
            counters[6],
