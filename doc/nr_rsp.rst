@@ -144,8 +144,18 @@ An index beyond the table fails. The table is written from ``tbl_wr`` at
 
 The source path check compares the packet's local GID index with the path's
 SGID index and the last four bytes of the source IP with the last four bytes
-of the path DGID (the whole address for IPv4). The MigReq bit is not
-checked, and a packet from the alternate path is dropped.
+of the path DGID (the whole address for IPv4). A packet from the alternate
+path is dropped.
+
+The slice keeps the path migration state, loaded by FILL and by a MODIFY
+with ``ATTR_PATH_MIG_STATE``. A request that passes the state and P_Key
+checks with MigReq set while the state is Armed raises ``UEV_MIG_REQ`` with
+its slot and QPN, and the slice state becomes Migrated at once, so the event
+is raised once. The request is taken before the path check because the peer
+sends it on the alternate path, which still fails the check. ``nr_cmd`` then
+migrates the QP, and the peer's retransmission finds the new primary path.
+The event leaves from the acknowledgement stage in packet order, and a QP
+error of the same packet takes its place.
 
 An atomic whose VA is not 8-byte aligned fails check 5. The payload length
 rules are: first and middle packets carry exactly one PMTU, last and only
@@ -413,7 +423,6 @@ early).
 7. Not built
 ============
 
-* Responder-side path migration: MigReq is ignored.
 * The Send invalidate opcodes are handled as plain Sends.
 * The placement queue retires in order across QPs, so a slow translation or
   write response of one QP delays the acknowledgements and completions of

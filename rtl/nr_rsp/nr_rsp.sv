@@ -125,6 +125,7 @@ module nr_rsp
     logic [PD_W-1:0]    pd;
     nr_qpn_t            qpn;
     nr_qpn_t            dest_qpn;
+    logic [1:0]         mig_state;
   } nr_rsp_slice_t;
 
   // Slice operation after the slice port, with the image already in slice form
@@ -146,6 +147,7 @@ module nr_rsp
     logic                  has_rsp;
     logic                  big_rsp;
     logic                  fatal;
+    logic                  mig_req;
     logic                  msg_end;
     nr_rsp_op_e            op;
     nr_psn_t               psn;

@@ -329,6 +329,9 @@ module nr_rsp_check
           if (item.cmd.mask[ATTR_DEST_QPN]) begin
             next.dest_qpn = item.cmd.image.dest_qpn;
           end
+          if (item.cmd.mask[ATTR_PATH_MIG_STATE]) begin
+            next.mig_state = item.cmd.image.mig_state;
+          end
           if (item.cmd.mask[ATTR_STATE] && item.cmd.image.state == QPS_RESET) begin
             next        = '0;
             clear_error = 1'b1;
@@ -366,6 +369,15 @@ module nr_rsp_check
         outcome = OUT_RNR;
       end else begin
         outcome = OUT_ACCEPT;
+      end
+
+      // Peer migration request. The packet may come from the alternate path
+      // and fail the path check, so the request is taken before that check.
+      // The local state drops to Migrated at once to raise the event once.
+      if (state_ok && pkey_ok && desc.mig && cur.mig_state == 2'(MIG_ARMED)) begin
+        result.mig_req = 1'b1;
+        next.mig_state = 2'(MIG_MIGRATED);
+        write_slice    = 1'b1;
       end
 
       unique case (outcome)

@@ -132,6 +132,7 @@ module nr_rsp_pipe
     slice_in.cmd.image.rcq = slice_req.qpc.attr.rcq;
     slice_in.cmd.image.pd = slice_req.qpc.attr.pd;
     slice_in.cmd.image.qpn = slice_req.qpc.attr.qpn;
+    slice_in.cmd.image.mig_state = slice_req.qpc.attr.path_mig_state[1:0];
     slice_in.cmd.image.dest_qpn = slice_req.qpc.attr.dest_qpn;
   end
 

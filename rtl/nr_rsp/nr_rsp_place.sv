@@ -87,6 +87,7 @@ module nr_rsp_place
     logic             has_rsp;
     logic             big_rsp;
     logic             fatal;
+    logic             mig_req;
     logic             msg_end;
     nr_rsp_op_e       op;
     nr_psn_t          psn;
@@ -288,6 +289,7 @@ module nr_rsp_place
     ack_wdata.has_rsp  = work.has_rsp;
     ack_wdata.big_rsp  = work.big_rsp;
     ack_wdata.fatal    = work.fatal;
+    ack_wdata.mig_req  = work.mig_req;
     ack_wdata.msg_end  = work.msg_end;
     ack_wdata.op       = work.op;
     ack_wdata.psn      = work.psn;
@@ -317,7 +319,8 @@ module nr_rsp_place
 
   assign a2_error = (error_q[a2_index_q] != PLACE_OK);
   assign a2_send_rsp = !poison_q[a2_index_q] && (a2_error || ack_rdata.has_rsp);
-  assign a2_send_event = !poison_q[a2_index_q] && (a2_error || ack_rdata.fatal);
+  assign a2_send_event = !poison_q[a2_index_q] &&
+      (a2_error || ack_rdata.fatal || ack_rdata.mig_req);
   assign a2_finish     = a2_valid_q && (!a2_send_rsp || a2_rsp_sent_q || rsp_op_ready) &&
       (!a2_send_event || a2_event_sent_q || uevent_ready);
   assign big_pop = a2_finish && ack_rdata.big_rsp;
@@ -390,7 +393,7 @@ module nr_rsp_place
 
   always_comb begin
     uevent      = '0;
-    uevent.kind = UEV_QP_ERROR;
+    uevent.kind = (a2_error || ack_rdata.fatal) ? UEV_QP_ERROR : UEV_MIG_REQ;
     uevent.slot = ack_rdata.slot;
     uevent.qpn  = ack_rdata.qpn;
   end
