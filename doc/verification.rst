@@ -35,7 +35,17 @@ Plusarg                    Default         Effect
 ``settle_cycles``          4,000           Quiet time before the final checks
 ``ack_tick``, ``rnr_tick`` 64              Cycles per tick of the two timer wheels
 ``ackreq_period``          0               ``ACKREQ_PERIOD`` register value
+``probe_cycle``            0               First cycle of a context probe while CQEs are awaited
+``probe_period``           0               Cycles between probes (0 for one probe)
+``probe_engine``           0               Engine of the probed QP (0 for A)
+``probe_qpn``              0               Probed QPN, in decimal
 =========================  ==============  ==========================================================
+
+A context probe issues ``QUERY_QP`` for the probed QP and for its peer on the
+other engine and prints the states, PSNs, queue indices and responder flags of
+both, followed by the async events each engine has raised. It is meant for a
+failing run. Note that the probe can fetch the QP into the cache, so the run
+after it may differ from a run without it.
 
 A run passes only if it prints exactly one ``RESULT: PASS`` line and exits
 with status 0, and the packet check then passes on its pcap. Any failed
@@ -362,7 +372,11 @@ moment the access or frame is seen, and not only at the end.
   not progress, because the requester drops both while it restarts. Neither
   count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
   ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
-  restarts. A QPN that is created again starts with fresh counts.
+  restarts. A QPN that is created again starts with fresh counts. A path
+  migration starts both counts again, as the specification requires. It is
+  seen at the ports as the first request of the QP with MigReq set after
+  requests without it, and that resend on the new path is not counted as a
+  restart.
 - Accesses under a key. Each AXI read and write is held per ID from its
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open

@@ -58,13 +58,18 @@ unit_test() {
   tally "$unit:$seed" $? "$log"
 }
 
-# Arguments starting with -- go to the packet check, the rest to the simulator
+# Arguments starting with -- go to the packet check, limit=seconds replaces
+# the wall-clock limit of this run, the rest go to the simulator
 top_test() {
   local name=$1 seed=$2
   shift 2
-  local check_args=() sim_args=()
+  local check_args=() sim_args=() limit=$limit
   for arg in "$@"; do
-    case "$arg" in --*) check_args+=("$arg") ;; *) sim_args+=("$arg") ;; esac
+    case "$arg" in
+      --*) check_args+=("$arg") ;;
+      limit=*) limit=${arg#limit=} ;;
+      *) sim_args+=("$arg") ;;
+    esac
   done
   local bin=$build/top/Vnr_tb_top log=$build/logs/$name.$seed.log
   local pcap=$build/pcap/$name.$seed.pcap

@@ -44,6 +44,7 @@ package nr_tb_chk_pkg;
     int unsigned retries;
     int unsigned rnr_retries;
     bit          rnr_pending;
+    bit          mig_req;
     read_range   reads      [$];
   endclass
   /* verilator lint_on UNDRIVEN */
@@ -65,10 +66,16 @@ package nr_tb_chk_pkg;
   // while a restart is pending. Progress clears both counts. Neither count
   // may pass its limit, and a WR that fails with RETRY_EXC_ERR or
   // RNR_RETRY_EXC_ERR must find its count at the limit.
+  //
+  // A migration starts both counts again. It shows at the ports as the first
+  // request of the QP with MigReq set after requests without it, and that
+  // request, the resend on the new path, is not a restart. The path migrated
+  // event is not used because the driver may read it after later restarts.
   class nr_tb_retry_check extends nr_tb_port_observer;
     nr_tb_env           env;
     int unsigned        restarts;
     int unsigned        exhausted;
+    int unsigned        migrations;
     local retry_state   states    [2][int unsigned];
 
     function new(nr_tb_env env);
@@ -142,6 +149,7 @@ package nr_tb_chk_pkg;
       retry_state s;
       read_range range;
       int unsigned stop;
+      bit migrated;
       peer = find_qp(1 - engine, info.dest_qpn);
       if (peer != null) begin
         qp = find_qp(engine, int'(peer.dest_qpn));
@@ -153,6 +161,13 @@ package nr_tb_chk_pkg;
       if (qp == null) return;
       s = state(engine, qp);
       if (s.done) return;
+      migrated = s.started && info.mig_req && !s.mig_req;
+      if (migrated) begin
+        migrations++;
+        s.retries = 0;
+        s.rnr_retries = 0;
+        s.rnr_pending = 1'b0;
+      end
       stop = info.psn;
       if (info.opcode == 8'h0c && info.dma_length > qp.mtu_bytes()) begin
         stop = (info.psn + (info.dma_length + qp.mtu_bytes() - 1) / qp.mtu_bytes() - 1)
@@ -168,7 +183,7 @@ package nr_tb_chk_pkg;
           s.reads.push_back(range);
         end
       end else begin
-        if (!psn_before(s.last, info.psn)) begin
+        if (!psn_before(s.last, info.psn) && !migrated) begin
           restarts++;
           if (s.rnr_pending) s.rnr_retries++;
           else s.retries++;
@@ -197,6 +212,7 @@ package nr_tb_chk_pkg;
         if (psn_before(s.highest, stop)) s.highest = stop;
       end
       s.last = stop;
+      s.mig_req = info.mig_req;
     endfunction
 
     local function void received(int engine, nr_tb_frame_info info);
@@ -292,8 +308,8 @@ package nr_tb_chk_pkg;
 
     virtual function string run();
       for (int e = 0; e < 2; e++) $display("[check] %s", host_check(e).summary());
-      $display("[check] %0d restarts counted, %0d retry limits reached", retry.restarts,
-               retry.exhausted);
+      $display("[check] %0d restarts counted, %0d retry limits reached, %0d migrations",
+               retry.restarts, retry.exhausted, retry.migrations);
       return "";
     endfunction
   endclass

@@ -1093,12 +1093,66 @@ package nr_tb_drv_pkg;
     endtask
 
     // Polls both engines until the model has no CQE outstanding
+    // Prints the context of one QP and of its peer, and the events each
+    // engine raised so far, for a stall seen in a failing run. QUERY_QP can
+    // fetch the QP into the cache, so a probe may change what follows it.
+    task probe_qp(int engine, int qpn);
+      nr_tb_bytes_t image;
+      int status;
+      int side;
+      int number;
+      for (int k = 0; k < 2; k++) begin
+        side   = k == 0 ? engine : 1 - engine;
+        number = k == 0 ? qpn : drivers[engine].qps.exists(qpn) ?
+            int'(drivers[engine].qps[qpn].dest_qpn) : -1;
+        if (number < 0 || !drivers[side].qps.exists(number)) begin
+          $display("[probe] cycle %0d engine %s QP %h not known to the driver",
+                   drivers[0].engine.cycle(), drivers[side].name(), number);
+          continue;
+        end
+        drivers[side].query_qp(drivers[side].qps[number], image, status);
+        if (status != StatusOk) begin
+          $display("[probe] cycle %0d engine %s QP %h: QUERY_QP status %0d",
+                   drivers[0].engine.cycle(), drivers[side].name(), number, status);
+          continue;
+        end
+        $display({"[probe] cycle %0d engine %s QP %h: state %0d, SQ PSN %h, RQ PSN %h, ",
+                  "next PSN %h, oldest unacked %h, expected PSN %h, responder flags %02h, ",
+                  "MSN %h, RQ pi %0d ci %0d, SQ pi %0d fetch %0d, ring %0d/%0d/%0d, migration %0d"},
+                 drivers[0].engine.cycle(), drivers[side].name(), number, image[3],
+                 get_bytes(image, 8, 3), get_bytes(image, 12, 3), get_bytes(image, 196, 3),
+                 get_bytes(image, 200, 3), get_bytes(image, 208, 3), image[211],
+                 get_bytes(image, 212, 3), get_bytes(image, 204, 2), get_bytes(image, 206, 2),
+                 get_bytes(image, 192, 2), get_bytes(image, 194, 2), image[240], image[241],
+                 image[242], image[46]);
+      end
+      for (int e = 0; e < 2; e++) begin
+        drivers[e].drain_events();
+        foreach (drivers[e].events[i]) begin
+          $display("[probe] engine %s event type %0d word %h", drivers[e].name(),
+                   drivers[e].events[i][27:24], drivers[e].events[i][23:0]);
+        end
+      end
+    endtask
+
     task wait_completions(string what = "");
       longint unsigned start;
+      longint unsigned probe_at;
+      longint unsigned probe_period;
+      int probe_engine;
+      int probe_number;
       int found;
       nr_ref_run();
       start = drivers[0].engine.cycle();
+      probe_at = plusarg_int("probe_cycle", 0);
+      probe_period = plusarg_int("probe_period", 0);
+      probe_engine = int'(plusarg_int("probe_engine", 0));
+      probe_number = int'(plusarg_int("probe_qpn", 0));
       forever begin
+        if (probe_at != 0 && drivers[0].engine.cycle() >= probe_at) begin
+          probe_qp(probe_engine, probe_number);
+          probe_at = probe_period != 0 ? probe_at + probe_period : 0;
+        end
         drivers[0].poll_all(found);
         drivers[1].poll_all(found);
         if (nr_ref_pending(0) == 0 && nr_ref_pending(1) == 0) break;
