@@ -159,7 +159,10 @@ comparison.
 
 The tests below are listed with their seeds and plusargs in the suite file
 of the test cases. Every test ends with the checks of section 3 and runs
-under the cycle watchdog.
+under the cycle watchdog. The suite script also stops a run after a
+wall-clock limit, 900 s unless ``NR_TEST_TIMEOUT`` gives another. A field
+``limit=`` with a number of seconds on a suite line sets the limit of that run
+alone, and it is used by the long tests of section 4.2.
 
 =============================  =================================================================
 Test                           What it checks
@@ -369,7 +372,12 @@ moment the access or frame is seen, and not only at the end.
   the next PSN, or by an ACK, atomic acknowledge, RNR NAK or sequence-error
   NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
   whose responses have not all arrived, and a read response out of order is
-  not progress, because the requester drops both while it restarts. Neither
+  not progress, because the requester drops both while it restarts. A
+  restart shows the requester's own oldest unacknowledged PSN, so the check
+  takes its count of acknowledged PSNs back to it when the restart begins at
+  or below the last PSN the check saw answered. The engine may drop a received
+  frame it cannot store, and such a frame is then counted only when it
+  arrives again. Neither
   count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
   ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
   restarts. A QPN that is created again starts with fresh counts. A path

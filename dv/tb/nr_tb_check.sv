@@ -133,6 +133,26 @@ package nr_tb_chk_pkg;
       end
     endfunction
 
+    // Keeps the PSN range of a Read that is not fully answered, in PSN order.
+    // A Read reissued from inside its range keeps the range it already has.
+    local function void note_read(retry_state s, int unsigned first, int unsigned last);
+      read_range range;
+      int position;
+      if (!psn_before(s.acked, last)) return;
+      position = s.reads.size();
+      foreach (s.reads[i]) begin
+        if (s.reads[i].last == last) return;
+        if (psn_before(last, s.reads[i].last)) begin
+          position = i;
+          break;
+        end
+      end
+      range = new;
+      range.first = first;
+      range.last = last;
+      s.reads.insert(position, range);
+    endfunction
+
     local function void read_response(retry_state s, int unsigned psn);
       if (psn != ((s.acked + 1) & 32'h00ff_ffff)) return;
       s.acked = psn;
@@ -147,7 +167,6 @@ package nr_tb_chk_pkg;
       nr_tb_qp peer;
       nr_tb_qp qp;
       retry_state s;
-      read_range range;
       int unsigned stop;
       bit migrated;
       peer = find_qp(1 - engine, info.dest_qpn);
@@ -176,14 +195,12 @@ package nr_tb_chk_pkg;
       if (!s.started || psn_before(s.highest, info.psn)) begin
         s.started = 1'b1;
         s.highest = stop;
-        if (info.opcode == 8'h0c) begin
-          range = new;
-          range.first = info.psn;
-          range.last = stop;
-          s.reads.push_back(range);
-        end
       end else begin
         if (!psn_before(s.last, info.psn) && !migrated) begin
+          // A restart begins at the requester's oldest unacknowledged PSN.
+          // Take it back to there when it is older than the PSN seen, because
+          // the engine may drop a received frame it cannot store.
+          if (!psn_before(s.acked, info.psn)) s.acked = (info.psn - 1) & 32'h00ff_ffff;
           restarts++;
           if (s.rnr_pending) s.rnr_retries++;
           else s.retries++;
@@ -211,6 +228,7 @@ package nr_tb_chk_pkg;
         end
         if (psn_before(s.highest, stop)) s.highest = stop;
       end
+      if (info.opcode == 8'h0c) note_read(s, info.psn, stop);
       s.last = stop;
       s.mig_req = info.mig_req;
     endfunction
