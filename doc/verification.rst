@@ -35,7 +35,17 @@ Plusarg                    Default         Effect
 ``settle_cycles``          4,000           Quiet time before the final checks
 ``ack_tick``, ``rnr_tick`` 64              Cycles per tick of the two timer wheels
 ``ackreq_period``          0               ``ACKREQ_PERIOD`` register value
+``probe_cycle``            0               First cycle of a context probe while CQEs are awaited
+``probe_period``           0               Cycles between probes (0 for one probe)
+``probe_engine``           0               Engine of the probed QP (0 for A)
+``probe_qpn``              0               Probed QPN, in decimal
 =========================  ==============  ==========================================================
+
+A context probe issues ``QUERY_QP`` for the probed QP and for its peer on the
+other engine and prints the states, PSNs, queue indices and responder flags of
+both, followed by the async events each engine has raised. It is meant for a
+failing run. Note that the probe can fetch the QP into the cache, so the run
+after it may differ from a run without it.
 
 A run passes only if it prints exactly one ``RESULT: PASS`` line and exits
 with status 0, and the packet check then passes on its pcap. Any failed
@@ -149,7 +159,10 @@ comparison.
 
 The tests below are listed with their seeds and plusargs in the suite file
 of the test cases. Every test ends with the checks of section 3 and runs
-under the cycle watchdog.
+under the cycle watchdog. The suite script also stops a run after a
+wall-clock limit, 900 s unless ``NR_TEST_TIMEOUT`` gives another. A field
+``limit=`` with a number of seconds on a suite line sets the limit of that run
+alone, and it is used by the long tests of section 4.2.
 
 =============================  =================================================================
 Test                           What it checks
@@ -359,10 +372,19 @@ moment the access or frame is seen, and not only at the end.
   the next PSN, or by an ACK, atomic acknowledge, RNR NAK or sequence-error
   NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
   whose responses have not all arrived, and a read response out of order is
-  not progress, because the requester drops both while it restarts. Neither
+  not progress, because the requester drops both while it restarts. A
+  restart shows the requester's own oldest unacknowledged PSN, so the check
+  takes its count of acknowledged PSNs back to it when the restart begins at
+  or below the last PSN the check saw answered. The engine may drop a received
+  frame it cannot store, and such a frame is then counted only when it
+  arrives again. Neither
   count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
   ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
-  restarts. A QPN that is created again starts with fresh counts.
+  restarts. A QPN that is created again starts with fresh counts. A path
+  migration starts both counts again, as the specification requires. It is
+  seen at the ports as the first request of the QP with MigReq set after
+  requests without it, and that resend on the new path is not counted as a
+  restart.
 - Accesses under a key. Each AXI read and write is held per ID from its
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open
