@@ -202,7 +202,11 @@ Compare-swap  ``110001`` 16 bytes Compare value in the 8 lanes of ``addr``, swap
 ``AWADDR`` is ``addr`` (8-byte aligned). The original value is taken from the
 8 lanes of ``addr`` of the R beat on ID 63, and ``atomic_rsp`` is sent once
 both that beat and the B response have arrived, in issue order, with
-``error`` set if either reported an error. Eight atomics may be in flight.
+``error`` set if either reported an error. AXI does not allow a transaction
+on the ID of an atomic that is still outstanding, so one atomic is on the bus
+at a time. The next atomic is granted only after both the R beat and the B
+response of the previous one have arrived. Up to eight results can wait for
+the client.
 The lane rule for a compare at the upper half of its window was taken from
 the AMBA AXI5 atomic transaction rules as recalled by the designer, because
 the reference search found no copy of the specification text.

@@ -166,6 +166,27 @@ module nr_dma_done
   logic                bresp_valid;
   logic                atomic_pop;
   atomic_value_t       value_in;
+  logic                tag_room;
+  logic                r_owed_q;
+  logic                b_owed_q;
+
+  // Every atomic shares one AXI ID, and AXI forbids a second transaction on
+  // the ID of an atomic in flight, so the next atomic waits for both the read
+  // data and the write response of the last one.
+  assign atomic_ready = tag_room && !r_owed_q && !b_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_owed_q <= 1'b0;
+      b_owed_q <= 1'b0;
+    end else if (issue_valid && issue_atomic) begin
+      r_owed_q <= 1'b1;
+      b_owed_q <= 1'b1;
+    end else begin
+      if (atomic_r_valid) r_owed_q <= 1'b0;
+      if (b_fire && b_atomic) b_owed_q <= 1'b0;
+    end
+  end
 
   nr_fifo #(
       .T    (logic [2:0]),
@@ -189,7 +210,7 @@ module nr_dma_done
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(issue_valid && issue_atomic),
-      .push_ready(atomic_ready),
+      .push_ready(tag_room),
       .push_data (issue_tag),
       .pop_valid (tag_valid),
       .pop_ready (atomic_pop),
@@ -256,6 +277,19 @@ module nr_dma_done
   atomic_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire && b_atomic |-> tag_valid)
   else $error("nr_dma_done atomic write response with no atomic in flight");
+
+  one_atomic_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_atomic |-> !r_owed_q && !b_owed_q)
+  else $error("nr_dma_done atomic issued on the ID of an atomic in flight");
+
+  atomic_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_r_valid |-> r_owed_q)
+  else $error("nr_dma_done atomic read data not owed");
+
+  atomic_b_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire && b_atomic |-> b_owed_q)
+  else $error("nr_dma_done atomic write response not owed");
 
   atomics_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) atomic_rsp_valid |-> !$isunknown(atomic_rsp))
