@@ -363,6 +363,7 @@ module nr_rtx
   op_t                                       s2_q;
   slice_t                                    s2_slice_q;
   logic                                      room_ok;
+  logic                                      sent_room_ok;
   nr_slot_t     [            NumSources-1:0] src_slot;
   logic         [            NumSources-1:0] src_want;
   logic                                      slice_we;
@@ -391,6 +392,7 @@ module nr_rtx
   // Every queue keeps room for the operations already in flight
   assign room_ok = queue_room && (32'(tmr_count) + 3 <= OutDepth) && plan_room && release_room &&
       (32'(walk_count) + 3 <= WalkDepth);
+  assign sent_room_ok = 32'(tmr_count) + 3 <= OutDepth;
 
   assign src_slot[SRC_SLICE] = slice_head.slot;
   assign src_slot[SRC_EXPIRY] = expiry_head.slot;
@@ -415,6 +417,7 @@ module nr_rtx
       .clk            (clk),
       .rst_n          (rst_n),
       .room_ok        (room_ok),
+      .sent_room_ok   (sent_room_ok),
       .src_want       (src_want),
       .src_slot       (src_slot),
       .src_pop        (src_pop),

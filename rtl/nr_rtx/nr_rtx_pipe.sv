@@ -15,6 +15,7 @@ module nr_rtx_pipe
 
     // Sources: a loop pass goes first, then the highest numbered source
     input  logic                          room_ok,
+    input  logic                          sent_room_ok,
     input  logic         [NumSources-1:0] src_want,
     input  nr_slot_t     [NumSources-1:0] src_slot,
     input  logic         [NumSources-1:0] src_pop,
@@ -126,6 +127,18 @@ module nr_rtx_pipe
           end
         end
       end
+    end else if (sent_room_ok && !cont_active_q && src_want[SRC_SENT] && !src_busy_q[SRC_SENT] &&
+                 !(loop_head_valid && loop_head.slot == src_slot[SRC_SENT]) &&
+                 !slot_busy(
+            src_slot[SRC_SENT], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
+        )) begin
+      // Sent reports only arm the ACK timer, so they go on while another
+      // queue is full. nr_req finishes a restart only once its packets
+      // have been reported, so a full restart queue would otherwise stop it.
+      issue_valid   = 1'b1;
+      issue_op      = '0;
+      issue_op.src  = SRC_SENT;
+      issue_op.slot = src_slot[SRC_SENT];
     end
   end
 
