@@ -390,6 +390,27 @@ moment the access or frame is seen, and not only at the end.
   key whose pages or page table it touches. A test can ask how many are open
   under a key, page-table reads counted apart.
 
+4.2 Long tests
+--------------
+
+Two tests need more than the default wall-clock limit, because their setup
+alone issues several thousand commands per engine at about 100 cycles each.
+Their suite lines carry their own limits, given in the table below with the
+times seen for seed 1 on the shared build machine.
+
+=================  ======  ==================================================
+Test               Limit   Time seen on seed 1
+=================  ======  ==================================================
+``cache_churn``    3600 s  About 1,140 s for the setup of the 4,096 pairs
+                           (1.5 million cycles) before the traffic starts
+``xlat_thrash``    2400 s  About 390 s for the setup of the 1,024 pairs and
+                           2,048 keys (425,000 cycles), and 772 s to the end
+                           of a run that fails early in its first round
+=================  ======  ==================================================
+
+The time of a full passing run of either test is not known yet, so each limit
+leaves room for traffic that lasts at least as long as the setup.
+
 5. Cover points
 ===============
 
