@@ -373,9 +373,10 @@ moment the access or frame is seen, and not only at the end.
   NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
   whose responses have not all arrived, and a read response out of order is
   not progress, because the requester drops both while it restarts. A
-  restart shows the requester's own oldest unacknowledged PSN, so the check
-  takes its count of acknowledged PSNs back to it when the restart begins at
-  or below the last PSN the check saw answered. The engine may drop a received
+  restart that is not a resend after an RNR NAK shows the requester's own
+  oldest unacknowledged PSN, so the check takes its count of acknowledged
+  PSNs back to it when the restart begins at or below the last PSN the check
+  saw answered. The engine may drop a received
   frame it cannot store, and such a frame is then counted only when it
   arrives again. Neither
   count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or

@@ -197,10 +197,14 @@ package nr_tb_chk_pkg;
         s.highest = stop;
       end else begin
         if (!psn_before(s.last, info.psn) && !migrated) begin
-          // A restart begins at the requester's oldest unacknowledged PSN.
-          // Take it back to there when it is older than the PSN seen, because
-          // the engine may drop a received frame it cannot store.
-          if (!psn_before(s.acked, info.psn)) s.acked = (info.psn - 1) & 32'h00ff_ffff;
+          // A go-back-N restart begins at the requester's oldest
+          // unacknowledged PSN. Take it back to there when it is older than
+          // the PSN seen, because the engine may drop a received frame it
+          // cannot store. A resend after an RNR NAK begins at the first PSN
+          // of its message, which the NAK may already have acknowledged.
+          if (!s.rnr_pending && !psn_before(s.acked, info.psn)) begin
+            s.acked = (info.psn - 1) & 32'h00ff_ffff;
+          end
           restarts++;
           if (s.rnr_pending) s.rnr_retries++;
           else s.retries++;
