@@ -41,9 +41,10 @@ Plusarg                    Default         Effect
 ``probe_qpn``              0               Probed QPN, in decimal
 =========================  ==============  ==========================================================
 
-A context probe issues ``QUERY_QP`` for the probed QP and for its peer on the
-other engine and prints the states, PSNs, queue indices and responder flags of
-both, followed by the async events each engine has raised. It is meant for a
+A context probe prints the non-zero ``COUNTERS`` of both engines. It then
+issues ``QUERY_QP`` for the probed QP and for its peer on the other engine and
+prints the states, PSNs, queue indices and responder flags of both, followed
+by the async events each engine has raised. It is meant for a
 failing run. Note that the probe can fetch the QP into the cache, so the run
 after it may differ from a run without it.
 

@@ -1098,9 +1098,22 @@ package nr_tb_drv_pkg;
     // fetch the QP into the cache, so a probe may change what follows it.
     task probe_qp(int engine, int qpn);
       nr_tb_bytes_t image;
+      logic [31:0] value;
       int status;
       int side;
       int number;
+
+      // Counters first, because they do not wait on the command queue
+      for (int e = 0; e < 2; e++) begin
+        for (int c = 0; c <= 52; c++) begin
+          drivers[e].read_counter(c, value);
+          if (value != 0) begin
+            $display("[probe] cycle %0d engine %s counter %0d = %0d", drivers[0].engine.cycle(),
+                     drivers[e].name(), c, value);
+          end
+        end
+      end
+
       for (int k = 0; k < 2; k++) begin
         side   = k == 0 ? engine : 1 - engine;
         number = k == 0 ? qpn : drivers[engine].qps.exists(qpn) ?
@@ -1116,15 +1129,16 @@ package nr_tb_drv_pkg;
                    drivers[0].engine.cycle(), drivers[side].name(), number, status);
           continue;
         end
-        $display({"[probe] cycle %0d engine %s QP %h: state %0d, SQ PSN %h, RQ PSN %h, ",
-                  "next PSN %h, oldest unacked %h, expected PSN %h, responder flags %02h, ",
-                  "MSN %h, RQ pi %0d ci %0d, SQ pi %0d fetch %0d, ring %0d/%0d/%0d, migration %0d"},
+        $display("[probe] cycle %0d engine %s QP %h: state %0d, SQ PSN %h, RQ PSN %h",
                  drivers[0].engine.cycle(), drivers[side].name(), number, image[3],
-                 get_bytes(image, 8, 3), get_bytes(image, 12, 3), get_bytes(image, 196, 3),
-                 get_bytes(image, 200, 3), get_bytes(image, 208, 3), image[211],
+                 get_bytes(image, 8, 3), get_bytes(image, 12, 3));
+        $display("[probe]   next PSN %h, oldest unacked %h, expected PSN %h, responder flags %02h",
+                 get_bytes(image, 196, 3), get_bytes(image, 200, 3), get_bytes(image, 208, 3),
+                 image[211]);
+        $display("[probe]   MSN %h, RQ pi %0d ci %0d, SQ pi %0d fetch %0d, ring %0d/%0d/%0d",
                  get_bytes(image, 212, 3), get_bytes(image, 204, 2), get_bytes(image, 206, 2),
                  get_bytes(image, 192, 2), get_bytes(image, 194, 2), image[240], image[241],
-                 image[242], image[46]);
+                 image[242]);
       end
       for (int e = 0; e < 2; e++) begin
         drivers[e].drain_events();
