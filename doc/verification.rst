@@ -41,9 +41,10 @@ Plusarg                    Default         Effect
 ``probe_qpn``              0               Probed QPN, in decimal
 =========================  ==============  ==========================================================
 
-A context probe issues ``QUERY_QP`` for the probed QP and for its peer on the
-other engine and prints the states, PSNs, queue indices and responder flags of
-both, followed by the async events each engine has raised. It is meant for a
+A context probe prints the non-zero ``COUNTERS`` of both engines. It then
+issues ``QUERY_QP`` for the probed QP and for its peer on the other engine and
+prints the states, PSNs, queue indices and responder flags of both, followed
+by the async events each engine has raised. It is meant for a
 failing run. Note that the probe can fetch the QP into the cache, so the run
 after it may differ from a run without it.
 
@@ -373,9 +374,10 @@ moment the access or frame is seen, and not only at the end.
   NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
   whose responses have not all arrived, and a read response out of order is
   not progress, because the requester drops both while it restarts. A
-  restart shows the requester's own oldest unacknowledged PSN, so the check
-  takes its count of acknowledged PSNs back to it when the restart begins at
-  or below the last PSN the check saw answered. The engine may drop a received
+  restart that is not a resend after an RNR NAK shows the requester's own
+  oldest unacknowledged PSN, so the check takes its count of acknowledged
+  PSNs back to it when the restart begins at or below the last PSN the check
+  saw answered. The engine may drop a received
   frame it cannot store, and such a frame is then counted only when it
   arrives again. Neither
   count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
@@ -389,6 +391,27 @@ moment the access or frame is seen, and not only at the end.
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open
   under a key, page-table reads counted apart.
+
+4.2 Long tests
+--------------
+
+Two tests need more than the default wall-clock limit, because their setup
+alone issues several thousand commands per engine at about 100 cycles each.
+Their suite lines carry their own limits, given in the table below with the
+times seen for seed 1 on the shared build machine.
+
+=================  ======  ==================================================
+Test               Limit   Time seen on seed 1
+=================  ======  ==================================================
+``cache_churn``    3600 s  About 1,140 s for the setup of the 4,096 pairs
+                           (1.5 million cycles) before the traffic starts
+``xlat_thrash``    2400 s  About 390 s for the setup of the 1,024 pairs and
+                           2,048 keys (425,000 cycles), and 772 s to the end
+                           of a run that fails early in its first round
+=================  ======  ==================================================
+
+The time of a full passing run of either test is not known yet, so each limit
+leaves room for traffic that lasts at least as long as the setup.
 
 5. Cover points
 ===============
