@@ -738,6 +738,9 @@ Host memory error response on a WQE read     That WR completes with ``LOC_QP_OP_
                                              Error, later WRs flushed
 Host memory error response on a gather or    The WR completes with ``LOC_PROT_ERR`` and its own
 page-table read of a send WR                 wr_id, QP to Error, later WRs flushed
+Translation failure on the placement of a    The WR completes with ``LOC_PROT_ERR`` and its own
+Read response or atomic acknowledge          wr_id after the WRs ahead of it, QP to Error,
+                                             later WRs flushed
 Host memory error response elsewhere         The QP moves to Error (responder)
 Error response (SLVERR or DECERR) on a       NAK remote operational error at the packet's PSN,
 responder payload write of a Send or Write   with the MSN of the last message completed before

@@ -147,8 +147,11 @@ the record's SGE list, asks ``nr_mpt`` (``XLAT_RPLACE``, lkey of the SGE,
 offset (PSN minus the Read's first PSN) times the PMTU, and issues one
 ``DMA_WR_RPLACE`` write from the RX buffer per returned piece. The RX buffer
 span is released and the Read is marked done after the write completions of
-the job return. A translation error completes the WR with
-``WC_LOC_PROT_ERR``.
+the job return. A translation error marks the record, and the WR completes
+with ``WC_LOC_PROT_ERR`` when it reaches the head of the list. That pop
+raises ``UEV_QP_ERROR``, halts the QP and cancels the ACK timer, and it ends
+the acknowledge pass, so WRs behind it complete with ``WC_WR_FLUSH_ERR`` in
+the flush that follows the move to Error, even when their ACKs have come in.
 
 An atomic acknowledge writes the original value, 8 bytes in host byte order
 (low byte first), to the first 8 bytes of the WR's SGE list. The write is
@@ -269,7 +272,25 @@ the image, and a READ returns ``retry_cnt``, ``rnr_retry``, ``max_rd_atomic``,
 wait, an exhausted or halted state, a loop pass or a placement in flight, and
 from the cycle a record is accepted.
 
-2.7 Record release
+2.7 SQD
+-------
+
+In SQD every record allocation is answered ``REC_STOPPED``, except the resend
+of a message sent before the move, which an RNR rewind makes ``nr_req`` fetch
+again. A message is a resend when its first PSN is before the end of the
+newest message ever accepted (``end_psn``, which the rewind does not move
+back). ``nr_req`` holds at most one record request per slot and sends no
+packet of a message before its record is accepted, so the first refusal is a
+message boundary.
+
+A move into SQD from another state sets ``drain_wait``. The tracker raises
+``UEV_SQ_DRAINED`` once, from the operation that leaves the QP with
+``drain_wait`` set, still in SQD, with an empty record list and none of an RNR
+wait, restart, halt, exhaustion, flush or placement in flight. The event then
+clears ``drain_wait``. A move from SQD to SQD leaves the flag as it was, and
+a move out of SQD clears it.
+
+2.8 Record release
 ------------------
 
 Every retired record enters the release queue of 16 records. The release walk
@@ -290,7 +311,7 @@ Records of other slots join it at once. This relies on ``nr_req`` running
 one walk at a time in the order of the restarts, with exactly one walk per
 restart.
 
-2.8 Counters
+2.9 Counters
 ------------
 
 The counters are read through the counter block at ``CNT_RTX_BASE``.
@@ -414,8 +435,8 @@ Credit              ``REC_NO_CREDIT`` then ``WAKE_CREDIT`` at the Read's
                     retirement, no wake when the Read retires first, and the
                     atomic original value written inline.
 Fatal NAK           Remote access NAK completion and ``UEV_QP_ERROR``.
-Refusals            ``REC_STOPPED`` in SQD, ``REC_PSN_WINDOW`` and
-                    ``WAKE_WINDOW``.
+Refusals            ``REC_STOPPED`` and ``UEV_SQ_DRAINED`` in SQD with no
+                    records, ``REC_PSN_WINDOW`` and ``WAKE_WINDOW``.
 Pool                ``REC_NO_RECORD`` and ``WAKE_RECORD``, record read-back
                     of header and SGEs, a 62-record coalesced ACK.
 Slice READ          Returned fields.
@@ -471,6 +492,15 @@ Error record        An error record with ``WC_LOC_PROT_ERR`` waits behind
                     status and ``wr_id`` and raises ``UEV_QP_ERROR``. A later
                     record is refused with ``REC_STOPPED`` until the move
                     to Error.
+SQD drain           A move to SQD with two messages outstanding, a refused
+                    allocation, no event after the first ACK, one
+                    ``UEV_SQ_DRAINED`` after the second, none on SQD to
+                    SQD, and records accepted again in RTS.
+Read protection     A Read response whose translation fails, with the ACK
+                    of a Write behind it: the Read completes with
+                    ``WC_LOC_PROT_ERR`` and raises ``UEV_QP_ERROR``, the
+                    Write does not complete until the move to Error flushes
+                    it with ``WC_WR_FLUSH_ERR``.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
@@ -483,7 +513,7 @@ times out on the tracker whose every source waited for room in the job
 queue, and Timeout mid Read fails on the tracker that restarted a timed-out
 Read at its first PSN (seed 1, each run on a copy). The seven cases
 from Recovery PSN to Record reuse fail on the tracker as it was before the
-rules of section 2.4 and the deferred release of section 2.7 were built. Two
+rules of section 2.4 and the deferred release of section 2.8 were built. Two
 Reads and Read gap fail on the tracker as it was when read responses were
 bounded by the newest sent PSN. The RNR cases expect a rewind, which the
 tracker that kept its records through the RNR wait never sent (found by
@@ -496,8 +526,10 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 ===========
 
 * Placement assumes write completions of ``DMA_WR_RPLACE`` return in issue
-  order. A translation error completes the WR with an error but raises no
-  event.
+  order.
+* A slice evicted and filled again in SQD loses ``drain_wait`` and
+  ``end_psn``. Eviction needs an empty record list, so the event has already
+  been raised unless an RNR wait was in progress.
 * The record waiter queue holds 64 slots. More slots refused at once overflow
   it, which an assertion reports.
 * ``UEV_FLUSH_DONE`` covers the records the tracker held at the move to

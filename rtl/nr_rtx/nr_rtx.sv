@@ -144,6 +144,8 @@ module nr_rtx
     nr_psn_t         una;
     nr_psn_t         sent_psn;
     nr_psn_t         next_psn;
+    nr_psn_t         end_psn;
+    logic            drain_wait;
     logic            list_valid;
     rec_t            head;
     rec_t            tail;

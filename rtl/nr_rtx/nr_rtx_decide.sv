@@ -128,6 +128,8 @@ module nr_rtx_decide
   logic [7:0] fatal_status;
   logic resend_start;
   logic own_error;
+  logic sqd_resend;
+  logic drained;
   nr_psn_t timeout_psn;
 
   assign s          = slice_in;
@@ -216,6 +218,9 @@ module nr_rtx_decide
   assign quiet = s.restart_pending || s.rnr_wait;
   assign resend_start = s.rnr_wait && alloc_head.first_psn == s.restart_psn &&
       alloc_head.wqe_index == s.rnr_index;
+  // In SQD only messages sent before the move are taken again after an RNR
+  // rewind, and the first new message is refused, which is the boundary.
+  assign sqd_resend = s.state == QPS_SQD && !psn_ge(alloc_head.first_psn, s.end_psn);
   assign own_error = alloc_head.flush && alloc_head.status != WC_SUCCESS &&
       alloc_head.status != WC_WR_FLUSH_ERR;
 
@@ -286,6 +291,7 @@ module nr_rtx_decide
     result.pd          = qpc.attr.pd;
     result.sent_psn    = qpc.dyn.una_psn - 1'b1;
     result.next_psn    = qpc.dyn.una_psn;
+    result.end_psn     = qpc.dyn.una_psn;
     return result;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -333,6 +339,7 @@ module nr_rtx_decide
     resp_done_rec = s.rd_rec;
     waiter_push   = 1'b0;
     count_up      = '0;
+    drained       = 1'b0;
 
     if (valid) begin
       if (op.src != SRC_LOOP) begin
@@ -351,6 +358,7 @@ module nr_rtx_decide
                 ns.una      = slice_head.qpc.attr.sq_psn;
                 ns.sent_psn = slice_head.qpc.attr.sq_psn - 1'b1;
                 ns.next_psn = slice_head.qpc.attr.sq_psn;
+                ns.end_psn  = slice_head.qpc.attr.sq_psn;
               end
               if (slice_head.mask[ATTR_TIMEOUT] || slice_head.mask[ATTR_AV]) begin
                 ns.timeout = slice_head.qpc.path.timeout[4:0];
@@ -391,6 +399,7 @@ module nr_rtx_decide
               end
               if (slice_head.mask[ATTR_STATE]) begin
                 ns.state = nr_qp_state_e'(slice_head.qpc.attr.state[2:0]);
+                ns.drain_wait = (ns.state == QPS_SQD) && (s.state != QPS_SQD || s.drain_wait);
                 if (ns.state == QPS_RESET) begin
                   ns       = '0;
                   ns.valid = 1'b1;
@@ -593,8 +602,8 @@ module nr_rtx_decide
             cq_data.cqe.qpn = 32'(s.qpn);
             cq_data.cqe.wqe_index = alloc_head.wqe_index;
             count_up[CntCqes] = 1'b1;
-          end else if (!s.valid || s.state != QPS_RTS || s.halted || s.exc_wait ||
-                       (s.rnr_wait && !resend_start)) begin
+          end else if (!s.valid || !(s.state == QPS_RTS || sqd_resend) || s.halted ||
+                       s.exc_wait || (s.rnr_wait && !resend_start)) begin
             // During an RNR wait only the resend of the saved message is taken
             rsp_data.status = REC_STOPPED;
           end else if (!rec_pool_valid ||
@@ -644,6 +653,9 @@ module nr_rtx_decide
             ns.list_valid = 1'b1;
             ns.tail = rec_pool_index;
             ns.next_psn = alloc_head.first_psn + alloc_head.num_psn;
+            if (psn_ge(ns.next_psn, s.end_psn)) begin
+              ns.end_psn = ns.next_psn;
+            end
             if (!s.list_valid) begin
               ns.head = rec_pool_index;
             end
@@ -682,6 +694,19 @@ module nr_rtx_decide
           count_up      = loop_count_up;
         end
       endcase
+
+      // SQ drained
+      drained = ns.valid && ns.drain_wait && ns.state == QPS_SQD && !ns.list_valid &&
+          !ns.rnr_wait && !ns.restart_pending && !ns.halted && !ns.exc_wait && !ns.flushing &&
+          ns.place_pending == '0;
+      if (drained && !uevent_push) begin
+        uevent_push      = 1'b1;
+        uevent_data.kind = UEV_SQ_DRAINED;
+        uevent_data.slot = op.slot;
+        uevent_data.qpn  = ns.qpn;
+        uevent_data.cqn  = ns.scq;
+        ns.drain_wait    = 1'b0;
+      end
     end
   end
 

@@ -144,6 +144,21 @@ module nr_rtx_loop
     end
   endtask
 
+  // QP error: no more retries or responses until the flush
+  task automatic halt_qp();
+    uevent_push        = 1'b1;
+    uevent_data.kind   = UEV_QP_ERROR;
+    uevent_data.slot   = lp.slot;
+    uevent_data.qpn    = s.qpn;
+    uevent_data.cqn    = s.scq;
+    ns.halted          = 1'b1;
+    ns.restart_pending = 1'b0;
+    ns.ack_armed       = 1'b0;
+    if (s.ack_armed) begin
+      cancel_timer(TMR_ACK);
+    end
+  endtask
+
   // RNR rewind: the NAKed message and every later one are released, and
   // nr_req fetches them again from the saved SQ index and PSN.
   task automatic rnr_rewind();
@@ -277,17 +292,7 @@ module nr_rtx_loop
         end else if (s.list_valid) begin
           ns.flush_status = lp.status;
         end
-        uevent_push        = 1'b1;
-        uevent_data.kind   = UEV_QP_ERROR;
-        uevent_data.slot   = lp.slot;
-        uevent_data.qpn    = s.qpn;
-        uevent_data.cqn    = s.scq;
-        ns.halted          = 1'b1;
-        ns.restart_pending = 1'b0;
-        ns.ack_armed       = 1'b0;
-        if (s.ack_armed) begin
-          cancel_timer(TMR_ACK);
-        end
+        halt_qp();
       end
       END_EXHAUST: begin
         uevent_push        = 1'b1;
@@ -408,7 +413,13 @@ module nr_rtx_loop
           end
         end
         default: begin
-          if (head_poppable && !s.flushing) begin
+          if (head_poppable && !s.flushing && head_is_read && head_error) begin
+            // A Read or atomic whose response could not be placed completes
+            // with LOC_PROT_ERR and moves the QP to Error, so later WRs flush.
+            pop_head(WC_SUCCESS);
+            ns.una = m.last + 1'b1;
+            halt_qp();
+          end else if (head_poppable && !s.flushing) begin
             pop_head(WC_SUCCESS);
             ns.una             = m.last + 1'b1;
             loop_continue      = 1'b1;

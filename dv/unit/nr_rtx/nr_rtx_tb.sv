@@ -182,6 +182,7 @@ module nr_rtx_tb;
   nr_rxb_span_t      seen_rxb        [$];
   nr_slice_rsp_t     seen_slice      [$];
   int unsigned       stall_percent;
+  logic              xlat_refuse;
   int unsigned       rng;
   bit                verbose;
   bit                tmr_block;
@@ -326,7 +327,7 @@ module nr_rtx_tb;
         piece.slot   = place_xlat_req.slot;
         piece.pa     = va;
         piece.len    = PLEN_W'(size);
-        piece.status = XLAT_OK;
+        piece.status = xlat_refuse ? XLAT_BAD_ACCESS : XLAT_OK;
         piece.tag    = place_xlat_req.tag;
         left         = left - size;
         piece.last   = (left == 0);
@@ -1288,6 +1289,8 @@ module nr_rtx_tb;
     fill(slot, 24'h000500, 3, 3, 4);
     modify_state(slot, QPS_SQD);
     post(slot, WQE_WRITE, 1, 1'b1, REC_STOPPED, rec);
+    settle();
+    expect_uevent(slot, UEV_SQ_DRAINED);
     modify_state(slot, QPS_RTS);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     send_all(slot);
@@ -1301,6 +1304,87 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_wake(slot, WAKE_WINDOW);
     expect_quiet("refusals");
+  endtask
+
+  // SQD with messages outstanding: new messages are refused, and SQ drained
+  // follows the last acknowledge, once
+  task automatic case_sqd_drain(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h001000, 3, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    modify_state(slot, QPS_SQD);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_STOPPED, rec);
+    settle();
+    check(seen_uevent.size() == 0, "SQ drained with two records outstanding");
+
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    check(seen_uevent.size() == 0, "SQ drained with a record outstanding");
+    ack(slot, posted[0].first);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_uevent(slot, UEV_SQ_DRAINED);
+
+    // SQD to SQD raises nothing, and RTS takes new messages again
+    modify_state(slot, QPS_SQD);
+    settle();
+    modify_state(slot, QPS_RTS);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, posted[0].first);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("sqd drain");
+  endtask
+
+  // A Read response that cannot be placed completes the Read with
+  // LOC_PROT_ERR and moves the QP to Error, so the Write behind it flushes
+  // although its ACK came in.
+  task automatic case_read_prot(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_rx_slot_desc_t desc;
+    nr_xlat_req_t     request;
+    fill(slot, 24'h001100, 3, 3, 4);
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    request     = '0;
+    request.key = posted[0].sges[0].lkey;
+    request.pd  = 32'd7;
+    request.va  = posted[0].sges[0].addr;
+    request.len = posted[0].sges[0].length;
+    expected_xlat.push_back(request);
+    xlat_refuse = 1'b1;
+    desc        = aeth_desc(slot, OP_READ_RSP_ONLY, posted[0].first, 8'd0, 1024);
+    drive_rx(desc);
+    expected_rxb.push_back('{addr: desc.desc.rxb_addr, len: desc.desc.pay_len});
+    ack(slot, posted[1].first);
+    settle();
+    xlat_refuse = 1'b0;
+    expect_completions(1, WC_LOC_PROT_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(seen_cq.size() == 0, "Write behind the failed Read completed before the flush");
+
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_quiet("read protection");
   endtask
 
   task automatic case_pool(nr_slot_t slot);
@@ -2084,6 +2168,7 @@ module nr_rtx_tb;
     flush_done_seen  = 0;
     flush_done_owed  = 0;
     stall_percent    = 0;
+    xlat_refuse      = 1'b0;
     rst_n            = 1'b0;
     slice_req_valid  = 1'b0;
     slice_req        = '0;
@@ -2151,6 +2236,8 @@ module nr_rtx_tb;
       case_error_record(nr_slot_t'(48 + pass));
       case_long_read(nr_slot_t'(52 + pass));
       case_timeout_mid_read(nr_slot_t'(54 + pass));
+      case_sqd_drain(nr_slot_t'(56 + pass));
+      case_read_prot(nr_slot_t'(58 + pass));
     end
 
     // Counters clear with the reset case below
