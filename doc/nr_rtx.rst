@@ -107,6 +107,17 @@ neither flushing nor halted, it also raises ``UEV_QP_ERROR`` and halts the QP,
 so later records are refused with ``REC_STOPPED`` until the move to Error
 flushes them.
 
+A gather that fails after its message took a record gives an error record
+whose ``first_psn`` is the last PSN of that message, which is before the
+slice's next PSN. Such a record is answered ``REC_OK`` at once, even with
+records in the list, and the slice keeps its status and WQE index
+(``err_pending``). The WR's own record then completes with that status
+(``byte_len`` 0) when it reaches the head, after the WRs ahead of it are
+acknowledged, and the pop raises ``UEV_QP_ERROR`` and halts the QP. Without
+this the error record would wait for a list that never empties, because the
+rest of the message is never sent. A flush pass also gives the kept status
+to that record.
+
 2.2 Acknowledges and completions
 --------------------------------
 
@@ -496,6 +507,10 @@ SQD drain           A move to SQD with two messages outstanding, a refused
                     allocation, no event after the first ACK, one
                     ``UEV_SQ_DRAINED`` after the second, none on SQD to
                     SQD, and records accepted again in RTS.
+Gather error        An error record naming the last PSN of a sent,
+                    unacknowledged Write is taken at once, the Write
+                    completes with ``WC_LOC_PROT_ERR`` and raises
+                    ``UEV_QP_ERROR`` only after the ACK of the WR ahead.
 Read protection     A Read response whose translation fails, with the ACK
                     of a Write behind it: the Read completes with
                     ``WC_LOC_PROT_ERR`` and raises ``UEV_QP_ERROR``, the

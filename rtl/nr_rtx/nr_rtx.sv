@@ -146,6 +146,9 @@ module nr_rtx
     nr_psn_t         next_psn;
     nr_psn_t         end_psn;
     logic            drain_wait;
+    logic            err_pending;
+    nr_idx_t         err_index;
+    logic [7:0]      err_status;
     logic            list_valid;
     rec_t            head;
     rec_t            tail;

@@ -129,6 +129,7 @@ module nr_rtx_decide
   logic resend_start;
   logic own_error;
   logic sqd_resend;
+  logic own_record;
   logic drained;
   nr_psn_t timeout_psn;
 
@@ -223,6 +224,11 @@ module nr_rtx_decide
   assign sqd_resend = s.state == QPS_SQD && !psn_ge(alloc_head.first_psn, s.end_psn);
   assign own_error = alloc_head.flush && alloc_head.status != WC_SUCCESS &&
       alloc_head.status != WC_WR_FLUSH_ERR;
+
+  // A gather that failed after the message took its record names a PSN of
+  // that record, so the record itself completes with the error at the head.
+  assign own_record = own_error && s.list_valid && !s.flushing && !s.halted &&
+      !psn_ge(alloc_head.first_psn, s.next_psn);
 
   // The responses of a Read at the head acknowledge its PSNs, so a timeout
   // resumes it at its first missing response instead of its first PSN.
@@ -568,7 +574,14 @@ module nr_rtx_decide
           rsp_push      = 1'b1;
           rsp_data.slot = alloc_head.slot;
           plan_push     = (alloc_head.num_sge != '0);
-          if ((s.flushing || alloc_head.flush || resend_start) && s.list_valid) begin
+          if (own_record) begin
+            rsp_data.status = REC_OK;
+            plan_push       = 1'b0;
+            ns.err_pending  = 1'b1;
+            ns.err_index    = alloc_head.wqe_index;
+            ns.err_status   = alloc_head.status;
+            start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+          end else if ((s.flushing || alloc_head.flush || resend_start) && s.list_valid) begin
             // Records still to be flushed complete first, so try again later
             src_pop[SRC_ALLOC]   = 1'b0;
             src_retry[SRC_ALLOC] = 1'b1;

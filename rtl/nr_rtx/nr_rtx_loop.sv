@@ -65,6 +65,7 @@ module nr_rtx_loop
   logic         head_is_read;
   logic         head_covered;
   logic         head_poppable;
+  logic         head_failed;
   nr_psn_t      rd_expected;
 
   assign s             = slice_in;
@@ -73,6 +74,7 @@ module nr_rtx_loop
   assign head_covered  = psn_ge(lp.ack_psn, m.last);
   assign head_poppable = s.list_valid && (head_is_read ? head_resp_done : head_covered);
   assign rd_expected   = s.rd_fresh ? rd_first : s.rd_epsn;
+  assign head_failed   = s.err_pending && s.list_valid && m.wqe_index == s.err_index;
 
   // ---------------------------------------------------------------------------
   // Record pop and timers
@@ -387,6 +389,10 @@ module nr_rtx_loop
           if (s.list_valid && s.place_pending == '0 && (lp.mode == LOOP_FLUSH || !s.flushing)) begin
             if (s.dropping) begin
               release_head(1'b0);
+            end else if (head_failed) begin
+              pop_head(s.err_status);
+              cq_data.cqe.byte_len = '0;
+              ns.err_pending       = 1'b0;
             end else begin
               pop_head((s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR);
               ns.flush_status = WC_SUCCESS;
@@ -413,7 +419,13 @@ module nr_rtx_loop
           end
         end
         default: begin
-          if (head_poppable && !s.flushing && head_is_read && head_error) begin
+          if (head_failed && !s.flushing && !s.halted) begin
+            pop_head(s.err_status);
+            cq_data.cqe.byte_len = '0;
+            ns.una               = m.last + 1'b1;
+            ns.err_pending       = 1'b0;
+            halt_qp();
+          end else if (head_poppable && !s.flushing && head_is_read && head_error) begin
             // A Read or atomic whose response could not be placed completes
             // with LOC_PROT_ERR and moves the QP to Error, so later WRs flush.
             pop_head(WC_SUCCESS);

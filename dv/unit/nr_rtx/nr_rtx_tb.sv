@@ -1387,6 +1387,51 @@ module nr_rtx_tb;
     expect_quiet("read protection");
   endtask
 
+  // A gather that fails after its message took a record: the error record
+  // names the message's last PSN, the WR completes from its own record with
+  // the error once the WR ahead is acknowledged, and the QP is halted
+  task automatic case_gather_error(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    nr_sge_t     none   [$];
+    fill(slot, 24'h001200, 3, 3, 4);
+    post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    drive_sent(slot, posted[0].first);
+    drive_sent(slot, posted[1].first);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    header           = '0;
+    header.slot      = slot;
+    header.wr_id     = posted[1].wr_id;
+    header.wqe_index = posted[1].wqe_index;
+    header.opcode    = posted[1].opcode;
+    header.signaled  = 1'b1;
+    header.flush     = 1'b1;
+    header.status    = WC_LOC_PROT_ERR;
+    header.first_psn = posted[1].first + 2;
+    drive_alloc(header, none);
+    wait_for_rsp(slot, REC_OK, rec);
+    settle();
+    check(seen_cq.size() == 0 && seen_uevent.size() == 0,
+          "failed WR completed ahead of the WR before it");
+
+    ack(slot, posted[0].first);
+    settle();
+    expect_completions(1);
+    expect_completions(1, WC_LOC_PROT_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("gather error");
+  endtask
+
   task automatic case_pool(nr_slot_t slot);
     nr_rec_t rec;
     int unsigned taken;
@@ -2238,6 +2283,7 @@ module nr_rtx_tb;
       case_timeout_mid_read(nr_slot_t'(54 + pass));
       case_sqd_drain(nr_slot_t'(56 + pass));
       case_read_prot(nr_slot_t'(58 + pass));
+      case_gather_error(nr_slot_t'(5 + pass));
     end
 
     // Counters clear with the reset case below
