@@ -77,7 +77,7 @@ planned test and every case that is still open.
      - High (target)
      - 4,096 keys on chip. Non-blocking translation with 16 misses in flight,
        hits under misses, eight page entries per line.
-     - ``perf_small_writes``
+     - ``perf_small_writes``, ``xlat_thrash`` (both known issues)
    * - DR-07
      - max_sge 8 gives a 256-byte stride. Reading whole WQEs costs 4 beats per
        64-byte Write, so the small-write target needs 5 cycles per packet.
@@ -116,14 +116,15 @@ planned test and every case that is still open.
      - High
      - Restart-pending flag and PSN. Out-of-order responses and repeated NAKs
        are dropped until progress at the restart PSN.
-     - ``nr_rtx`` unit test, ``read_nak_mid_response``
+     - ``nr_rtx`` unit test, ``read_nak_mid_response``, ``loss_random``
    * - DR-12
      - A slot is reused after a cancelled 4-second ACK timer. The new QP's
        67 ms timer stays in the old level-3 bucket and fires far too late.
      - High (hang)
      - Doubly linked buckets. An arm earlier than the linked entry's bucket
-       unlinks and relinks it.
-     - ``nr_tmr`` unit test
+       unlinks and relinks it, but only while the wheel cursor has not yet
+       reached that bucket.
+     - ``nr_tmr`` unit test (slot reuse), ``nr_tmr`` proof harness
    * - DR-13
      - A duplicated FetchAdd arrives right behind the original. Its ring read
        overtakes the original's ring write on AXI.
@@ -138,7 +139,7 @@ planned test and every case that is still open.
      - High (deadlock)
      - Doorbells in a pinned set go to the host image and a pending map.
        Commands that cannot get a way complete with BUSY.
-     - ``nr_ctx`` unit test
+     - ``nr_ctx`` unit test, ``cache_churn`` (known issue)
    * - DR-15
      - ack_timeout 31 is legal, but one tick register cannot span it and also
        time a 10 us RNR backoff.
@@ -152,11 +153,12 @@ planned test and every case that is still open.
        key on the same entry reaches the freed page.
      - High (corruption)
      - The key is invalidated first, walks under it are waited for and
-       dropped, then the translations are dropped and the command completes.
-       Host accesses that other units issue with pieces translated before
-       the command are not tracked yet.
-     - ``nr_mpt`` proof (``dereg_after_walks``), ``dereg_during_walk``
-       (planned)
+       dropped, then the translations are dropped, ``nr_dma`` drains the
+       host accesses counted under the old epoch, and the command completes.
+       A piece that a client holds across the epoch change and issues later
+       is not counted.
+     - ``nr_mpt`` proof (``dereg_after_walks``, ``dereg_after_drain``),
+       ``dereg_during_walk``, ``dereg_in_flight``
    * - DR-17
      - While restart-pending is set, the RNR NAK for the retransmitted PSN is
        dropped, so a QP with rnr_retry 7 fails after its ordinary retries.
@@ -170,8 +172,9 @@ planned test and every case that is still open.
        link.
      - High (deadlock)
      - Requester work may pin at most seven ways of a set. The last way
-       serves inbound requests.
-     - ``nr_ctx`` unit test
+       serves inbound requests. A doorbell that would give requester work to
+       the last free way of a resident set is deferred like one that misses.
+     - ``nr_ctx`` unit test (resident-set phases), ``dr18_pinned_set``
    * - DR-19
      - Nothing limits the PSNs outstanding. Three 1 GiB Reads at PMTU 256
        span three quarters of the PSN space, so a reissued Read is classed as
@@ -251,5 +254,6 @@ planned test and every case that is still open.
      - A fetch error frees the way and miss entry, drops parked
        descriptors, fails a waiting command and raises a QP error event. A
        writeback error keeps the slot resident and pinned and raises a
-       device-fatal event. Specified, not built.
-     - ``ctx_fetch_error``, ``ctx_writeback_error`` (known issue)
+       device-fatal event.
+     - ``nr_ctx`` unit test (host error phases), ``ctx_fetch_error``,
+       ``ctx_writeback_error``

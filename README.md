@@ -48,9 +48,12 @@ retransmission on hardware timers.
   Compare and Swap and Fetch and Add.
 - 2,048-slot, 8-way context cache backed by host memory, with pinning, an RX
   park queue and deferred doorbells for fully pinned sets.
-- SL-weighted deficit round robin, static-rate pacing, and up to 16 Read and
-  Atomic requests outstanding per QP each way (the top-level tests of pacing,
-  SL shares and the Read limit fail today, see Known issues).
+- SL-weighted deficit round robin charged by the bytes each grant used,
+  static-rate pacing, and up to 16 Read and Atomic requests outstanding per QP
+  each way (the top-level tests of pacing, SL shares and the Read limit fail
+  today, see Known issues).
+- Automatic path migration on retry exhaustion and on a peer's migration
+  request (its top-level test fails today, see Known issues).
 - Go-back-N retransmission from any PSN inside a message, with ACK timeout and
   RNR backoff timer wheels for every QP. An RNR NAK releases the QP's tracker
   records and the WQEs are fetched again after the backoff.
@@ -94,7 +97,10 @@ models, `make formal` the proofs, `make soak` a long run of 50,000 messages
 under link faults, and `make synth` and `make pnr` the physical flow. These
 last five run outside CI. The test sequences of the top-level testbench are
 compiled at -O0 (`dv/tb/nr_tb_build.mk`), because Verilator inlines them
-into one function that GCC takes most of an hour to optimize.
+into one function that GCC takes most of an hour to optimize. The top rule
+passes `--output-groups 0` so that this split holds for any `JOBS`. A line
+of `dv/tests/cases/suite.txt` may carry `limit=seconds` to raise the
+wall-clock limit of one test above the default of 900 seconds.
 
 ## Measured results
 
@@ -107,94 +113,100 @@ issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `reset_idle`, `reset_first_cycle`, `reset_mid_traffic`, `send_basic`, `write_basic`, `send_imm`, `write_imm`, `send_write_sweep` (seeds 1 and 2), `psn_wrap_mid_message`, `write_unaligned_pages`, `backpressure`, `loss_random` (seeds 1, 2 and 4 to 8, with Reads and atomics), `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `rnr_flush_in_flight`, `rnr_exhausted_in_flight`, `rnr_psn_wrap`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `atomics`, `atomic_dup_after_later`, `read_nak_mid_response`, `read_duplicates`, `dr24_read_reservation`, `dr24_read_posted`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr25_write_error_after_ack`, `rsp_write_error`, `ctx_writeback_error`, `cqe_write_error`, `cq_overrun`, `cq_arm_msix`, `signaling_mixed`, `modify_checks`, `recv_sges`, `dereg_in_flight` | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `reset_idle`, `reset_first_cycle`, `reset_mid_traffic`, `send_basic`, `write_basic`, `send_imm`, `write_imm`, `send_write_sweep` (seeds 1 and 2), `psn_wrap_mid_message`, `write_unaligned_pages`, `backpressure`, `loss_random` (seeds 1 to 5, 7 and 8, with Reads and atomics), `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `rnr_flush_in_flight`, `rnr_exhausted_in_flight`, `rnr_psn_wrap`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `read_basic`, `read_response_error`, `atomics`, `atomic_dup_after_later`, `read_nak_mid_response`, `read_duplicates`, `dr24_read_reservation`, `dr24_read_posted`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr25_write_error_after_ack`, `rsp_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `cqe_write_error`, `cq_overrun`, `cq_arm_msix`, `signaling_mixed`, `modify_checks`, `qp_transitions`, `recv_sges`, `recv_too_small`, `destroy_reuse`, `evict_timer_read`, `packet_filters`, `sqd_drain`, `dereg_in_flight`, `dereg_during_walk` | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
-| rumur retry-protocol model with the RNR wait, 6,429,904 states | No error | `make model` |
+| rumur retry-protocol model with the RNR wait, 6,429,904 states (model not updated for the read-response progress rule added since) | No error | `make model` |
 | rumur responder-pipeline model with ACKs that wait on write responses, 3,007,728 states | No error | `make model` |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles) | Pass; the `nr_cq` and `nr_mpt` tasks were run again alone after their latest changes | `make formal` |
-| Line and branch coverage of the unit testbenches (35 of 75 RTL files), measured before the changes listed in this file | 89.4 % lines, 94.4 % branches | `make coverage` |
-| Two-engine simulation speed, `write_basic` on an idle host | About 3,400 cycles a second | `make test TEST=write_basic` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a 2-core host | 11 to 16 minutes | `.ci/run` |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain`) | Pass when each task is run alone; the `nr_tmr` and `nr_mpt` tasks were run alone after their latest changes | `make formal` |
+| Line and branch coverage of the unit testbenches (38 of 88 RTL files) | 95.8 % lines, 95.4 % branches | `make coverage` |
+| Two-engine simulation speed, `write_basic` | About 3,500 cycles a CPU second | `make test TEST=write_basic` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
-`make synth` and `NR_SYNTH_TOPS` set to the unit. The `nr_cq` and `nr_sched`
-rows were taken on the RTL before the latest changes to those units, and the
-`nr_cmd` and `nr_ctx` rows earlier still.
+`make synth` and `NR_SYNTH_TOPS` set to the unit. Area includes the macros.
+The `nr_pkt` row is of the current RTL. The `nr_mpt` row was taken before the
+DEREG_MR drain was added, the `nr_rsp` row before the placement error stop
+and its split, and the `nr_cq`, `nr_cmd` and `nr_ctx` rows earlier still.
 
-| Unit | Cells | Area (um2) | Worst setup slack (ps) | Failing endpoints |
-|---|---|---|---|---|
-| `nr_cmd` | not recorded | not recorded | +1,255 | 0 |
-| `nr_ctx` | not recorded | not recorded | +739.6 | 0 |
-| `nr_cq` | 45,043 | 11,675 | +1,009.2 | 0 |
-| `nr_sched` | 98,843 | 34,470 | -454.5 | 3,585 |
-| `nr_tmr` | ABC did not finish within 60 minutes | | | |
-| Other seven units and `nr_top` | not run | | | |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `nr_pkt` | 211,597 | 83,337.5 | 8 fakeram7_256x256, 9 fakeram7_2048x39 | +884.3 | 0 |
+| `nr_mpt` | 138,922 | 67,031.2 | 16 fakeram7_256x256, 16 fakeregfile_128x64, 5 fakeregfile_32x46 | +526.6 | 0 |
+| `nr_rsp` | 176,150 | 69,665.2 | 16 fakeram7_256x256, 5 fakeregfile_64x64 | +597.6 | 0 |
+| `nr_cq` | 45,043 | 11,675 | not recorded | +1,009.2 | 0 |
+| `nr_cmd` | not recorded | not recorded | not recorded | +1,255 | 0 |
+| `nr_ctx` | not recorded | not recorded | not recorded | +739.6 | 0 |
+| `nr_sched`, `nr_rdat` | ABC did not finish within the script's 60-minute limit on a host with a load average of 10 to 20 | | | | |
+| `nr_rtx` | stopped in ABC after 40 minutes, on RTL that has since changed | | | | |
+| `nr_tmr` | restructured to decoded head and flag access; its run had not finished technology mapping when this build was landed | | | | |
+| `nr_req`, `nr_dma`, `nr_top` | not run | | | | |
 
 ## Known issues
 
 Each line names an issue and its reason. Tests in `dv/tests/cases/known_issues.txt`
 still run in `make test` and are reported as known failures; that file gives
-the outcome seen for each.
+the outcome seen and what is known of the cause of each.
 
-Hangs and wrong data, with what is known of each cause:
+Hangs and lost completions, with what is known of each cause:
 
-- `perf_write_4k`: with 25 or more QPs each writing 64 KB at PMTU 4096 the requester stops after six packets of its first QP, while 1, 4, 12 and 24 QPs complete. The probable cause, from reading `nr_dma_rob` and not confirmed by a trace, is that the reorder buffer frees its main region in allocation order across clients, so the WQE reads of every granted QP hold space that the gather needs while their consumer waits on the gather.
-- `perf_small_writes`: after the warm-up round of 1,024 QPs engine A sends no more Writes (1,018 CQEs still owed). The stalled stage is not found.
-- `read_basic`, `perf_read_64k`: the responder answers the 70,000-byte Read in full, but the requester neither completes the WR nor retransmits. The stalled stage on the requester side is not found.
-- `gather_read_error`, `page_table_error`, `lkey_error`: a WR whose gather, page-table read or lkey check fails never completes, and neither does the WR behind it, because the gather error outcome is not built in `nr_req` and `nr_rtx`.
-- `evict_timer_read`: a command gets no result while both cache sets are filled during an outstanding Read (not analysed, see the `nr_ctx` wait cycle below).
-- `rnr_record_starvation`: `nr_req_lanes` changes a sent report while `nr_rtx` stalls it (assertion `sent_stable`), with 1,024 QPs in RNR wait.
-- `recv_too_small`: engine B's memory differs from the model in 100 bytes after a receive buffer too small for the Send (not analysed).
-- Possible hang, found by reading: `nr_ctx` keeps one pipeline for requests, responses and context commands, and `nr_rtx` and `nr_rsp` stop taking descriptors while their event queues toward `nr_cmd` are nearly full. With about 13 unit events outstanding, `nr_cmd` waits on a context command that waits behind a descriptor that waits on `nr_rtx` or `nr_rsp`, which wait on `nr_cmd` (`doc/nr_ctx.rst`, section 5.1). Not fixed and not reproduced.
+- `loss_random` seed 6: a deadlock between `nr_rtx_place` and `nr_mpt` in engine a. `nr_rtx_place` takes a translation answer only after the SGE walk of the job has ended, but the walk of a long Read response job needs more translations than its four-entry queue and the `nr_mpt` output hold. `nr_mpt`'s shared cutter then waits for output credit and takes no request from any client, so gathers, placements and ACKs stop and engine a sends nothing after cycle 17,616. The fix is to take answers while the walk runs.
+- `perf_write_4k`: a deadlock between `nr_rtx` and `nr_req`. `nr_rtx` holds every operation while its record allocation response queue is nearly full, although only allocations push into it, and `nr_req` stops taking responses while its gather lane is full. A loop waiting for room also closes the bypass for sent reports, so the transmit lanes fill and stop. A trial build that checks that room only for allocations completed the run (not a figure of this tree).
+- `gather_read_error`, `page_table_error`, `lkey_error`, `wqe_read_error`, `key_checks`: the failed WR completes with its own status, but the WR behind it never gets WR_FLUSH_ERR. `nr_req` writes Error into its own slice row, so the internal QP-error job of `nr_cmd` reads the QP back as Error and ends without the modify, and `nr_rtx` and `nr_sched` never move to Error and flush.
+- `perf_read_64k`: not a hang. The responder's `nr_rdat` takes a new Read only as fast as its fetch stage cuts the one before, so the receive path of engine b drops most Read requests at its descriptor queue. The requester's ACK timeout (8,192 cycles) is shorter than a Read's wait behind the other QPs, and one QP runs out of retries. With a 32,768-cycle timeout the same seed passes.
+- `read_sweep`: a 1 MB Read at PMTU 256 takes longer than the ACK timeout, so it restarts at every timeout, and between runs of in-order responses the requester fails to take one response that is on the link. Where that response is lost is not found (the receive-side drops of `perf_read_64k` may explain it, not checked).
+- `perf_small_writes`: at the shipped size (1,024 QPs) the run is not hung but reaches the 900-second wall-clock limit at about cycle 1.26 million, with engine a completing about one 64-byte Write every 1,100 cycles. With 64 QPs (plusargs, outside `make test`) every CQE arrived at 69.65 cycles per packet against 3, limited by `nr_req` taking WQE data about once in 70 cycles.
+- `xlat_thrash`: after 169 requests no frame leaves either engine from cycle 453,699, and a QP ends in RETRY_EXC_ERR without a resend. The stalled stage is not found; the translation deadlock of `loss_random` seed 6 is the suspect, not confirmed.
+- `cache_churn`: engine b answers none of eight copies of a WRITE_ONLY_IMM on one QP, with no link faults, and the WR ends in RETRY_EXC_ERR. The dropping stage is not found.
+- `rnr_record_starvation`: with 286 QP pairs looping on RNR NAKs, a CREATE_QP on engine a gets no result. The stalled stage is not found; the `nr_ctx` pipeline, which keeps commands behind RX descriptors, is the suspect.
+- `path_migration`: engine a migrates when its retries run out and engine b raises its migration request, but engine b answers nothing on the new path and engine a's retry count does not start again after the migration. Neither cause is found.
 
-Other failing tests, each with its seen outcome in the known-issue file:
-`read_sweep` and `loss_random` seed 3 (RETRY_EXC_ERR one restart away from
-the count the running retry check expects), `read_depths` (a second Read
-leaves at max_rd_atomic 1), `read_response_error`, `ctx_fetch_error`,
-`wqe_read_error`, `key_checks`, `destroy_reuse`, `path_migration`,
-`packet_filters`, `dr18_pinned_set`, `static_rate_pacing`, `drr_sl_shares`,
-`sqd_drain`.
+Other failing tests: `read_depths` (the test counts an ACK-timeout resend
+of Read 1, same PSN, as a second Read, so the check is at fault),
+`static_rate_pacing` (3.24 bytes a cycle against 2.46: the scheduler limits
+the rate between grant starts, and the test measures the last message, which
+leaves at line rate inside one grant), `drr_sl_shares` (0.479 against 0.65 to
+0.85: with one QP per SL each SL's list is empty while its QP holds its
+grant, so each QP gets one grant in turn).
 
 Design items not built:
 
-- Review case DR-26: `nr_ctx` ignores host error responses on context reads and writebacks. The outcomes are specified in `doc/interface.rst` but not built, so no device-fatal event (8) is ever raised.
-- `DEREG_MR` waits for page walks under the key, but not for host accesses that other units issue with pieces translated before the command (the per-epoch count in `nr_dma` is not built).
-- `nr_rtx` completes the error records that `nr_req` writes for WQE read errors as `WR_FLUSH_ERR` with wr_id 0 and raises no QP error.
-- A duplicate Read inside a Read that is queued but not yet sending is run again in full after the original instead of restarting it in place.
-- `nr_rdat` sends responses in pool order over all QPs, so a Read whose translation misses holds up later Reads of other QPs. At PMTU 256 its 64 packet records limit Read data in flight to 16 KB.
-- `nr_req` keeps one record request per QP in flight, so one QP with many queued 64-byte Writes is not expected to reach one packet every 3 cycles.
-- No unit raises `UEV_FLUSH_DONE`, so the flush done event (7) is never seen.
+- A duplicate Read inside a Read that is queued but not yet sending is run again in full after the original instead of restarting it in place. `nr_rdat` sends responses in pool order over all QPs, and takes a new Read only as fast as its fetch stage cuts the previous one (see `perf_read_64k`).
+- `nr_req` keeps one record request per QP in flight, so one QP with many queued 64-byte Writes sends about one Write every 67 cycles (calculated in `doc/nr_req.rst`).
+- DEREG_MR waits for the host accesses `nr_dma` accepted under the old epoch, but not for a piece that a client translated before the epoch change and issues after it.
+- Translation answers are kept in request order per client across every slot, and `nr_mpt` cuts pieces for every client from one queue, so one client that stops taking answers stops translation for all.
+- Read responses do not move the ACK timer, so a Read whose responses take longer than the ACK timeout restarts at every timeout.
+- The flush done event (7) covers the records held at the move to Error. WRs that `nr_req` fetches in flush mode afterwards complete after the event.
 
 Weaknesses found by reading or by the models:
 
-- Translation answers are kept in request order per client across every slot (only responder placement matches answers by tag), which fixed a payload swap between QPs under loss. One gather miss therefore holds back the gathers of every QP until its walk returns, which may cost the 64-byte Write target. The architecture's section on keys states order per client and slot.
-- A client of `nr_mpt` that stops taking answers blocks the shared cutter for every client, and with it responder placement and ACKs.
-- Around an RNR wait one fault can cost two retries, because the wait drops responses of requests that a duplicate let through (retry-protocol model).
-- A fatal NAK during the RNR wait gives its status to the saved WR whatever PSN it names. A rewind that reaches `nr_req` after an Error flush started from the old index could complete later WRs first (narrow race, untested).
-- The flush after an RNR rewind reads the WQEs again from host memory, one host read per WQE for strides above 64 bytes.
-- Restart reads in `nr_dma` have four descriptors, so a go-back-N resend needing more host reads waits one host read per four.
-- The `nr_tmr` lateness bound under full buckets assumes a ready consumer, and `nr_rtx` takes expiries at about one every 3 cycles.
-- The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs. With ACKs waiting on write responses about 487 of 1,024 tracker records are in use at the 64-byte Write target (calculated, not measured).
+- The scheduler charges a multi-SGE WQE only its first SGE's length, charges a refused grant also for the messages after the refused one, and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
+- Every move to Error puts two events into `nr_cmd`'s 16-entry event queue.
+- A command still waits behind any RX descriptor in the `nr_ctx` pipeline, so a stalled response path blocks MODIFY to Error. QUERY_QP of a QP whose doorbell is deferred reads the older producer index.
+- The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
+- Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID.
+- Around an RNR wait one fault can cost two retries (retry-protocol model). A fatal NAK during the RNR wait gives its status to the saved WR whatever PSN it names.
+- Restart reads in `nr_dma` have four descriptors, so a go-back-N resend needing more host reads waits one host read per four. The `nr_dma` bus writer's block-table lookup has not been timed.
+- The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
-- Interface specification and architecture disagree on whether a CQ overrun moves the affected QPs to Error.
+- The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
 Targets and sign-off:
 
-- Two of the three performance targets are unmeasured because their tests hang (above): egress payload of Writes at PMTU 4096 over 64 QPs, and 64-byte Writes over 1,024 QPs.
-- Synthesis covers four units (table above). `nr_sched` misses 400 MHz by 454.5 ps on a path from `grant_ready` to the DRR phase flops, 1,053 ps of it on one net of fanout 36 that is unbuffered before placement. `nr_tmr` did not finish technology mapping within 60 minutes. The other seven units and the full-size `nr_top` have not been synthesized or timed, layout (`make pnr`) has passed for no unit, and the gate-level check (`make gls`) has not been run.
-- `make formal` exits non-zero: the Verilator run of the `nr_tmr` harness stops on the unit's own `walk_not_early` assertion. The proofs pass when each task is run alone. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
-- Coverage was measured on the unit testbenches only and before the changes above. Top-level coverage and the cover points have not been measured.
-- Mutants: the table holds 28 rows, because the lines of M02 and M17 are gone, and no rows have been drawn to replace them. 12 rows were killed at their last run; the others wait for their tests and have not been run against the current RTL. Coverage, formal and mutants are not run by CI.
-- `make soak` has not been run to its end.
+- None of the three throughput targets is met. Egress payload of Writes at PMTU 4096 over 64 QPs and 64-byte Writes over 1,024 QPs are unmeasured at the shipped sizes because `perf_write_4k` and `perf_small_writes` fail (above). Runs with the QP count lowered by plusargs, outside `make test` and on the tree before the last merges, gave 48.54 % of bus capacity for 12 QPs with two 64 KB Writes each (target 92 %) and 69.65 cycles per packet for 64-byte Writes over 64 QPs (target 3).
+- Synthesis covers six units (table above) and none at its current RTL except `nr_pkt`. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
+- `make formal` as a whole did not pass when last run: on a host with a load average of about 15 the `nr_cq` tasks reached the script's 600-second limit per task. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
+- Top-level coverage and the cover points have not been measured.
+- Mutants: the table holds 28 rows, moved to their current lines; M14, M26 and M28 were redrawn on the lines that replaced theirs. The mutants have not been run against the current RTL. Coverage, formal and mutants are not run by CI.
+- `make soak` has not been run to its end. A 400-message soak found the AXI atomic ID fault, since fixed; a later run was stopped after 18 minutes without a result.
 
 Verification:
 
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
+- `cache_churn` takes about 20 minutes of setup at about 100 cycles a command, so it runs with a one-hour limit.
 - The AXI5 `AtomicCompare` data placement in `nr_dma` and in the host memory model follows the engineers' reading of the AXI5 rules, not a check against the specification text.
 - The ASAP7 `fakeregfile` write mask is assumed active high.
 
 Style:
 
-- `nr_ctx.sv`, `nr_sched.sv` (727 lines of logic), `nr_rtx.sv` (784), `nr_tmr.sv` (703) and `nr_req_pipe.sv` (643) are past the split size. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
+- `nr_ctx.sv` has about 1,000 lines of logic, most of them instance port maps, and is past the split size. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
