@@ -120,6 +120,7 @@ issues, never here.
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain`) | Pass when each task is run alone; the `nr_tmr` and `nr_mpt` tasks were run alone after their latest changes | `make formal` |
 | Line and branch coverage of the unit testbenches (38 of 88 RTL files) | 95.8 % lines, 95.4 % branches | `make coverage` |
 | Two-engine simulation speed, `write_basic` | About 3,500 cycles a CPU second | `make test TEST=write_basic` |
+| Whole CI run (`lint`, `elab`, unit and top builds, every test, with `cache_churn` the longest at about 25 minutes) on a host also running synthesis and other builds | 49 minutes | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -156,7 +157,7 @@ Hangs and lost completions, with what is known of each cause:
 - `read_sweep`: a 1 MB Read at PMTU 256 takes longer than the ACK timeout, so it restarts at every timeout, and between runs of in-order responses the requester fails to take one response that is on the link. Where that response is lost is not found (the receive-side drops of `perf_read_64k` may explain it, not checked).
 - `perf_small_writes`: at the shipped size (1,024 QPs) the run is not hung but reaches the 900-second wall-clock limit at about cycle 1.26 million, with engine a completing about one 64-byte Write every 1,100 cycles. With 64 QPs (plusargs, outside `make test`) every CQE arrived at 69.65 cycles per packet against 3, limited by `nr_req` taking WQE data about once in 70 cycles.
 - `xlat_thrash`: after 169 requests no frame leaves either engine from cycle 453,699, and a QP ends in RETRY_EXC_ERR without a resend. The stalled stage is not found; the translation deadlock of `loss_random` seed 6 is the suspect, not confirmed.
-- `cache_churn`: engine b answers none of eight copies of a WRITE_ONLY_IMM on one QP, with no link faults, and the WR ends in RETRY_EXC_ERR. The dropping stage is not found.
+- `cache_churn`: a request of one QP gets no answer from the peer, with no link faults, and the WR ends in RETRY_EXC_ERR (a WRITE_ONLY_IMM in one run, a Send in another). The dropping stage is not found.
 - `rnr_record_starvation`: with 286 QP pairs looping on RNR NAKs, a CREATE_QP on engine a gets no result. The stalled stage is not found; the `nr_ctx` pipeline, which keeps commands behind RX descriptors, is the suspect.
 - `path_migration`: engine a migrates when its retries run out and engine b raises its migration request, but engine b answers nothing on the new path and engine a's retry count does not start again after the migration. Neither cause is found.
 
