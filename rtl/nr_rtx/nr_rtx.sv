@@ -219,7 +219,13 @@ module nr_rtx
   loop_t                           loop_head;
   logic                            loop_pop;
   logic           [ OutCountW-1:0] tmr_count;
-  logic                            queue_room;
+  logic                            cq_space;
+  logic                            wake_space;
+  logic                            restart_space;
+  logic                            uevent_space;
+  logic                            rsp_space;
+  logic                            rxb_space;
+  logic                            loop_space;
   logic                            wake_room;
 
   // Wakes for record waiters share the wake queue with the pipeline
@@ -298,7 +304,13 @@ module nr_rtx
       .loop_head_valid    (loop_head_valid),
       .loop_pop           (loop_pop),
       .loop_head          (loop_head),
-      .room               (queue_room),
+      .cq_space           (cq_space),
+      .wake_space         (wake_space),
+      .restart_space      (restart_space),
+      .uevent_space       (uevent_space),
+      .rsp_space          (rsp_space),
+      .rxb_space          (rxb_space),
+      .loop_space         (loop_space),
       .wake_room          (wake_room)
   );
 
@@ -367,8 +379,10 @@ module nr_rtx
   logic                                      s2_valid_q;
   op_t                                       s2_q;
   slice_t                                    s2_slice_q;
-  logic                                      room_ok;
-  logic                                      sent_room_ok;
+  logic                                      tmr_space;
+  logic                                      walk_space;
+  logic         [            NumSources-1:0] src_room;
+  logic                                      loop_room;
   nr_slot_t     [            NumSources-1:0] src_slot;
   logic         [            NumSources-1:0] src_want;
   logic                                      slice_we;
@@ -394,10 +408,22 @@ module nr_rtx
       rx_head.desc.opcode <= OP_READ_RSP_ONLY) ||
       (rx_head.desc.opcode == OP_ACK && rx_head.desc.syndrome[6:5] == AETH_TYPE_NAK);
 
-  // Every queue keeps room for the operations already in flight
-  assign room_ok = queue_room && (32'(tmr_count) + 3 <= OutDepth) && plan_room && release_room &&
-      (32'(walk_count) + 3 <= WalkDepth);
-  assign sent_room_ok = 32'(tmr_count) + 3 <= OutDepth;
+  // Room by source
+  // Each source waits only for the queues it can push, so a full queue stops
+  // only its own producers. A full allocation response queue must not stop the
+  // sent reports and ACK loops that let nr_req take its head. Any operation
+  // can end an SQ drain, so every source needs event room.
+  assign tmr_space = 32'(tmr_count) + 3 <= OutDepth;
+  assign walk_space = 32'(walk_count) + 3 <= WalkDepth;
+
+  assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space;
+  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space;
+  assign src_room[SRC_RX] = rxb_space && loop_space && uevent_space;
+  assign src_room[SRC_SENT] = tmr_space && uevent_space;
+  assign src_room[SRC_ALLOC] = rsp_space && cq_space && loop_space && uevent_space && plan_room;
+  assign src_room[SRC_PLACED] = rxb_space && loop_space && uevent_space;
+  assign loop_room = cq_space && wake_space && tmr_space && restart_space && uevent_space &&
+      loop_space && release_room && walk_space;
 
   assign src_slot[SRC_SLICE] = slice_head.slot;
   assign src_slot[SRC_EXPIRY] = expiry_head.slot;
@@ -421,8 +447,8 @@ module nr_rtx
   ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
-      .room_ok        (room_ok),
-      .sent_room_ok   (sent_room_ok),
+      .src_room       (src_room),
+      .loop_room      (loop_room),
       .src_want       (src_want),
       .src_slot       (src_slot),
       .src_pop        (src_pop),

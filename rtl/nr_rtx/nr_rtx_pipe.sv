@@ -14,8 +14,8 @@ module nr_rtx_pipe
     input logic rst_n,
 
     // Sources: a loop pass goes first, then the highest numbered source
-    input  logic                          room_ok,
-    input  logic                          sent_room_ok,
+    input  logic         [NumSources-1:0] src_room,
+    input  logic                          loop_room,
     input  logic         [NumSources-1:0] src_want,
     input  nr_slot_t     [NumSources-1:0] src_slot,
     input  logic         [NumSources-1:0] src_pop,
@@ -86,61 +86,72 @@ module nr_rtx_pipe
   slice_t                        fwd_slice_q;
   nr_rtx_loop_t                  fwd_loop_q;
   logic                          loop_end;
+  logic                          sent_free;
 
   function automatic logic slot_busy(nr_slot_t slot, logic v1, nr_slot_t slot1, logic v2,
                                      nr_slot_t slot2);
     return (v1 && slot1 == slot) || (v2 && slot2 == slot);
   endfunction
 
-  // Loop passes go first and alone, so a slot's loop is never overtaken
-  // by a later operation of the same slot. Once a loop has issued its first
-  // pass, one pass issues every cycle on the guess that the pass ahead pops
-  // its record. The passes behind a pass that ends the loop are dropped.
+  // Loop passes go first, so a slot's loop is never overtaken by a later
+  // operation of the same slot. Once a loop has issued its first pass, one
+  // pass issues every cycle on the guess that the pass ahead pops its record.
+  // The passes behind a pass that ends the loop are dropped.
   always_comb begin
     issue_valid = 1'b0;
     issue_cont  = 1'b0;
     issue_op    = '0;
     loop_pop    = 1'b0;
-    if (room_ok) begin
-      if (cont_active_q) begin
+    if (cont_active_q) begin
+      if (loop_room) begin
         issue_valid   = 1'b1;
         issue_cont    = 1'b1;
         issue_op.src  = SRC_LOOP;
         issue_op.slot = cont_slot_q;
-      end else if (loop_head_valid) begin
-        if (!slot_busy(loop_head.slot, s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot)) begin
+      end
+    end else if (loop_head_valid) begin
+      if (loop_room && !slot_busy(
+              loop_head.slot, s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
+          )) begin
+        issue_valid   = 1'b1;
+        issue_op.src  = SRC_LOOP;
+        issue_op.slot = loop_head.slot;
+        issue_op.loop = loop_head;
+        loop_pop      = 1'b1;
+      end
+    end else begin
+      for (int source = NumSources - 1; source >= 0; source--) begin
+        if (src_want[source] && src_room[source] && !src_busy_q[source] && !slot_busy(
+                src_slot[source], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
+            )) begin
           issue_valid   = 1'b1;
-          issue_op.src  = SRC_LOOP;
-          issue_op.slot = loop_head.slot;
-          issue_op.loop = loop_head;
-          loop_pop      = 1'b1;
-        end
-      end else begin
-        for (int source = NumSources - 1; source >= 0; source--) begin
-          if (src_want[source] && !src_busy_q[source] && !slot_busy(
-                  src_slot[source], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
-              )) begin
-            issue_valid   = 1'b1;
-            issue_op      = '0;
-            issue_op.src  = src_e'(source);
-            issue_op.slot = src_slot[source];
-          end
+          issue_op      = '0;
+          issue_op.src  = src_e'(source);
+          issue_op.slot = src_slot[source];
         end
       end
-    end else if (sent_room_ok && !cont_active_q && src_want[SRC_SENT] && !src_busy_q[SRC_SENT] &&
-                 !(loop_head_valid && loop_head.slot == src_slot[SRC_SENT]) &&
-                 !slot_busy(
-            src_slot[SRC_SENT], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
-        )) begin
-      // Sent reports only arm the ACK timer, so they go on while another
-      // queue is full. nr_req finishes a restart only once its packets
-      // have been reported, so a full restart queue would otherwise stop it.
+    end
+
+    // Sent reports of other slots fill the cycles a waiting loop leaves.
+    // nr_req finishes a restart and takes allocation responses only once its
+    // packets have been reported, so a loop waiting on its queues must not
+    // hold the reports back.
+    if (!issue_valid && sent_free) begin
       issue_valid   = 1'b1;
       issue_op      = '0;
       issue_op.src  = SRC_SENT;
       issue_op.slot = src_slot[SRC_SENT];
     end
   end
+
+  // A sent report reads and writes only its own slice and arms its timer, so
+  // it is independent of a loop of another slot.
+  assign sent_free = src_want[SRC_SENT] && src_room[SRC_SENT] && !src_busy_q[SRC_SENT] &&
+      !(cont_active_q && cont_slot_q == src_slot[SRC_SENT]) &&
+      !(loop_head_valid && loop_head.slot == src_slot[SRC_SENT]) &&
+      !slot_busy(
+      src_slot[SRC_SENT], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
+  );
 
   // ---------------------------------------------------------------------------
   // Slice and record RAMs
@@ -343,7 +354,8 @@ module nr_rtx_pipe
   // may still be in stage 2, so the rule is checked where operations issue
   loop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cont_active_q && issue_valid |-> issue_cont && issue_op.slot == cont_slot_q)
+      cont_active_q && issue_valid |-> (issue_cont && issue_op.slot == cont_slot_q) ||
+      (issue_op.src == SRC_SENT && issue_op.slot != cont_slot_q))
   else $error("nr_rtx_pipe operation issued inside a running loop");
 
   loop_not_overtaken :

@@ -85,8 +85,14 @@ module nr_rtx_queues
     input  logic           loop_pop,
     output nr_rtx_loop_t   loop_head,
 
-    // Room for every operation the pipeline may still commit
-    output logic room,
+    // Room in each output queue for the operations the pipeline may still commit
+    output logic cq_space,
+    output logic wake_space,
+    output logic restart_space,
+    output logic uevent_space,
+    output logic rsp_space,
+    output logic rxb_space,
+    output logic loop_space,
     output logic wake_room
 );
 
@@ -286,13 +292,16 @@ module nr_rtx_queues
       .count     (loop_count)
   );
 
-  // Three operations can be in flight behind the issue decision, and the
-  // wake queue also takes the waiter wakes.
-  assign room = (32'(cq_count) + 3 <= OutDepth) && (32'(wake_count) + 4 <= OutDepth) &&
-      (32'(restart_count) + 3 <= OutDepth) && (32'(uevent_count) + 3 <= OutDepth) &&
-      (32'(rsp_count) + 3 <= OutDepth) && (32'(rxb_count) + 3 <= OutDepth) &&
-      (32'(loop_count) + 3 <= OutDepth);
-  assign wake_room = 32'(wake_count) + 4 <= OutDepth;
+  // Room for the issuing operation and the two ahead of it. The wake queue
+  // also takes the waiter wakes.
+  assign cq_space      = 32'(cq_count) + 3 <= OutDepth;
+  assign wake_space    = 32'(wake_count) + 4 <= OutDepth;
+  assign restart_space = 32'(restart_count) + 3 <= OutDepth;
+  assign uevent_space  = 32'(uevent_count) + 3 <= OutDepth;
+  assign rsp_space     = 32'(rsp_count) + 3 <= OutDepth;
+  assign rxb_space     = 32'(rxb_count) + 3 <= OutDepth;
+  assign loop_space    = 32'(loop_count) + 3 <= OutDepth;
+  assign wake_room     = wake_space;
 
   // ---------------------------------------------------------------------------
   // Assertions
