@@ -82,11 +82,6 @@ module nr_rtx_place
 
   typedef struct packed {
     job_t              job;
-    logic [CountW-1:0] requests;
-  } mid_t;
-
-  typedef struct packed {
-    job_t              job;
     logic [CountW-1:0] writes;
     logic              error;
   } tail_t;
@@ -138,6 +133,8 @@ module nr_rtx_place
   nr_xlat_req_t              xq_data;
   logic                      mid_push;
   logic                      mid_ready;
+  logic                      count_push;
+  logic                      count_ready;
   logic                      beat_fire;
 
   assign span_start   = job_head.offset;
@@ -147,13 +144,18 @@ module nr_rtx_place
   assign piece_start  = (prefix_q > span_start) ? prefix_q : span_start;
   assign piece_end    = (sge_end < span_end) ? sge_end : span_end;
 
-  assign sge_rd_valid = job_head_valid && !walk_active_q;
+  // A job enters the answer stage when its walk starts and its request count
+  // follows at the last SGE beat. Answers are then taken while the walk still
+  // issues requests, because the translation unit may hold later requests
+  // until an answer is taken.
+  assign sge_rd_valid = job_head_valid && !walk_active_q && mid_ready;
   assign sge_rd_rec   = job_head.rec;
-  assign sge_ready    = walk_active_q && xq_ready && mid_ready;
+  assign sge_ready    = walk_active_q && xq_ready;
   assign beat_fire    = sge_valid && sge_ready;
   assign xq_push      = beat_fire && overlap;
-  assign mid_push     = beat_fire && sge_beat.last;
-  assign job_pop      = mid_push;
+  assign mid_push     = sge_rd_valid && sge_rd_ready;
+  assign count_push   = beat_fire && sge_beat.last;
+  assign job_pop      = count_push;
 
   always_comb begin
     xq_data        = '0;
@@ -208,8 +210,11 @@ module nr_rtx_place
   // ---------------------------------------------------------------------------
 
   logic                  mid_valid;
-  mid_t                  mid_head;
+  job_t                  mid_job;
   logic                  mid_pop;
+  logic                  count_valid;
+  logic [    CountW-1:0] count_head;
+  logic                  answers_done;
   logic [    CountW-1:0] answered_q;
   logic [    CountW-1:0] writes_q;
   logic                  error_q;
@@ -222,33 +227,52 @@ module nr_rtx_place
   logic                  data_room;
 
   nr_fifo #(
-      .T    (mid_t),
+      .T    (job_t),
       .Depth(JobDepth)
   ) u_mid_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(mid_push),
       .push_ready(mid_ready),
-      .push_data ({job_head, requests_q + CountW'(overlap)}),
+      .push_data (job_head),
       .pop_valid (mid_valid),
       .pop_ready (mid_pop),
-      .pop_data  (mid_head),
+      .pop_data  (mid_job),
       // The occupancy of this queue is not needed.
       // verilator lint_off PINCONNECTEMPTY
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // Request counts of walked jobs, in the order of the answer stage
+  nr_fifo #(
+      .T    (logic [CountW-1:0]),
+      .Depth(JobDepth)
+  ) u_count_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(count_push),
+      .push_ready(count_ready),
+      .push_data (requests_q + CountW'(overlap)),
+      .pop_valid (count_valid),
+      .pop_ready (mid_pop),
+      .pop_data  (count_head),
+      // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Every answer of the head job is in once its count is known and reached.
   // A job whose payload overlaps no SGE (a response past the message) passes
   // straight through with an error.
-  logic mid_empty_job;
-  assign mid_empty_job = mid_valid && (mid_head.requests == '0);
+  assign answers_done = count_valid && (answered_q == count_head);
 
   assign piece_write = xlat_rsp.status == XLAT_OK;
-  assign xlat_rsp_ready = mid_valid && !mid_empty_job && tail_ready &&
+  assign xlat_rsp_ready = mid_valid && !answers_done && tail_ready &&
       (!piece_write || (wr_req_ready && data_room));
   assign piece_fire = xlat_rsp_valid && xlat_rsp_ready;
-  assign wr_req_valid   = mid_valid && !mid_empty_job && xlat_rsp_valid && piece_write &&
+  assign wr_req_valid   = mid_valid && !answers_done && xlat_rsp_valid && piece_write &&
       tail_ready && data_room;
 
   // An inline job counts bytes from zero instead of RX buffer addresses
@@ -258,14 +282,14 @@ module nr_rtx_place
   logic                             data_push_ready;
   logic            [           1:0] data_count;
 
-  assign piece_cursor = mid_started_q ? rxb_cursor_q : mid_head.job.span.addr;
-  assign data_room    = !mid_head.job.inline_data || (data_count < 2'd2);
-  assign data_push    = wr_req_valid && wr_req_ready && mid_head.job.inline_data;
+  assign piece_cursor = mid_started_q ? rxb_cursor_q : mid_job.span.addr;
+  assign data_room    = !mid_job.inline_data || (data_count < 2'd2);
+  assign data_push    = wr_req_valid && wr_req_ready && mid_job.inline_data;
 
   // The original value goes in host byte order, its low byte first
   always_comb begin
     data_beat      = '0;
-    data_beat.data = DATA_W'(mid_head.job.value >> (8 * piece_cursor[2:0]));
+    data_beat.data = DATA_W'(mid_job.value >> (8 * piece_cursor[2:0]));
     data_beat.keep = BYTES_W'((65'd1 << xlat_rsp.len[3:0]) - 1);
     data_beat.last = 1'b1;
   end
@@ -289,13 +313,13 @@ module nr_rtx_place
     wr_req          = '0;
     wr_req.addr     = xlat_rsp.pa;
     wr_req.len      = xlat_rsp.len;
-    wr_req.from_rxb = !mid_head.job.inline_data;
-    wr_req.rxb_addr = mid_head.job.inline_data ? '0 : piece_cursor;
-    wr_req.tag      = nr_tag_t'(mid_head.job.rec);
+    wr_req.from_rxb = !mid_job.inline_data;
+    wr_req.rxb_addr = mid_job.inline_data ? '0 : piece_cursor;
+    wr_req.tag      = nr_tag_t'(mid_job.rec);
   end
 
-  assign mid_pop   = mid_empty_job ? tail_ready :
-      (piece_fire && xlat_rsp.last && (answered_q + 1'b1 == mid_head.requests));
+  assign mid_pop = mid_valid && tail_ready && (answers_done ||
+      (count_valid && piece_fire && xlat_rsp.last && (answered_q + 1'b1 == count_head)));
   assign tail_push = mid_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,9 +361,9 @@ module nr_rtx_place
   tail_t              tail_in;
 
   always_comb begin
-    tail_in.job    = mid_head.job;
+    tail_in.job    = mid_job;
     tail_in.writes = writes_q + CountW'(piece_fire && piece_write);
-    tail_in.error  = mid_empty_job || error_q || (piece_fire && !piece_write);
+    tail_in.error  = (count_head == '0) || error_q || (piece_fire && !piece_write);
   end
 
   nr_fifo #(
@@ -387,6 +411,15 @@ module nr_rtx_place
   job_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_push_ready)
   else $error("nr_rtx_place job queue overflow");
+
+  // A count belongs to a job already in the answer stage
+  count_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) count_push |-> count_ready)
+  else $error("nr_rtx_place request count queue overflow");
+
+  answer_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) xlat_rsp_valid |-> mid_valid)
+  else $error("nr_rtx_place translation answer without a job");
 
   write_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
