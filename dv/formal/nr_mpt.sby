@@ -11,6 +11,7 @@ cover
 bmc: mode bmc
 cover: mode cover
 depth 14
+cover: vcd_sim on
 
 [engines]
 bmc: smtbmc --keep-going bitwuzla
