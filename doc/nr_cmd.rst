@@ -13,10 +13,11 @@ in an executor (``nr_cmd_exec``) that talks to ``nr_ctx``, ``nr_cq``,
 ``nr_mpt`` and ``nr_dma``. The executor also serializes every state change
 that a unit requests, so the QP state machine has exactly one writer.
 
-The executor keeps a map of the QPs that exist, two bits per local QPN (exists
-and alternate path loaded), in a 2,048 x 64 single-port RAM. The context cache
-cannot answer whether an evicted QP exists, so the map decides
-``BAD_RESOURCE`` and gates ``PATH_MIG_STATE``. The RAM holds no reset state
+The executor keeps a map of the QPs that exist, three bits per local QPN
+(exists, alternate path loaded, moved to Error), in a 2,048 x 96 single-port
+RAM. The context cache cannot answer whether an evicted QP exists, so the map
+decides ``BAD_RESOURCE`` and gates ``PATH_MIG_STATE``. The Error bit records
+the moves to Error that the executor itself has made (section 3.5). The RAM holds no reset state
 and is swept to zero in the 2,048 cycles after every reset, during which
 commands wait in the queue.
 
@@ -188,10 +189,12 @@ answer with ``host_error`` set returns ``HOST_ERROR``, ``LOOKUP_BUSY``
 returns ``BUSY`` and ``LOOKUP_INVALID`` returns ``BAD_PARAM``.
 
 Unit events are jobs of their own and are picked ahead of submitted
-commands. Each job queries the QP and does nothing if it is in Reset or
-Error, or if its image cannot be read (``nr_ctx`` raises that QP error event
-itself). Otherwise ``UEV_QP_ERROR`` sends ``CTXCMD_MODIFY`` with only
-``ATTR_STATE`` and state Error. ``UEV_RETRY_EXC`` does the same unless the
+commands. Each job queries the QP and does nothing if it is in Reset, if the
+map marks it as moved to Error, or if its image cannot be read (``nr_ctx``
+raises that QP error event itself). A QP that reads back as Error without
+the map bit was stopped by ``nr_req`` alone (section 3.5), and every job on it
+sends ``CTXCMD_MODIFY`` with only ``ATTR_STATE`` and state Error. Otherwise
+``UEV_QP_ERROR`` sends that same modify. ``UEV_RETRY_EXC`` does the same unless the
 migration state is Armed, and ``UEV_MIG_REQ`` migrates an Armed QP and leaves
 any other QP alone. A migration reads the alternate path from the host image
 and sends it as the primary path under ``ATTR_AV``, ``ATTR_PKEY_INDEX``,
@@ -199,6 +202,33 @@ and sends it as the primary path under ``ATTR_AV``, ``ATTR_PKEY_INDEX``,
 marks the alternate path as no longer loaded. A job whose QP meets a busy set
 is put back through the pending bits of its slot. It is picked again no
 earlier than 64 cycles later, and a waiting submitted command goes first.
+
+3.5 Moves to Error
+------------------
+
+When a WQE read, a gather read or a gather translation fails, ``nr_req``
+writes Error into its own slice row at once, so that it fetches and sends
+nothing more for the QP. It does not change any other slice. The state field
+of a ``CTXCMD_QUERY`` answer comes from the ``nr_req`` slice, so such a QP
+reads back as Error while ``nr_sched``, ``nr_rtx``, ``nr_tmr`` and ``nr_rsp``
+still hold its old state. The executor therefore decides from the map bit,
+not from the queried state, whether the move to Error is done.
+
+The rules are the following.
+
+* Every ``CTXCMD_MODIFY`` that the executor sends with state Error, for a
+  submitted ``MODIFY_QP`` or for a unit event, sets the map bit of the QP.
+  Any other state change, ``CREATE_QP`` and ``DESTROY_QP`` clear it.
+* A QP error event is raised by the modify that sets the bit and by no other
+  step. A QP therefore raises one QP error event for each move to Error,
+  whether the host or a unit asks first, and merged or late unit events of
+  the QP raise none.
+* A unit event job on a QP whose bit is set ends after the query.
+* A submitted ``MODIFY_QP`` checks its transition against the queried state.
+  A QP stopped by ``nr_req`` therefore accepts only the transitions out of
+  Error. A move to Error on it completes the move in every unit and raises
+  the QP error event, and the unit event job that follows ends after its
+  query.
 
 4 RAMs and rates
 ================
@@ -214,7 +244,7 @@ RAM            Organization           Accesses
 Command queue  ``nr_ram_1r1w``,       One write per accepted ``CMD_SUBMIT`` and one read
                8 x 816                per command start, in the same cycle if needed
 QP map         ``nr_ram_sp``,         One read and at most one write per QP command or
-               2,048 x 64             QP unit event, and one write per cycle for
+               2,048 x 96             QP unit event, and one write per cycle for
                                       2,048 cycles after reset
 Ticket ring    ``nr_ram_1r1w``,       One write per slot that gets its first pending
                2,048 x 11             event, one read per QP job

@@ -160,8 +160,10 @@ module nr_cmd_exec
   logic           [         32:0]       addr_low_q;
   logic                                 param_bad_q;
   logic                                 map_alt_q;
+  logic                                 map_error_q;
   logic                                 new_exists_q;
   logic                                 new_alt_q;
+  logic                                 new_error_q;
   logic                                 cq_phase_q;
   logic                                 rd_for_query_q;
   logic                                 chk_state_bad_q;
@@ -183,6 +185,7 @@ module nr_cmd_exec
   logic map_swept;
   logic map_exists;
   logic map_alt;
+  logic map_error;
 
   nr_cmd_map #(
       .Cfg(Cfg)
@@ -196,8 +199,10 @@ module nr_cmd_exec
       .qpn         (qpn),
       .found_exists(map_exists),
       .found_alt   (map_alt),
+      .found_error (map_error),
       .new_exists  (new_exists_q),
-      .new_alt     (new_alt_q)
+      .new_alt     (new_alt_q),
+      .new_error   (new_error_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -353,8 +358,10 @@ module nr_cmd_exec
       addr_low_q      <= '0;
       param_bad_q     <= 1'b0;
       map_alt_q       <= 1'b0;
+      map_error_q     <= 1'b0;
       new_exists_q    <= 1'b0;
       new_alt_q       <= 1'b0;
+      new_error_q     <= 1'b0;
       cq_phase_q      <= 1'b0;
       rd_for_query_q  <= 1'b0;
       chk_state_bad_q <= 1'b0;
@@ -413,8 +420,10 @@ module nr_cmd_exec
 
         ST_VALIDATE: begin
           map_alt_q    <= map_alt;
+          map_error_q  <= map_error;
           new_exists_q <= map_exists;
           new_alt_q    <= map_alt;
+          new_error_q  <= map_error;
           addr_q       <= {ctx_base[63:32] + 32'(addr_low_q[32]), addr_low_q[31:0]};
           if (internal_q) begin
             ctx_op_q <= CTXCMD_QUERY;
@@ -486,7 +495,8 @@ module nr_cmd_exec
               end else if (mask[ATTR_ALT_PATH]) begin
                 new_alt_q <= 1'b1;
               end
-              if (new_state_q == QPS_ERR && cur_state_q != QPS_ERR) begin
+              new_error_q <= (new_state_q == QPS_ERR);
+              if (new_state_q == QPS_ERR && !map_error_q) begin
                 pend_q[EV_QP_ERROR] <= 1'b1;
               end
               if (migrate_q) pend_q[EV_PATH_MIG] <= 1'b1;
@@ -496,11 +506,13 @@ module nr_cmd_exec
                 CTXCMD_CREATE: begin
                   new_exists_q <= 1'b1;
                   new_alt_q    <= 1'b0;
+                  new_error_q  <= 1'b0;
                   state_q      <= ST_MAP_WR;
                 end
                 CTXCMD_DESTROY: begin
                   new_exists_q <= 1'b0;
                   new_alt_q    <= 1'b0;
+                  new_error_q  <= 1'b0;
                   state_q      <= ST_MAP_WR;
                 end
                 default: begin
@@ -517,8 +529,16 @@ module nr_cmd_exec
                     words_q[WordPath+:PathWords] <= kept_path[32*PathWords-1:0];
                     state_q                      <= ST_CHECK;
                   end else if (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_RESET)
-                      || ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) begin
+                      || map_error_q) begin
                     state_q <= ST_FINISH;
+                  end else if (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) begin
+                    // nr_req stops a QP on its own errors by writing Error into
+                    // its slice only. The move is finished for every other unit.
+                    words_q[WordMask] <= 32'(MaskState);
+                    new_state_q       <= QPS_ERR;
+                    ctx_op_q          <= CTXCMD_MODIFY;
+                    modify_phase_q    <= 1'b1;
+                    state_q           <= ST_CTX_REQ;
                   end else if (uev_q.kind != UEV_QP_ERROR
                       && ctx_cmd_rsp.qpc.attr.path_mig_state == 8'(MIG_ARMED)) begin
                     rd_for_query_q <= 1'b0;
@@ -736,6 +756,12 @@ module nr_cmd_exec
   one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) !(sw_take && uev_take))
   else $error("nr_cmd_exec took two jobs at once");
+
+  // A QP moved to Error once raises no second QP error event
+  qp_error_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_MAP_WR && pend_q[EV_QP_ERROR] |-> !map_error_q && new_error_q)
+  else $error("nr_cmd_exec second QP error event for QP %0h", qpn);
 
   // A command result is owed only by a software command
   result_owner :

@@ -1,6 +1,6 @@
 // =============================================================================
 // nr_cmd_map.sv
-// Map of existing QPs and loaded alternate paths
+// Map of existing QPs, alternate paths and error moves
 // =============================================================================
 
 module nr_cmd_map
@@ -21,17 +21,20 @@ module nr_cmd_map
     // Bits of the looked-up QP, valid the cycle after lookup
     output logic found_exists,
     output logic found_alt,
+    output logic found_error,
 
     // New bits of the QP, written by update
     input logic new_exists,
-    input logic new_alt
+    input logic new_alt,
+    input logic new_error
 );
 
-  // Two bits per QP (exists, alternate path loaded)
+  // Three bits per QP (exists, alternate path loaded, moved to Error)
+  localparam int unsigned QpBits = 3;
   localparam int unsigned QpsPerRow = 32;
   localparam int unsigned MapRows = Cfg.num_qps / QpsPerRow;
   localparam int unsigned MapRowW = $clog2(MapRows);
-  localparam int unsigned MapWidth = 2 * QpsPerRow;
+  localparam int unsigned MapWidth = QpBits * QpsPerRow;
 
   logic [ MapRowW-1:0] row;
   logic [         4:0] column;
@@ -53,14 +56,15 @@ module nr_cmd_map
 
   // The RAM holds no reset state, so it is swept to zero after every reset
   // before the first command runs. An update writes back the row read by
-  // the lookup of the same job with the QP's two bits replaced.
+  // the lookup of the same job with the QP's bits replaced.
   always_comb begin
-    en                = sweep || lookup || update;
-    we                = sweep || update;
-    addr              = sweep ? sweep_q : row;
-    wdata             = row_q;
-    wdata[2*column]   = new_exists;
-    wdata[2*column+1] = new_alt;
+    en                     = sweep || lookup || update;
+    we                     = sweep || update;
+    addr                   = sweep ? sweep_q : row;
+    wdata                  = row_q;
+    wdata[QpBits*column]   = new_exists;
+    wdata[QpBits*column+1] = new_alt;
+    wdata[QpBits*column+2] = new_error;
     if (sweep) wdata = '0;
   end
 
@@ -77,8 +81,9 @@ module nr_cmd_map
       .rdata(rdata)
   );
 
-  assign found_exists = rdata[2*column];
-  assign found_alt    = rdata[2*column+1];
+  assign found_exists = rdata[QpBits*column];
+  assign found_alt    = rdata[QpBits*column+1];
+  assign found_error  = rdata[QpBits*column+2];
   assign swept        = sweep && (sweep_q == MapRowW'(MapRows - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
