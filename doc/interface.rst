@@ -818,6 +818,12 @@ reported the Read limit is returning
 Duplicate request while the original is still    Duplicate Send/Write: acknowledged, not executed.
 executing                                        Duplicate Read inside the Read in progress: that
                                                  Read restarts from the duplicate's PSN. Duplicate
+                                                 Read inside a queued Read whose host reads have
+                                                 not started: that Read is sent once, from the
+                                                 duplicate's PSN and RETH, and the duplicate
+                                                 sends nothing more. Inside a queued Read whose
+                                                 host reads have started: the Read is sent in
+                                                 full and the duplicate after it. Duplicate
                                                  Atomic: answered after the original retires,
                                                  from the saved value
 Context fetch while a writeback of the same      The fetch waits for the writeback's write response

@@ -12,24 +12,26 @@ translated, read from host memory and sent one response packet at a time,
 so it never needs buffer room for more than its next packet. The unit is
 built from the blocks below.
 
-=================  ==========================================================
-Block              Function
-=================  ==========================================================
-``nr_rdat``        Takes the obligations, runs the ACK lane, keeps the
-                   per-slot flags and raises QP errors toward ``nr_rsp``
-``nr_rdat_exec``   Response queue, limit and ordering checks, duplicate
-                   handling, allocation of pool entries
-``nr_rdat_read``   Joins the fetch stage, the payload buffer and the lane
-``nr_rdat_fetch``  Per-packet translation, buffer reservation, host reads
-                   and atomics
-``nr_rdat_pack``   Packs read data into the response payload buffer
-``nr_rdat_lane``   Turns the oldest pool entry not yet sent into packets and
-                   payload beats, and hands ring entries to ``nr_rdat_ring``
-``nr_rdat_pool``   Read/Atomic entry pool of ``Cfg.rdat_entries`` entries
-                   (256 in the shipped build)
-``nr_rdat_ring``   Writes the QP's Read/Atomic ring and reads it back for
-                   duplicate Atomics
-=================  ==========================================================
+==================  ==========================================================
+Block               Function
+==================  ==========================================================
+``nr_rdat``         Takes the obligations, runs the ACK lane, keeps the
+                    per-slot flags and raises QP errors toward ``nr_rsp``
+``nr_rdat_exec``    Response queue, limit and ordering checks, duplicate
+                    handling, allocation of pool entries
+``nr_rdat_intake``  Reads and Atomics waiting for the fetch stage, and the
+                    index that finds one for a duplicate
+``nr_rdat_read``    Joins the fetch stage, the payload buffer and the lane
+``nr_rdat_fetch``   Per-packet translation, buffer reservation, host reads
+                    and atomics
+``nr_rdat_pack``    Packs read data into the response payload buffer
+``nr_rdat_lane``    Turns the oldest pool entry not yet sent into packets and
+                    payload beats, and hands ring entries to ``nr_rdat_ring``
+``nr_rdat_pool``    Read/Atomic entry pool of ``Cfg.rdat_entries`` entries
+                    (256 in the shipped build)
+``nr_rdat_ring``    Writes the QP's Read/Atomic ring and reads it back for
+                    duplicate Atomics
+==================  ==========================================================
 
 2. Ordering
 ===========
@@ -68,7 +70,7 @@ following.
    3.3).
 #. It waits until ``place_busy`` is low for the slot, so every earlier
    payload write of the QP has its write response.
-#. It takes a pool entry and is passed to the fetch stage (section 3.4).
+#. It takes a pool entry and is queued for the fetch stage (section 3.4).
 
 3.2 Entry pool
 --------------
@@ -106,6 +108,13 @@ or a MODIFY to Reset.
 
 3.4 Fetch
 ---------
+
+A Read or Atomic that takes a pool entry is written into the intake RAM at
+its pool index and its index is queued, so execution never waits on the
+fetch stage. The queue is as deep as the pool, and an entry leaves it before
+its pool entry can be freed, so it never fills. The intake RAM keeps the
+translation fields, the end PSN and the ring number of each entry, and a key
+RAM beside it keeps the fields that identify a Read (section 3.7).
 
 The fetch stage takes the Reads and Atomics in pool order. It cuts a Read
 at its path MTU and asks ``nr_mpt`` (``XLAT_RDAT``) for one translation per
@@ -175,19 +184,34 @@ entries allocated before the limit NAK.
 3.7 Duplicate Reads
 -------------------
 
-A duplicate Read whose PSN lies inside the Read at the head of the pool, of
-the same QP and ending at the same PSN, restarts that Read. The head Read
-is cut at the duplicate's PSN: the fetch stage closes it when it reaches
-the cut, and packets from the cut on whose host reads were already issued
-are dropped once their data has arrived. The duplicate then runs at once from its own PSN and
-RETH. It takes a pool entry of its own but no ring number, so it does not
-count against the limit, and the cut Read keeps its ring entry and writes
-it once with its whole PSN range. A later duplicate inside the same Read
-keeps the earlier cut when that cut lies before its own PSN.
+A duplicate Read is first looked up by its QP and end PSN, which it shares
+with the Read it falls inside. Every Read queued for the fetch stage is
+filed in a restart index of ``Cfg.rdat_entries`` words, addressed by the
+slot and end PSN folded together, and the key RAM confirms the candidate.
+When the candidate is still queued, belongs to the same QP, ends at the same
+PSN and contains the duplicate's PSN, it is restarted in place: its intake
+and pool entries are rewritten with the duplicate's PSN, response count, MSN
+and RETH, and it keeps its ring number. The duplicate then takes a pool
+entry that sends nothing. The restarted Read writes its ring entry from the
+duplicate's PSN to its own last PSN. A later Read that folds to the same
+index replaces the earlier one there, so a duplicate of the earlier Read is
+then handled as below.
 
-Any other duplicate Read, including one whose Read is queued behind the
-head, waits until no pool entry of the QP is left and then runs again from
-its own PSN and RETH.
+A duplicate Read whose PSN lies inside the Read at the head of the pool, of
+the same QP and ending at the same PSN, restarts that Read when the fetch
+stage has already taken it. The head Read is cut at the duplicate's PSN: the
+fetch stage closes it when it reaches the cut, and packets from the cut on
+whose host reads were already issued are dropped once their data has
+arrived. The duplicate then runs at once from its own PSN and RETH. It takes
+a pool entry of its own but no ring number, so it does not count against
+the limit, and the cut Read keeps its ring entry and writes it once with its
+whole PSN range. A later duplicate inside the same Read keeps the earlier
+cut when that cut lies before its own PSN, and a Read under a cut is not
+restarted in place.
+
+Any other duplicate Read, including one whose Read has been taken by the
+fetch stage but is not at the head, waits until no pool entry of the QP is
+left and then runs again from its own PSN and RETH.
 
 3.8 Read/Atomic ring
 --------------------
@@ -225,7 +249,14 @@ Tail                num_slots x 5 bits     1r1w RAM     One read per new Read or
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
 Response queue      8 obligations          Flops        One push, one pop
-Fetch queue         2 entries              Flops        One push, one pop
+Intake              rdat_entries x         1r1w RAM     One write per allocation or
+                    fetch fields                        restart, one read per entry
+Intake order        rdat_entries indices   Flops        One push, one pop
+Restart index       rdat_entries indices   1r1w RAM     One write per Read, one read
+                                                        per duplicate Read
+Keys                rdat_entries x 67      1r1w RAM     One write per allocation or
+                    bits                                restart, one read per
+                                                        duplicate Read
 Translation window  8 packets, 2 pieces    Flops        One allocation, one piece
                     each                                written, one issue
 Packet records      176 records            Flops        One push, one pop
@@ -264,8 +295,11 @@ entry's release of the queued and pool-held flags reads the copy of the
 slot's last entry one cycle after the event. An allocation of the same slot
 in the read cycle blocks that release, and the later entry releases the flag
 instead. A tail load from the slice port delays a retire by one cycle,
-because both write the tail RAM. These are the only stalls besides full
-queues, the pool, the translation window and the buffer.
+because both write the tail RAM. The fetch stage takes no new entry in the
+cycle in which a duplicate Read is compared with its candidate, so that a
+restart never races the read of the same entry. Every duplicate Read spends
+three cycles in the lookup. These are the only stalls besides full queues,
+the pool, the translation window and the buffer.
 
 5. Slice port
 =============
@@ -338,9 +372,10 @@ not part of this testbench.
 7. Not built
 ============
 
-* A duplicate Read inside a Read that is queued behind the head of the pool
-  is not restarted in place. It waits for the QP's pool entries and runs
-  again in full, so that Read's responses are sent twice.
+* A duplicate Read inside a Read that the fetch stage has taken but that is
+  not at the head of the pool, or whose Read lost its restart index word to
+  a later Read, is not restarted in place. It waits for the QP's pool
+  entries and runs again in full, so that Read's responses are sent twice.
 * A restarting duplicate takes its own pool entry rather than the entry of
   the Read it cuts, and is sent after every entry allocated before it.
 * Responses leave in pool order over all QPs, so a Read whose translation

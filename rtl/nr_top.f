@@ -73,6 +73,7 @@ rtl/nr_rsp/nr_rsp_queues.sv
 rtl/nr_rsp/nr_rsp_place.sv
 rtl/nr_rsp/nr_rsp_xlat.sv
 rtl/nr_rsp/nr_rsp.sv
+rtl/nr_rdat/nr_rdat_intake.sv
 rtl/nr_rdat/nr_rdat_fetch.sv
 rtl/nr_rdat/nr_rdat_read.sv
 rtl/nr_rdat/nr_rdat_exec.sv

@@ -140,6 +140,10 @@ module nr_rdat_exec
     logic [31:0]           dma_len;
     logic [63:0]           swap_add;
     logic [63:0]           compare;
+    nr_psn_t               end_psn;
+    logic [4:0]            ring_index;
+    logic                  counted;
+    logic                  indexed;
   } nr_rdat_fetch_t;
 
 
@@ -190,12 +194,13 @@ module nr_rdat_exec
   // One obligation at a time: a Read or Atomic is checked against the limit
   // and waits for the QP's payload writes, then takes a pool entry and goes
   // to the fetch stage, which translates and reads it packet by packet.
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     E_IDLE,
     E_COUNT,
     E_WAIT,
     E_FIND,
-    E_CUT,
+    E_PROBE,
+    E_PATCH,
     E_DRAIN,
     E_LOOKUP,
     E_PUSH
@@ -209,6 +214,7 @@ module nr_rdat_exec
   logic                                 replay_push_ready;
   logic                                 cur_over_q;
   logic                                 cur_drop_q;
+  logic                                 cur_merged_q;
   nr_psn_t                              cur_end_q;
   logic                                 find_match_q;
   nr_psn_t                              find_offset_q;
@@ -232,6 +238,23 @@ module nr_rdat_exec
   logic                                 fetch_push;
   logic                                 fetch_push_ready;
   nr_rdat_fetch_t                       fetch_in;
+  logic                                 queued_valid;
+  logic                                 queued_ready;
+  nr_rdat_fetch_t                       queued;
+  logic                                 probe_valid;
+  logic                [PoolIndexW-1:0] probe_index;
+  logic                                 probe_pending;
+  nr_slot_t                             probe_slot;
+  nr_psn_t                              probe_psn;
+  nr_psn_t                              probe_end;
+  logic                                 probe_atomic;
+  logic                [           4:0] probe_ring_index;
+  logic                                 probe_counted;
+  logic                                 probe_indexed;
+  logic                                 patch;
+  logic                                 patch_ok;
+  nr_rdat_fetch_t                       patch_fetch;
+  nr_rdat_job_t                         patch_job;
   logic                                 lane_stop_valid;
   nr_slot_t                             lane_stop_slot;
   nr_qpn_t                              lane_stop_qpn;
@@ -260,23 +283,26 @@ module nr_rdat_exec
       .Entries(PoolEntries),
       .job_t  (nr_rdat_job_t)
   ) u_pool (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(job_push),
-      .push_ready(job_push_ready),
-      .push_job  (job_in),
-      .push_slot (cur_q.slot),
-      .push_index(alloc_index),
-      .head_valid(job_valid),
-      .head      (job),
-      .head_index(job_index),
-      .pop       (job_pop),
-      .pop_done  (job_pop_done),
-      .done_valid(ring_done_valid),
-      .done_index(ring_done_pool),
-      .free_valid(free_valid),
-      .free_index(free_index),
-      .free_slot (free_slot)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (job_push),
+      .push_ready (job_push_ready),
+      .push_job   (job_in),
+      .push_slot  (cur_q.slot),
+      .push_index (alloc_index),
+      .patch_valid(patch),
+      .patch_index(probe_index),
+      .patch_job  (patch_job),
+      .head_valid (job_valid),
+      .head       (job),
+      .head_index (job_index),
+      .pop        (job_pop),
+      .pop_done   (job_pop_done),
+      .done_valid (ring_done_valid),
+      .done_index (ring_done_pool),
+      .free_valid (free_valid),
+      .free_index (free_index),
+      .free_slot  (free_slot)
   );
 
   assign alloc_valid = job_push;
@@ -317,28 +343,68 @@ module nr_rdat_exec
       job_in.syndrome = {1'b0, AETH_TYPE_NAK, NAK_INVALID_REQUEST};
       job_in.counted  = 1'b0;
     end
-    // Nothing more is sent for a stopped QP
-    if (cur_drop_q) begin
+    // Nothing more is sent for a stopped QP, nor for a duplicate that
+    // restarted a queued Read in place
+    if (cur_drop_q || cur_merged_q) begin
       job_in.kind    = JOB_DROP;
       job_in.counted = 1'b0;
     end
   end
 
   always_comb begin
-    fetch_in          = '0;
-    fetch_in.atomic   = (job_in.kind == JOB_ATOMIC);
-    fetch_in.cmp_swap = (cur_q.opcode == OP_CMP_SWAP);
-    fetch_in.slot     = cur_q.slot;
-    fetch_in.index    = alloc_index;
-    fetch_in.psn      = cur_q.psn;
-    fetch_in.pmtu     = cur_q.pmtu;
-    fetch_in.va       = cur_q.va;
-    fetch_in.rkey     = cur_q.rkey;
-    fetch_in.pd       = cur_q.pd;
-    fetch_in.dma_len  = cur_q.dma_len;
-    fetch_in.swap_add = cur_q.swap_add;
-    fetch_in.compare  = cur_q.compare;
+    fetch_in            = '0;
+    fetch_in.atomic     = (job_in.kind == JOB_ATOMIC);
+    fetch_in.cmp_swap   = (cur_q.opcode == OP_CMP_SWAP);
+    fetch_in.slot       = cur_q.slot;
+    fetch_in.index      = alloc_index;
+    fetch_in.psn        = cur_q.psn;
+    fetch_in.pmtu       = cur_q.pmtu;
+    fetch_in.va         = cur_q.va;
+    fetch_in.rkey       = cur_q.rkey;
+    fetch_in.pd         = cur_q.pd;
+    fetch_in.dma_len    = cur_q.dma_len;
+    fetch_in.swap_add   = cur_q.swap_add;
+    fetch_in.compare    = cur_q.compare;
+    fetch_in.end_psn    = cur_end_q;
+    fetch_in.ring_index = cur_q.ring_index;
+    fetch_in.counted    = job_in.counted;
+    fetch_in.indexed    = job_in.indexed;
   end
+
+  // ---------------------------------------------------------------------------
+  // Queued Reads and Atomics
+  // ---------------------------------------------------------------------------
+
+  // Reads are taken at the rate nr_rsp passes them and wait here, in pool
+  // order, for the fetch stage, so a long Read does not hold up the intake.
+  nr_rdat_intake #(
+      .Entries(PoolEntries),
+      .fetch_t(nr_rdat_fetch_t)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (fetch_push),
+      .push_ready      (fetch_push_ready),
+      .push_entry      (fetch_in),
+      .head_valid      (queued_valid),
+      .head            (queued),
+      .head_pop        (queued_ready),
+      .find_valid      (state_q == E_FIND),
+      .find_slot       (cur_q.slot),
+      .find_end        (cur_end_q),
+      .probe_valid     (probe_valid),
+      .probe_index     (probe_index),
+      .probe_pending   (probe_pending),
+      .probe_slot      (probe_slot),
+      .probe_psn       (probe_psn),
+      .probe_end       (probe_end),
+      .probe_atomic    (probe_atomic),
+      .probe_ring_index(probe_ring_index),
+      .probe_counted   (probe_counted),
+      .probe_indexed   (probe_indexed),
+      .patch_valid     (patch),
+      .patch_entry     (patch_fetch)
+  );
 
   // ---------------------------------------------------------------------------
   // Read/Atomic limit
@@ -413,8 +479,8 @@ module nr_rdat_exec
   // ---------------------------------------------------------------------------
 
   // A Read is in progress while it is the oldest entry not yet sent. E_FIND
-  // compares the duplicate with that entry, and E_CUT checks that the entry
-  // is still there and that the duplicate's PSN lies inside it.
+  // compares the duplicate with that entry, and E_PATCH checks that the
+  // entry is still there and that the duplicate's PSN lies inside it.
   always_ff @(posedge clk) begin
     if (state_q == E_FIND) begin
       find_match_q <= job_valid && job.kind == JOB_READ && job.slot == cur_q.slot &&
@@ -427,13 +493,42 @@ module nr_rdat_exec
   assign within_read = find_match_q && job_valid && (job_index == find_index_q) &&
       (find_offset_q < job.num_rsp);
 
+  // A duplicate inside a Read that the fetch stage has not taken yet
+  // rewrites that Read from its own PSN and RETH, and sends nothing itself.
+  // The Read at the head of the pool is left alone while a cut is set on it.
+  always_comb begin
+    nr_psn_t offset;
+    nr_psn_t span;
+    offset = cur_q.psn - probe_psn;
+    span = probe_end - probe_psn;
+    patch_ok = (state_q == E_PATCH) && probe_valid && probe_pending && !probe_atomic &&
+        probe_slot == cur_q.slot && probe_end == cur_end_q && offset < span &&
+        !(cut_valid_q && job_valid && job_index == probe_index);
+  end
+
+  assign patch = patch_ok;
+
+  always_comb begin
+    patch_fetch            = fetch_in;
+    patch_fetch.index      = probe_index;
+    patch_fetch.ring_index = probe_ring_index;
+    patch_fetch.counted    = probe_counted;
+    patch_fetch.indexed    = probe_indexed;
+    patch_job              = job_in;
+    patch_job.kind         = JOB_READ;
+    patch_job.ring_index   = probe_ring_index;
+    patch_job.counted      = probe_counted;
+    patch_job.indexed      = probe_indexed;
+  end
+
   // A restart cuts the Read it falls inside, so that Read sends no packet
   // from the duplicate's PSN on. An earlier cut that lies before the new one
   // is kept.
   always_comb begin
     nr_psn_t cut_order;
     cut_order = cur_q.psn - cut_psn_q;
-    head_cut  = (state_q == E_CUT) && within_read && (!cut_valid_q || cut_order[PSN_W-1]);
+    head_cut  = (state_q == E_PATCH) && !patch_ok && within_read &&
+        (!cut_valid_q || cut_order[PSN_W-1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,15 +545,17 @@ module nr_rdat_exec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= E_IDLE;
-      cur_valid_q <= 1'b0;
-      cur_over_q  <= 1'b0;
-      cur_drop_q  <= 1'b0;
+      state_q      <= E_IDLE;
+      cur_valid_q  <= 1'b0;
+      cur_over_q   <= 1'b0;
+      cur_drop_q   <= 1'b0;
+      cur_merged_q <= 1'b0;
     end else begin
       unique case (state_q)
         E_IDLE: begin
-          cur_over_q <= 1'b0;
-          cur_drop_q <= 1'b0;
+          cur_over_q   <= 1'b0;
+          cur_drop_q   <= 1'b0;
+          cur_merged_q <= 1'b0;
           if (queue_count_q != '0) begin
             cur_valid_q <= 1'b1;
             state_q     <= head_indexed ? E_COUNT :
@@ -486,10 +583,16 @@ module nr_rdat_exec
             state_q <= E_PUSH;
           end
         end
-        E_FIND:  state_q <= E_CUT;
-        E_CUT: begin
+        E_FIND:  state_q <= E_PROBE;
+        E_PROBE: state_q <= E_PATCH;
+        E_PATCH: begin
           // A restart runs at once, without waiting for the QP's entries
-          state_q <= within_read ? E_WAIT : E_DRAIN;
+          if (patch_ok) begin
+            cur_merged_q <= 1'b1;
+            state_q      <= E_PUSH;
+          end else begin
+            state_q <= within_read ? E_WAIT : E_DRAIN;
+          end
         end
         E_DRAIN: begin
           // Every pool entry of the QP freed, so a ring read follows the
@@ -539,9 +642,9 @@ module nr_rdat_exec
   ) u_read (
       .clk                (clk),
       .rst_n              (rst_n),
-      .entry_valid        (fetch_push),
-      .entry_ready        (fetch_push_ready),
-      .entry              (fetch_in),
+      .entry_valid        (queued_valid),
+      .entry_ready        (queued_ready),
+      .entry              (queued),
       .replay_push        (job_push && job_in.kind == JOB_REPLAY),
       .replay_push_ready  (replay_push_ready),
       .replay_push_value  (cur_value_q),
@@ -639,6 +742,10 @@ module nr_rdat_exec
   fetch_with_pool :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> fetch_push_ready)
   else $error("nr_rdat_exec fetch entry pushed without room");
+
+  patch_or_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) !(patch && head_cut))
+  else $error("nr_rdat_exec duplicate both restarted in place and cut");
   // verilator lint_on SYNCASYNCNET
 `endif
 

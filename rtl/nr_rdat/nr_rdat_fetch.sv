@@ -16,7 +16,7 @@ module nr_rdat_fetch
     input logic clk,
     input logic rst_n,
 
-    // Reads and Atomics in pool order
+    // Reads and Atomics in pool order, each held until its last request
     input  logic   entry_valid,
     output logic   entry_ready,
     input  fetch_t entry,
@@ -83,31 +83,21 @@ module nr_rdat_fetch
   } nr_rdat_operand_t;
 
   // ---------------------------------------------------------------------------
-  // Entry queue
+  // Entry in work
   // ---------------------------------------------------------------------------
 
-  logic head_valid;
-  logic head_pop;
-  fetch_t head;
-  // Occupancy not needed
+  // The entry stays valid and unchanged until its last request has left, and
+  // the handshake completes then.
+  logic   head_valid;
+  logic   head_pop;
+  // The ring fields and end PSN are kept for restarts only
   // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] entry_count;
+  fetch_t head;
   // verilator lint_on UNUSEDSIGNAL
 
-  nr_fifo #(
-      .T    (fetch_t),
-      .Depth(2)
-  ) u_entries (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(entry_valid),
-      .push_ready(entry_ready),
-      .push_data (entry),
-      .pop_valid (head_valid),
-      .pop_ready (head_pop),
-      .pop_data  (head),
-      .count     (entry_count)
-  );
+  assign head_valid  = entry_valid;
+  assign head        = entry;
+  assign entry_ready = head_pop;
 
   // ---------------------------------------------------------------------------
   // Packet requests

@@ -19,6 +19,11 @@ module nr_rdat_pool
     input  nr_slot_t                       push_slot,
     output logic     [$clog2(Entries)-1:0] push_index,
 
+    // Rewrite of an entry not yet sent
+    input logic                       patch_valid,
+    input logic [$clog2(Entries)-1:0] patch_index,
+    input job_t                       patch_job,
+
     // Oldest entry not yet sent, read ahead from the RAM
     output logic                       head_valid,
     output job_t                       head,
@@ -110,6 +115,8 @@ module nr_rdat_pool
   logic              read;
   logic [IndexW-1:0] read_index;
   logic [  JobW-1:0] read_data;
+  logic              patch_head_q;
+  job_t              patch_q;
 
   assign read       = head_valid_q ? (pop && unsent_q[IndexW:1] != '0) : (unsent_q != '0);
   assign read_index = head_valid_q ? lane_q + 1'b1 : lane_q;
@@ -120,9 +127,9 @@ module nr_rdat_pool
   ) u_entries (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (push),
-      .waddr(write_q),
-      .wdata(JobW'(push_job)),
+      .we   (push || patch_valid),
+      .waddr(patch_valid ? patch_index : write_q),
+      .wdata(patch_valid ? JobW'(patch_job) : JobW'(push_job)),
       .re   (read),
       .raddr(read_index),
       .rdata(read_data)
@@ -136,8 +143,31 @@ module nr_rdat_pool
     end
   end
 
+  // A rewrite of the entry being read, or of the head already read, is
+  // kept beside the RAM output, because the RAM returns the old word.
+  logic patch_head;
+
+  assign patch_head = patch_valid && (read ? patch_index == read_index :
+      head_valid_q && !pop && patch_index == lane_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patch_head_q <= 1'b0;
+    end else if (patch_head) begin
+      patch_head_q <= 1'b1;
+    end else if (read || pop) begin
+      patch_head_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (patch_head) begin
+      patch_q <= patch_job;
+    end
+  end
+
   assign head_valid = head_valid_q;
-  assign head       = job_t'(read_data);
+  assign head       = patch_head_q ? patch_q : job_t'(read_data);
   assign head_index = lane_q;
 
   // ---------------------------------------------------------------------------
@@ -156,6 +186,12 @@ module nr_rdat_pool
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> (IndexW + 1)'(done_index - free_q) < count_q - unsent_q && !done_q[done_index])
   else $error("nr_rdat_pool ring response for an entry not waiting on one");
+
+  patch_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patch_valid |-> !push_valid && (IndexW + 1)'(patch_index - lane_q) < unsent_q &&
+      !(pop && patch_index == lane_q))
+  else $error("nr_rdat_pool rewrite of an entry already sent");
 
   counts_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) unsent_q <= count_q)

@@ -2,6 +2,7 @@ rtl/nr_pkg.sv
 rtl/common/nr_fifo.sv
 rtl/common/nr_ram_sp.sv
 rtl/common/nr_ram_1r1w.sv
+rtl/nr_rdat/nr_rdat_intake.sv
 rtl/nr_rdat/nr_rdat_fetch.sv
 rtl/nr_rdat/nr_rdat_read.sv
 rtl/nr_rdat/nr_rdat_exec.sv
