@@ -68,8 +68,10 @@ Grant        New grant: first WQE read batch, or an immediate return (empty
              queue, stopped QP, RNR wait)
 ============ =====================================================================
 
-WQE and grant events alternate when both wait. An event whose slot has a
-record request outstanding waits, except slice ops other than a state change.
+WQE and grant events alternate when both wait. A WQE event may be taken
+while its slot has record requests outstanding, under the rules of 1.3. A
+grant, restart, error or state change waits until the slot has none, and
+slice ops other than a state change never wait.
 
 1.2 Grants and WQE reads
 ------------------------
@@ -101,9 +103,30 @@ Each allocated WQE produces a record header on ``rec_alloc`` and its SGEs on
 ``sge_wr`` (one per cycle, last on the final one). The header carries the
 first PSN (the slice's next PSN) and the PSN count: ``ceil(len / PMTU)`` with a
 minimum of one for Send, Write and Read, and one for an atomic. The slice's
-next PSN and fetch index advance when the header is written. A slot has at
-most one record request outstanding, so a refusal can roll back exactly. The
-response maps as follows.
+next PSN and fetch index advance when the header is written, so the WQEs of
+one QP are sent to ``nr_rtx`` back to back without waiting for responses.
+
+A slot can have up to eight record requests outstanding (``ReqPerSlot``). A
+WQE waits for the slot's outstanding requests to be answered in these cases:
+
+* one of them is a Read or Atomic, whose credit refusal must not be passed
+  by a later request;
+* the WQE could end the grant (a multi-SGE WQE that found the park taken, a
+  WQE read error, or a message count that would reach the limit of 1.9);
+* a state change, restart or failure report of the slot is queued;
+* the slot has a refusal that the slice pipeline has not yet rolled back.
+
+``nr_rtx`` answers record requests in the order it receives them. After it
+refuses a request of a slot, it must refuse every later request of that slot
+until a request arrives whose first PSN is the refused request's first PSN,
+which is the refused WQE sent again. ``nr_req`` relies on this rule. The
+first refusal of a run flips the slot's run bit and rolls the slice back to
+the refused WQE. Each request carries the run bit of its slot when it was
+sent, so the responses to the later requests of the old run are recognised
+and only their staged SGEs are dropped. The assertion
+``later_request_refused`` fails when ``nr_rtx`` accepts such a request.
+
+The response maps as follows.
 
 =================== ===================== ====================================
 Response            Grant return          Action
@@ -263,9 +286,11 @@ one. The rest of the read batch is dropped.
 ---------
 
 A slot is held while it has a grant (accepted or parked), a record request
-outstanding, a restart in progress, the RNR-wait flag, or messages in the
-request lane. The message count is four bits per slot. A WQE that finds 14 messages of its QP
-in flight ends the grant with ``GRANT_QUANTUM`` and is read again later.
+outstanding, a refusal not yet rolled back, a restart in progress, the
+RNR-wait flag, or messages in the request lane. The message count is four
+bits per slot. A WQE that finds 14 messages of its QP in flight ends the
+grant with ``GRANT_QUANTUM`` and is read again later. Record requests
+outstanding count toward that limit.
 
 2 RAMs and rates
 ================

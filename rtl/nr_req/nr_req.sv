@@ -196,6 +196,7 @@ module nr_req
     logic         to_gather;
     logic         batch_last;
     logic         end_grant;
+    logic         run;
   } pend_t;
 
   typedef struct packed {
@@ -366,7 +367,10 @@ module nr_req
   logic           [$clog2(FifoDepth+1)-1:0] ret_p1_count;
   logic                                     park_drop;
   logic                                     clear_granted_h;
-  logic                                     clear_busy_h;
+  logic                                     taken_h;
+  logic                                     refuse_first_h;
+  nr_slot_t                                 rsp_slot;
+  logic                                     rsp_run;
   nr_slot_t                                 slot_h;
   logic                                     msg_inc;
   logic                                     msg_dec;
@@ -456,12 +460,15 @@ module nr_req
       .ret_p1_count       (ret_p1_count),
       .park_drop          (park_drop),
       .clear_granted_h    (clear_granted_h),
-      .clear_busy_h       (clear_busy_h),
+      .taken_h            (taken_h),
+      .refuse_first_h     (refuse_first_h),
       .slot_h             (slot_h),
       .msg_inc            (msg_inc),
       .msg_inc_slot       (normal_msg.slot),
       .msg_dec            (msg_dec),
       .msg_dec_slot       (msg_dec_slot),
+      .rsp_slot           (rsp_slot),
+      .rsp_run            (rsp_run),
       .hold               (hold)
   );
 
@@ -607,8 +614,11 @@ module nr_req
       .batch_h_ready      (batch_h_ready),
       .batch_h            (batch_h),
       .clear_granted_h    (clear_granted_h),
-      .clear_busy_h       (clear_busy_h),
+      .taken_h            (taken_h),
+      .refuse_first_h     (refuse_first_h),
       .slot_h             (slot_h),
+      .rsp_slot           (rsp_slot),
+      .rsp_run            (rsp_run),
       .refuse_valid       (refuse_valid),
       .refuse_take        (refuse_take),
       .refuse_slot        (refuse_slot),

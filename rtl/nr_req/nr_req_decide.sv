@@ -40,6 +40,7 @@ module nr_req_decide
     input nr_idx_t        refuse_index,
     input nr_psn_t        refuse_psn,
     input nr_rec_status_e refuse_status,
+    input logic           run,
     input row_t           row_in,
 
     // Per-slot flags as seen by this event
@@ -71,8 +72,9 @@ module nr_req_decide
     // Flag changes
     output logic clear_granted,
     output logic set_active,
-    output logic set_busy,
-    output logic clear_busy,
+    output logic issue,
+    output logic issue_ordered,
+    output logic refuse_done,
     output logic set_restarting,
     output logic clear_restarting,
     output logic set_rnr_wait,
@@ -105,9 +107,10 @@ module nr_req_decide
     park_drop        = 1'b0;
     restart_start    = 1'b0;
     clear_granted    = 1'b0;
-    set_busy         = 1'b0;
+    issue            = 1'b0;
+    issue_ordered    = 1'b0;
     set_active       = 1'b0;
-    clear_busy       = 1'b0;
+    refuse_done      = 1'b0;
     set_restarting   = 1'b0;
     clear_restarting = 1'b0;
     set_rnr_wait     = 1'b0;
@@ -198,8 +201,8 @@ module nr_req_decide
         end
 
         EV_GRANT: begin
-          row_we          = 1'b1;
-          row_out.gseq    = row_in.gseq + 1'b1;
+          row_we               = 1'b1;
+          row_out.gseq         = row_in.gseq + 1'b1;
           row_out.gpi          = grant.pi;
           row_out.quantum      = grant.quantum;
           row_out.quantum_left = grant.quantum;
@@ -251,7 +254,7 @@ module nr_req_decide
             hdr.status          = WC_LOC_QP_OP_ERR;
             hdr.first_psn       = row_in.next_psn;
             hdr_push            = 1'b1;
-            set_busy            = 1'b1;
+            issue               = 1'b1;
             pend_push           = 1'b1;
             pend.kind           = PEND_ERROR;
             pend.msg.slot       = slot;
@@ -271,7 +274,8 @@ module nr_req_decide
             row_we = 1'b1;
             row_out.fetch_index = row_in.fetch_index + 1'b1;
             row_out.quantum_left = wqe.batch.quantum;
-            set_busy = 1'b1;
+            issue = 1'b1;
+            issue_ordered = !wqe.batch.flush && is_ordered(wqe.ctrl.opcode);
 
             hdr.slot = slot;
             hdr.wr_id = wqe.ctrl.wr_id;
@@ -336,7 +340,7 @@ module nr_req_decide
           row_out.fetch_index = refuse_index;
           row_out.next_psn    = refuse_psn;
           row_out.gseq        = row_in.gseq + 1'b1;
-          clear_busy          = 1'b1;
+          refuse_done         = 1'b1;
           ret.fetch_index     = refuse_index;
           unique case (refuse_status)
             REC_NO_CREDIT:  ret.reason = GRANT_RD_LIMIT;
@@ -401,7 +405,7 @@ module nr_req_decide
           hdr.status    = WC_LOC_PROT_ERR;
           hdr.first_psn = error.psn;
           hdr_push      = report;
-          set_busy      = report;
+          issue         = report;
           pend_push     = report;
           pend.kind     = PEND_ERROR;
           pend.msg.slot = slot;
@@ -436,6 +440,7 @@ module nr_req_decide
       end
 
       ret.quantum_left = row_out.quantum_left;
+      pend.run = run;
     end
   end
 
@@ -449,7 +454,7 @@ module nr_req_decide
   // verilator lint_off SYNCASYNCNET
   record_with_pend :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (hdr_push |-> pend_push && set_busy) and (set_busy |-> hdr_push))
+      (hdr_push |-> pend_push && issue) and (issue |-> hdr_push))
   else $error("nr_req_decide record request without its pending entry");
 
   flush_status :

@@ -5,9 +5,11 @@
 
 module nr_req_flags
   import nr_pkg::*;
+  import nr_req_pkg::*;
 #(
-    parameter int unsigned NumSlots = 2048,
-    parameter int unsigned CountW   = 4
+    parameter int unsigned NumSlots  = 2048,
+    parameter int unsigned CountW    = 4,
+    parameter int unsigned ReqCountW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,8 +24,9 @@ module nr_req_flags
     input logic     return_p1,
     input logic     clear_granted_p1,
     input logic     set_active_p1,
-    input logic     set_busy_p1,
-    input logic     clear_busy_p1,
+    input logic     issue_p1,
+    input logic     issue_ordered_p1,
+    input logic     refuse_done_p1,
     input logic     set_restarting_p1,
     input logic     clear_restarting_p1,
     input logic     set_rnr_wait_p1,
@@ -31,19 +34,25 @@ module nr_req_flags
 
     // Changes from the record responses and the request lane
     input logic     clear_granted_h,
-    input logic     clear_busy_h,
+    input logic     taken_h,
+    input logic     refuse_first_h,
     input nr_slot_t slot_h,
     input logic     msg_inc,
     input nr_slot_t msg_inc_slot,
     input logic     msg_dec,
     input nr_slot_t msg_dec_slot,
 
-    // Flags read by the slice pipeline
-    output logic [NumSlots-1:0] alloc_busy,
-    output logic                live_at_p1,
-    output logic                restarting_at_p1,
-    output logic                rnr_wait_at_p1,
-    output logic [  CountW-1:0] msg_count_at_p1,
+    // Flags read by the slice pipeline and the record responses
+    output logic [NumSlots-1:0]                req_idle,
+    output logic [NumSlots-1:0][ReqCountW-1:0] req_count,
+    output logic [NumSlots-1:0]                req_ordered,
+    output logic [NumSlots-1:0]                req_refused,
+    output logic [NumSlots-1:0]                req_run,
+    output logic [NumSlots-1:0][   CountW-1:0] msg_count,
+    output logic                               live_at_p1,
+    output logic                               restarting_at_p1,
+    output logic                               rnr_wait_at_p1,
+    output logic [  CountW-1:0]                msg_count_at_p1,
 
     output logic [NumSlots-1:0] hold
 );
@@ -54,26 +63,40 @@ module nr_req_flags
     return SlotIdxW'(slot);
   endfunction
 
-  logic [NumSlots-1:0]             granted_q;
-  logic [NumSlots-1:0]             active_q;
-  logic [NumSlots-1:0]             alloc_busy_q;
-  logic [NumSlots-1:0]             restarting_q;
-  logic [NumSlots-1:0]             rnr_wait_q;
-  logic [NumSlots-1:0][CountW-1:0] msg_count_q;
+  logic [NumSlots-1:0]                granted_q;
+  logic [NumSlots-1:0]                active_q;
+  logic [NumSlots-1:0][ReqCountW-1:0] req_count_q;
+  logic [NumSlots-1:0]                ordered_q;
+  logic [NumSlots-1:0]                refused_q;
+  logic [NumSlots-1:0]                run_q;
+  logic [NumSlots-1:0]                restarting_q;
+  logic [NumSlots-1:0]                rnr_wait_q;
+  logic [NumSlots-1:0][   CountW-1:0] msg_count_q;
 
-  assign alloc_busy       = alloc_busy_q;
+  assign req_count        = req_count_q;
+  assign req_ordered      = ordered_q;
+  assign req_refused      = refused_q;
+  assign req_run          = run_q;
+  assign msg_count        = msg_count_q;
   assign live_at_p1       = active_q[slot_index(p1_slot)];
   assign restarting_at_p1 = restarting_q[slot_index(p1_slot)];
   assign rnr_wait_at_p1   = rnr_wait_q[slot_index(p1_slot)];
   assign msg_count_at_p1  = msg_count_q[slot_index(p1_slot)];
 
-  logic [NumSlots-1:0] msg_inc_at;
-  logic [NumSlots-1:0] msg_dec_at;
+  logic [NumSlots-1:0]                msg_inc_at;
+  logic [NumSlots-1:0]                msg_dec_at;
+  logic [NumSlots-1:0]                issue_at;
+  logic [NumSlots-1:0]                taken_at;
+  logic [NumSlots-1:0][ReqCountW-1:0] req_count_next;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       msg_inc_at[s] = msg_inc && slot_index(msg_inc_slot) == SlotIdxW'(s);
       msg_dec_at[s] = msg_dec && slot_index(msg_dec_slot) == SlotIdxW'(s);
+      issue_at[s] = issue_p1 && p1_valid && slot_index(p1_slot) == SlotIdxW'(s);
+      taken_at[s] = taken_h && slot_index(slot_h) == SlotIdxW'(s);
+      req_count_next[s] = req_count_q[s] + ReqCountW'(issue_at[s]) - ReqCountW'(taken_at[s]);
+      req_idle[s] = (req_count_q[s] == '0) && !refused_q[s];
     end
   end
 
@@ -81,7 +104,10 @@ module nr_req_flags
     if (!rst_n) begin
       granted_q    <= '0;
       active_q     <= '0;
-      alloc_busy_q <= '0;
+      req_count_q  <= '0;
+      ordered_q    <= '0;
+      refused_q    <= '0;
+      run_q        <= '0;
       restarting_q <= '0;
       rnr_wait_q   <= '0;
       msg_count_q  <= '0;
@@ -108,14 +134,21 @@ module nr_req_flags
           active_q[s] <= 1'b0;
         end
 
-        if (set_busy_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          alloc_busy_q[s] <= 1'b1;
-        end else if ((clear_busy_p1 && slot_index(
-                p1_slot
-            ) == SlotIdxW'(s)) || (clear_busy_h && slot_index(
-                slot_h
-            ) == SlotIdxW'(s))) begin
-          alloc_busy_q[s] <= 1'b0;
+        // Record requests in flight. A Read or Atomic in flight keeps the
+        // slot's next request back until the count drains.
+        req_count_q[s] <= req_count_next[s];
+        if (issue_at[s] && issue_ordered_p1) begin
+          ordered_q[s] <= 1'b1;
+        end else if (req_count_next[s] == '0) begin
+          ordered_q[s] <= 1'b0;
+        end
+
+        // First refusal of a run, until the slice pipeline rolls back
+        if (refuse_first_h && slot_index(slot_h) == SlotIdxW'(s)) begin
+          refused_q[s] <= 1'b1;
+          run_q[s]     <= !run_q[s];
+        end else if (refuse_done_p1 && p1_valid && slot_index(p1_slot) == SlotIdxW'(s)) begin
+          refused_q[s] <= 1'b0;
         end
 
         if (set_restarting_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
@@ -141,7 +174,7 @@ module nr_req_flags
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = granted_q[s] || alloc_busy_q[s] || restarting_q[s] || rnr_wait_q[s] ||
+      hold[s] = granted_q[s] || !req_idle[s] || restarting_q[s] || rnr_wait_q[s] ||
           (msg_count_q[s] != '0);
     end
   end
@@ -160,12 +193,24 @@ module nr_req_flags
   )])
   else $error("nr_req_flags second grant for slot %0d", grant_slot);
 
-  one_record_request_per_qp :
+  requests_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      set_busy_p1 && p1_valid |-> !alloc_busy_q[slot_index(
+      issue_p1 && p1_valid |-> 32'(req_count_q[slot_index(
       p1_slot
+  )]) < ReqPerSlot)
+  else $error("nr_req_flags too many record requests for slot %0d", p1_slot);
+
+  request_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_h |-> req_count_q[slot_index(
+      slot_h
+  )] != '0)
+  else $error("nr_req_flags record response for slot %0d with none in flight", slot_h);
+
+  one_refusal_per_run :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_first_h |-> !refused_q[slot_index(
+      slot_h
   )])
-  else $error("nr_req_flags second record request for slot %0d", p1_slot);
+  else $error("nr_req_flags second refusal of slot %0d before its rollback", slot_h);
 
   message_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) msg_inc |-> msg_count_q[slot_index(

@@ -93,12 +93,17 @@ module nr_req_pipe
 
     // Flag changes from the record responses and the request lane
     input logic     clear_granted_h,
-    input logic     clear_busy_h,
+    input logic     taken_h,
+    input logic     refuse_first_h,
     input nr_slot_t slot_h,
     input logic     msg_inc,
     input nr_slot_t msg_inc_slot,
     input logic     msg_dec,
     input nr_slot_t msg_dec_slot,
+
+    // Run of the slot at the head of the record responses
+    input  nr_slot_t rsp_slot,
+    output logic     rsp_run,
 
     output logic [Cfg.num_slots-1:0] hold
 );
@@ -106,6 +111,7 @@ module nr_req_pipe
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned CountW = 4;
+  localparam int unsigned ReqCountW = $clog2(ReqPerSlot + 1);
   localparam int unsigned MsgLimit = 14;
 
   // ---------------------------------------------------------------------------
@@ -140,63 +146,73 @@ module nr_req_pipe
   // Per-slot flags
   // ---------------------------------------------------------------------------
 
-  logic                                     clear_granted_p1;
-  logic                                     set_active_p1;
-  logic                                     set_busy_p1;
-  logic                                     clear_busy_p1;
-  logic                                     set_restarting_p1;
-  logic                                     clear_restarting_p1;
-  logic                                     set_rnr_wait_p1;
-  logic                                     clear_rnr_wait_p1;
-  logic           [           NumSlots-1:0] alloc_busy;
-  logic                                     live_at_p1;
-  logic                                     restarting_at_p1;
-  logic                                     rnr_wait_at_p1;
-  logic           [             CountW-1:0] msg_count_at_p1;
+  logic                                                    clear_granted_p1;
+  logic                                                    set_active_p1;
+  logic                                                    issue_p1;
+  logic                                                    issue_ordered_p1;
+  logic                                                    refuse_done_p1;
+  logic                                                    set_restarting_p1;
+  logic                                                    clear_restarting_p1;
+  logic                                                    set_rnr_wait_p1;
+  logic                                                    clear_rnr_wait_p1;
+  logic           [           NumSlots-1:0]                req_idle;
+  logic           [           NumSlots-1:0]                req_ordered;
+  logic           [           NumSlots-1:0]                req_refused;
+  logic           [           NumSlots-1:0]                req_run;
+  logic           [           NumSlots-1:0][ReqCountW-1:0] req_count;
+  logic           [           NumSlots-1:0][   CountW-1:0] msg_count;
+  logic                                                    live_at_p1;
+  logic                                                    restarting_at_p1;
+  logic                                                    rnr_wait_at_p1;
+  logic           [             CountW-1:0]                msg_count_at_p1;
 
   // ---------------------------------------------------------------------------
   // Slice pipeline: select and read
   // ---------------------------------------------------------------------------
 
-  logic                                     p1_valid_q;
-  nr_req_event_e                            p1_event_q;
-  nr_slot_t                                 p1_slot_q;
-  op_t                                      p1_op_q;
-  grant_t                                   p1_grant_q;
-  restart_t                                 p1_restart_q;
-  nr_req_fail_t                             p1_error_q;
-  wqe_t                                     p1_wqe_q;
-  nr_idx_t                                  p1_refuse_index_q;
-  nr_psn_t                                  p1_refuse_psn_q;
-  nr_rec_status_e                           p1_status_q;
+  logic                                                    p1_valid_q;
+  nr_req_event_e                                           p1_event_q;
+  nr_slot_t                                                p1_slot_q;
+  op_t                                                     p1_op_q;
+  grant_t                                                  p1_grant_q;
+  restart_t                                                p1_restart_q;
+  nr_req_fail_t                                            p1_error_q;
+  wqe_t                                                    p1_wqe_q;
+  nr_idx_t                                                 p1_refuse_index_q;
+  nr_psn_t                                                 p1_refuse_psn_q;
+  nr_rec_status_e                                          p1_status_q;
+  logic                                                    p1_run_q;
 
-  logic                                     resume_valid_q;
-  nr_slot_t                                 resume_slot_q;
-  logic                                     prefer_wqe_q;
+  logic                                                    resume_valid_q;
+  nr_slot_t                                                resume_slot_q;
+  logic                                                    prefer_wqe_q;
 
-  logic           [$clog2(PendDepth+1)-1:0] pend_used_q;
+  logic           [$clog2(PendDepth+1)-1:0]                pend_used_q;
 
-  logic                                     room_ret;
-  logic                                     room_batch;
-  logic                                     room_alloc;
-  logic                                     op_stops;
-  logic                                     sel_op;
-  logic                                     sel_refuse;
-  logic                                     sel_restart;
-  logic                                     sel_error;
-  logic                                     sel_resume;
-  logic                                     sel_wqe;
-  logic                                     sel_grant;
-  logic                                     p0_valid;
-  nr_req_event_e                            p0_event;
-  nr_slot_t                                 p0_slot;
-  logic                                     restart_block;
+  logic                                                    room_ret;
+  logic                                                    room_batch;
+  logic                                                    room_alloc;
+  logic                                                    op_stops;
+  logic                                                    sel_op;
+  logic                                                    sel_refuse;
+  logic                                                    sel_restart;
+  logic                                                    sel_error;
+  logic                                                    sel_resume;
+  logic                                                    sel_wqe;
+  logic                                                    sel_grant;
+  logic                                                    p0_valid;
+  nr_req_event_e                                           p0_event;
+  nr_slot_t                                                p0_slot;
+  logic                                                    restart_block;
 
-  // A record request in the second stage sets its slot's busy flag only at
-  // the end of the cycle
+  // A record request in the second stage is counted only at the end of the
+  // cycle
+  function automatic logic p1_requests(nr_slot_t slot);
+    return p1_valid_q && (p1_event_q == EV_WQE || p1_event_q == EV_ERROR) && p1_slot_q == slot;
+  endfunction
+
   function automatic logic busy(nr_slot_t slot);
-    return alloc_busy[slot_index(slot)] ||
-        (p1_valid_q && (p1_event_q == EV_WQE || p1_event_q == EV_ERROR) && p1_slot_q == slot);
+    return !req_idle[slot_index(slot)] || p1_requests(slot);
   endfunction
 
   // Room is checked against the push still in the second stage
@@ -226,12 +242,42 @@ module nr_req_pipe
   assign sel_resume = !sel_op && !sel_refuse && !sel_restart && !sel_error && resume_valid_q &&
       room_ret && room_batch;
 
+  // A WQE may join the record requests of its slot in flight up to the
+  // limit. It waits for them to drain when it could end the grant (a refetch,
+  // a read error or the message limit), or when one of them is a Read or
+  // Atomic, whose credit refusal must not pass a later request. It also
+  // waits while a state change, restart or error of the slot is queued, so
+  // that the count drains for them.
+  logic                 wqe_room;
+  logic [ReqCountW-1:0] wqe_count;
+  logic                 wqe_ordered;
+  logic                 wqe_waiter;
+
+  always_comb begin
+    nr_slot_t slot;
+    slot = wqe.batch.slot;
+    wqe_count = req_count[slot_index(slot)] + ReqCountW'(p1_requests(slot));
+    wqe_ordered = req_ordered[slot_index(slot)] ||
+        (p1_requests(slot) && p1_event_q == EV_WQE && is_ordered(p1_wqe_q.ctrl.opcode));
+    wqe_waiter = (op_valid && op_stops && op_head.slot == slot) ||
+        (restart_in_valid && restart_head.slot == slot) ||
+        (error_in_valid && error_head.slot == slot);
+    if (req_refused[slot_index(slot)]) begin
+      wqe_room = 1'b0;
+    end else if (wqe_count == '0) begin
+      wqe_room = 1'b1;
+    end else begin
+      wqe_room = !wqe_ordered && !wqe_waiter && 32'(wqe_count) < ReqPerSlot && !wqe.refetch &&
+          !wqe.rd_error && 32'(msg_count[slot_index(slot)]) + 32'(wqe_count) < MsgLimit;
+    end
+  end
+
   always_comb begin
     logic others;
     logic wqe_ok;
     logic grant_ok;
     others = sel_op || sel_refuse || sel_restart || sel_error || sel_resume;
-    wqe_ok = wqe_valid && room_alloc && room_ret && !busy(wqe.batch.slot);
+    wqe_ok = wqe_valid && room_alloc && room_ret && wqe_room;
     grant_ok = grant_in_valid && room_ret && room_batch && !busy(grant_head.slot);
     sel_wqe = !others && wqe_ok && (prefer_wqe_q || !grant_ok);
     sel_grant = !others && grant_ok && !sel_wqe;
@@ -309,6 +355,7 @@ module nr_req_pipe
     end
     if (sel_restart) p1_restart_q <= restart_head;
     if (sel_error) p1_error_q <= error_head;
+    if (p0_valid) p1_run_q <= req_run[slot_index(p0_slot)];
   end
 
   // ---------------------------------------------------------------------------
@@ -391,8 +438,10 @@ module nr_req_pipe
       .slice_rsp       (slice_rsp),
       .clear_granted   (clear_granted_p1),
       .set_active      (set_active_p1),
-      .set_busy        (set_busy_p1),
-      .clear_busy      (clear_busy_p1),
+      .run             (p1_run_q),
+      .issue           (issue_p1),
+      .issue_ordered   (issue_ordered_p1),
+      .refuse_done     (refuse_done_p1),
       .set_restarting  (set_restarting_p1),
       .clear_restarting(clear_restarting_p1),
       .set_rnr_wait    (set_rnr_wait_p1),
@@ -422,8 +471,9 @@ module nr_req_pipe
   // ---------------------------------------------------------------------------
 
   nr_req_flags #(
-      .NumSlots(NumSlots),
-      .CountW  (CountW)
+      .NumSlots (NumSlots),
+      .CountW   (CountW),
+      .ReqCountW(ReqCountW)
   ) u_flags (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -434,20 +484,27 @@ module nr_req_pipe
       .return_p1          (ret_p1_push && p1_valid_q),
       .clear_granted_p1   (clear_granted_p1),
       .set_active_p1      (set_active_p1),
-      .set_busy_p1        (set_busy_p1),
-      .clear_busy_p1      (clear_busy_p1),
+      .issue_p1           (issue_p1),
+      .issue_ordered_p1   (issue_ordered_p1),
+      .refuse_done_p1     (refuse_done_p1),
       .set_restarting_p1  (set_restarting_p1),
       .clear_restarting_p1(clear_restarting_p1),
       .set_rnr_wait_p1    (set_rnr_wait_p1),
       .clear_rnr_wait_p1  (clear_rnr_wait_p1),
       .clear_granted_h    (clear_granted_h),
-      .clear_busy_h       (clear_busy_h),
+      .taken_h            (taken_h),
+      .refuse_first_h     (refuse_first_h),
       .slot_h             (slot_h),
       .msg_inc            (msg_inc),
       .msg_inc_slot       (msg_inc_slot),
       .msg_dec            (msg_dec),
       .msg_dec_slot       (msg_dec_slot),
-      .alloc_busy         (alloc_busy),
+      .req_idle           (req_idle),
+      .req_count          (req_count),
+      .req_ordered        (req_ordered),
+      .req_refused        (req_refused),
+      .req_run            (req_run),
+      .msg_count          (msg_count),
       .live_at_p1         (live_at_p1),
       .restarting_at_p1   (restarting_at_p1),
       .rnr_wait_at_p1     (rnr_wait_at_p1),
@@ -472,6 +529,7 @@ module nr_req_pipe
   // ---------------------------------------------------------------------------
 
   assign refuse_take    = sel_refuse;
+  assign rsp_run        = req_run[slot_index(rsp_slot)];
   assign epoch_wr_valid = epoch_we;
   assign epoch_wr_slot  = p1_slot_q;
   assign epoch_wr_value = row_out.epoch;
@@ -491,12 +549,15 @@ module nr_req_pipe
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  one_request_per_slot :
+  // A request that passed its slot's first refusal belongs to the old run
+  request_before_rollback_is_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_valid_q && hdr_push |-> !alloc_busy[slot_index(
+      p1_valid_q && hdr_push && req_refused[slot_index(
+      p1_slot_q
+  )] |-> p1_run_q != req_run[slot_index(
       p1_slot_q
   )])
-  else $error("nr_req_pipe second record request for one slot");
+  else $error("nr_req_pipe record request for slot %0d between refusal and rollback", p1_slot_q);
 
   pend_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pend_used_q) <= PendDepth)

@@ -9,6 +9,9 @@ package nr_req_pkg;
   // WQEs read in one burst when the stride is 64 bytes
   localparam int unsigned MaxBatch = 8;
 
+  // Record requests in flight per slot
+  localparam int unsigned ReqPerSlot = 8;
+
   // Record request kinds, in the order of their responses
   typedef enum logic [1:0] {
     PEND_NORMAL,
@@ -26,6 +29,11 @@ package nr_req_pkg;
     EV_WQE,
     EV_GRANT
   } nr_req_event_e;
+
+  // Opcodes that take a Read/Atomic credit in nr_rtx
+  function automatic logic is_ordered(logic [7:0] opcode);
+    return opcode == WQE_READ || opcode == WQE_CMP_SWAP || opcode == WQE_FETCH_ADD;
+  endfunction
 
   // Slot epoch, bumped whenever the slot's work in flight is dropped
   localparam int unsigned ReqEpochW = 4;

@@ -48,10 +48,7 @@ module nr_req_rec
     output nr_sge_beat_t   sge_wr,
     input  logic           rec_alloc_rsp_valid,
     output logic           rec_alloc_rsp_ready,
-    // The record index stays with nr_rtx, which finds records by PSN
-    // verilator lint_off UNUSEDSIGNAL
     input  rec_alloc_rsp_t rec_alloc_rsp,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Request lane
     output logic    normal_sge_valid,
@@ -70,8 +67,13 @@ module nr_req_rec
     input  logic     batch_h_ready,
     output batch_t   batch_h,
     output logic     clear_granted_h,
-    output logic     clear_busy_h,
+    output logic     taken_h,
+    output logic     refuse_first_h,
     output nr_slot_t slot_h,
+
+    // Run of the head's slot, to tell the later requests of a refused run
+    output nr_slot_t rsp_slot,
+    input  logic     rsp_run,
 
     // Refused request, held until the slice pipeline takes it
     output logic           refuse_valid,
@@ -192,6 +194,8 @@ module nr_req_rec
   pend_t      pend_head;
   logic       rsp_ok;
   logic       rsp_fire;
+  logic       leftover;
+  logic       refuse_first;
   nr_idx_t    next_index;
   logic       more;
 
@@ -217,15 +221,53 @@ module nr_req_rec
   assign normal_msg = pend_head.msg;
   assign normal_commit_count = pend_head.to_gather ? pend_head.num_sge : 5'd0;
 
-  assign rsp_ok = (pend_head.kind != PEND_NORMAL) || (rec_alloc_rsp.status == REC_OK);
+  // Responses are taken at once, so nr_rtx never waits on the request lane.
+  // Each outstanding request has one pending entry and at most one queued
+  // response, so the queue cannot overflow.
+  logic                                     rsp_valid;
+  logic                                     rsp_ready;
+  // The record index stays with nr_rtx, which finds records by PSN
+  // verilator lint_off UNUSEDSIGNAL
+  rec_alloc_rsp_t                           rsp_head;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Occupancy not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [$clog2(PendDepth+1)-1:0] rsp_count_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nr_fifo #(
+      .T    (rec_alloc_rsp_t),
+      .Depth(PendDepth)
+  ) u_responses (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rec_alloc_rsp_valid),
+      .push_ready(rec_alloc_rsp_ready),
+      .push_data (rec_alloc_rsp),
+      .pop_valid (rsp_valid),
+      .pop_ready (rsp_ready),
+      .pop_data  (rsp_head),
+      .count     (rsp_count_unused)
+  );
+
+  assign rsp_ok = (pend_head.kind != PEND_NORMAL) || (rsp_head.status == REC_OK);
   assign next_index = pend_head.batch.index + 1'b1;
   assign more = next_index != pend_head.batch.gpi;
 
+  // Requests of a slot sent after its first refusal of a run are refused
+  // too, and only their SGEs are dropped. The run bit flips at that refusal.
+  assign rsp_slot = pend_head.msg.slot;
+  assign leftover = pend_head.kind == PEND_NORMAL && pend_head.run != rsp_run;
+
   // Every lane the response may feed must have room before it is taken
-  assign rec_alloc_rsp_ready = pend_valid && !refuse_valid && ret_h_ready && batch_h_ready &&
+  assign rsp_ready = pend_valid && (leftover || !refuse_valid) && ret_h_ready && batch_h_ready &&
       (pend_head.kind != PEND_NORMAL || (normal_msg_ready && normal_commit_ready));
-  assign rsp_fire = rec_alloc_rsp_valid && rec_alloc_rsp_ready;
+  assign rsp_fire = rsp_valid && rsp_ready;
   assign pend_pop = rsp_fire;
+  assign refuse_first = rsp_fire && !rsp_ok && !leftover;
+  assign refuse_first_h = refuse_first;
+  assign taken_h = rsp_fire;
 
   assign normal_msg_valid = rsp_fire && pend_head.kind == PEND_NORMAL && rsp_ok;
   assign normal_commit_valid = rsp_fire && pend_head.kind == PEND_NORMAL;
@@ -245,13 +287,9 @@ module nr_req_rec
     batch_h.count = batch_count(next_index, pend_head.batch.gpi, pend_head.batch.log_depth,
                                 pend_head.batch.log_stride);
     clear_granted_h = 1'b0;
-    clear_busy_h = 1'b0;
-    slot_h = pend_head.batch.slot;
-    if (rsp_fire && rsp_ok) begin
-      clear_busy_h = 1'b1;
-      if (pend_head.kind == PEND_ERROR) begin
-        slot_h = pend_head.msg.slot;
-      end else if (pend_head.batch_last) begin
+    slot_h = pend_head.msg.slot;
+    if (rsp_fire && rsp_ok && pend_head.kind != PEND_ERROR) begin
+      if (pend_head.batch_last) begin
         if (pend_head.end_grant) begin
           ret_h_push      = 1'b1;
           ret_h.reason    = GRANT_QUANTUM;
@@ -328,15 +366,15 @@ module nr_req_rec
       if (refuse_take) begin
         refuse_valid <= 1'b0;
       end
-      if (rsp_fire && !refuse_valid) begin
-        refuse_valid  <= pend_head.kind == PEND_NORMAL && rec_alloc_rsp.status != REC_OK;
-        refuse_status <= rec_alloc_rsp.status;
+      if (refuse_first) begin
+        refuse_valid  <= 1'b1;
+        refuse_status <= rsp_head.status;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_fire && !refuse_valid) begin
+    if (refuse_first) begin
       refuse_slot  <= pend_head.batch.slot;
       refuse_index <= pend_head.batch.index;
       refuse_psn   <= pend_head.msg.psn;
@@ -353,12 +391,25 @@ module nr_req_rec
   // verilator lint_off SYNCASYNCNET
   response_slot_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && pend_head.kind != PEND_ERROR |-> rec_alloc_rsp.slot == pend_head.batch.slot)
+      rsp_fire && pend_head.kind != PEND_ERROR |-> rsp_head.slot == pend_head.batch.slot)
   else $error("nr_req_rec record response for the wrong slot");
 
+  // nr_rtx refuses every later request of a slot after refusing one, until
+  // the slot's requests start again from the refused WQE
+  later_request_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fire && leftover |-> !rsp_ok)
+  else
+    $error(
+        "nr_req_rec record taken for slot %0d after a refused earlier request", pend_head.msg.slot
+    );
+
   response_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_alloc_rsp_valid |-> pend_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pend_valid)
   else $error("nr_req_rec record response with no request waiting");
+
+  response_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_alloc_rsp_valid |-> rec_alloc_rsp_ready)
+  else $error("nr_req_rec record response queue full");
 
   grant_ret_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
