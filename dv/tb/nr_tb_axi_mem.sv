@@ -76,6 +76,7 @@ module nr_tb_axi_mem #(
   int unsigned     r_gap_per_mille;
   int unsigned     max_reads;
   int unsigned     max_writes;
+  bit              hold_aw;
 
   longint unsigned cycle;
   longint unsigned read_count;
@@ -98,6 +99,7 @@ module nr_tb_axi_mem #(
     poison         = plusarg_int("mem_poison", 1) != 0;
     max_reads      = int'(plusarg_int("mem_max_reads", 1024));
     max_writes     = int'(plusarg_int("mem_max_writes", 256));
+    hold_aw        = 1'b0;
     set_stall_per_mille(int'(plusarg_int("mem_stall_per_mille", 0)));
   end
 
@@ -117,6 +119,11 @@ module nr_tb_axi_mem #(
 
   function automatic void set_reorder(bit enable);
     reorder = enable;
+  endfunction
+
+  // A test can keep the write address channel closed
+  function automatic void hold_write_address(bit hold);
+    hold_aw = hold;
   endfunction
 
   function automatic void set_stall_per_mille(int unsigned per_mille);
@@ -762,7 +769,7 @@ module nr_tb_axi_mem #(
 
       // Request readiness
       write_room = aw_queue.size() + write_queue.size() < max_writes;
-      s_axi_awready <= write_room && !rng.chance(aw_stall_per_mille);
+      s_axi_awready <= write_room && !rng.chance(aw_stall_per_mille) && !hold_aw;
       s_axi_wready  <= w_data_queue.size() < WriteQueueBeats && !rng.chance(w_stall_per_mille);
       s_axi_arready <= read_queue.size() < max_reads && !rng.chance(ar_stall_per_mille);
     end

@@ -723,6 +723,7 @@ package nr_tb_pkg;
     local nr_tb_region        writes_open   [64][$];
     local int unsigned        key_open      [int];
     local int unsigned        walks_open    [int];
+    local int unsigned        key_issued    [int];
 
     function new(int engine);
       this.engine = engine;
@@ -912,6 +913,8 @@ package nr_tb_pkg;
       if (region == null || (region.kind != REGION_MR && region.kind != REGION_PAGE_TABLE)) return;
       if (!key_open.exists(region.tag)) key_open[region.tag] = 0;
       key_open[region.tag]++;
+      if (!key_issued.exists(region.tag)) key_issued[region.tag] = 0;
+      key_issued[region.tag]++;
       if (region.kind == REGION_PAGE_TABLE) begin
         if (!walks_open.exists(region.tag)) walks_open[region.tag] = 0;
         walks_open[region.tag]++;
@@ -972,6 +975,12 @@ package nr_tb_pkg;
 
     function int unsigned walks_under_key(int key);
       return walks_open.exists(key) ? walks_open[key] : 0;
+    endfunction
+
+    // Host accesses under a key issued since the start, page-table reads
+    // included
+    function int unsigned issued_under_key(int key);
+      return key_issued.exists(key) ? key_issued[key] : 0;
     endfunction
 
     // A QPN created again starts its WQE indices from zero

@@ -963,7 +963,7 @@ module nr_tb_test;
   nr_tb_buffer perf_target[$];
 
   task automatic perf_pairs(output nr_tb_qp qa[$], output nr_tb_qp qb[$], input int count,
-                            input int length, input int target_access);
+                            input int length, input int target_access, input int timeout = 14);
     nr_tb_qp a;
     nr_tb_qp b;
     nr_tb_buffer buf_a;
@@ -973,7 +973,7 @@ module nr_tb_test;
     perf_source = {};
     perf_target = {};
     for (int i = 0; i < count; i++) begin
-      pair(a, b, 5, 1'b0, 1, 1'b0);
+      pair(a, b, 5, 1'b0, 1, 1'b0, 0, 1'b1, 7, 7, timeout);
       qa.push_back(a);
       qb.push_back(b);
       buffer(0, length, AccLocalWrite, buf_a, 7, 1'b1);
@@ -1159,21 +1159,47 @@ module nr_tb_test;
                   $sformatf(" records acknowledged by the NAK %0d", acked_by_nak));
   endtask
 
+  // Smallest ACK timeout code whose timeout, as the driver loads the table,
+  // is at least the given number of cycles
+  function automatic int ack_timeout_code(longint unsigned cycles);
+    longint unsigned ticks;
+    for (int code = 1; code < 32; code++) begin
+      ticks = (64'd1 << code) >> 7;
+      if (ticks == 0) ticks = 1;
+      if (ticks * plusarg_int("ack_tick", 64) >= cycles) return code;
+    end
+    return 31;
+  endfunction
+
   // A stated figure, not a target: RDMA Reads of 64 KB at PMTU 4096 over 16
-  // QPs, payload of B's read responses as a share of bus capacity
+  // QPs, payload of B's read responses as a share of bus capacity. At line
+  // rate one 64 KB Read of every QP takes 16 x 1,024 = 16,384 cycles of
+  // responses.
   task automatic test_perf_read_64k();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
     nr_tb_port_log log;
     real share;
     longint unsigned window;
+    longint unsigned round;
     int messages;
     int qps;
+    int timeout;
     start_env();
     env.create_cqs(3, 4);
     messages = int'(plusarg_int("perf_messages", 4));
     qps = int'(plusarg_int("perf_qps", 16));
-    perf_pairs(qa, qb, qps, 65536, AccRemoteRead);
+
+    // The ACK timeout is set as a driver sets it, above the expected
+    // response time. Read responses do not restart the timer, and a QP's
+    // next Read waits behind one Read of every other QP, so the timeout is
+    // twice the line-rate time of that round to leave room for headers,
+    // host reads and a responder below line rate.
+    round = 64'(qps) * 65536 / 64;
+    timeout = ack_timeout_code(2 * round);
+    $display("[test] perf_read_64k: ACK timeout code %0d for a round of %0d cycles", timeout,
+             round);
+    perf_pairs(qa, qb, qps, 65536, AccRemoteRead, timeout);
     log = new(1);
     add_port_observer(log);
     for (int m = 0; m < messages; m++) begin

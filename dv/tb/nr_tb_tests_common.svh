@@ -41,6 +41,7 @@
     int unsigned      dest_qpn;
     int unsigned      psn;
     int unsigned      syndrome;
+    int unsigned      dma_length;
     int unsigned      vlan_priority;
     bit               vlan;
     int               bth;
@@ -93,6 +94,9 @@
       record.psn = {frame[bth+9], frame[bth+10], frame[bth+11]};
       record.syndrome = frame.size() > bth + 12 ? frame[bth+12] : 0;
       record.bth = bth;
+      if (record.opcode == OpReadRequest && frame.size() >= bth + 28) begin
+        record.dma_length = {frame[bth+24], frame[bth+25], frame[bth+26], frame[bth+27]};
+      end
       if (record.opcode == OpAck) record.raw = frame;
       if (direction == B_TO_A && record.opcode == OpAck && record.syndrome[6:5] == 2'b01)
         rnr_naks++;

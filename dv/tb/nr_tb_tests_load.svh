@@ -367,6 +367,180 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // dereg_queued_writes
+  // ---------------------------------------------------------------------------
+
+  function automatic void hold_write_address(int engine, bit hold);
+    if (engine == 0) nr_tb_top.u_node_a.u_mem.hold_write_address(hold);
+    else nr_tb_top.u_node_b.u_mem.hold_write_address(hold);
+  endfunction
+
+  // B's write address channel is held closed while A's Writes into a key of
+  // B arrive, so their translated placement writes wait inside the engine.
+  // DEREG_MR of the key is issued with them waiting, and the channel opens
+  // again a random while later. Every write under the key must have its
+  // response before the result, and no byte of the region may change after.
+  task automatic test_dereg_queued_writes();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    nr_tb_bytes_t image;
+    nr_tb_bytes_t later;
+    longint unsigned start;
+    longint unsigned opened;
+    longint unsigned done;
+    int unsigned issued;
+    int unsigned held;
+    int unsigned open;
+    int unsigned length;
+    int sges;
+    start_wires();
+    env.create_cqs(3, 4);
+    sges = int'(env.rng.range(1, 16));
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), sges, 1'b1, pick_psn());
+    line_buffer(0, 4096, AccBuffer, source);
+    line_buffer(1, 32 * 2048, AccRemoteWrite, target);
+    for (int k = 0; k < 32; k++) begin
+      length = env.rng.range(1, 2048);
+      post_message(qa, qb, WqeWrite, length, int'(env.rng.range(1, sges)), 1'b1, source,
+                   source.va + 64'(env.rng.below(4096 - length + 1)), target,
+                   target.va + 64'(2048 * k));
+    end
+    nr_ref_qp_abort_status(0, qa.qpn, WcRemAccessErr);
+    hold_write_address(1, 1'b1);
+    env.drivers[0].ring_sq(qa);
+
+    // Writes arrive and are translated behind the closed channel
+    start = engines[1].cycle();
+    while (wires.count(A_TO_B, qb.qpn) < 8) begin
+      if (engines[1].cycle() - start > 200000) fail("the Writes did not reach B");
+      engines[1].wait_cycles(16);
+    end
+    engines[1].wait_cycles(2000);
+    issued = host_check(1).issued_under_key(int'(target.key));
+    $display("[test] DEREG_MR %h at cycle %0d with %0d frames received, %0d accesses under the key issued",
+             target.key, engines[1].cycle(), wires.count(A_TO_B, qb.qpn), issued);
+
+    opened = 0;
+    fork
+      begin
+        engines[1].wait_cycles(500 + env.rng.below(2500));
+        opened = engines[1].cycle();
+        hold_write_address(1, 1'b0);
+      end
+      begin
+        env.drivers[1].dereg_buffer(target);
+        done = engines[1].cycle();
+      end
+    join
+    held = host_check(1).issued_under_key(int'(target.key)) - issued;
+    open = host_check(1).open_under_key(int'(target.key));
+    $display("[test] write address channel opened at cycle %0d, DEREG_MR result read at cycle %0d, %0d writes under the key issued meanwhile",
+             opened, done, held);
+    if (held == 0) fail("no write under the key was waiting at DEREG_MR, so the case was not reached");
+    if (done <= opened) fail("DEREG_MR completed while writes under the key could not be issued");
+    if (open != 0) begin
+      fail($sformatf("DEREG_MR %h completed with %0d host accesses under the key open", target.key,
+                     open));
+    end
+
+    foreach (target.pages[i]) image = {image, engines[1].mem_read(target.pages[i], 4096)};
+    env.finish("DEREG_MR with queued writes");
+    foreach (target.pages[i]) later = {later, engines[1].mem_read(target.pages[i], 4096)};
+    if (later != image) fail("bytes were written into the region after DEREG_MR completed");
+    $display("[test] %0d remote-access NAKs", wires.count_aeth(B_TO_A, qa.qpn, SyndromeNak,
+                                                               NakRemoteAccess));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dereg_reuse_va
+  // ---------------------------------------------------------------------------
+
+  // Cuts [0, length) into count pieces at random points
+  function automatic void cut(int unsigned length, int count, ref int unsigned starts[$],
+                              ref int unsigned sizes[$]);
+    int unsigned points[$];
+    starts = {};
+    sizes = {};
+    for (int i = 1; i < count; i++) points.push_back(env.rng.range(1, length - 1));
+    points.push_back(0);
+    points.push_back(length);
+    points.sort();
+    for (int i = 0; i < count; i++) begin
+      if (points[i+1] == points[i]) continue;
+      starts.push_back(points[i]);
+      sizes.push_back(points[i+1] - points[i]);
+    end
+  endfunction
+
+  // A's local buffer and B's target are deregistered after traffic and
+  // registered again at the same VA on other pages, first under a new key
+  // variant of the same entry, then under the very same key. Every round
+  // Writes the first half of the target and Reads the second half, so the
+  // translations of the old pages are cached when each key is replaced.
+  task automatic test_dereg_reuse_va();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer local_buffer;
+    nr_tb_buffer target;
+    nr_tb_buffer old_local;
+    nr_tb_buffer old_target;
+    int unsigned starts[$];
+    int unsigned sizes[$];
+    int unsigned length;
+    int unsigned half;
+    int unsigned local_key;
+    int unsigned target_key;
+    int sges;
+    start_wires();
+    env.create_cqs(3, 4);
+    sges = int'(env.rng.range(1, 16));
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), sges, env.rng.chance(500),
+              pick_psn(), 7, 7, 14, int'(env.rng.range(1, 16)), 16);
+    length = env.rng.range(4 * 4096, 8 * 4096);
+    half = length / 2;
+    buffer(0, length, AccLocalWrite, local_buffer, qa.pd);
+    buffer(1, length, AccRemoteWrite | AccRemoteRead, target, qb.pd);
+
+    for (int round = 0; round < 3; round++) begin
+      if (round != 0) begin
+        old_local = local_buffer;
+        old_target = target;
+        env.drivers[0].dereg_buffer(local_buffer);
+        env.drivers[1].dereg_buffer(target);
+        local_key = local_buffer.key;
+        target_key = target.key;
+        if (round == 1) begin
+          local_key = (local_key & ~32'hff) | ((local_key & 32'hff) % 255 + 1);
+          target_key = (target_key & ~32'hff) | ((target_key & 32'hff) % 255 + 1);
+        end
+        buffer(0, length, AccLocalWrite, local_buffer, qa.pd, 1'b0, old_local.va, local_key);
+        buffer(1, length, AccRemoteWrite | AccRemoteRead, target, qb.pd, 1'b0, old_target.va,
+               target_key);
+        $display("[test] round %0d: keys %h and %h again at VAs %h and %h on new pages", round,
+                 local_key, target_key, local_buffer.va, target.va);
+      end
+
+      // Writes into the first half, Reads of the second
+      cut(half, int'(env.rng.range(1, 4)), starts, sizes);
+      foreach (starts[i]) begin
+        post_message(qa, qb, WqeWrite, sizes[i], int'(env.rng.range(1, sges)),
+                     env.rng.chance(500), local_buffer, local_buffer.va + 64'(starts[i]), target,
+                     target.va + 64'(starts[i]));
+      end
+      cut(length - half, int'(env.rng.range(1, 4)), starts, sizes);
+      foreach (starts[i]) begin
+        post_message(qa, qb, WqeRead, sizes[i], int'(env.rng.range(1, sges)), i == starts.size() - 1,
+                     local_buffer, local_buffer.va + 64'(half + starts[i]), target,
+                     target.va + 64'(half + starts[i]));
+      end
+      env.drivers[0].ring_sq(qa);
+      env.finish($sformatf("key reuse, round %0d", round));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // qp_transitions
   // ---------------------------------------------------------------------------
 

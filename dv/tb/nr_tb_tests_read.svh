@@ -46,39 +46,77 @@
   // read_depths
   // ---------------------------------------------------------------------------
 
-  // Read requests of a QP against the last responses that reached it: the
-  // k-th request (from 0) may leave only after k + 1 - depth Reads have had
-  // their last response delivered.
+  // Read requests of a QP against the last responses that reached it. A
+  // request whose PSN lies inside a Read already seen is a resend of that
+  // Read after a restart and is not counted again. The k-th distinct Read
+  // (from 0) may leave only after k + 1 - depth distinct Reads have had their
+  // last response delivered.
   function automatic void check_read_depth(nr_tb_qp qa, nr_tb_qp qb, int depth);
-    longint unsigned arrivals[$];
-    int requests;
+    int unsigned firsts[$];
+    int unsigned spans[$];
+    longint unsigned answered[$];
+    longint unsigned arrival;
+    int unsigned mtu;
+    int reads;
+    int resends;
     int done;
-    requests = 0;
-    foreach (wires.frames[i]) begin
-      if (wires.frames[i].direction == B_TO_A && int'(wires.frames[i].dest_qpn) == qa.qpn &&
-          (wires.frames[i].opcode == OpReadLast || wires.frames[i].opcode == OpReadOnly)) begin
-        arrivals.push_back(wires.frames[i].cycle + 64'(link.latency));
-      end
-    end
+    bit resend;
+    mtu = qa.mtu_bytes();
+    resends = 0;
+
+    // Distinct Reads by PSN range
     foreach (wires.frames[i]) begin
       if (wires.frames[i].direction != A_TO_B || int'(wires.frames[i].dest_qpn) != qb.qpn ||
           wires.frames[i].opcode != OpReadRequest)
         continue;
-      done = 0;
-      foreach (arrivals[k]) if (arrivals[k] <= wires.frames[i].cycle) done++;
-      if (requests - done >= depth) begin
-        fail($sformatf(
-             "QP %h: Read request %0d (PSN %06x) left at cycle %0d with %0d Reads answered, depth %0d",
-             qa.qpn, requests, wires.frames[i].psn, wires.frames[i].cycle, done, depth));
+      resend = 1'b0;
+      foreach (firsts[r]) begin
+        if (((wires.frames[i].psn - firsts[r]) & 32'h00ff_ffff) < spans[r]) resend = 1'b1;
       end
-      requests++;
+      if (resend) continue;
+      firsts.push_back(wires.frames[i].psn);
+      spans.push_back(32'(packets_of(wires.frames[i].dma_length, mtu)));
+      answered.push_back(64'hffff_ffff_ffff_ffff);
     end
-    if (requests <= depth) begin
-      fail($sformatf("QP %h: only %0d Read requests for depth %0d, the limit was never reached",
-                     qa.qpn, requests, depth));
+
+    // First delivery of each Read's last response
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != B_TO_A || int'(wires.frames[i].dest_qpn) != qa.qpn ||
+          !(wires.frames[i].opcode inside {OpReadLast, OpReadOnly}))
+        continue;
+      arrival = wires.frames[i].cycle + 64'(link.latency);
+      foreach (firsts[r]) begin
+        if (((wires.frames[i].psn - firsts[r]) & 32'h00ff_ffff) == spans[r] - 1 &&
+            arrival < answered[r])
+          answered[r] = arrival;
+      end
     end
-    $display("[test] QP %h: %0d Read requests, never more than %0d outstanding", qa.qpn, requests,
-             depth);
+
+    // Each new Read against the Reads answered before it left
+    reads = 0;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != A_TO_B || int'(wires.frames[i].dest_qpn) != qb.qpn ||
+          wires.frames[i].opcode != OpReadRequest)
+        continue;
+      if (reads >= firsts.size() || wires.frames[i].psn != firsts[reads]) begin
+        resends++;
+        continue;
+      end
+      done = 0;
+      foreach (answered[r]) if (answered[r] <= wires.frames[i].cycle) done++;
+      if (reads - done >= depth) begin
+        fail($sformatf(
+             "QP %h: Read %0d (PSN %06x) left at cycle %0d with %0d Reads answered, depth %0d",
+             qa.qpn, reads, wires.frames[i].psn, wires.frames[i].cycle, done, depth));
+      end
+      reads++;
+    end
+    if (reads <= depth) begin
+      fail($sformatf("QP %h: only %0d Reads for depth %0d, the limit was never reached", qa.qpn,
+                     reads, depth));
+    end
+    $display("[test] QP %h: %0d Reads and %0d resent requests, never more than %0d outstanding",
+             qa.qpn, reads, resends, depth);
   endfunction
 
   task automatic test_read_depths();

@@ -45,6 +45,8 @@
       "cache_churn":                test_cache_churn();
       "xlat_thrash":                test_xlat_thrash();
       "dereg_during_walk":          test_dereg_during_walk();
+      "dereg_queued_writes":        test_dereg_queued_writes();
+      "dereg_reuse_va":             test_dereg_reuse_va();
       "qp_transitions":             test_qp_transitions();
       default:                      found = 1'b0;
     endcase
