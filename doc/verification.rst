@@ -226,13 +226,16 @@ Test                           What it checks
                                the first beat of the resent frame on ``m_axis_tx`` (DR-08)
 ``perf_read_64k``              RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
                                responses as a share of bus capacity, a stated figure with no
-                               target
+                               target. The ACK timeout code is the smallest that gives at least
+                               twice the line-rate time of one Read of every QP (code 16, or
+                               32,768 cycles, for 16 QPs)
 ``read_sweep``                 Reads of 0, 1, 63, 64, PMTU - 1, PMTU, PMTU + 1, 70,000 bytes,
                                1 MB and one of at least 4 MB, into 1 to 16 unaligned SGEs, on
                                pairs of random PMTU, IP version and start PSN
-``read_depths``                max_rd_atomic 1, 16 and one between: no Read request leaves
-                               while depth Reads are unanswered. A Read past the responder's
-                               max_dest_rd_atomic gets the invalid-request NAK
+``read_depths``                max_rd_atomic 1, 16 and one between: no new Read leaves while
+                               depth Reads are unanswered. A request whose PSN lies inside a
+                               Read already sent is a resend and is not counted. A Read past
+                               the responder's max_dest_rd_atomic gets the invalid-request NAK
 ``read_duplicates``            A duplicated request inside the head Read, one inside a queued
                                Read, and a Read requested again after it completed
 ``dr24_read_reservation``      PMTU 4096, eight QPs each Read 64 KB from 0x40 past a 4 KB
@@ -292,6 +295,15 @@ Test                           What it checks
                                port. No access under the key may be open when the result is
                                read, and no byte of the region may change afterwards. Two rounds
                                (DR-16)
+``dereg_queued_writes``        B's write address channel held closed while A's Writes into a key
+                               of B arrive, ``DEREG_MR`` of the key issued, and the channel opened
+                               500 to 3,000 cycles later. Writes under the key must be issued
+                               after the channel opens, all must have their responses before the
+                               result, and no byte of the region may change afterwards
+``dereg_reuse_va``             Writes and Reads through a local and a remote key, then
+                               ``DEREG_MR`` of both and ``REG_MR`` at the same VAs on other pages,
+                               once under a new key variant and once under the same key, each
+                               followed by the same traffic
 ``cache_churn``                4,096 QP pairs, 16 QPs to each cache set of both engines, one or
                                two Sends or Writes each way on every pair, posted and rung in a
                                random order. Each engine must count at least 2,048 context
@@ -390,7 +402,9 @@ moment the access or frame is seen, and not only at the end.
 - Accesses under a key. Each AXI read and write is held per ID from its
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open
-  under a key, page-table reads counted apart.
+  under a key, page-table reads counted apart, and how many have been issued
+  under it. A test can also hold a host memory model's write address channel
+  closed.
 
 4.2 Long tests
 --------------
