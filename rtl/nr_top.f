@@ -1,4 +1,5 @@
 rtl/nr_pkg.sv
+rtl/common/nr_sq_state_pkg.sv
 rtl/common/nr_fifo.sv
 rtl/common/nr_skid.sv
 rtl/common/nr_prio_arb.sv

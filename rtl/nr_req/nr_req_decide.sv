@@ -6,6 +6,7 @@
 module nr_req_decide
   import nr_pkg::*;
   import nr_req_pkg::*;
+  import nr_sq_state_pkg::*;
 #(
     parameter type         row_t       = logic,
     parameter type         grant_t     = nr_grant_t,
@@ -122,8 +123,8 @@ module nr_req_decide
     quantum          = grant.quantum;
     new_state        = row_in.state;
     report           = 1'b0;
-    rts              = row_in.state == QPS_RTS;
-    flushing         = (row_in.state == QPS_SQE) || (row_in.state == QPS_ERR);
+    rts              = sq_runs(row_in.state);
+    flushing         = sq_flushes(row_in.state);
 
     if (valid) begin
       unique case (event_kind)
@@ -160,7 +161,7 @@ module nr_req_decide
                 row_out.state = new_state;
                 // Leaving RTS ends the grant and drops the slot's work in
                 // flight. Records already written finish in nr_rtx.
-                if (new_state != QPS_RTS && new_state != QPS_SQD) begin
+                if (sq_drops_work(new_state)) begin
                   clear_rnr_wait = 1'b1;
                   row_out.epoch  = row_in.epoch + 1'b1;
                   row_out.parked = 1'b0;
@@ -170,7 +171,7 @@ module nr_req_decide
                     clear_granted = 1'b1;
                   end
                 end
-                if (new_state == QPS_RESET) begin
+                if (sq_resets(new_state)) begin
                   row_out.fetch_index = '0;
                   row_out.next_psn    = '0;
                 end

@@ -6,6 +6,7 @@
 module nr_req_pipe
   import nr_pkg::*;
   import nr_req_pkg::*;
+  import nr_sq_state_pkg::*;
 #(
     parameter nr_cfg_t     Cfg         = NR_CFG_DEFAULT,
     parameter type         grant_t     = nr_grant_t,
@@ -223,7 +224,7 @@ module nr_req_pipe
 
   // State changes that end a grant wait for the slot's record request to
   // be answered, so no refusal can roll the slice back afterwards
-  assign op_stops = op_head.op == SLICE_MODIFY && op_head.set_state;
+  assign op_stops = sets_state(op_head.op, op_head.set_state);
   assign restart_block = p1_valid_q && (p1_event_q == EV_RESTART);
 
   assign sel_op = op_valid && room_ret && !(op_stops && busy(op_head.slot));
