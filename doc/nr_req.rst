@@ -317,20 +317,22 @@ Retransmission lane    64 x 1,024       sp      as above, 8 KB
 The slice pipeline takes one event per cycle. A 64-byte Write costs two
 events (grant and WQE) when each QP has one WQE per grant, and one event per
 WQE otherwise, so the pipeline sustains one 64-byte Write every two cycles
-across many QPs. One QP has at most one record request in flight, so the
-WQEs of one QP are accepted no faster than one per record round trip (grant
-or WQE event, the record request to ``nr_rtx`` and its response, then the
-refusal or continuation event). Section 3 gives the rates. The TX payload
-buffer has one port. A row read is needed at
-most every other cycle and takes priority, and row writes use the cycles
-between, so both streams run at one beat per cycle.
+across many QPs and one every cycle for a QP with queued WQEs. Record
+responses are queued on arrival in a 16-entry queue, one entry for each
+request that can be outstanding, so ``nr_rtx`` never waits for
+``rec_alloc_rsp_ready``. The queue drains into the request lane as the lane
+has room. Section 3 gives the rates. The TX payload buffer has one port. A
+row read is needed at most every other cycle and takes priority, and row
+writes use the cycles between, so both streams run at one beat per cycle.
 
 The conflict stalls are the following.
 
-* A WQE whose slot has a record request outstanding holds the parsed-WQE
-  register, and with it every later WQE, until the response returns.
-* A state change, restart or translation error waits for the slot's
-  outstanding record request.
+* A WQE that must wait for its slot's outstanding requests (1.3) holds the
+  parsed-WQE register, and with it every later WQE, until they are answered.
+* A state change, restart or translation error waits until the slot has no
+  record request outstanding.
+* Sixteen record requests can be outstanding across all slots. A WQE waits
+  while fewer than three entries are free.
 * A restart waits for the restart engine, which serves one restart at a time,
   and for the resume of the walk that has just finished.
 * A row write waits one cycle when a row read takes the port.
@@ -338,37 +340,47 @@ The conflict stalls are the following.
 3 Rates
 =======
 
-The rates below follow from the pipeline and are not measured. Host reads
-are taken to return after 480 cycles and record responses after six cycles.
+The rates below follow from the pipeline. Host reads are taken to return
+after 480 cycles.
 
 ======================================================= ==================== ======================
 Case                                                    Target               Rate by design
 ======================================================= ==================== ======================
 64-byte Writes over many QPs, one WQE per grant         1 packet / 3 cycles  1 packet / 2 cycles
                                                                              (slice pipeline)
-One QP with many queued 64-byte Writes (64-byte stride) 1 packet / 3 cycles  about 1 packet / 67
+One QP with many queued 64-byte Writes (64-byte stride) 1 packet / 3 cycles  about 1 packet / 62
                                                                              cycles
 ======================================================= ==================== ======================
 
 One QP reads its WQEs in batches of eight. The next batch is read only when
 the record response of the last WQE of the batch returns, so each batch
-costs one host read (480 cycles) and eight record round trips (about 48
-cycles), and about 67 cycles per Write follow. The top-level tests that
-measure the small-Write rate (``make test TEST=perf_small_writes``) and the
-PMTU 4096 rate (``make test TEST=perf_write_4k``) do not finish today, so
-neither target has a measured figure.
+costs one host read (480 cycles) and about 20 cycles of record requests, and
+about 62 cycles per Write follow for a QP alone.
+
+The measured rates are listed below. Both tests run on the top-level
+testbench built by ``make top``.
+
+========================================= ================================== =========================
+Test and arguments                        Target                             Measured
+========================================= ================================== =========================
+``make test TEST=perf_write_4k``          92 % of bus capacity               66.49 %
+``perf_small_writes`` with                1 packet / 3 cycles                71.30 cycles per packet
+``+perf_qps=64 +perf_messages=100``
+``make test TEST=perf_small_writes``      1 packet / 3 cycles                not finished in 900 s
+========================================= ================================== =========================
 
 4 Not built and open points
 ===========================
 
-* One record request per QP is in flight (below), which keeps one QP with
-  many queued 64-byte Writes under the target of one packet every three
-  cycles. Several requests in flight per QP need ``nr_rtx`` to refuse every
-  later request of a slot after it refuses one, until the slot's requests
-  start again from the refused WQE. That rule is not built on either side.
+* ``nr_rtx`` does not yet keep the refusal rule of 1.3 for a refusal for
+  lack of records (``REC_NO_RECORD``) or for the PSN window. If a record is
+  freed between two requests of one slot, the later one can be accepted
+  after the earlier one was refused, and the assertion
+  ``later_request_refused`` fails. A credit refusal cannot be passed,
+  because no request is sent behind a Read or Atomic in flight.
+* The next WQE batch of a grant is read only when the response to the last
+  WQE of the batch returns, so one QP has one WQE read in flight.
 * A ``num_sge`` above 16 is not rejected.
-* Back-to-back WQEs of one QP are limited by the record request round trip
-  (about six cycles with an immediate response).
 * An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
   ``nr_sched``. A flush already under way from the old index can then
   complete later WRs before the rewound ones.

@@ -147,6 +147,9 @@ module nr_req_pipe
   // Per-slot flags
   // ---------------------------------------------------------------------------
 
+  logic           [           NumSlots-1:0][ReqCountW-1:0] req_count;
+  logic           [           NumSlots-1:0][   CountW-1:0] msg_count;
+
   logic                                                    clear_granted_p1;
   logic                                                    set_active_p1;
   logic                                                    issue_p1;
@@ -160,8 +163,6 @@ module nr_req_pipe
   logic           [           NumSlots-1:0]                req_ordered;
   logic           [           NumSlots-1:0]                req_refused;
   logic           [           NumSlots-1:0]                req_run;
-  logic           [           NumSlots-1:0][ReqCountW-1:0] req_count;
-  logic           [           NumSlots-1:0][   CountW-1:0] msg_count;
   logic                                                    live_at_p1;
   logic                                                    restarting_at_p1;
   logic                                                    rnr_wait_at_p1;
