@@ -358,7 +358,10 @@ costs one host read (480 cycles) and about 20 cycles of record requests, and
 about 62 cycles per Write follow for a QP alone.
 
 The measured rates are listed below. Both tests run on the top-level
-testbench built by ``make top``.
+testbench built by ``make top``. The small-Write rate is held by the
+translation port of ``nr_mpt`` (``XLAT_GATHER``), which takes one gather
+translation about every 69 cycles in that test, so the request lane of
+``nr_req`` backs up to the WQE intake.
 
 ========================================= ================================== =========================
 Test and arguments                        Target                             Measured
@@ -366,7 +369,7 @@ Test and arguments                        Target                             Mea
 ``make test TEST=perf_write_4k``          92 % of bus capacity               66.49 %
 ``perf_small_writes`` with                1 packet / 3 cycles                71.30 cycles per packet
 ``+perf_qps=64 +perf_messages=100``
-``make test TEST=perf_small_writes``      1 packet / 3 cycles                not finished in 900 s
+``make test TEST=perf_small_writes``      1 packet / 3 cycles                not finished
 ========================================= ================================== =========================
 
 4 Not built and open points
