@@ -6,6 +6,7 @@
 module nr_req_pipe
   import nr_pkg::*;
   import nr_req_pkg::*;
+  import nr_sq_state_pkg::*;
 #(
     parameter nr_cfg_t     Cfg         = NR_CFG_DEFAULT,
     parameter type         grant_t     = nr_grant_t,
@@ -146,6 +147,9 @@ module nr_req_pipe
   // Per-slot flags
   // ---------------------------------------------------------------------------
 
+  logic           [           NumSlots-1:0][ReqCountW-1:0] req_count;
+  logic           [           NumSlots-1:0][   CountW-1:0] msg_count;
+
   logic                                                    clear_granted_p1;
   logic                                                    set_active_p1;
   logic                                                    issue_p1;
@@ -159,8 +163,6 @@ module nr_req_pipe
   logic           [           NumSlots-1:0]                req_ordered;
   logic           [           NumSlots-1:0]                req_refused;
   logic           [           NumSlots-1:0]                req_run;
-  logic           [           NumSlots-1:0][ReqCountW-1:0] req_count;
-  logic           [           NumSlots-1:0][   CountW-1:0] msg_count;
   logic                                                    live_at_p1;
   logic                                                    restarting_at_p1;
   logic                                                    rnr_wait_at_p1;
@@ -223,7 +225,7 @@ module nr_req_pipe
 
   // State changes that end a grant wait for the slot's record request to
   // be answered, so no refusal can roll the slice back afterwards
-  assign op_stops = op_head.op == SLICE_MODIFY && op_head.set_state;
+  assign op_stops = sets_state(op_head.op, op_head.set_state);
   assign restart_block = p1_valid_q && (p1_event_q == EV_RESTART);
 
   assign sel_op = op_valid && room_ret && !(op_stops && busy(op_head.slot));
