@@ -824,6 +824,9 @@ executing                                        Duplicate Read inside the Read 
                                                  sends nothing more. Inside a queued Read whose
                                                  host reads have started: the Read is sent in
                                                  full and the duplicate after it. Duplicate
+                                                 Read past every PSN of the QP's queued
+                                                 responses: answered behind them, without
+                                                 waiting for them to leave. Duplicate
                                                  Atomic: answered after the original retires,
                                                  from the saved value
 Context fetch while a writeback of the same      The fetch waits for the writeback's write response

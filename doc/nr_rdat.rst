@@ -209,6 +209,15 @@ whole PSN range. A later duplicate inside the same Read keeps the earlier
 cut when that cut lies before its own PSN, and a Read under a cut is not
 restarted in place.
 
+A duplicate Read whose PSN follows the end PSN of the QP's last pool entry
+runs at once from its own PSN and RETH, behind that entry. Its responses
+cannot pass a response of the QP, and a Read reads no ring. A per-slot RAM
+keeps the end PSN of each slot's last entry for this compare. This case
+arises when a requester restarts inside a long Read and resends the shorter
+Reads behind it, which have already finished here. Waiting for the long Read
+to drain would hold the execution stage, and with it the next duplicate that
+could cut the long Read, for longer than the requester's ACK timeout.
+
 Any other duplicate Read, including one whose Read has been taken by the
 fetch stage but is not at the head, waits until no pool entry of the QP is
 left and then runs again from its own PSN and RETH.
@@ -254,6 +263,8 @@ Intake              rdat_entries x         1r1w RAM     One write per allocation
 Intake order        rdat_entries indices   Flops        One push, one pop
 Restart index       rdat_entries indices   1r1w RAM     One write per Read, one read
                                                         per duplicate Read
+Last end PSN        num_slots x 24 bits    1r1w RAM     One write per allocation, one
+                                                        read per obligation
 Keys                rdat_entries x 67      1r1w RAM     One write per allocation or
                     bits                                restart, one read per
                                                         duplicate Read

@@ -475,6 +475,33 @@ module nr_rdat_exec
   assign stop_failed = lane_stop_valid;
 
   // ---------------------------------------------------------------------------
+  // End PSN of the last entry of each slot
+  // ---------------------------------------------------------------------------
+
+  // Read in the pop cycle and held by the RAM until the next pop. Only a slot
+  // that holds pool entries is compared, and its last entry is among them.
+  nr_psn_t last_end;
+  nr_psn_t last_end_delta;
+  logic    after_held;
+
+  nr_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(PSN_W)
+  ) u_last_end (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (job_push),
+      .waddr(cur_q.slot[SlotIndexW-1:0]),
+      .wdata(is_read ? cur_end_q : cur_q.psn + 1'b1),
+      .re   (queue_pop),
+      .raddr(queue_head.slot[SlotIndexW-1:0]),
+      .rdata(last_end)
+  );
+
+  assign last_end_delta = cur_q.psn - last_end;
+  assign after_held     = !last_end_delta[PSN_W-1];
+
+  // ---------------------------------------------------------------------------
   // Duplicate Read inside a Read in progress
   // ---------------------------------------------------------------------------
 
@@ -596,8 +623,10 @@ module nr_rdat_exec
         end
         E_DRAIN: begin
           // Every pool entry of the QP freed, so a ring read follows the
-          // QP's ring writes (ordering rule 8)
-          if (!pool_held[cur_q.slot[SlotIndexW-1:0]]) begin
+          // QP's ring writes (ordering rule 8). A duplicate Read past every
+          // PSN the QP holds in the pool reads no ring and cannot pass a
+          // response of the QP, so it goes on at once.
+          if (!pool_held[cur_q.slot[SlotIndexW-1:0]] || (is_read && after_held)) begin
             state_q <= is_read ? E_WAIT : E_LOOKUP;
           end
         end
