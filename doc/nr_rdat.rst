@@ -378,7 +378,11 @@ entries).
 Seeds 1 to 3 pass on both configurations, with random initial register
 values (``make test``). The faults once applied to copies of the earlier
 design were not applied again to this one. Random traffic over many QPs is
-not part of this testbench.
+not part of this testbench, and neither are the restart of a queued Read in
+place nor a duplicate Read past the QP's queued responses. Those two reach
+this unit only in the top-level tests with Read resends (``read_duplicates``,
+``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
+duplicates took them.
 
 7. Not built
 ============
