@@ -184,12 +184,12 @@ module nr_rdat_pool
 
   done_was_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> (IndexW + 1)'(done_index - free_q) < count_q - unsent_q && !done_q[done_index])
+      done_valid |-> (IndexW + 1)'(IndexW'(done_index - free_q)) < count_q - unsent_q && !done_q[done_index])
   else $error("nr_rdat_pool ring response for an entry not waiting on one");
 
   patch_unsent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      patch_valid |-> !push_valid && (IndexW + 1)'(patch_index - lane_q) < unsent_q &&
+      patch_valid |-> !push_valid && (IndexW + 1)'(IndexW'(patch_index - lane_q)) < unsent_q &&
       !(pop && patch_index == lane_q))
   else $error("nr_rdat_pool rewrite of an entry already sent");
 
