@@ -193,6 +193,12 @@ Random, 24 armed at most  Never early, at most one tick plus 24 cycles late, hol
 Full buckets              Every entry of both kinds armed for one duration
                           within a few ticks. Never early, no loss, every
                           expiry within the bound of section 4.
+Due together              Both tables are loaded with falling durations, and
+                          each arm takes the code that makes it fall due in
+                          the same tick as the first (or the next one where
+                          the arms straddle a tick edge), so each wheel drains
+                          one bucket holding all its entries. Never early, no
+                          loss, every expiry within the bound of section 4.
 Random, no cap            Never early, no loss, at most 16 ticks late.
 Expiry backpressure       Never early, no loss.
 Reset in mid-traffic      No handshake during reset, an arm presented in the first
@@ -205,7 +211,10 @@ came 70 cycles after the earliest allowed time at a tick of 64 cycles, and
 117 cycles without the cap. With every entry armed within a few ticks, the
 latest expiry at seed 1 came 1,083 cycles after its deadline in the shipped
 build (bound 32,860 with a 64-cycle tick), 50 in the reduced build (bound
-1,100) and 87 in the two-level wheel (bound 568), measured by
+1,100) and 87 in the two-level wheel (bound 568). With timers falling due
+together, the latest expiry came 523 cycles after its deadline in the shipped
+build (863 timers in both wheels), 91 in the reduced build and 94 in the
+two-level wheel (128 timers each). These figures were measured by
 ``make test TEST=nr_tmr SEED=1``.
 
 6 Not built

@@ -42,6 +42,9 @@ module nr_tmr_check
   localparam longint DrainBound = 2 * (longint'(Levels) * NumEntries + 3 * Levels + 2);
   localparam longint MaxTick = longint'(MaxTickCycles);
 
+  // Duration of code 0 in the one-bucket phase, in ticks
+  localparam int unsigned OneBucketTicks = 40;
+
   logic                          rst_n;
   nr_csr_t                       csr;
   logic                          tbl_wr_valid;
@@ -75,12 +78,12 @@ module nr_tmr_check
   // Model state
   // ---------------------------------------------------------------------------
 
-  int unsigned table_ticks   [         2] [32];
-  bit          armed         [NumEntries];
-  longint      earliest      [NumEntries];
-  longint      latest        [NumEntries];
+  int unsigned table_ticks     [         2] [32];
+  bit          armed           [NumEntries];
+  longint      earliest        [NumEntries];
+  longint      latest          [NumEntries];
   longint      cycle;
-  longint      last_change   [NumEntries];
+  longint      last_change     [NumEntries];
   int unsigned rng;
   int unsigned fired;
   int unsigned cancels;
@@ -90,8 +93,10 @@ module nr_tmr_check
   longint      heavy_late;
   longint      strict_late;
   longint      full_late;
+  longint      one_bucket_late;
+  int unsigned one_bucket_arms;
   int unsigned span_fired;
-  longint      armed_ticks   [NumEntries];
+  longint      armed_ticks     [NumEntries];
   longint      slack_now;
   int unsigned ready_percent;
   longint      wait_cycles;
@@ -395,6 +400,60 @@ module nr_tmr_check
     slack_now  = Slack;
   endtask
 
+  // Tables of falling durations make every arm of the phase fall due in the
+  // same tick, or the next one where the arms straddle a tick edge. Each
+  // wheel then drains one bucket that holds all its entries, which is the
+  // worst case for the lateness bound.
+  task automatic directed_one_bucket();
+    int unsigned saved       [2] [32];
+    int unsigned code        [2];
+    int unsigned next_slot   [2];
+    int unsigned kind;
+    longint      late_before;
+    longint      start;
+    longint      limit;
+    bit          busy;
+    saved       = table_ticks;
+    late_before = worst_late;
+    worst_late  = 0;
+    slack_now   = DrainBound;
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned c = 0; c < 32; c++) table_ticks[k][c] = OneBucketTicks - c;
+    end
+    load_tables();
+
+    start           = cycle;
+    next_slot[0]    = 0;
+    next_slot[1]    = 0;
+    kind            = 0;
+    one_bucket_arms = 0;
+    forever begin
+      for (int unsigned k = 0; k < 2; k++) code[k] = int'((cycle + 1 - start) / tick_of(k));
+      if (code[0] > 30 || code[1] > 30) break;
+      if (next_slot[0] >= SlotSpan && next_slot[1] >= SlotSpan) break;
+      if (next_slot[kind] < SlotSpan) begin
+        request(kind * NumSlots + next_slot[kind], 1'b0, code[kind]);
+        next_slot[kind]++;
+        one_bucket_arms++;
+      end
+      kind = 1 - kind;
+    end
+
+    limit = cycle + longint'(OneBucketTicks + 4) * MaxTick + DrainBound;
+    do begin
+      idle_cycle();
+      busy = 1'b0;
+      for (int unsigned entry = 0; entry < NumEntries; entry++) busy |= armed[entry];
+    end while (busy && cycle < limit);
+    if (busy) fail("timers due in one bucket never fired");
+    check_overdue();
+    one_bucket_late = worst_late;
+    worst_late      = late_before;
+    slack_now       = Slack;
+    table_ticks     = saved;
+    load_tables();
+  endtask
+
   // Durations past the wheel span park at the top level until in range
   task automatic directed_span();
     int unsigned entry;
@@ -476,30 +535,32 @@ module nr_tmr_check
   endtask
 
   initial begin
-    done          = 1'b0;
-    span_fired    = 0;
-    heavy_late    = 0;
-    strict_late   = 0;
-    full_late     = 0;
-    errors        = 0;
-    cycle         = 0;
-    fired         = 0;
-    cancels       = 0;
-    arms          = 0;
-    relinks       = 0;
-    worst_late    = 0;
-    wait_cycles   = 0;
-    rst_n         = 1'b0;
-    csr           = '0;
-    csr.ack_tick  = AckTick;
-    csr.rnr_tick  = RnrTick;
-    tbl_wr_valid  = 1'b0;
-    tbl_wr        = '0;
-    req_valid     = 1'b0;
-    req           = '0;
-    expiry_ready  = 1'b0;
-    ready_percent = 100;
-    slack_now     = Slack;
+    done            = 1'b0;
+    span_fired      = 0;
+    heavy_late      = 0;
+    strict_late     = 0;
+    full_late       = 0;
+    one_bucket_late = 0;
+    one_bucket_arms = 0;
+    errors          = 0;
+    cycle           = 0;
+    fired           = 0;
+    cancels         = 0;
+    arms            = 0;
+    relinks         = 0;
+    worst_late      = 0;
+    wait_cycles     = 0;
+    rst_n           = 1'b0;
+    csr             = '0;
+    csr.ack_tick    = AckTick;
+    csr.rnr_tick    = RnrTick;
+    tbl_wr_valid    = 1'b0;
+    tbl_wr          = '0;
+    req_valid       = 1'b0;
+    req             = '0;
+    expiry_ready    = 1'b0;
+    ready_percent   = 100;
+    slack_now       = Slack;
     reset_model();
     #1;
     rng = seed ^ 32'h5eed_0000 ^ Name.len();
@@ -516,6 +577,7 @@ module nr_tmr_check
     random_traffic(NumOps, 50, 24);
     drain_all();
     directed_full_bucket();
+    directed_one_bucket();
 
     // Heavy load: every entry can be armed, so cascades of whole buckets
     // delay firing past the one-tick bound. Order, loss and never-early are
@@ -578,9 +640,9 @@ module nr_tmr_check
     if (relinks == 0) fail("no arm ever moved a linked entry earlier");
     if (Span < MaxDur && span_fired == 0) fail("no timer past the wheel span fired");
     $display(
-        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load, %0d with every entry in a few buckets, bound %0d), longest request wait %0d",
+        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load, %0d with every entry in a few buckets, %0d with %0d entries of both wheels falling due together, bound %0d), longest request wait %0d",
         Name, arms, cancels, relinks, fired, span_fired, worst_late, heavy_late, full_late,
-        MaxTick + DrainBound, wait_cycles);
+        one_bucket_late, one_bucket_arms, MaxTick + DrainBound, wait_cycles);
     done = 1'b1;
   end
 
