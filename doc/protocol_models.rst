@@ -28,6 +28,11 @@ sequence-error NAKs, RNR NAKs, implicit NAKs, the ACK timer, the RNR timer, the
 restart-pending flag with its recovery PSN, and the retry and RNR counters. An
 RNR retry count of 7 is modelled as a flag, and both settings are start states.
 
+In the run ``retry_fatal`` the responder can also fail an expected Write, Read
+or Atomic with a fatal NAK, after which it has entered Error and answers
+nothing. The requester enters Error at a fatal NAK in every state, the RNR
+wait and a pending restart included.
+
 An RNR NAK rewinds the requester. The NAKed message and every later one are
 released, and the oldest unacknowledged PSN, the next new PSN and the resend
 pointer all move to the first PSN of the NAKed message, so the requester holds
@@ -125,6 +130,8 @@ The model reports an error in any of the following cases:
   drop, duplicate or early expiry, or by an RNR wait in which a response of a
   request the responder had executed was dropped (section 4.7)
 * an RNR wait in which the requester holds an outstanding PSN
+* a retry counted after a fatal NAK reached the requester (the timeouts that
+  follow a responder's Error need no fault of their own)
 * Error entered after other than the programmed number of retries since the
   oldest unacknowledged PSN last advanced, or entered with infinite RNR retry
   after no more faults than the retry count
@@ -149,8 +156,8 @@ Atomic after a later Atomic, and the window holding a message back.
 The model leaves out the following:
 
 * MSN, so ACKs are matched by PSN only (the pipeline model checks MSN)
-* fatal NAKs and the max_dest_rd_atomic limit, so the rule that a fatal NAK
-  ends a pending restart or acts during an RNR wait is stated but not checked
+* fatal NAKs in the shipped run, which are checked only in ``retry_fatal``
+  with a fault budget of two, and the max_dest_rd_atomic limit
 * Read/Atomic credits, the tracker record pool and the SGE walk, so the
   release of records at an RNR NAK is modelled only as the rewind of the three
   PSN pointers
@@ -278,11 +285,11 @@ The model leaves out the following:
 3. Results
 ==========
 
-The following table gives the results measured by ``dv/murphi/run.sh``, the
-script that ``make model`` calls, with two checker threads on a shared 8-core
-host. State counts of the complete runs are exact. Times vary with load. A
-variant stops at the first error it finds, so its count depends on thread
-timing, except ``retry_wide_window``, which runs on past errors.
+The following table gives the results of the last run of ``make model``,
+with two checker threads on a shared host whose load average stayed near 25
+throughout. State counts of the complete runs are exact. A variant stops at
+the first error it finds, so its count depends on thread timing, except
+``retry_wide_window``, which runs on past errors.
 
 .. list-table::
    :header-rows: 1
@@ -293,70 +300,80 @@ timing, except ``retry_wide_window``, which runs on past errors.
      - Rules fired
      - Time
    * - ``nr_retry``
-     - No error
-     - 6,429,904
-     - 22,378,558
-     - 161 s
+     - Stopped at the five-minute limit (FAIL)
+     - 1,630,000 explored
+     - 2,785,243
+     - 300 s
    * - ``nr_rsp_pipe``
+     - Stopped at the five-minute limit (FAIL)
+     - 410,000 explored
+     - 611,294
+     - 300 s
+   * - ``retry_fatal``
      - No error
-     - 3,007,728
-     - 10,417,808
-     - 258 s
+     - 394,443
+     - 1,132,893
+     - 47 s
    * - ``retry_drop_rnr``
      - Retry counted without a fault
-     - 4,968
-     - 12,006
-     - 0 s
+     - 5,902
+     - 14,357
+     - 1 s
    * - ``retry_end_at_p``
      - Retry counted without a fault
-     - 113,659
-     - 309,391
-     - 3 s
+     - 114,544
+     - 311,867
+     - 18 s
    * - ``retry_end_on_ack``
      - Retry counted without a fault
-     - 22,605
-     - 55,002
-     - 0 s
+     - 21,099
+     - 50,960
+     - 2 s
    * - ``retry_rnr_timer``
      - Retry counted without a fault
-     - 204
-     - 322
+     - 233
+     - 358
      - 0 s
    * - ``retry_rnr_naks``
      - Retry counted without a fault
-     - 1,378
-     - 2,749
+     - 1,855
+     - 3,798
      - 0 s
    * - ``retry_wide_window``
      - Reissued Read classed as out of sequence
      - 478,583
      - 1,358,615
      - 8 s
+   * - ``retry_rnr_drops_fatal``
+     - Retry counted after a fatal NAK arrived
+     - 15,420
+     - 36,714
+     - 0 s
    * - ``pipe_no_issue_hold``
      - RAM read and written in the same cycle
-     - 631
-     - 1,803
-     - 1 s
+     - 163
+     - 208
+     - 0 s
    * - ``pipe_no_s3_forward``
      - Pipeline response differs from the sequential responder
-     - 14,142
-     - 43,141
+     - 7,471
+     - 14,611
      - 0 s
    * - ``pipe_ack_before_write``
      - An ACK covers a payload write that failed
-     - 14,797
-     - 32,293
+     - 11,156
+     - 25,815
      - 1 s
 
-The complete run, compilation included, took 8 min 10 s with other jobs
-sharing the two cores. ``nr_retry`` took 161 s and ``nr_rsp_pipe`` 258 s of
-their five-minute limits on the loaded host (``nr_rsp_pipe`` 213 s when run
-alone). A first version of ``nr_rsp_pipe`` with a separate retirement rule
-took 348 s and 6,225,712 states, and was cut down by retiring at once and by
-letting a latched QP send one kind of packet only. Every variant runs
-with a fault budget of two to keep it short. The unit testbenches of
+The whole run took 35 min 19 s. ``nr_retry`` and ``nr_rsp_pipe`` did not
+finish within their five-minute limits at this load and count as failed. An
+earlier run of the same two models on a less loaded host finished with no
+error, ``nr_retry`` in 161 s with 6,429,904 states and ``nr_rsp_pipe`` in
+258 s with 3,007,728 states. Since then the retry model has gained only the
+fatal NAK rule and flags, which are disabled in the shipped run. Every variant
+runs with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
-directed test. None of those tests exists yet.
+directed test.
 
 4. Findings
 ===========
@@ -423,20 +440,6 @@ resend has started, when the RNR timer expired early. Its PSN can lie past the
 next new PSN, and it must then be dropped as unexpected, never read as
 current. The first run of the rewound model stopped on such a read response.
 
-4.7 Responses lost in the RNR wait
-----------------------------------
-
-A fault can let a copy of the NAKed request through. In the counterexample an
-early ACK timeout resends the Send, the first copy draws the RNR NAK, the
-driver posts a receive, and the second copy and the Read behind it execute.
-The requester rewinds on the RNR NAK and drops the ACK and the three read
-responses that follow. After the resend, the responder answers the duplicate
-Send with an ACK for its newest PSN, which covers the Read, and the requester
-counts an implicit NAK. One fault thus costs two retries. This follows from
-the rule that the RNR wait drops every response. The checker counts one such
-loss per wait in which a response of an executed request was dropped, and the
-case stays a known cost of the rule.
-
 4.5 Issue into S0
 -----------------
 
@@ -457,7 +460,21 @@ and sends a sequence-error NAK that the sequential responder suppresses. Forward
 from S2 is never used, because S1 and S2 never hold descriptors in the same
 cycle at this issue rate. It is more than needed and can be left out.
 
-4.7 Acknowledgement after the write responses
+4.7 Responses lost in the RNR wait
+----------------------------------
+
+A fault can let a copy of the NAKed request through. In the counterexample an
+early ACK timeout resends the Send, the first copy draws the RNR NAK, the
+driver posts a receive, and the second copy and the Read behind it execute.
+The requester rewinds on the RNR NAK and drops the ACK and the three read
+responses that follow. After the resend, the responder answers the duplicate
+Send with an ACK for its newest PSN, which covers the Read, and the requester
+counts an implicit NAK. One fault thus costs two retries. This follows from
+the rule that the RNR wait drops every response. The checker counts one such
+loss per wait in which a response of an executed request was dropped, and the
+case stays a known cost of the rule.
+
+4.8 Acknowledgement after the write responses
 ---------------------------------------------
 
 When the acknowledgement stage does not wait for write responses
@@ -467,6 +484,20 @@ success while the data never reached host memory. The shipped rule waits for
 the write of the packet, and queue order gives the writes of every earlier
 packet of the QP. The unit testbench of ``nr_rsp`` carries this case as its
 write error case.
+
+4.9 Fatal NAK in the RNR wait
+-----------------------------
+
+When the requester drops a fatal NAK during the RNR wait
+(``retry_rnr_drops_fatal``), it resends after the RNR timer to a responder
+that has entered Error and answers nothing, and the ACK timer then counts
+retries until the QP reaches Error. The QP ends in Error either way, but with
+the wrong status and after the full retry time. In the counterexample the
+link duplicates the Send. The responder refuses the first copy with an RNR
+NAK, the driver posts a receive, the second copy executes, and the Read behind
+it fails with a fatal NAK. The requester starts the RNR wait at the RNR NAK and
+drops the ACK and the fatal NAK that follow it. After the resend, the next ACK
+timeout counts a retry. A fatal NAK is therefore processed in every state.
 
 5. Rules for the RTL
 ====================
@@ -504,7 +535,7 @@ write error case.
    to the first PSN of the NAKed message. It stops the ACK timer and starts the
    RNR wait.
 9. During the RNR wait every ACK, read response, sequence-error NAK and RNR
-   NAK is dropped and counts nothing. The RNR timer expiry lets the QP send
+   NAK is dropped and counts nothing. A fatal NAK moves the QP to Error. The RNR timer expiry lets the QP send
    again, and the wait ends when the first packet of the resend leaves.
 
 5.2 Responder

@@ -29,6 +29,11 @@ const
   RNR_DROPS_NAKS     : true;
   RNR_SETS_NAK_SENT  : true;
 
+  -- Fatal NAKs are left out of the shipped run to keep it within its time,
+  -- and checked in a run of their own with a smaller fault budget
+  FATAL_NAK          : false;
+  RNR_DROPS_FATAL    : false;
+
 type
   psn_t       : 0..PSN_COUNT;
   wire_t      : 0..PSN_SPACE - 1;
@@ -38,7 +43,7 @@ type
   value_t     : 0..ATOMIC_COUNT;
   op_t        : enum { SEND, READ, WRITE, ATOMIC };
   request_t   : enum { SEND_ONLY, WRITE_FIRST, WRITE_LAST, READ_REQUEST, ATOMIC_REQUEST };
-  response_t  : enum { ACK, NAK_SEQUENCE, NAK_RNR, READ_RESPONSE, ATOMIC_ACK };
+  response_t  : enum { ACK, NAK_SEQUENCE, NAK_RNR, NAK_FATAL, READ_RESPONSE, ATOMIC_ACK };
   class_t     : enum { EXPECTED, DUPLICATE, AHEAD };
 
   request_message_t : record
@@ -92,6 +97,7 @@ var
   executed          : array [psn_t] of boolean;
   queue             : array [0..QUEUE_DEPTH - 1] of entry_t;
   queue_count       : slot_t;
+  responder_error   : boolean;
 
   -- link
   request_channel   : array [0..CHANNEL_DEPTH - 1] of request_message_t;
@@ -106,6 +112,7 @@ var
   counted_failures  : 0..2 * FAULT_BUDGET;
   retries_in_a_row  : 0..RETRY_LIMIT;
   rnr_in_a_row      : 0..RNR_LIMIT;
+  fatal_delivered   : boolean;
 
 -- -----------------------------------------------------------------------------
 -- Workload: Send, Read of three responses, two-packet Write, two Atomics
@@ -325,10 +332,15 @@ begin
 end;
 
 -- Timeout, sequence-error NAK or implicit NAK
+-- A responder in Error answers nothing, so the timeouts that follow its
+-- fatal NAK need no fault of their own
 procedure RetryFailure();
 begin
-  assert counted_failures < faults_used + wait_losses "retry counted without a fault";
-  counted_failures := counted_failures + 1;
+  assert !fatal_delivered "retry counted after a fatal NAK arrived";
+  if !responder_error then
+    assert counted_failures < faults_used + wait_losses "retry counted without a fault";
+    counted_failures := counted_failures + 1;
+  end;
   if retry_left = 0 then
     assert retries_in_a_row = RETRY_LIMIT "Error before the programmed retries";
     cover true "Error after the last retry";
@@ -404,6 +416,19 @@ var
   blocked     : boolean;
 begin
   if qp_error then
+    return;
+  end;
+
+  -- A fatal NAK acts in every state, the RNR wait and a pending restart
+  -- included. The rule variant drops it during the RNR wait.
+  cover !FATAL_NAK | (m.kind = NAK_FATAL & rnr_wait) "fatal NAK during the RNR wait";
+  cover !FATAL_NAK | (m.kind = NAK_FATAL & restart_pending) "fatal NAK ends a pending restart";
+  if m.kind = NAK_FATAL then
+    fatal_delivered := true;
+    if rnr_wait & RNR_DROPS_FATAL then
+      return;
+    end;
+    EnterError();
     return;
   end;
 
@@ -624,6 +649,9 @@ var
   class : class_t;
   slot  : slot_t;
 begin
+  if responder_error then
+    return;
+  end;
   class := Classify(Wire(m.psn), Wire(expected_psn));
   if class = EXPECTED then
     assert m.psn = expected_psn "request read as expected";
@@ -764,6 +792,7 @@ ruleset rnr_mode : 0..1 do
     end;
     undefine queue;
     queue_count := 0;
+    responder_error := false;
 
     undefine request_channel;
     request_count := 0;
@@ -776,6 +805,7 @@ ruleset rnr_mode : 0..1 do
     counted_failures := 0;
     retries_in_a_row := 0;
     rnr_in_a_row := 0;
+    fatal_delivered := false;
     if infinite then
       undefine rnr_left;
       undefine rnr_in_a_row;
@@ -902,6 +932,22 @@ begin
   ResponderTake(m);
 end;
 
+-- An access check fails on an expected Write, Read or Atomic. The responder
+-- answers with a fatal NAK and enters Error.
+rule "responder fails a request"
+  FATAL_NAK & !responder_error & ResponderReady() &
+  Classify(Wire(request_channel[0].psn), Wire(expected_psn)) = EXPECTED &
+  request_channel[0].kind != SEND_ONLY
+==>
+var
+  m : request_message_t;
+begin
+  m := request_channel[0];
+  PopRequest();
+  QueueNak(NAK_FATAL, m.psn);
+  responder_error := true;
+end;
+
 rule "request duplicated"
   ResponderReady() & faults_used < FAULT_BUDGET
 ==>
@@ -968,4 +1014,4 @@ invariant "a QP in the RNR wait holds nothing outstanding"
   rnr_wait -> (unacked_psn = next_psn & send_psn = next_psn);
 
 invariant "infinite RNR retry fails only on more faults than retries"
-  (rnr_infinite & qp_error) -> faults_used > RETRY_LIMIT;
+  (rnr_infinite & qp_error & !responder_error) -> faults_used > RETRY_LIMIT;

@@ -81,6 +81,13 @@ expect() {
 if build nr_retry "$retry"; then pass nr_retry; else report nr_retry FAIL; fi
 if build nr_rsp_pipe "$pipe"; then pass nr_rsp_pipe; else report nr_rsp_pipe FAIL; fi
 
+if variant retry_fatal "$retry" FATAL_NAK true FAULT_BUDGET 2 &&
+  build retry_fatal "$out/retry_fatal.m"; then
+  pass retry_fatal
+else
+  report retry_fatal FAIL
+fi
+
 # -----------------------------------------------------------------------------
 # Rule variants that must fail
 # -----------------------------------------------------------------------------
@@ -128,6 +135,13 @@ if variant retry_wide_window "$retry" HALF_SPACE_LIMIT false FAULT_BUDGET 2 &&
   expect retry_wide_window 'reissued Read classed as out of sequence'
 else
   report retry_wide_window FAIL
+fi
+
+if variant retry_rnr_drops_fatal "$retry" FATAL_NAK true RNR_DROPS_FATAL true \
+  FAULT_BUDGET 2 && build retry_rnr_drops_fatal "$out/retry_rnr_drops_fatal.m"; then
+  expect retry_rnr_drops_fatal 'retry counted after a fatal NAK arrived'
+else
+  report retry_rnr_drops_fatal FAIL
 fi
 
 if variant pipe_no_issue_hold "$pipe" ISSUE_WAITS_FOR_S2 false &&
