@@ -555,8 +555,12 @@ packet is accepted only if its destination address equals a valid entry.
 ticks. ``RNR_TIMER_TABLE`` gives, for each RNR timer code, the delay in RNR
 ticks. Software loads the IBA durations (4.096 us times 2^code for the ACK
 timeout, and the RNR NAK timer table of the IBA) converted with its tick
-lengths. A timer fires no earlier than its duration and at most one tick
-late.
+lengths. A timer fires no earlier than its duration. It fires at most one
+tick late while the timers that fall due in one tick can be drained within
+that tick (about one timer per cycle). When many timers fall due together,
+it fires at most one tick plus 2 (4 *A* + 14) cycles late, where *A* is the
+number of timers armed in both wheels (at most 4,096), provided each tick is
+at least 28 cycles and the expiries are taken as they are offered.
 
 7.3 Scheduling and pacing
 -------------------------
@@ -565,16 +569,23 @@ Send queues are scheduled by deficit round robin over the 16 SLs, each SL
 receiving ``SL_QUANTUM`` bytes per round. Within an SL, QPs are served in the
 order they became ready. A grant of a QP ends at the first message boundary
 at which its SL's quantum is used up, so the last message may overrun the
-quantum. The overrun is the SL's debt, and the SL is passed over at each
-visit until one quantum per visit has paid it. An SL with a quantum of 0
-takes one message per grant.
+quantum. The overrun is the SL's debt, and an SL in debt is not served. A
+round ends when every SL with a QP ready or holding a grant is in debt or has
+been served in it, and each SL in debt that was not served then pays one
+quantum off, keeping any rest as credit. While the SLs stay backlogged, the
+bytes granted over *n* rounds to an SL that holds one grant at a time differ
+from *n* times its quantum by less than one quantum plus one message. Each
+further grant of the SL that is out at the same time can add one quantum. An
+SL with a quantum of 0 takes one message per grant.
 
-A QP whose path has a nonzero static rate code is paced between grants.
-After a grant that sent *B* bytes, counting each message as at least 64
-bytes, the QP is not granted again until ``RATE_TABLE`` entry times
-ceil(*B* / 64) cycles have passed since the grant started. The messages of
-one grant leave without pacing. Entries above 65,535 are taken as 65,535,
-and a charge is limited to 2^30 - 1 cycles.
+A QP whose static rate code selects a nonzero ``RATE_TABLE`` entry is paced,
+and each of its grants takes one message. After a message of *B* bytes,
+counted as at least 64, the QP is not granted again until the entry times
+ceil(*B* / 64) cycles have passed since the grant started. The packets of
+one message leave without pacing, so in a window that starts with the first
+packet of a message the QP sends at most one message more than the rate
+allows. Entries above 65,535 are taken as 65,535, and a charge is limited to
+2^30 - 1 cycles.
 
 8. Events and MSI-X
 ===================

@@ -147,22 +147,46 @@ record refusal within 1,023 cycles of a record wake queues the QP at once.
 1.5 Deficit round robin and grants
 ----------------------------------
 
-A round-robin arbiter visits one non-empty SL list per cycle. A grant carries
-the slot, the producer index and the SL's whole ``SL_QUANTUM``. ``nr_req``
-accepts messages while the quantum is positive, so the last message of a
-grant can overrun it. When the grant is returned in RTS, the overrun
-(``-quantum_left`` when negative) is added to the SL's debt. A visit to an SL
-with debt pops nothing, pays one quantum off the debt and moves the arbiter
-on. A visit to an SL without debt pops its head. The visit that finds one
-quantum of debt or less clears it and still pops nothing, so an SL receives
-its quantum per visit less at most one quantum per overrun. An SL with a
-quantum of 0 has its debt cleared at the next visit, and each of its grants
-carries one message.
+A round-robin arbiter pops the head of one SL list per cycle among the SLs
+that have a QP listed and no debt. A grant carries the slot, the producer
+index and the SL's whole ``SL_QUANTUM``. ``nr_req`` accepts messages while the
+quantum is positive, so the last message of a grant can overrun it. When the
+grant is returned in RTS, the overrun is added to the SL's debt, and an SL in
+debt is not popped.
 
-The grant pipeline has two stages after the pop and never stalls. A pop or a
-visit is made only while the 4-entry grant output queue has room for every
-grant in flight, counted from registered occupancy, so ``grant_ready`` reaches
-nothing but that queue. Stage 1 reads the producer index and mode copy, the
+Debts are paid in rounds. A round ends in the first cycle in which every SL
+that has a QP listed or a grant out is in debt or has been popped since the
+round began. At the end of a round every SL in debt that was not popped in
+it pays one quantum off its debt. The payment that clears a debt leaves the rest of the quantum as a
+credit against the next overrun, and an SL with nothing listed or granted at
+a round end loses its credit. An SL whose only QP holds a grant therefore
+keeps its place in the round while its list is empty, and the other SLs pay
+no debt until that grant returns.
+
+The grants out of each SL are counted from the pop. A pop that ends in the
+calendar or as a stopped QP is taken back in stage 2 of the grant pipeline,
+and a return is taken off four cycles after it leaves the update pipeline,
+when its debt and its append have landed. The SL of each grant is kept by
+slot, because a MODIFY can move the QP to another SL while it holds the
+grant. Without these delays an SL would look idle for a few cycles at every
+pop and return, and the rounds that end in those cycles would pay the other
+SLs' debts for nothing.
+
+The share rule is as follows. While a set of SLs stays backlogged (a QP
+listed or granted at every round end), an SL whose grants do not overlap is
+either popped or pays one quantum in every round. Over *n* rounds the bytes
+granted to it differ from *n* times its quantum by less than one quantum plus
+one message, so its share of the granted bytes tends to its quantum divided by
+the sum of the quanta of the backlogged SLs. An SL with several QPs can be
+popped more than once in a round, before the returns charge the overruns, and
+each extra grant out at once can take up to one more quantum. An SL with a
+quantum of 0 has its debt cleared at the next round end, and each of its
+grants carries one message.
+
+The grant pipeline has two stages after the pop and never stalls. A pop is
+made only while the 4-entry grant output queue has room for every grant in
+flight, counted from registered occupancy, so ``grant_ready`` reaches nothing
+but that queue. Stage 1 reads the producer index, mode and rate code copy, the
 start cycle of the slot's last grant and its charge, and computes the cycles
 until the slot is eligible. Stage 2 grants the QP and records the current
 cycle as its start, puts it in the calendar, or drops a stopped QP to idle. A
@@ -172,11 +196,13 @@ copy written while its slot is in the pipeline is patched into the stage.
 ----------
 
 A QP whose rate code selects a nonzero ``RATE_TABLE`` entry (cycles per 64
-bytes) is paced. When a grant returns, the charge block computes its charge
-as the entry times the bytes used, rounded up to 64 bytes, where the bytes
-used are the SL quantum less ``quantum_left``. The charge is saturated below
-2^30 cycles, and a FILL writes a charge of 0. A popped QP is eligible once
-the start cycle of its last grant plus the charge has passed. A QP popped
+bytes) is paced. Its grants carry a quantum of one byte, so each grant takes
+one message. When a grant returns, the charge block computes its charge as
+the entry times the bytes used, rounded up to 64 bytes, where the bytes used
+are the grant's quantum less ``quantum_left``. The overrun of a paced grant is
+still counted against the SL quantum for the debt. The charge is saturated
+below 2^30 cycles, and a FILL writes a charge of 0. A popped QP is eligible
+once the start cycle of its last grant plus the charge has passed. A QP popped
 before that is put in the calendar at ``(ahead >> ceil(log2(PACE_TICK))) + 1``
 buckets, at most 63, and checked again when it comes due. A distance larger
 than the charge means that the start cycle wrapped around after a long idle
@@ -185,9 +211,17 @@ time, and the QP is granted. The calendar has ``Cfg.pace_buckets`` buckets of
 detached and walked one slot per cycle. Ticks that pass during a walk are
 served afterwards in order.
 
-Pacing acts between grants. The messages of one grant leave at the rate the
-requester and the port allow, so over *n* grants the bound of the interface
-specification holds from the start of the first to the start of the last.
+The pacing rule and its tolerance are as follows. From the start of one grant
+of a paced QP to the start of any later grant, the QP is granted no more bytes
+than its rate allows. A message is never split between grants, and the
+packets of one message leave at the rate that the requester and the port
+allow. In a window that starts with the first packet of a message, the bytes
+of a paced QP on the wire therefore exceed the rate times the window by at
+most one message (the last one in the window). Any other window can also hold
+the end of the message before it, so the excess is at most two messages.
+Both bounds grow by the bytes that a difference in requester latency between
+the first and the last message moves into the window. A flush grant is not
+paced.
 
 2 RAMs and rates
 ================
@@ -198,7 +232,9 @@ The RAMs of the unit and their accesses per cycle are listed below.
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
 Slice               2,048 x 51    1r1w    1 read, 1 write per update event
-Index and mode copy 2,048 x 18    1r1w    1 write per update, 1 read per pop
+Index, mode and     2,048 x 24    1r1w    1 write per update, 1 read per pop
+rate copy
+Grant SL            2,048 x 4     1r1w    1 write per grant, 1 read per return
 Grant start         2,048 x 32    1r1w    1 write per grant, 1 read per pop
 Grant charge        2,048 x 32    1r1w    1 write per return or FILL, 1 read
                                           per pop
@@ -225,29 +261,54 @@ pipeline now has no stall. ``grant_ready`` drives only the output queue, and
 the pop is decided from registered occupancy, the list counts, the SL debt
 flags and the arbiter state. The charge multiply (16 by 24 bits) is split
 into two partial products and a sum over three stages beside the update
-pipeline. Synthesis of this structure has not been run.
+pipeline. At a round end every SL debt takes a 34-bit subtract followed by a
+34-bit add in one cycle, and the round end itself is a 16-input AND of
+registered flags. Synthesis of this structure has not been run.
 
 4 Measured
 ==========
 
-The unit was run alone in a throwaway testbench at the reduced build (64
-slots), with a requester model that takes grants on 5 to 100 percent of the
-cycles, holds each for 10 to 40 cycles and returns it with the fetch index
-and ``quantum_left`` of whole messages. The results are listed below. The
-top-level tests have not been run on this version of the unit.
+The unit was run alone in a testbench that is not part of the repository, at
+the reduced build (64 slots). Its requester model takes every grant, returns
+it 500 cycles later (20 for the paced case) with the fetch index and
+``quantum_left`` of whole messages, and holds returns while more than 128 KB
+of accepted messages wait for a port that drains 19 bytes per cycle. The
+share is that of the bytes accepted while both SLs still had work. The results
+are listed below.
 
 =================================== ==========================================
 Case                                Result
 =================================== ==========================================
-16 QPs on SL 1 (quantum 4 KB) and   Share of SL 2: 0.734 at 60 percent ready,
-16 on SL 2 (12 KB), 64 KB messages  0.740 at 5 percent (0.75 expected; the
-                                    debt below one quantum is dropped)
-One QP on each of those SLs         Share of SL 2: 0.500 (see section 5)
-Rate code 13 (26 cycles per 64 B),  Shortest time between grants 13,329
-32 KB messages, 8 KB quantum        cycles against a charge of 13,312
-48 QPs on 4 SLs, some paced, 400    Every QP reached its last producer index,
-doorbells during grants             no hold bit left set, no assertion failed
+One QP on SL 1 (quantum 4 KB) and   Share of SL 2: 0.736 (0.75 expected)
+one on SL 2 (12 KB), 64 KB messages
+16 QPs on each of those SLs         Share of SL 2: 0.733
+Rate code 13 (26 cycles per 64 B),  One message per grant. Shortest time
+2 KB messages, 8 KB quantum         between grants 885 cycles against a
+                                    charge of 832
 =================================== ==========================================
+
+The top-level tests below were run on this version of the unit with
+``make test TEST=name SEED=1``.
+
+============================== ============================================
+Test                           Result
+============================== ============================================
+``static_rate_pacing``         Fails: 3.242 bytes per cycle over 40,944
+                               cycles against 2.462 for rate code 13 with
+                               four 32 KB Writes. The rule of section 1.6
+                               allows about 3.27 for this window, and the
+                               test allows 5 percent over the rate.
+``drr_sl_shares``              Fails: share 0.531. The first 62 packets on
+                               the wire follow the grants (16 of SL 1, then
+                               46 of SL 2), after which the requester
+                               interleaves the two QPs packet by packet.
+``dr01_doorbell_during_grant`` Passes
+``dr02_credit_wake_race``      Passes
+``sqd_drain``                  Passes
+``send_write_sweep``           Passes
+``rnr_retry``                  Passes
+``perf_nak_restart``           Passes
+============================== ============================================
 
 5 Open points
 =============
@@ -260,8 +321,10 @@ doorbells during grants             no hold bit left set, no assertion failed
   in flush mode when it reaches the head, which ``nr_req`` needs to flush the
   send queue.
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
-* Deficit round robin divides grants, not the bytes on the wire. A QP holds
-  one grant at a time, and ``nr_req`` accepts a grant as soon as it has room,
-  so an SL whose only QP is granted has an empty list and is skipped. The
-  wire share follows the quanta only while every SL has a QP on its list at
-  each visit.
+* Pacing acts per message. A paced QP that posts messages of many packets
+  sends each one at port rate, and the static rate holds only over windows of
+  several messages. Pacing per packet would need ``nr_req`` to end a grant
+  inside a message.
+* A round waits for the return of every grant of an SL that is out of debt.
+  When such an SL has one QP with a long grant turnaround, an SL in debt pays
+  one quantum per turnaround even while the port has room.

@@ -212,6 +212,7 @@ module nr_sched
   logic                   row_wr_valid;
   nr_idx_t                row_wr_pi;
   nr_sched_mode_e         row_wr_mode;
+  logic            [ 5:0] row_wr_rate;
   logic                   mode_wr_valid;
   nr_sched_mode_e         mode_wr;
   logic                   return_valid;
@@ -262,6 +263,7 @@ module nr_sched
       .row_wr_valid   (row_wr_valid),
       .row_wr_pi      (row_wr_pi),
       .row_wr_mode    (row_wr_mode),
+      .row_wr_rate    (row_wr_rate),
       .mode_wr_valid  (mode_wr_valid),
       .mode_wr        (mode_wr),
       .return_valid   (return_valid),
@@ -316,6 +318,7 @@ module nr_sched
   // ---------------------------------------------------------------------------
 
   logic     [15:0][31:0] quantum;
+  logic     [63:0]       paced_code;
   logic                  charge_we;
   nr_slot_t              charge_slot;
   logic     [31:0]       charge_cycles;
@@ -335,6 +338,7 @@ module nr_sched
       .tbl_wr_valid    (tbl_wr_valid),
       .tbl_wr          (tbl_wr),
       .quantum         (quantum),
+      .paced_code      (paced_code),
       .return_valid    (return_valid),
       .return_clear    (return_clear),
       .return_run      (return_run),
@@ -369,6 +373,7 @@ module nr_sched
       .rst_n         (rst_n),
       .pace_tick     (csr.pace_tick),
       .quantum       (quantum),
+      .paced_code    (paced_code),
       .append_valid  (list_append_valid),
       .append_list   (list_append_list),
       .append_slot   (list_append_slot),
@@ -376,6 +381,7 @@ module nr_sched
       .row_wr_slot   (u1_slot),
       .row_wr_pi     (row_wr_pi),
       .row_wr_mode   (row_wr_mode),
+      .row_wr_rate   (row_wr_rate),
       .mode_wr_valid (mode_wr_valid),
       .mode_wr       (mode_wr),
       .charge_we     (charge_we),
@@ -384,6 +390,8 @@ module nr_sched
       .debt_valid    (debt_valid),
       .debt_sl       (debt_sl),
       .debt_bytes    (debt_bytes),
+      .return_valid  (return_valid && !return_clear),
+      .return_slot   (u1_slot),
       .record_wake   (record_wake),
       .recwake_valid (recwake_valid),
       .recwake_ready (recwake_pop),

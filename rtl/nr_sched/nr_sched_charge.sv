@@ -15,7 +15,8 @@ module nr_sched_charge
     input logic       tbl_wr_valid,
     input nr_tbl_wr_t tbl_wr,
 
-    output logic [NumSls-1:0][31:0] quantum,
+    output logic [  NumSls-1:0][31:0] quantum,
+    output logic [NumRates-1:0]       paced_code,
 
     // Grant return or fill from the update pipeline
     input logic            return_valid,
@@ -80,11 +81,19 @@ module nr_sched_charge
 
   assign quantum = quantum_q;
 
+  always_comb begin
+    for (int r = 0; r < NumRates; r++) begin
+      paced_code[r] = rate_q[r] != '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Charge pipeline
   // ---------------------------------------------------------------------------
 
   // Stage one: registered return. Stage two: bytes used and overrun.
+  // Stage three also takes the overrun. A paced grant carried a quantum of
+  // one byte, and its overrun is still counted against the SL quantum.
   // Stage three: two partial products. Stage four: sum and saturate.
   logic                  c1_valid_q;
   logic                  c1_clear_q;
@@ -99,7 +108,8 @@ module nr_sched_charge
   logic     [       3:0] c2_sl_q;
   logic     [ RateW-1:0] c2_rate_q;
   logic     [BeatsW-1:0] c2_beats_q;
-  logic     [      31:0] c2_over_q;
+  logic     [      33:0] c2_used_q;
+  logic     [      31:0] c2_quantum_q;
   logic                  c3_valid_q;
   logic                  c3_run_q;
   nr_slot_t              c3_slot_q;
@@ -114,16 +124,20 @@ module nr_sched_charge
   logic     [      31:0] c4_over_q;
   logic     [      31:0] c4_cycles_q;
   logic     [      33:0] used;
+  logic     [      33:0] base;
+  logic     [      33:0] over;
   logic     [      33:0] beats;
   logic     [      40:0] total;
 
   // Fills, empty grants and grants outside RTS charge nothing
   always_comb begin
-    used  = {2'b00, quantum_q[c1_sl_q]} - {{2{c1_left_q[31]}}, c1_left_q};
+    base  = (rate_q[c1_rate_q] != '0) ? 34'd1 : {2'b00, quantum_q[c1_sl_q]};
+    used  = base - {{2{c1_left_q[31]}}, c1_left_q};
     beats = (used[33] || c1_clear_q) ? '0 : (used + 34'((1 << BeatShift) - 1)) >> BeatShift;
   end
 
   assign total = {c3_high_q, 16'd0} + 41'(c3_low_q);
+  assign over  = c2_used_q - {2'b00, c2_quantum_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,32 +154,33 @@ module nr_sched_charge
   end
 
   always_ff @(posedge clk) begin
-    c1_clear_q  <= return_clear;
-    c1_run_q    <= return_run;
-    c1_slot_q   <= return_slot;
-    c1_sl_q     <= return_sl;
-    c1_rate_q   <= return_rate;
-    c1_left_q   <= return_left;
+    c1_clear_q   <= return_clear;
+    c1_run_q     <= return_run;
+    c1_slot_q    <= return_slot;
+    c1_sl_q      <= return_sl;
+    c1_rate_q    <= return_rate;
+    c1_left_q    <= return_left;
 
-    c2_run_q    <= c1_run_q && !c1_clear_q;
-    c2_slot_q   <= c1_slot_q;
-    c2_sl_q     <= c1_sl_q;
-    c2_rate_q   <= (c1_clear_q || !c1_run_q) ? '0 : rate_q[c1_rate_q];
-    c2_beats_q  <= (beats[33:BeatsW] != '0) ? '1 : BeatsW'(beats);
-    c2_over_q   <= c1_left_q[31] ? 32'(-c1_left_q) : '0;
+    c2_run_q     <= c1_run_q && !c1_clear_q;
+    c2_slot_q    <= c1_slot_q;
+    c2_sl_q      <= c1_sl_q;
+    c2_rate_q    <= (c1_clear_q || !c1_run_q) ? '0 : rate_q[c1_rate_q];
+    c2_beats_q   <= (beats[33:BeatsW] != '0) ? '1 : BeatsW'(beats);
+    c2_used_q    <= used[33] ? '0 : used;
+    c2_quantum_q <= quantum_q[c1_sl_q];
 
-    c3_run_q    <= c2_run_q;
-    c3_slot_q   <= c2_slot_q;
-    c3_sl_q     <= c2_sl_q;
-    c3_over_q   <= c2_over_q;
-    c3_low_q    <= c2_rate_q * c2_beats_q[15:0];
-    c3_high_q   <= c2_rate_q * c2_beats_q[BeatsW-1:16];
+    c3_run_q     <= c2_run_q;
+    c3_slot_q    <= c2_slot_q;
+    c3_sl_q      <= c2_sl_q;
+    c3_over_q    <= over[33] ? '0 : (over[32] ? '1 : 32'(over));
+    c3_low_q     <= c2_rate_q * c2_beats_q[15:0];
+    c3_high_q    <= c2_rate_q * c2_beats_q[BeatsW-1:16];
 
-    c4_run_q    <= c3_run_q;
-    c4_slot_q   <= c3_slot_q;
-    c4_sl_q     <= c3_sl_q;
-    c4_over_q   <= c3_over_q;
-    c4_cycles_q <= (total > 41'(MaxCharge)) ? MaxCharge : 32'(total);
+    c4_run_q     <= c3_run_q;
+    c4_slot_q    <= c3_slot_q;
+    c4_sl_q      <= c3_sl_q;
+    c4_over_q    <= c3_over_q;
+    c4_cycles_q  <= (total > 41'(MaxCharge)) ? MaxCharge : 32'(total);
   end
 
   assign charge_we     = c4_valid_q;

@@ -16,6 +16,7 @@ module nr_sched_grant
     input logic [31:0] pace_tick,
 
     input logic [15:0][31:0] quantum,
+    input logic [63:0]       paced_code,
 
     // Appends: lists 0 to 15 are the SLs, list 16 holds QPs waiting for
     // tracker records
@@ -23,13 +24,14 @@ module nr_sched_grant
     input logic     [4:0] append_list,
     input nr_slot_t       append_slot,
 
-    // Copy of the producer index and grant mode for the grant read
-    input logic           row_wr_valid,
-    input nr_slot_t       row_wr_slot,
-    input nr_idx_t        row_wr_pi,
-    input nr_sched_mode_e row_wr_mode,
-    input logic           mode_wr_valid,
-    input nr_sched_mode_e mode_wr,
+    // Copy of the producer index, grant mode and rate code for the grant read
+    input logic                 row_wr_valid,
+    input nr_slot_t             row_wr_slot,
+    input nr_idx_t              row_wr_pi,
+    input nr_sched_mode_e       row_wr_mode,
+    input logic           [5:0] row_wr_rate,
+    input logic                 mode_wr_valid,
+    input nr_sched_mode_e       mode_wr,
 
     // Pacing charge of the last grant, and SL overruns
     input logic            charge_we,
@@ -38,6 +40,10 @@ module nr_sched_grant
     input logic            debt_valid,
     input logic     [ 3:0] debt_sl,
     input logic     [31:0] debt_bytes,
+
+    // Returns, to count the grants each SL has out
+    input logic     return_valid,
+    input nr_slot_t return_slot,
 
     // Record wake: drain the QPs waiting at that moment
     input  logic     record_wake,
@@ -72,6 +78,7 @@ module nr_sched_grant
   typedef struct packed {
     nr_idx_t        pi;
     nr_sched_mode_e mode;
+    logic [5:0]     rate;
   } copy_t;
 
   // ---------------------------------------------------------------------------
@@ -137,50 +144,78 @@ module nr_sched_grant
   // ---------------------------------------------------------------------------
 
   // A grant carries the whole quantum and nr_req may overrun it to finish
-  // a message. The overrun is the SL's debt, paid off by a quantum at each
-  // visit that is skipped. The pipeline never stalls, so a pop or a visit
-  // happens only when the grant output has room for everything in flight.
-  logic [NumSls-1:0]       sl_grant;
-  logic [       3:0]       sl_index;
-  logic                    visit;
-  logic                    skip;
-  logic [NumSls-1:0][31:0] debt_q;
-  logic [NumSls-1:0]       indebted_q;
+  // a message. The overrun is the SL's debt, and an SL in debt is not
+  // popped. Debts are paid a quantum per round, and a round ends only when
+  // every SL with a QP listed or granted is in debt or has been popped in
+  // it. An SL whose only QP is granted therefore keeps its turn, and its
+  // share does not leak to the others while its list is empty.
+  logic     [NumSls-1:0]             sl_grant;
+  logic     [       3:0]             sl_index;
+  logic     [NumSls-1:0]             eligible;
+  logic     [NumSls-1:0]             active;
+  logic     [NumSls-1:0]             served_q;
+  logic     [NumSls-1:0]             popped_sl;
+  logic                              round_end;
+  logic     [NumSls-1:0][      33:0] debt_q;
+  logic     [NumSls-1:0]             indebted_q;
+  logic     [NumSls-1:0][CountW-1:0] out_q;
+  logic                              out_inc;
+  logic     [       3:0]             out_inc_sl;
+  logic                              out_dec_q;
+  logic     [       3:0]             out_dec_sl;
+  nr_slot_t                          g2_slot_q;
+  logic     [       3:0]             g2_sl_q;
+  logic                              g2_grant;
 
   assign room = 32'(out_count) + 32'(g1_valid_q) + 32'(g2_valid_q) < OutDepth;
+
+  always_comb begin
+    for (int s = 0; s < NumSls; s++) begin
+      eligible[s] = nonempty[s] && !indebted_q[s];
+      active[s]   = nonempty[s] || (out_q[s] != '0);
+    end
+  end
+
+  assign round_end = &(~active | indebted_q | served_q);
 
   nr_rr_arb #(
       .Width(NumSls)
   ) u_sl_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (nonempty[NumSls-1:0]),
-      .advance    (visit),
+      .request    (eligible),
+      .advance    (grant_pop),
       .grant      (sl_grant),
       .grant_index(sl_index)
   );
 
   // Record drains and grants share the list read port and take turns
   assign drain_pop = (budget_q != '0) && nonempty[16] && recwake_room &&
-      (drain_turn_q || !room || nonempty[NumSls-1:0] == '0);
-  assign visit = !drain_pop && room && (nonempty[NumSls-1:0] != '0);
-  assign skip = visit && indebted_q[sl_index];
-  assign grant_pop = visit && !indebted_q[sl_index];
+      (drain_turn_q || !room || eligible == '0);
+  assign grant_pop = !drain_pop && room && (eligible != '0);
   assign pop_valid = drain_pop || grant_pop;
   assign pop_list = drain_pop ? 5'd16 : 5'(sl_index);
+  assign popped_sl = grant_pop ? sl_grant : '0;
 
-  logic [NumSls-1:0][31:0] debt_next;
+  // Debts are two's complement. The payment that clears a debt leaves the
+  // rest of the quantum as a credit for the next overrun, so the share stays
+  // exact on average. An SL with nothing listed or granted keeps no credit.
+  localparam logic [33:0] MaxDebt = {2'b01, 32'hffff_ffff};
+
+  logic [NumSls-1:0][33:0] debt_next;
 
   always_comb begin
     for (int s = 0; s < NumSls; s++) begin
-      logic [32:0] sum;
+      logic [33:0] sum;
       debt_next[s] = debt_q[s];
-      if (skip && sl_index == 4'(s)) begin
-        debt_next[s] = (quantum[s] == '0 || debt_q[s] <= quantum[s]) ? '0 : debt_q[s] - quantum[s];
+      if (round_end && indebted_q[s] && !served_q[s]) begin
+        debt_next[s] = (quantum[s] == '0) ? '0 : debt_q[s] - {2'b00, quantum[s]};
+      end else if (round_end && !active[s]) begin
+        debt_next[s] = '0;
       end
-      sum = 33'(debt_next[s]) + 33'(debt_bytes);
+      sum = debt_next[s] + {2'b00, debt_bytes};
       if (debt_valid && debt_sl == 4'(s)) begin
-        debt_next[s] = sum[32] ? '1 : sum[31:0];
+        debt_next[s] = (!debt_next[s][33] && sum[33]) ? MaxDebt : sum;
       end
     end
   end
@@ -189,10 +224,73 @@ module nr_sched_grant
     if (!rst_n) begin
       debt_q     <= '0;
       indebted_q <= '0;
+      served_q   <= '0;
     end else begin
-      debt_q <= debt_next;
+      debt_q   <= debt_next;
+      served_q <= round_end ? popped_sl : (served_q | popped_sl);
       for (int s = 0; s < NumSls; s++) begin
-        indebted_q[s] <= debt_next[s] != '0;
+        indebted_q[s] <= !debt_next[s][33] && (debt_next[s] != '0);
+      end
+    end
+  end
+
+  // Grants out per SL. The SL of each grant is kept by slot, because a
+  // MODIFY may move the QP to another SL before its grant returns. The
+  // return is counted only once its debt and its append have landed,
+  // because an SL that looked idle in between would let a round end.
+  localparam int unsigned ReturnDelay = 4;
+
+  logic     [            3:0] out_sl_rdata;
+  logic     [ReturnDelay-1:0] ret_delay_valid_q;
+  nr_slot_t [ReturnDelay-1:0] ret_delay_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_delay_valid_q <= '0;
+    end else begin
+      ret_delay_valid_q <= {ret_delay_valid_q[ReturnDelay-2:0], return_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ret_delay_slot_q <= {ret_delay_slot_q[ReturnDelay-2:0], return_slot};
+  end
+
+  nr_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(4)
+  ) u_out_sl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (out_inc),
+      .waddr(SlotIdxW'(g2_slot_q)),
+      .wdata(out_inc_sl),
+      .re   (ret_delay_valid_q[ReturnDelay-1]),
+      .raddr(SlotIdxW'(ret_delay_slot_q[ReturnDelay-1])),
+      .rdata(out_sl_rdata)
+  );
+
+  assign out_dec_sl = out_sl_rdata;
+
+  // A pop counts at once, so the SL never looks idle on its way through the
+  // grant pipeline. A pop that ends in the calendar or as a stopped QP is
+  // taken back in stage 2, because no return will follow.
+  logic settle_dec;
+
+  assign settle_dec = g2_valid_q && !g2_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_dec_q <= 1'b0;
+      out_q     <= '0;
+    end else begin
+      out_dec_q <= ret_delay_valid_q[ReturnDelay-1];
+      for (int s = 0; s < NumSls; s++) begin
+        logic inc;
+        logic [1:0] dec;
+        inc = grant_pop && sl_index == 4'(s);
+        dec = 2'(out_dec_q && out_dec_sl == 4'(s)) + 2'(settle_dec && g2_sl_q == 4'(s));
+        out_q[s] <= out_q[s] + CountW'(inc) - CountW'(dec);
       end
     end
   end
@@ -244,11 +342,10 @@ module nr_sched_grant
   // Slot copies
   // ---------------------------------------------------------------------------
 
-  copy_t           copy_rdata;
-  logic     [31:0] start_rdata;
-  logic     [31:0] charge_rdata;
-  logic            start_we;
-  nr_slot_t        g2_slot_q;
+  copy_t        copy_rdata;
+  logic  [31:0] start_rdata;
+  logic  [31:0] charge_rdata;
+  logic         start_we;
 
   nr_ram_1r1w #(
       .Depth(NumSlots),
@@ -258,7 +355,7 @@ module nr_sched_grant
       .rst_n(rst_n),
       .we   (row_wr_valid),
       .waddr(SlotIdxW'(row_wr_slot)),
-      .wdata({row_wr_pi, row_wr_mode}),
+      .wdata({row_wr_pi, row_wr_mode, row_wr_rate}),
       .re   (grant_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(copy_rdata)
@@ -304,10 +401,13 @@ module nr_sched_grant
   logic                         g1_patch_q;
   nr_idx_t                      g1_patch_pi_q;
   nr_sched_mode_e               g1_patch_mode_q;
+  logic           [        5:0] g1_patch_rate_q;
   nr_slot_t                     g1_slot_q;
   logic           [        3:0] g1_sl_q;
   nr_idx_t                      g1_pi;
   nr_sched_mode_e               g1_mode;
+  logic           [        5:0] g1_rate;
+  logic                         g2_paced_q;
   nr_idx_t                      g2_pi_q;
   nr_sched_mode_e               g2_mode_q;
   nr_sched_mode_e               g2_mode;
@@ -315,7 +415,6 @@ module nr_sched_grant
   logic           [       31:0] g2_ahead_q;
   logic           [       31:0] g2_charge_q;
   logic                         g2_wait;
-  logic                         g2_grant;
   logic                         calendar_insert;
   logic           [BucketW-1:0] offset;
   grant_t                       g2_out;
@@ -323,9 +422,11 @@ module nr_sched_grant
   always_comb begin
     g1_pi   = g1_patch_q ? g1_patch_pi_q : copy_rdata.pi;
     g1_mode = g1_patch_q ? g1_patch_mode_q : copy_rdata.mode;
+    g1_rate = g1_patch_q ? g1_patch_rate_q : copy_rdata.rate;
     if (row_wr_valid && row_wr_slot == g1_slot_q) begin
       g1_pi   = row_wr_pi;
       g1_mode = row_wr_mode;
+      g1_rate = row_wr_rate;
     end
   end
 
@@ -345,29 +446,36 @@ module nr_sched_grant
     g1_patch_q      <= row_wr_valid && row_wr_slot == pop_slot;
     g1_patch_pi_q   <= row_wr_pi;
     g1_patch_mode_q <= row_wr_mode;
+    g1_patch_rate_q <= row_wr_rate;
 
     g2_slot_q       <= g1_slot_q;
     g2_pi_q         <= g1_pi;
     g2_mode_q       <= g1_mode;
+    g2_sl_q         <= g1_sl_q;
     g2_quantum_q    <= quantum[g1_sl_q];
+    g2_paced_q      <= paced_code[g1_rate];
     g2_ahead_q      <= start_rdata + charge_rdata - now_q;
     g2_charge_q     <= charge_rdata;
   end
 
-  assign g2_mode  = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
+  assign g2_mode = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
 
   // A QP in RTS waits while its next eligible cycle is ahead. A distance
   // larger than the charge means the start cycle wrapped around. A flush
   // is never paced.
-  assign g2_wait  = (g2_mode == SCHED_RUN) && (g2_ahead_q != '0) && (g2_ahead_q <= g2_charge_q);
+  assign g2_wait = (g2_mode == SCHED_RUN) && (g2_ahead_q != '0) && (g2_ahead_q <= g2_charge_q);
   assign g2_grant = g2_valid_q && (g2_mode != SCHED_STOP) && !g2_wait;
   assign start_we = g2_grant;
+  assign out_inc = g2_grant;
+  assign out_inc_sl = g2_sl_q;
 
+  // A paced QP gets one message per grant, so its burst on the wire is one
+  // message long. nr_req takes a message while the quantum is positive.
   always_comb begin
     g2_out         = '0;
     g2_out.slot    = g2_slot_q;
     g2_out.pi      = g2_pi_q;
-    g2_out.quantum = g2_quantum_q;
+    g2_out.quantum = g2_paced_q ? 32'd1 : g2_quantum_q;
   end
 
   // Room is reserved before the pop
@@ -442,9 +550,18 @@ module nr_sched_grant
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sl_grant))
   else $error("nr_sched_grant SL arbiter grant not one-hot");
 
-  skip_only_indebted :
-  assert property (@(posedge clk) disable iff (!rst_n) skip |-> debt_q[sl_index] != '0)
-  else $error("nr_sched_grant SL %0d skipped without debt", sl_index);
+  pop_without_debt :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_pop |->
+      (debt_q[sl_index][33] || debt_q[sl_index] == '0))
+  else $error("nr_sched_grant SL %0d popped in debt", sl_index);
+
+  out_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_dec_q |-> out_q[out_dec_sl] != '0)
+  else $error("nr_sched_grant return of SL %0d with no grant out", out_dec_sl);
+
+  settle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) settle_dec |-> out_q[g2_sl_q] != '0)
+  else $error("nr_sched_grant settled pop of SL %0d not counted", g2_sl_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

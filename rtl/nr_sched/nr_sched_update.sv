@@ -52,11 +52,12 @@ module nr_sched_update
     output logic       append_valid,
     output logic [4:0] append_list,
 
-    output logic           row_wr_valid,
-    output nr_idx_t        row_wr_pi,
-    output nr_sched_mode_e row_wr_mode,
-    output logic           mode_wr_valid,
-    output nr_sched_mode_e mode_wr,
+    output logic                 row_wr_valid,
+    output nr_idx_t              row_wr_pi,
+    output nr_sched_mode_e       row_wr_mode,
+    output logic           [5:0] row_wr_rate,
+    output logic                 mode_wr_valid,
+    output nr_sched_mode_e       mode_wr,
 
     output logic        return_valid,
     output logic        return_clear,
@@ -244,6 +245,7 @@ module nr_sched_update
 
   logic           [9:0] record_recent_q;
   logic                 pi_wr_valid;
+  logic                 path_wr_valid;
   nr_sched_mode_e       mode;
 
   always_comb begin
@@ -259,6 +261,7 @@ module nr_sched_update
     phase_new       = PHASE_IDLE;
     pi_wr_valid     = 1'b0;
     mode_wr_valid   = 1'b0;
+    path_wr_valid   = 1'b0;
     record_wake     = 1'b0;
     slice_rsp_valid = 1'b0;
     slice_rsp       = '0;
@@ -308,6 +311,7 @@ module nr_sched_update
                 end
               end
               mode_wr_valid = u1_op_q.set_state;
+              path_wr_valid = u1_op_q.set_path;
               mode          = mode_of(row_out.state);
               // A flush always takes one grant, and so does a QP whose RNR
               // backoff ended in SQD, because an RNR rewind may have moved
@@ -484,10 +488,11 @@ module nr_sched_update
 
   // A mode change depends on the event registers alone, so the grant side
   // can patch it into its last stage without the slice read in the path
-  assign row_wr_valid = pi_wr_valid || mode_wr_valid;
+  assign row_wr_valid = pi_wr_valid || mode_wr_valid || path_wr_valid;
   assign mode_wr      = mode_of(u1_op_q.state);
   assign row_wr_pi    = row_out.pi;
   assign row_wr_mode  = mode_of(row_out.state);
+  assign row_wr_rate  = row_out.rate;
   assign return_run   = mode_of(row_in.state) == SCHED_RUN;
   assign return_sl    = row_in.sl;
   assign return_rate  = row_in.rate;
