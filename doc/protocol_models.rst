@@ -366,11 +366,13 @@ the first error it finds, so its count depends on thread timing, except
      - 1 s
 
 The whole run took 35 min 19 s. ``nr_retry`` and ``nr_rsp_pipe`` did not
-finish within their five-minute limits at this load and count as failed. An
-earlier run of the same two models on a less loaded host finished with no
-error, ``nr_retry`` in 161 s with 6,429,904 states and ``nr_rsp_pipe`` in
-258 s with 3,007,728 states. Since then the retry model has gained only the
-fatal NAK rule and flags, which are disabled in the shipped run. Every variant
+finish within their five-minute limits at this load and count as failed. The
+``nr_retry`` checker built by that run was then run alone without the limit
+at the same load. It found no error and hit every cover property in 567 s,
+with 6,429,904 states and 22,378,558 rules fired, the counts of an earlier
+run that finished in 161 s on a less loaded host. ``nr_rsp_pipe`` is
+unchanged and finished with no error in 258 s and 3,007,728 states in that
+earlier run. It was not run again without the limit. Every variant
 runs with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
 directed test.
