@@ -157,9 +157,9 @@ debt is not popped.
 Debts are paid in rounds. A round ends in the first cycle in which every SL
 that has a QP listed or a grant out is in debt or has been popped since the
 round began. At the end of a round every SL in debt that was not popped in
-it pays one quantum off its debt. The payment that clears a debt leaves the rest of the quantum as a
-credit against the next overrun, and an SL with nothing listed or granted at
-a round end loses its credit. An SL whose only QP holds a grant therefore
+it pays one quantum off its debt. The payment that clears a debt leaves the
+rest of the quantum as a credit against the next overrun, and an SL with
+nothing listed or granted at a round end loses its credit. An SL whose only QP holds a grant therefore
 keeps its place in the round while its list is empty, and the other SLs pay
 no debt until that grant returns.
 
