@@ -62,7 +62,8 @@ issues every cycle, on the guess that the pass ahead pops its head record.
 Stage 1 reads the head record through the next pointer that the pass ahead
 has just read, and stage 2 takes the slice and loop state that pass leaves
 from forwarding registers. The passes behind a pass that ends the loop are
-dropped, and no other operation issues while a loop runs. The last pass
+dropped. While a loop runs, only a sent report of another slot may issue, in a
+cycle the loop leaves free because it waits for room. The last pass
 applies the end action (restart, RNR rewind, fatal completion or retry
 exhaustion), re-arms or cancels the ACK timer and sends ``WAKE_WINDOW`` when
 the window had refused a record.
@@ -158,7 +159,11 @@ the record's SGE list, asks ``nr_mpt`` (``XLAT_RPLACE``, lkey of the SGE,
 offset (PSN minus the Read's first PSN) times the PMTU, and issues one
 ``DMA_WR_RPLACE`` write from the RX buffer per returned piece. The RX buffer
 span is released and the Read is marked done after the write completions of
-the job return. A translation error marks the record, and the WR completes
+the job return. A job enters the answer stage when its SGE walk starts, and
+its request count follows at the last SGE beat. Answers are taken while the
+walk still issues requests, so every request issued to ``nr_mpt`` has a place
+for its answer even while the four-entry translation queue is full. A
+translation error marks the record, and the WR completes
 with ``WC_LOC_PROT_ERR`` when it reaches the head of the list. That pop
 raises ``UEV_QP_ERROR``, halts the QP and cancels the ACK timer, and it ends
 the acknowledge pass, so WRs behind it complete with ``WC_WR_FLUSH_ERR`` in
@@ -380,12 +385,30 @@ The pipeline issues one operation per cycle. The following limits apply.
   three cycles, and two operations of one slot are three cycles apart.
 * Loop passes issue one per cycle, so an acknowledge pops one record per
   cycle from its first pass on. A loop holds the pipeline, and every other
-  operation waits until it ends.
+  operation waits until it ends, except sent reports of other slots in cycles
+  in which the loop waits for room.
 * The pop rate is held to the release walk once the release queue is full.
   The sustained rate is one record per cycle for records of at most one SGE
   and one record per *n* cycles for records of *n* SGEs, while ``nr_cq``
   takes a CQE every cycle and no record read uses the chain RAM.
-* Operations wait while any output queue has fewer than three free entries.
+* An operation waits while a queue it can push has fewer than three free
+  entries (four for the wake queue), as the following table gives. Every
+  source can end an SQ drain, so every source needs room for an event. A full
+  allocation response queue therefore stops only allocations, and the sent
+  reports and loops that let ``nr_req`` take its head go on.
+
+  ============ ==========================================================
+  Source       Queues that must have room
+  ============ ==========================================================
+  Slice port   Wake, loop, event
+  Expiry       Wake, loop, event
+  Response     RX buffer release, loop, event (and the placement jobs)
+  Sent report  Timer requests, event
+  Allocation   Allocation response, CQE, loop, event, SGE plan
+  Placed       RX buffer release, loop, event
+  Loop pass    CQE, wake, timer requests, restart, event, loop, release
+               queue, walk table
+  ============ ==========================================================
 * Responses also wait while the placement job queue has fewer than three free
   entries. Other sources do not, because the job queue drains only behind
   the placed responses, which must keep issuing.
@@ -396,8 +419,6 @@ The pipeline issues one operation per cycle. The following limits apply.
   record reads leave free.
 * Deferred records join the release queue in cycles in which stage 2
   releases no record itself and the queue has four free entries.
-* Operations also wait while the walk table has fewer than three free
-  entries.
 
 The following rates were measured by the testbench without backpressure
 (``make test TEST=nr_rtx SEED=1``), from the acceptance of one coalesced ACK
@@ -516,6 +537,13 @@ Read protection     A Read response whose translation fails, with the ACK
                     ``WC_LOC_PROT_ERR`` and raises ``UEV_QP_ERROR``, the
                     Write does not complete until the move to Error flushes
                     it with ``WC_WR_FLUSH_ERR``.
+Responses held      ``rec_alloc_rsp_ready`` is held low until six responses
+                    wait. The sent reports arm the ACK timer, and an ACK
+                    completes the two WRs ahead, before the responses are
+                    taken.
+Walk answers        The translation model takes no request while an answer
+                    waits. One Read response overlaps seven SGEs, more than
+                    the translation queue holds, and the Read completes.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
