@@ -186,6 +186,8 @@ module nr_rtx_tb;
   int unsigned       rng;
   bit                verbose;
   bit                tmr_block;
+  bit                rsp_block;
+  bit                xlat_hold;
   nr_restart_t       walk_queue      [$];
 
   function automatic int unsigned next_random();
@@ -205,7 +207,7 @@ module nr_rtx_tb;
     restart_ready       = pick_ready();
     tmr_req_ready       = pick_ready() && !tmr_block;
     uevent_ready        = pick_ready();
-    rec_alloc_rsp_ready = pick_ready();
+    rec_alloc_rsp_ready = pick_ready() && !rsp_block;
     rxb_free_ready      = pick_ready();
     rec_rd_rsp_ready    = pick_ready();
     rec_sge_ready       = pick_ready();
@@ -293,7 +295,8 @@ module nr_rtx_tb;
   end
 
   always @(negedge clk) begin
-    xlat_req_ready = pick_ready();
+    // A held translation unit takes no request while an answer waits
+    xlat_req_ready = pick_ready() && !(xlat_hold && pieces.size() > 0);
     wr_data_ready  = pick_ready();
     wr_req_ready   = pick_ready();
     if (rst_n && place_xlat_req_valid && xlat_req_ready) begin
@@ -529,30 +532,25 @@ module nr_rtx_tb;
     drive_slice(request);
   endtask
 
-  // Post one WR: header and SGEs, and the expected allocation result
-  task automatic post(nr_slot_t slot, logic [7:0] opcode, int unsigned packets, logic signaled,
-                      nr_rec_status_e expect_status, output nr_rec_t rec,
-                      input int unsigned sge_count = 0);
-    nr_rec_hdr_t header;
-    nr_sge_t     sges   [$];
-    wr_t         wr;
+  // One WR of the model with its header and SGEs
+  task automatic make_wr(nr_slot_t slot, logic [7:0] opcode, int unsigned packets, logic signaled,
+                         int unsigned sge_count, output nr_rec_hdr_t header, output wr_t wr);
     int unsigned count;
+    int unsigned left;
     count = (sge_count != 0) ? sge_count : 1 + next_random() % 3;
-    begin
-      int unsigned left;
-      left = packets * 1024;
-      for (int index = 0; index < count; index++) begin
-        nr_sge_t sge;
-        sge.lkey = 32'h21 + index;
-        if (sge_count != 0) begin
-          sge.length = (index == count - 1) ? left : packets * 1024 / count;
-        end else begin
-          sge.length = (index == count - 1) ? left : 1 + next_random() % (left / 2 + 1);
-        end
-        left     = left - sge.length;
-        sge.addr = 64'h1000_0000 + 64'(next_random() % 64) * 4096 + 64'h0f3c;
-        sges.push_back(sge);
+    left  = packets * 1024;
+    wr.sges.delete();
+    for (int index = 0; index < count; index++) begin
+      nr_sge_t sge;
+      sge.lkey = 32'h21 + index;
+      if (sge_count != 0) begin
+        sge.length = (index == count - 1) ? left : packets * 1024 / count;
+      end else begin
+        sge.length = (index == count - 1) ? left : 1 + next_random() % (left / 2 + 1);
       end
+      left     = left - sge.length;
+      sge.addr = 64'h1000_0000 + 64'(next_random() % 64) * 4096 + 64'h0f3c;
+      wr.sges.push_back(sge);
     end
     header           = '0;
     header.slot      = slot;
@@ -564,18 +562,27 @@ module nr_rtx_tb;
     header.first_psn = next_psn;
     header.num_psn   = nr_psn_t'(packets);
     header.num_sge   = 5'(count);
-    drive_alloc(header, sges);
+    wr.rec           = '0;
+    wr.wqe_index     = header.wqe_index;
+    wr.wr_id         = header.wr_id;
+    wr.opcode        = opcode;
+    wr.signaled      = signaled;
+    wr.first         = next_psn;
+    wr.count         = packets;
+    wr.length        = header.length;
+  endtask
+
+  // Post one WR: header and SGEs, and the expected allocation result
+  task automatic post(nr_slot_t slot, logic [7:0] opcode, int unsigned packets, logic signaled,
+                      nr_rec_status_e expect_status, output nr_rec_t rec,
+                      input int unsigned sge_count = 0);
+    nr_rec_hdr_t header;
+    wr_t         wr;
+    make_wr(slot, opcode, packets, signaled, sge_count, header, wr);
+    drive_alloc(header, wr.sges);
     wait_for_rsp(slot, expect_status, rec);
     if (expect_status == REC_OK) begin
-      wr.rec       = rec;
-      wr.wqe_index = header.wqe_index;
-      wr.wr_id     = header.wr_id;
-      wr.opcode    = opcode;
-      wr.signaled  = signaled;
-      wr.first     = next_psn;
-      wr.count     = packets;
-      wr.length    = header.length;
-      wr.sges      = sges;
+      wr.rec = rec;
       posted.push_back(wr);
       next_psn = next_psn + nr_psn_t'(packets);
     end
@@ -2106,6 +2113,72 @@ module nr_rtx_tb;
     expect_quiet("record reuse");
   endtask
 
+  // nr_req leaves the allocation responses untaken. Sent reports, ACKs and
+  // completions of the slot go on while the response queue is full.
+  task automatic case_rsp_held(nr_slot_t slot);
+    nr_rec_t rec;
+    wr_t     held[$];
+    fill(slot, 24'h001100, 3, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec, 1);
+
+    // Six responses fill the queue up to its room margin
+    rsp_block = 1'b1;
+    for (int unsigned index = 0; index < 6; index++) begin
+      nr_rec_hdr_t header;
+      wr_t         wr;
+      make_wr(slot, WQE_WRITE, 1, 1'b1, 1, header, wr);
+      next_psn = next_psn + 1;
+      held.push_back(wr);
+      drive_alloc(header, wr.sges);
+    end
+    settle();
+    check(32'(u_dut.u_queues.rsp_count) == 6, $sformatf(
+          "%0d allocation responses held, expected 6", u_dut.u_queues.rsp_count));
+
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, posted[1].first);
+    settle();
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    rsp_block = 1'b0;
+    foreach (held[index]) begin
+      wait_for_rsp(slot, REC_OK, rec);
+      held[index].rec = rec;
+      posted.push_back(held[index]);
+    end
+    send_all(slot);
+    settle();
+    ack(slot, posted[posted.size()-1].first);
+    settle();
+    expect_completions(held.size());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("responses held");
+  endtask
+
+  // The translation unit takes no request while an answer waits. One response
+  // overlaps more SGEs than the translation queue holds, so the answers must be
+  // taken while the walk of its job still runs.
+  task automatic case_walk_answers(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h001200, 3, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 12);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    xlat_hold = 1'b1;
+    read_response(slot, posted[0].first, OP_READ_RSP_FIRST);
+    read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
+    settle(600);
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    xlat_hold = 1'b0;
+    expect_quiet("walk answers");
+  endtask
+
   // Slice READ returns the tracker fields
   task automatic case_slice_read(nr_slot_t slot);
     nr_slice_req_t request;
@@ -2284,6 +2357,8 @@ module nr_rtx_tb;
       case_sqd_drain(nr_slot_t'(56 + pass));
       case_read_prot(nr_slot_t'(58 + pass));
       case_gather_error(nr_slot_t'(5 + pass));
+      case_rsp_held(nr_slot_t'(0 + pass));
+      case_walk_answers(nr_slot_t'(2 + 6 * pass));
     end
 
     // Counters clear with the reset case below
