@@ -375,12 +375,6 @@ Test and arguments                        Target                             Mea
 4 Not built and open points
 ===========================
 
-* ``nr_rtx`` does not yet keep the refusal rule of 1.3 for a refusal for
-  lack of records (``REC_NO_RECORD``) or for the PSN window. If a record is
-  freed between two requests of one slot, the later one can be accepted
-  after the earlier one was refused, and the assertion
-  ``later_request_refused`` fails. A credit refusal cannot be passed,
-  because no request is sent behind a Read or Atomic in flight.
 * The next WQE batch of a grant is read only when the response to the last
   WQE of the batch returns, so one QP has one WQE read in flight.
 * A ``num_sge`` above 16 is not rejected.

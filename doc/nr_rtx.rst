@@ -82,7 +82,11 @@ Status             Condition
 ``REC_STOPPED``    The slice is not in RTS, the QP is halted after a fatal
                    NAK or waiting after exhausted retries, or the QP is in
                    the RNR wait and the record is not the resend of the
-                   saved message (section 2.5).
+                   saved message (section 2.5). A request whose first PSN is
+                   not the slice's next PSN is also refused this way. It
+                   follows a refused request of the slot, and refusing it
+                   keeps PSN order until ``nr_req`` sends the refused WQE
+                   again.
 ``REC_NO_RECORD``  No free record, or fewer free SGEs than the message needs.
                    The slot joins a waiter queue and receives ``WAKE_RECORD``
                    once a record is free.

@@ -619,6 +619,10 @@ module nr_rtx_decide
                        s.exc_wait || (s.rnr_wait && !resend_start)) begin
             // During an RNR wait only the resend of the saved message is taken
             rsp_data.status = REC_STOPPED;
+          end else if (alloc_head.first_psn != s.next_psn) begin
+            // A request behind a refused one of its slot is refused as well,
+            // until nr_req sends the refused WQE again, so PSN order holds.
+            rsp_data.status = REC_STOPPED;
           end else if (!rec_pool_valid ||
                        32'(sge_available) < 32'(alloc_head.num_sge) + 32'(sges_promised)) begin
             rsp_data.status = REC_NO_RECORD;
