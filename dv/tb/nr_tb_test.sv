@@ -287,6 +287,18 @@ module nr_tb_test;
     env.connect(qa, qb);
   endtask
 
+  // A pair with each run-time value that the test does not fix drawn from
+  // the seed. sges returns the SGE limit of both QPs.
+  task automatic drawn_pair(output nr_tb_qp qa, output nr_tb_qp qb, output int sges,
+                             input int retry = 7, input int rnr_retry = 7, input int timeout = 14,
+                             input int max_rd = 0);
+    int depth;
+    sges = int'(env.rng.range(1, 16));
+    depth = max_rd != 0 ? max_rd : int'(env.rng.range(1, 16));
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), sges, env.rng.chance(500),
+              pick_psn(), retry, rnr_retry, timeout, depth, int'(env.rng.range(depth, 16)));
+  endtask
+
   function automatic int pick_size(int unsigned mtu);
     case (env.rng.below(
         6
@@ -461,7 +473,8 @@ module nr_tb_test;
     nr_tb_buffer target;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 5, 1'b0, 16, 1'b1);
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 16, env.rng.chance(500),
+              pick_psn());
     for (int i = 0; i < 6; i++) begin
       message(qa, qb, i % 2 ? WqeSend : WqeWrite, env.rng.range(4000, 20000), 16, 1'b1);
     end
@@ -485,10 +498,11 @@ module nr_tb_test;
     nr_tb_wr rwr;
     nr_tb_buffer target;
     int found;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b1);
-    message(qa, qb, WqeSend, 3000, 2, 1'b1, 0, 1'b0);
+    drawn_pair(qa, qb, sges);
+    message(qa, qb, WqeSend, 3000, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b0);
     nr_ref_run();
     env.drivers[0].engine.wait_cycles(20000);
     env.drivers[0].poll_all(found);
@@ -501,7 +515,7 @@ module nr_tb_test;
     env.drivers[1].post_recv(qb, rwr);
     env.drivers[1].ring_rq(qb);
 
-    pair(qc, qd, 3, 1'b1, 2, 1'b1, 0, 1'b1, 7, 2);
+    drawn_pair(qc, qd, sges, 7, 2);
     for (int i = 0; i < 3; i++) message(qc, qd, WqeSend, 100, 1, 1'b1, 0, 1'b0);
     env.finish("RNR");
   endtask
@@ -512,10 +526,11 @@ module nr_tb_test;
     nr_tb_qp qa;
     nr_tb_qp qb;
     int found;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b0);
-    message(qa, qb, WqeSend, 2000, 1, 1'b1, 0, 1'b0);
+    drawn_pair(qa, qb, sges);
+    message(qa, qb, WqeSend, 2000, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b0);
     message(qa, qb, WqeWrite, 500, 1, 1'b0);
     message(qa, qb, WqeSend, 100, 1, 1'b1, 0, 1'b0);
     nr_ref_run();
@@ -565,10 +580,11 @@ module nr_tb_test;
     nr_tb_buffer source;
     nr_tb_buffer target;
     nr_tb_wr wr;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b0);
-    message(qa, qb, WqeWrite, 700, 1, 1'b1);
+    drawn_pair(qa, qb, sges);
+    message(qa, qb, WqeWrite, 700, int'(env.rng.range(1, sges)), 1'b1);
     buffer(0, 700, AccLocalWrite, source);
     buffer(1, 700, AccRemoteWrite, target);
     wr = new;
@@ -590,9 +606,10 @@ module nr_tb_test;
   task automatic test_atomics();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b0);
+    drawn_pair(qa, qb, sges);
     for (int i = 0; i < 8; i++) message(qa, qb, i % 2 ? WqeCmpSwap : WqeFetchAdd, 8, 1, 1'b1);
     for (int i = 0; i < 4; i++) message(qb, qa, i % 2 ? WqeCmpSwap : WqeFetchAdd, 8, 1, 1'b1);
     env.finish("atomics");
@@ -604,9 +621,10 @@ module nr_tb_test;
   task automatic test_atomic_dup_after_later();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 3, 1'b0, 2, 1'b0);
+    drawn_pair(qa, qb, sges, 7, 7, 14, int'(env.rng.range(4, 16)));
     for (int i = 0; i < 4; i++) message(qa, qb, WqeFetchAdd, 8, 1, 1'b1, 0, 1'b1, 1'b0);
     link.drop_frame(B_TO_A, 1);
     env.drivers[0].ring_sq(qa);
@@ -617,11 +635,14 @@ module nr_tb_test;
   task automatic test_read_nak_mid_response();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int unsigned mtu;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 2, 1'b0, 4, 1'b0);
+    drawn_pair(qa, qb, sges);
+    mtu = qa.mtu_bytes();
     link.drop_frame(B_TO_A, 7);
-    message(qa, qb, WqeRead, 10000, 3, 1'b1);
+    message(qa, qb, WqeRead, 19 * mtu + env.rng.range(1, mtu), int'(env.rng.range(1, sges)), 1'b1);
     message(qa, qb, WqeRead, 700, 1, 1'b1);
     env.finish("read NAK");
   endtask
@@ -649,11 +670,12 @@ module nr_tb_test;
   task automatic test_dr02_credit_wake_race();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
     // max_rd_atomic is set on the move to RTS, because RTS to RTS may not
     // change it
-    pair(qa, qb, 3, 1'b0, 2, 1'b0, 0, 1'b1, 7, 7, 14, 1);
+    drawn_pair(qa, qb, sges, 7, 7, 14, 1);
     for (int i = 0; i < 12; i++) begin
       message(qa, qb, i % 3 == 2 ? WqeFetchAdd : WqeRead, env.rng.range(1, 3000), 1, i == 11);
     end
@@ -668,9 +690,10 @@ module nr_tb_test;
   task automatic test_dr01_doorbell_during_grant();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int sges;
     start_env();
     env.create_cqs(3, 4);
-    pair(qa, qb, 1, 1'b0, 2, 1'b1);
+    drawn_pair(qa, qb, sges);
     for (int i = 0; i < 40; i++) begin
       message(qa, qb, i % 2 ? WqeWrite : WqeSend, env.rng.range(1, 1200), 1, 1'b1);
       env.drivers[0].engine.wait_cycles(env.rng.range(0, 40));

@@ -21,7 +21,8 @@
     int status;
     start_wires();
     env.create_cqs(3, 4);
-    make_pair(qa, qb, 3, 1'b0, 2, 1'b1, pick_psn());
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(2, 16)), env.rng.chance(500),
+              pick_psn());
     message(qa, qb, WqeWrite, 2000, 2, 1'b1);
     message(qa, qb, WqeSend, 300, 1, 1'b1);
     env.finish("before eviction");
@@ -45,7 +46,8 @@
     int fault;
     start_wires();
     env.create_cqs(3, 4);
-    make_pair(qa, qb, 3, 1'b0, 2, 1'b1, pick_psn());
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(1, 16)), env.rng.chance(500),
+              pick_psn());
     for (int i = 0; i < 4; i++) message(qa, qb, i % 2 ? WqeSend : WqeWrite, 700, 1, 1'b1);
     env.finish("before eviction");
 
@@ -246,7 +248,8 @@
     env.create_cqs(3, 4);
     env.drivers[0].create_cq(9, 4);
     cq = env.drivers[0].cqs[9];
-    make_pair(qa, qb, 3, 1'b0, 2, 1'b0, pick_psn(), 7, 7, 14, 8, 16, 1, 9);
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(1, 16)), env.rng.chance(500),
+              pick_psn(), 7, 7, 14, 8, 16, 1, 9);
     fault = host_fault(0, cq.base, 64, 1'b0, 1'b1);
     nr_ref_cq_drop(0, 9);
     message(qa, qb, WqeWrite, 1500, 1, 1'b1);

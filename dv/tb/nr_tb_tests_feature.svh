@@ -29,7 +29,8 @@
     int sent_at_drain;
     start_wires();
     env.create_cqs(3, 4);
-    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn());
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(2, 16)), env.rng.chance(500),
+              pick_psn());
     mtu = qa.mtu_bytes();
     for (int i = 0; i < 24; i++) begin
       message(qa, qb, WqeWrite, env.rng.range(mtu, 6 * mtu), 2, 1'b1, 0, 1'b1, 1'b0);
@@ -180,7 +181,8 @@
     start_wires();
     env.create_cqs(3, 4);
     env.drivers[0].create_cq(9, 4);
-    make_pair(qa, qb, 3, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16, 1, 9);
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(1, 16)), env.rng.chance(500),
+              pick_psn(), 7, 7, 14, 8, 16, 1, 9);
     nr_ref_cq_room(0, 9, 16);
     env.drivers[0].check_events = 1'b0;
     for (int i = 0; i < 20; i++) message(qa, qb, WqeWrite, env.rng.range(1, 900), 1, 1'b1, 0, 1'b1,
@@ -218,7 +220,8 @@
     vector = int'(env.rng.range(100, 900));
     env.drivers[0].create_cq(9, 6, vector);
     cq = env.drivers[0].cqs[9];
-    make_pair(qa, qb, 3, 1'b0, 1, 1'b0, pick_psn(), 7, 7, 14, 8, 16, 1, 9);
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(1, 16)), env.rng.chance(500),
+              pick_psn(), 7, 7, 14, 8, 16, 1, 9);
     void'(msix_of(0, vector));
     for (int round = 1; round <= 3; round++) begin
       env.drivers[0].poll_cq(cq, found, 1'b1);
@@ -437,7 +440,8 @@
     int qpn;
     start_wires();
     env.create_cqs(3, 4);
-    make_pair(qa, qb, 4, env.rng.chance(500), 2, 1'b1, pick_psn());
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(2, 16)), env.rng.chance(500),
+              pick_psn());
     for (int i = 0; i < 16; i++) message(qa, qb, WqeWrite, 8000, 2, 1'b1, 0, 1'b1, 1'b0);
     env.drivers[0].ring_sq(qa);
     cmd_status(0, CmdDestroyQp, {32'(qa.qpn)}, status);
@@ -476,9 +480,12 @@
   task automatic test_evict_timer_read();
     nr_tb_qp qa;
     nr_tb_qp qb;
+    int max_rd;
     start_wires();
     env.create_cqs(3, 4);
-    make_pair(qa, qb, 3, env.rng.chance(500), 4, 1'b1, pick_psn());
+    max_rd = int'(env.rng.range(1, 16));
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), int'(env.rng.range(4, 16)), env.rng.chance(500),
+              pick_psn(), 7, 7, 14, max_rd, int'(env.rng.range(max_rd, 16)));
     message(qa, qb, WqeRead, 96 * 1024 + env.rng.below(4096), 4, 1'b1);
     message(qb, qa, WqeRead, 40 * 1024, 2, 1'b1);
     while (wires.count(B_TO_A, qa.qpn, OpReadFirst) == 0) begin
