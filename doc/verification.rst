@@ -320,6 +320,36 @@ Test                           What it checks
                                attributes, and ``QUERY_QP`` must show them
 =============================  =================================================================
 
+Each test draws the driver's run-time values from its seed: PMTU 256 to
+4096, IPv4 or IPv6, 1 to 16 SGEs, signal-all or per-WR signaling,
+Read/Atomic depths of 1 to 16 and a start PSN anywhere, half of the time a
+few packets short of wrap. The following tests fix some of them for their
+purpose.
+
+=================================  ==============================  ===================================
+Test                               Fixed values                    Reason
+=================================  ==============================  ===================================
+``send_basic``, ``write_basic``,   Every value                     The driver sequence of the
+``read_basic``                                                     requirements
+``psn_wrap_mid_message``           Start PSN, PMTU 256 and 4096    The PSNs must wrap inside each
+                                                                   message
+``perf_write_4k``,                 PMTU 4096, IPv4, 1 SGE,         The conditions of the stated
+``perf_small_writes``,             per-WR signaling                figures
+``perf_nak_restart``,
+``perf_read_64k``
+``dr24_read_posted``,              PMTU 4096                       The review case (DR-24)
+``dr24_read_reservation``
+``dr02_credit_wake_race``          max_rd_atomic 1                 The review case (DR-02)
+``atomic_dup_after_later``         max_rd_atomic 4 to 16           Four atomics must be outstanding
+``read_depths``                    Depths 1, 16 and one between    The depths under test
+``write_unaligned_pages``          16 SGEs                         The case under test
+``rnr_psn_wrap``                   PMTU 256, start PSN             The PSNs must wrap in the Send
+``packet_filters``                 IPv6                            The IPv6 header fields
+``retry_exhausted``                PMTU 1024, IPv4, one SGE        A resend must be gathered within
+                                                                   the test's ACK timeout of 512
+                                                                   cycles
+=================================  ==============================  ===================================
+
 The measuring tests take their figures at the stream ports. The MAC model
 records, for each frame, the cycle of its first and last transmitted beat, or
 the cycle its last beat was accepted on the receive port. The host reads of
@@ -461,4 +491,11 @@ The following items are not covered by any test yet:
   no transaction is outstanding then. ``reset_first_cycle`` checks the
   register port and the receive stream only.
 - The QP error events of an engine that is reset during the test.
+- The full ranges of the run-time values in ``reset_first_cycle``,
+  ``reset_mid_traffic``, ``send_imm``, ``write_imm``, ``read_duplicates``,
+  the RNR tests, the requester host error tests, ``key_checks``,
+  ``recv_sges``, ``recv_too_small``, ``signaling_mixed``, ``dr18_pinned_set``,
+  the path and pacing tests and ``soak``. Each of them still fixes the SGE
+  count, the signaling or the depths, or draws the PMTU from part of its
+  range.
 - Covergroups and line coverage.
