@@ -68,13 +68,15 @@ File                Contents
 2 Results
 =========
 
-The figures below were measured on the unit testbenches alone, with the
-builds and the steps of ``make coverage`` run by hand. The unit testbenches
-were built by the target, run on seeds 1, 2 and 3 by the suite script (24
-runs, all passing), and merged and reported by the last step of the
-target's script. The coverage build of the top-level testbench was started
-but did not finish, so none of the top-level runs of section 1 has been made
-and no cover point has been measured.
+``make coverage JOBS=2`` was started on this tree at low priority on the
+shared build host, with ``NR_TEST_JOBS=3``. It built the eight unit
+testbenches in about 30 minutes. The coverage build of the top-level
+testbench had then compiled 39 of its 281 C++ files after another 30
+minutes, so none of the top-level runs of section 1 has been made and no
+cover point has been measured. The unit testbenches were run on seeds 1, 2
+and 3 by the suite script from the target's builds (24 runs, all passing),
+and their data was merged and reported by the last two steps of the
+target's script.
 
 The following table gives the figures of the 24 unit runs. A unit without
 data has no unit testbench that reaches it.
@@ -83,12 +85,12 @@ data has no unit testbench that reaches it.
 Unit        Line points hit  Line         Branch points    Branch         Excluded
                                           hit
 ==========  ===============  ===========  ===============  =============  ========
-common      28 of 28         100.0%       48 of 48         100.0%         41
-nr_ctx      185 of 195       94.9%        248 of 254       97.6%          2
+common      24 of 24         100.0%       46 of 46         100.0%         41
+nr_ctx      202 of 212       95.3%        303 of 310       97.7%          2
 nr_rdat     121 of 124       97.6%        340 of 344       98.8%          0
-nr_rsp      152 of 156       97.4%        267 of 282       94.7%          0
-nr_rtx      127 of 139       91.4%        293 of 330       88.8%          0
-nr_tmr      52 of 52         100.0%       103 of 104       99.0%          9
+nr_rsp      159 of 162       98.1%        279 of 296       94.3%          0
+nr_rtx      139 of 150       92.7%        301 of 338       89.1%          0
+nr_tmr      59 of 59         100.0%       99 of 100        99.0%          12
 nr_cmd      no data
 nr_sched    no data
 nr_req      no data
@@ -97,12 +99,12 @@ nr_dma      no data
 nr_cq       no data
 nr_pkt      no data
 nr_top      no data
-Measured    665 of 694       95.8%        1299 of 1362     95.4%          52
+Measured    704 of 731       96.3%        1368 of 1434     95.4%          55
 ==========  ===============  ===========  ===============  =============  ========
 
-The measured total covers 38 of the 88 module files of the design, so it is
-not the coverage of the RTL, and the script fails on the 50 files without
-data and on the missing cover point data. ``nr_rtx_queues``, ``nr_rdat_read``
+The measured total leaves out the 58 design files that no unit testbench
+reaches, so it is not the coverage of the RTL, and the script fails on them
+and on the missing cover point data. ``nr_rtx_queues``, ``nr_rdat_read``
 and the units without a testbench of their own are reached only by the
 top-level runs.
 
