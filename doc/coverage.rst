@@ -68,45 +68,47 @@ File                Contents
 2 Results
 =========
 
-``make coverage JOBS=2`` was started on this tree at low priority on the
-shared build host, with ``NR_TEST_JOBS=3``. It built the eight unit
-testbenches in about 30 minutes. The coverage build of the top-level
-testbench had then compiled 39 of its 281 C++ files after another 30
-minutes, so none of the top-level runs of section 1 has been made and no
-cover point has been measured. The unit testbenches were run on seeds 1, 2
-and 3 by the suite script from the target's builds (24 runs, all passing),
-and their data was merged and reported by the last two steps of the
-target's script.
+``make coverage JOBS=2`` was run with ``NR_TEST_JOBS=3`` at low priority on
+the shared build host, on the RTL of this tree. It took 79 minutes: about 30
+for the eight unit testbenches, about 40 for the coverage build of the
+top-level testbench, and about 10 for the runs and the merge. All 31 runs
+passed (the unit testbenches on seeds 1, 2 and 3, and the seven top-level
+runs of section 1), and their data was merged. The target fails, on the line
+figure, on two files without data and on 40 unhit cover bins.
 
-The following table gives the figures of the 24 unit runs. A unit without
-data has no unit testbench that reaches it.
+The following table gives the figures printed by the target.
 
 ==========  ===============  ===========  ===============  =============  ========
 Unit        Line points hit  Line         Branch points    Branch         Excluded
                                           hit
 ==========  ===============  ===========  ===============  =============  ========
 common      24 of 24         100.0%       46 of 46         100.0%         41
-nr_ctx      202 of 212       95.3%        303 of 310       97.7%          2
-nr_rdat     121 of 124       97.6%        340 of 344       98.8%          0
-nr_rsp      159 of 162       98.1%        279 of 296       94.3%          0
-nr_rtx      139 of 150       92.7%        301 of 338       89.1%          0
-nr_tmr      59 of 59         100.0%       99 of 100        99.0%          12
-nr_cmd      no data
-nr_sched    no data
-nr_req      no data
-nr_mpt      no data
-nr_dma      no data
-nr_cq       no data
-nr_pkt      no data
-nr_top      no data
-Measured    704 of 731       96.3%        1368 of 1434     95.4%          55
+nr_cmd      112 of 163       68.7%        151 of 198       76.3%          3
+nr_cq       39 of 49         79.6%        55 of 68         80.9%          2
+nr_ctx      203 of 212       95.8%        303 of 310       97.7%          2
+nr_dma      91 of 135        67.4%        167 of 180       92.8%          0
+nr_mpt      62 of 74         83.8%        108 of 118       91.5%          0
+nr_pkt      166 of 193       86.0%        316 of 336       94.0%          6
+nr_rdat     121 of 124       97.6%        343 of 344       99.7%          0
+nr_req      144 of 158       91.1%        322 of 360       89.4%          4
+nr_rsp      159 of 162       98.1%        287 of 296       97.0%          0
+nr_rtx      139 of 150       92.7%        308 of 338       91.1%          0
+nr_sched    75 of 101        74.3%        134 of 174       77.0%          0
+nr_tmr      59 of 59         100.0%       100 of 100       100.0%         12
+nr_top      1 of 1           100.0%       0 of 0           100.0%         0
+Total       1395 of 1605     86.9%        2640 of 2868     92.1%          70
 ==========  ===============  ===========  ===============  =============  ========
 
-The measured total leaves out the 58 design files that no unit testbench
-reaches, so it is not the coverage of the RTL, and the script fails on them
-and on the missing cover point data. ``nr_rtx_queues``, ``nr_rdat_read``
-and the units without a testbench of their own are reached only by the
-top-level runs.
+The total leaves out ``nr_rtx_queues`` and ``nr_rdat_read``, which have no
+data from any run, although both are instantiated in each engine of the
+top-level testbench. Why Verilator records no points for them was not
+looked into. The line
+figure is under the target of 90%, and the branch figure meets it. The
+lowest units are those that the short top-level list reaches only in their
+common paths: ``nr_cmd`` (no QUERY_QP, DESTROY_QP, DESTROY_CQ or DEREG_MR and
+no refused command), ``nr_sched`` (no pacing, SQD or second SL), ``nr_dma``
+and ``nr_cq``. Adding the tests that exercise those paths to the coverage
+list has not been tried.
 
 3 Cover points
 ==============
@@ -144,11 +146,38 @@ Covergroup              Bins
 ``command``             Every command opcode, and every command status
 ======================  ==========================================================
 
-None of these bins has been measured yet. The covergroups pass a Verilator
-lint run together with the design and the rest of the testbench. The runs of
-section 1 contain no CQ overrun, no SQ drain and no host memory error, so the
-``cq_overrun``, ``sq_drained``, ``local_qp_operation`` and
-``nak_remote_operational`` bins are expected to stay unhit with that list.
+The runs of section 2 hit 77 of the 117 bins. The following table gives the
+bins per covergroup.
+
+======================  ========  ===========================================
+Covergroup              Bins hit  Bins not hit
+======================  ========  ===========================================
+``opcode_sent``         20 of 21  Read response middle
+``opcode_received``     19 of 21  Send only, Write last
+``path``                11 of 17  2048 with either IP version, 256 and 512
+                                  with IPv6, 4096 with IPv4
+``send_sge``            2 of 3    16 SGEs
+``receive_sge``         1 of 3    2 to 15 and 16 SGEs
+``aeth_sent``           2 of 6    RNR NAK, invalid request, remote access and
+                                  remote operational NAKs
+``aeth_received``       3 of 6    RNR NAK, invalid request and remote
+                                  operational NAKs
+``resend``              4 of 4
+``restart_point``       1 of 2    Inside a message
+``psn_wrap``            2 of 3    Read response
+``unit_event``          3 of 5    SQ drained, CQ overrun
+``completion``          4 of 10   Local length, local protection, local QP
+                                  operation, remote invalid request, remote
+                                  operation, RNR retry exceeded
+``command``             5 of 16   NOP, QUERY_QP, DESTROY_QP, DESTROY_CQ,
+                                  DEREG_MR, and the statuses bad opcode, bad
+                                  parameter, bad mask, bad state, bad
+                                  resource and busy
+======================  ========  ===========================================
+
+The runs of section 1 contain no CQ overrun, no SQ drain, no refused
+command and no host memory error, so most of these bins cannot be hit with
+that list.
 
 Send with Invalidate has no bins because no send WQE opcode produces it. The
 invalid RD request NAK has no bin because it belongs to the RD transport.

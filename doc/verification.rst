@@ -460,8 +460,9 @@ leaves room for traffic that lasts at least as long as the setup.
 5. Cover points
 ===============
 
-The following cover points are set by the tests. They are not yet collected
-as covergroups, so reaching them rests on the test inputs above.
+The following cover points are set by the tests. They are collected as the
+covergroups of the coverage build, and the bins hit are given in the
+Nanning-RDMA Coverage datasheet, section 3.
 
 - Every PMTU code with IPv4 and with IPv6.
 - SGE counts 1, 16 and one in between on the send and the receive side.
@@ -498,4 +499,3 @@ The following items are not covered by any test yet:
   the path and pacing tests and ``soak``. Each of them still fixes the SGE
   count, the signaling or the depths, or draws the PMTU from part of its
   range.
-- Covergroups and line coverage.
