@@ -381,7 +381,9 @@
     make_pair(qa, qb, 3, 1'b0, 2, 1'b1, pick_psn());
     buffer(0, 800, 0, local_buffer, qa.pd);
     message(qa, qb, WqeRead, 800, 1, 1'b1, 0, 1'b1, 1'b1, local_buffer);
-    message(qa, qb, WqeWrite, 10, 1, 1'b1);
+    // The Write behind may reach the responder before the Read fails at its
+    // placement, and either outcome is legal, so it carries no payload.
+    message(qa, qb, WqeWrite, 0, 1, 1'b1);
     env.finish("key checks");
   endtask
 
