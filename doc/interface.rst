@@ -592,7 +592,8 @@ CQ overrun and for every CQE write that gets an error response. Flush done
 is raised when a unit reports that the flush of a QP after its move to SQ
 Error or Error has completed the WRs it found. A QP error is raised for
 every move of a QP to Error, whether by ``MODIFY_QP`` or after a unit reports
-an error. Errors reported by units are executed as internal commands ahead of
+an error, and once only, so a ``MODIFY_QP`` to Error of a QP already moved
+there and any later unit error of it raise no second event. Errors reported by units are executed as internal commands ahead of
 the next submitted command. One that finds the QP's cache set busy is retried
 at least 64 cycles later, after the next submitted command if one is waiting.
 When the retry or RNR retry count of an Armed QP runs out, the engine reads
@@ -604,7 +605,9 @@ the QP moves to Error. A QP sets the MigReq bit of the BTH in every packet it
 sends while its migration state is Migrated. A request that arrives with
 MigReq set for a responder QP whose migration state is Armed migrates that
 QP in the same way, and a request with MigReq set for a QP in any other
-migration state changes nothing. Device fatal is raised with the QPN of a QP
+migration state changes nothing. The request that starts the migration is
+answered like any other, and so is every later request from either path
+until the alternate path is loaded. Those answers leave on the old path. Device fatal is raised with the QPN of a QP
 whose context writeback got an error response.
 
 9. Wire protocol

@@ -145,17 +145,21 @@ An index beyond the table fails. The table is written from ``tbl_wr`` at
 The source path check compares the packet's local GID index with the path's
 SGID index and the last four bytes of the source IP with the last four bytes
 of the path DGID (the whole address for IPv4). A packet from the alternate
-path is dropped.
+path is dropped, except while a migration is being loaded (below).
 
 The slice keeps the path migration state, loaded by FILL and by a MODIFY
 with ``ATTR_PATH_MIG_STATE``. A request that passes the state and P_Key
 checks with MigReq set while the state is Armed raises ``UEV_MIG_REQ`` with
-its slot and QPN, and the slice state becomes Migrated at once, so the event
-is raised once. The request is taken before the path check because the peer
-sends it on the alternate path, which still fails the check. ``nr_cmd`` then
-migrates the QP, and the peer's retransmission finds the new primary path.
-The event leaves from the acknowledgement stage in packet order, and a QP
-error of the same packet takes its place.
+its slot and QPN and is then checked and answered as usual, with the source
+path check passed. The slice state becomes Loading (code 3, which no command
+can set) at once, so the event is raised once. While the state is Loading
+the source path check is passed by every request, because the peer has
+already moved and ``nr_cmd`` still has to read the alternate path from the
+host image. The MODIFY of the migration (``ATTR_AV`` and
+``ATTR_PATH_MIG_STATE`` with Migrated) loads the new path and ends Loading.
+Until then the answers leave on the old path. The event leaves from the
+acknowledgement stage in packet order, and a QP error of the same packet
+takes its place.
 
 An atomic whose VA is not 8-byte aligned fails check 5. The payload length
 rules are: first and middle packets carry exactly one PMTU, last and only
@@ -419,6 +423,14 @@ advance the slice, so the ePSN, MSN, ring and NAK-sent fields of a QP
 stopped by an error are not compared with the model. Its RQ indices are. Four deliberate faults were each caught (no NAK-sent
 flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
 early).
+
+The testbench sets no MigReq bit, so the migration request of section 3.1 is
+run only at the top level. There, ``path_migration`` seed 1 with
+``+ack_tick=256`` passes: the responder migrates on the first request from
+the alternate path, acknowledges the resent Write 295 cycles after its last
+packet and raises path migrated. Without that plusarg the requester gives up
+before the acknowledgement arrives (listed in the known issues). After the
+Loading state was added, seeds 1 to 3 of this testbench pass.
 
 7. Not built
 ============

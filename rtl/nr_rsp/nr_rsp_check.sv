@@ -47,6 +47,11 @@ module nr_rsp_check
     OUT_ACCEPT
   } nr_rsp_outcome_e;
 
+  // Slice-only migration state between a peer's migration request and the
+  // load of the alternate path. Code 3 is refused at the command interface,
+  // so it never comes from an image.
+  localparam logic [1:0] MigLoading = 2'd3;
+
   typedef enum logic [1:0] {
     DROP_STATE,
     DROP_PKEY,
@@ -148,6 +153,7 @@ module nr_rsp_check
   logic                 state_ok;
   logic                 pkey_ok;
   logic                 path_ok;
+  logic                 mig_request;
   logic    [ PSN_W-1:0] psn_delta;
   logic                 psn_expected;
   logic                 psn_duplicate;
@@ -181,8 +187,12 @@ module nr_rsp_check
     pkey_ok = (desc.pkey[14:0] == table_pkey[14:0]) && (desc.pkey[15] || table_pkey[15]) &&
         (table_pkey[14:0] != '0);
 
-    path_ok = (8'(desc.gid_index) == cur.sgid_index) &&
-        ({src_low[0], src_low[1], src_low[2], src_low[3]} == cur.dgid_low);
+    // A request that starts a migration, and every request until the
+    // alternate path is loaded, can come from either path.
+    mig_request = desc.mig && cur.mig_state == 2'(MIG_ARMED);
+    path_ok = ((8'(desc.gid_index) == cur.sgid_index) &&
+               ({src_low[0], src_low[1], src_low[2], src_low[3]} == cur.dgid_low)) ||
+        mig_request || (cur.mig_state == MigLoading);
 
     psn_delta = desc.psn - cur.epsn;
     psn_expected = (psn_delta == '0);
@@ -371,12 +381,11 @@ module nr_rsp_check
         outcome = OUT_ACCEPT;
       end
 
-      // Peer migration request. The packet may come from the alternate path
-      // and fail the path check, so the request is taken before that check.
-      // The local state drops to Migrated at once to raise the event once.
-      if (state_ok && pkey_ok && desc.mig && cur.mig_state == 2'(MIG_ARMED)) begin
+      // Peer migration request, raised once. The MODIFY that loads the
+      // alternate path ends MigLoading.
+      if (state_ok && pkey_ok && mig_request) begin
         result.mig_req = 1'b1;
-        next.mig_state = 2'(MIG_MIGRATED);
+        next.mig_state = MigLoading;
         write_slice    = 1'b1;
       end
 
