@@ -316,21 +316,44 @@ latches or loops, and elaborates in the full top with slang.
 
 That bench was not run again after the split into the modules of section 3,
 the host write error statuses, the CQ existence check of ``CREATE_QP``, the
-flush done event and the unit event intake of section 3.3. Those were run only through top-level tests. ``ctx_fetch_error`` (a command
-answered ``HOST_ERROR`` and one QP error event), ``ctx_writeback_error``,
-``modify_checks``, ``cq_overrun``, ``cq_arm_msix``, ``cqe_write_error``,
-``reset_mid_traffic`` and ``dr01_doorbell_during_grant`` pass on seed 1 with
-the unit event intake. In ``path_migration`` the migration of section 3.4 is
-seen on the wire. In those tests every QP is created on existing CQs and no
-ring clear or alternate path write fails. No test yet
-creates a QP on a missing CQ, makes a ring clear or an alternate path write
-fail, or raises ``UEV_FLUSH_DONE``.
+flush done event, the unit event intake of section 3.3 and the Error bit of
+section 3.5. Those were run only through top-level tests. ``ctx_fetch_error``
+(a command answered ``HOST_ERROR`` and one QP error event),
+``ctx_writeback_error``, ``cq_overrun``, ``cq_arm_msix``,
+``reset_mid_traffic`` and ``dr01_doorbell_during_grant`` passed on seed 1
+with the unit event intake.
+
+With the Error bit, the tests below were run on seed 1 and pass.
+
+=====================  ====================================================================
+Test                   What it shows for this unit
+=====================  ====================================================================
+modify_checks          ``CREATE_QP`` on a missing send CQ and on a missing receive CQ
+                       returns ``BAD_RESOURCE``. A ring clear with an error response
+                       returns ``HOST_ERROR`` and the QP does not exist afterwards. An
+                       alternate path write with an error response returns
+                       ``HOST_ERROR`` and leaves bytes 0 to 191 of ``QUERY_DATA`` as
+                       they were. A move to Error raises one QP error event and a
+                       flush done event
+gather_read_error      ``nr_req`` stops the QP on its own, the job finishes the move to
+                       Error, the WR behind completes with ``WR_FLUSH_ERR`` and one QP
+                       error event is raised
+wqe_read_error         As ``gather_read_error``, for a WQE read error
+page_table_error       As ``gather_read_error``, for a page-table read error
+lkey_error             As ``gather_read_error``, for a failed lkey check
+=====================  ====================================================================
+
+``qp_transitions``, ``retry_exhausted``, ``rnr_exhausted_in_flight``,
+``remote_access_error``, ``recv_too_small``, ``rsp_write_error``,
+``cqe_write_error`` and ``send_basic`` also pass on seed 1 with the Error bit.
+
+``key_checks`` now runs past its failed gather and stops on a memory compare
+that the known issues explain. ``path_migration`` shows the peer's
+migration request followed on the wire only with ``+ack_tick=256``.
 
 7 Not built
 ===========
 
-* No unit raises ``UEV_MIG_REQ`` yet, so a migration request from the peer
-  (the MigReq bit of a received request) is not followed.
 * Timing at 400 MHz has not been checked. The register read multiplexer (a
   64-way choice of ``QUERY_DATA`` and counters) and the transition check are
   the likely critical paths.

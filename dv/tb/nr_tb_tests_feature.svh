@@ -8,6 +8,8 @@
   localparam int StatusBadMask = 3;
   localparam int StatusBadParam = 4;
   localparam int StatusBadResource = 6;
+  localparam int StatusHostError = 7;
+  localparam int EventFlushDone = 7;
   localparam int AttrCurState = 1 << 1;
   localparam int AttrAltPath = 1 << 14;
   localparam int AttrPathMigState = 1 << 18;
@@ -93,8 +95,10 @@
     nr_tb_qp qb;
     nr_tb_qp lone;
     nr_tb_bytes_t image;
+    nr_tb_bytes_t original;
     int status;
     int saved;
+    int fault;
     start_env();
     env.create_cqs(3, 4);
     lone = env.new_qp(0, int'(next_qpn), 2);
@@ -162,10 +166,75 @@
     lone.qpn = 16'hfff0;
     expect_modify(lone, AttrState, QpsErr, StatusBadResource, "QP that does not exist");
 
+    // CREATE_QP refusals: a missing CQ, a ring clear that fails
+    expect_create(int'(next_qpn), 9, 4, StatusBadResource, "missing send CQ");
+    expect_create(int'(next_qpn), 3, 9, StatusBadResource, "missing receive CQ");
+    fault = host_fault(0, context_address(0, int'(next_qpn)) + 256, 256, 1'b0, 1'b1);
+    expect_create(int'(next_qpn), 3, 4, StatusHostError, "ring clear error");
+    expect_fault_hit(0, fault, "ring clear");
+    clear_faults(0);
+    lone.qpn = int'(next_qpn);
+    expect_modify(lone, AttrState, QpsErr, StatusBadResource, "QP whose create failed");
+    next_qpn++;
+
+    // An alternate path write that fails leaves the QP as it was. The fault
+    // is removed before any writeback of the image can meet it.
+    env.drivers[0].query_qp(qa, original, status);
+    qa.alt_valid = 1'b1;
+    qa.alt_ipv6 = qa.ipv6;
+    qa.alt_sl = qa.sl;
+    qa.alt_flow_label = int'(env.rng.range(1, 20'hfffff));
+    qa.alt_traffic_class = 0;
+    qa.alt_hop_limit = int'(env.rng.range(2, 63));
+    qa.alt_static_rate = 0;
+    fault = host_fault(0, context_address(0, qa.qpn) + 128, 64, 1'b0, 1'b1);
+    expect_modify(qa, AttrAltPath, QpsRts, StatusHostError, "alternate path write error");
+    expect_fault_hit(0, fault, "alternate path write");
+    clear_faults(0);
+    qa.alt_valid = 1'b0;
+    env.drivers[0].query_qp(qa, image, status);
+    if (status != StatusOk) fail($sformatf("QUERY_QP returned %0d", status));
+    for (int i = 0; i < 192; i++) begin
+      if (image[i] != original[i]) begin
+        fail($sformatf("image byte %0d is %02x after a failed alternate path write, was %02x", i,
+                       image[i], original[i]));
+      end
+    end
+
     // Traffic still runs under the attributes first set
     message(qa, qb, WqeWrite, 3000, 2, 1'b1);
     message(qb, qa, WqeSend, 500, 1, 1'b1);
     env.finish("modify checks");
+
+    // A move to Error raises one QP error event and a flush done event
+    env.drivers[0].to_error(qa);
+    engines[0].wait_cycles(2000);
+    env.drivers[0].drain_events();
+    if (!event_seen(0, EventFlushDone, qa.qpn)) fail("no flush done event after the move to Error");
+    env.finish("QP in Error");
+  endtask
+
+  task automatic expect_create(int qpn, int scq, int rcq, int expected, string what);
+    nr_tb_qp qp;
+    logic [31:0] words[$];
+    logic [31:0] cq_word;
+    logic [31:0] size_word;
+    int status;
+    qp = env.new_qp(0, qpn, 2);
+    cq_word = {16'(rcq), 16'(scq)};
+    size_word = {
+      15'h0,
+      qp.sig_all,
+      4'(qp.rq_log_stride),
+      4'(qp.rq_log_depth),
+      4'(qp.sq_log_stride),
+      4'(qp.sq_log_depth)
+    };
+    words = {32'(qpn), 32'(qp.pd), cq_word, size_word, 32'h0, 32'h0, 32'h0, 32'h0};
+    env.drivers[0].cmd(CmdCreateQp, words, status);
+    if (status != expected) begin
+      fail($sformatf("%s: CREATE_QP returned status %0d, expected %0d", what, status, expected));
+    end
   endtask
 
   // ---------------------------------------------------------------------------

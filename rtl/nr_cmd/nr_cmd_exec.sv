@@ -495,8 +495,12 @@ module nr_cmd_exec
               end else if (mask[ATTR_ALT_PATH]) begin
                 new_alt_q <= 1'b1;
               end
-              new_error_q <= (new_state_q == QPS_ERR);
-              if (new_state_q == QPS_ERR && !map_error_q) begin
+              // A modify without STATE keeps the state it found, which for a
+              // QP stopped by nr_req alone is Error in nr_req only.
+              if (mask[ATTR_STATE]) begin
+                new_error_q <= (new_state_q == QPS_ERR);
+              end
+              if (mask[ATTR_STATE] && new_state_q == QPS_ERR && !map_error_q) begin
                 pend_q[EV_QP_ERROR] <= 1'b1;
               end
               if (migrate_q) pend_q[EV_PATH_MIG] <= 1'b1;
