@@ -269,8 +269,10 @@ with ``WC_WR_FLUSH_ERR``.
 
 The ACK timer (``TMR_ACK`` with the slice's timeout code, none for code 0) is
 armed by the first sent packet while records are outstanding, re-armed on
-progress and on a restart, and cancelled when the list empties and by the
-first drop pass of an RNR rewind.
+progress, on a restart and when the first packet of the resend leaves, and
+cancelled when the list empties and by the first drop pass of an RNR rewind.
+The re-arm at the resend keeps a timeout shorter than the resend's host read
+from counting a retry for a resend that has not left yet.
 
 An expiry acts only if no later request for its timer could have replaced the
 arm it fired for. ``nr_tmr`` withdraws expiries it fired before it accepted a

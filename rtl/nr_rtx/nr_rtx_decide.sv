@@ -424,8 +424,11 @@ module nr_rtx_decide
           if (s.valid && !s.rnr_wait && psn_ge(sent_head.psn, s.sent_psn)) begin
             ns.sent_psn = sent_head.psn;
           end
-          if (s.valid && s.list_valid && !s.ack_armed && !s.rnr_wait && !s.exc_wait &&
-              !s.halted && !s.flushing) begin
+          // The first packet of a go-back-N resend starts the timer again,
+          // because the resend can wait a host read longer than the timeout.
+          if (s.valid && s.list_valid && !s.rnr_wait && !s.exc_wait && !s.halted &&
+              !s.flushing && (!s.ack_armed ||
+              (s.restart_pending && sent_head.psn == s.restart_psn))) begin
             arm_ack();
           end
         end
