@@ -155,8 +155,10 @@ Stage     Work
 ========  ======================================================================
 Issue     Pick one operation in this order: parked RX replay, abort of a
           failed miss entry, command, doorbell replay, new doorbell, new RQ
-          doorbell, map load, new RX descriptor. Read the tag row of its set
-          (valid bits, tags, stuck bits and LRU age matrix of all ways).
+          doorbell, map load, new RX descriptor. An operation that may leave
+          on an output queue is picked only while that queue has a place
+          for it (section 5.1). Read the tag row of its set (valid bits,
+          tags, stuck bits and LRU age matrix of all ways).
 Read      Forward the last tag write if it was to the same set. Compare the tag
           with all ways in parallel. Gather per way the holds of the six units,
           the miss entries, the hand-over windows and the command pin. Compare
@@ -168,19 +170,27 @@ Decision  Fold in the effect of the decision made in the previous cycle on the
 
 The stages are split over the following modules.
 
-==================  ===========================================================
-Module              Function
-==================  ===========================================================
-``nr_ctx_issue``    Input buffers, the issue choice, the places reserved for
-                    doorbells and the tag RAM clear after reset
-``nr_ctx_view``     Read stage and the view of the set at the decision: hits,
-                    pins, miss entry match, victim and requester room
-``nr_ctx_decide``   Combinational outcome of the decision (dispatch, park,
-                    drop, allocate, writer job, map update, command answer and
-                    counter events)
-``nr_ctx``          Tag RAM, operation registers, abort of failed entries, new
-                    row and write log, and the queues and engines below
-==================  ===========================================================
+====================  =========================================================
+Module                Function
+====================  =========================================================
+``nr_ctx``            Tag RAM, stage registers, miss entries, park queue and
+                      doorbell wait queue
+``nr_ctx_issue``      Input buffers, the issue choice and the issued
+                      operation, the places reserved for doorbells and the
+                      tag RAM clear after reset
+``nr_ctx_decision``   Decision stage: resources, abort of failed entries, new
+                      row and write log, event FIFO and counters
+``nr_ctx_view``       Read stage and the view of the set at the decision:
+                      hits, pins, miss entry match, victim and requester room
+``nr_ctx_decide``     Combinational outcome of the decision (dispatch, park,
+                      drop, allocate, writer job, map update, command answer
+                      and counter events)
+``nr_ctx_out``        Output queues toward the units, their reserved places
+                      and the drop queue
+``nr_ctx_host``       Fetch, writer, pending-doorbell map and command engine
+``nr_ctx_pkg``        Lookup kinds and output lanes, LRU index and priority
+                      helpers shared by the modules above
+====================  =========================================================
 
 The victim is a free way of the set if one is unpinned, otherwise the least
 recently used unpinned way, found from the 28-bit age matrix by a parallel
@@ -335,15 +345,18 @@ Map summary        256 bits                    flops       read and written with
 Miss entries       16 entries                  flops       CAM on QPN and on set
 Write tracking     20 QPNs                     flops       CAM on the fetch head
 Doorbell wait      4 entries                   flops       1 push, 1 pop
-Output queues      2 entries + 2 delay each    flops       CAM on set
+Output queues      4 entries + 2 delay each    flops       CAM on set
 Fill image         256 bytes                   flops       one image in assembly
 Writeback image    256 bytes                   flops       one job at a time
 =================  ==========================  ==========  =========================
 
 An RX descriptor is taken every cycle in which no replay, command, doorbell or
-map load issues and the decision stage moves. A fetch costs one host read of
-four beats. Up to ``Cfg.ctx_misses`` fetches are in flight, and reads return
-in order, so one assembly buffer serves them all. A writeback occupies the
+map load issues, the decision stage moves and its output queue has a place.
+Each output queue holds four entries. A place is held for the two cycles from
+issue to the decision, and a unit that takes one descriptor per cycle keeps
+one more in the queue, so four places sustain one lookup per cycle. A fetch
+costs one host read of four beats. Up to ``Cfg.ctx_misses`` fetches are in
+flight, and reads return in order, so one assembly buffer serves them all. A writeback occupies the
 writer for the READ round trip of the slowest owner plus four beats.
 
 For the 64-byte Write target (one packet every 3 cycles over 1,024 resident
@@ -365,11 +378,17 @@ rules above and have not been measured (the top-level test
 
 The following conditions hold an operation back.
 
+* An operation that may leave on ``rx_req``, ``rx_rsp`` or the doorbell
+  answer queue issues only while the queue has a place beyond those held by
+  the operations in the read and decision stages. RX descriptors, replays of
+  parked descriptors and RQ doorbells (also as commands) take a place on the
+  queue of their opcode, and doorbells and map loads one on the answer
+  queue. The RX input is in order, so a response that waits for ``rx_rsp``
+  also holds back the RX descriptors behind it, but not commands, doorbells
+  or replays of other lanes.
 * The decision stage stalls while the writer queue, the tracking entries, the
-  map queue, the fetch queue or the drop queue has no room, and for its kind
-  while the output queue it may use is full (``rx_req`` and ``rx_rsp`` for RX
-  and commands, the answer queue for doorbells). The pipeline is in order, so
-  a stalled ``rx_rsp`` also holds back requests.
+  map queue, the fetch queue or the drop queue has no room, and an abort
+  while the event FIFO is full.
 * A new RX descriptor waits one cycle whenever another operation issues.
 * A new doorbell waits while its wait queue and the doorbells in the pipeline
   fill four places. An RQ doorbell waits while fewer than two park entries are
@@ -387,33 +406,44 @@ The following conditions hold an operation back.
 5.1 Wait cycles through the pipeline
 ------------------------------------
 
-Because every operation passes the one decision stage in order, an RX
-descriptor or command that waits there for room on ``rx_req`` or ``rx_rsp``
-also holds back every doorbell lookup and context command behind it, and a
-slice operation waits until every owner takes it. The pipeline is free of
-deadlock only if no unit that drains ``rx_req``, ``rx_rsp`` or the slice bus
-can itself wait, directly or through other units, for a lookup or command
-answer of ``nr_ctx``.
+Every operation passes the decision stage in order, so an operation that waits
+there holds back all the operations behind it. A place on the output queue is
+therefore reserved at issue, and the decision stage waits only on resources
+of the unit itself and on host memory. The waits are listed below with what
+ends them.
 
-``nr_rtx`` stops its pipeline while its event queue toward ``nr_cmd`` has
-fewer than 3 free places, and ``nr_rsp`` stops taking ``rx_req`` while its
-placement queue, which drains through its own events, is full. Both wait
-only on ``nr_cmd`` taking their events. ``nr_cmd`` takes one unit event per
-cycle whatever its executor is doing: QP error, retry and migration events
-set a pending bit of their slot, and the other events go to a queue that
-drains into the event FIFO (nr_cmd unit document, section 3.3). The executor
-can therefore wait on a context command without holding back the units that
-the command waits on. The paths through ``nr_sched`` and ``nr_req`` were not
-examined.
+=================================  ==========================================
+Wait                               Ended by
+=================================  ==========================================
+Place on ``rx_req`` (at issue)     ``nr_rsp`` taking a request
+Place on ``rx_rsp`` (at issue)     ``nr_rtx`` taking a response
+Place on the answer queue (issue)  ``nr_sched`` taking a doorbell answer
+Writer job, tracking entry         Slice READ taken by all six owners, then
+                                   the host write response
+Fetch queue                        Host read
+Drop queue                         ``nr_pkt`` taking the RX buffer span
+Event FIFO (aborts only)           ``nr_cmd`` taking the unit event
+Slice bus (command engine, fills)  Every owner's slice request FIFO
+=================================  ==========================================
 
-A command still waits behind any RX descriptor ahead of it in the pipeline,
-so a response path that stops for another reason stops the commands too. In
-the top-level test ``evict_timer_read`` (seed 1) ``nr_rtx`` stops taking
-``rx_rsp`` on both engines because its read-response placement runs out of
-job room, and the next command waits behind a response descriptor at the
-decision stage. Issuing an RX descriptor only when its output queue has a
-place for it, or a command path of its own, would keep commands moving. Neither
-is built.
+A stalled ``nr_rtx`` stops only new RX descriptors, from the first response
+that finds ``rx_rsp`` full. Commands, doorbells, map loads and replays of
+requests still issue, so ``nr_cmd`` gets its answer unless the command itself
+needs a slice bus cycle or a writer READ while an owner has stopped taking
+slice requests. A command that is an RQ doorbell also needs a place on
+``rx_req``.
+
+A cycle of waits through the unit needs a consumer in the table that waits,
+directly or through other units, on a command or doorbell answer of
+``nr_ctx``. ``nr_rtx`` stops its pipeline while its event queue toward
+``nr_cmd`` has fewer than 3 free places, and ``nr_rsp`` stops taking
+``rx_req`` while its placement queue, which drains through its own events,
+is full. ``nr_cmd`` takes one unit event per cycle whatever its executor is
+doing (nr_cmd unit document, section 3.3), so the executor can wait on a
+context command without holding back either unit. The slice request FIFOs
+were checked only as far as their ready signals, which are the FIFOs' own
+push ready. What drains each owner's FIFO into its pipeline, and the paths
+through ``nr_sched`` and ``nr_req``, were not examined.
 
 6 Verification
 ==============

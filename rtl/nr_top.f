@@ -14,16 +14,20 @@ rtl/nr_cmd/nr_cmd_exec.sv
 rtl/nr_cmd/nr_cmd_uevent.sv
 rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv
+rtl/nr_ctx/nr_ctx_pkg.sv
 rtl/nr_ctx/nr_ctx_cmd.sv
 rtl/nr_ctx/nr_ctx_decide.sv
 rtl/nr_ctx/nr_ctx_issue.sv
 rtl/nr_ctx/nr_ctx_view.sv
+rtl/nr_ctx/nr_ctx_decision.sv
 rtl/nr_ctx/nr_ctx_fetch.sv
 rtl/nr_ctx/nr_ctx_map.sv
 rtl/nr_ctx/nr_ctx_miss.sv
 rtl/nr_ctx/nr_ctx_outq.sv
+rtl/nr_ctx/nr_ctx_out.sv
 rtl/nr_ctx/nr_ctx_park.sv
 rtl/nr_ctx/nr_ctx_wb.sv
+rtl/nr_ctx/nr_ctx_host.sv
 rtl/nr_ctx/nr_ctx.sv
 rtl/nr_sched/nr_sq_slice.sv
 rtl/nr_sched/nr_sched_grant.sv

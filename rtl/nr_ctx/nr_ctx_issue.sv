@@ -5,9 +5,12 @@
 
 module nr_ctx_issue
   import nr_pkg::*;
+  import nr_ctx_pkg::*;
 #(
     parameter type         rx_desc_t       = nr_rx_desc_t,
     parameter type         db_lookup_req_t = nr_db_lookup_req_t,
+    parameter type         payload_t       = nr_rx_slot_desc_t,
+    parameter type         op_t            = logic,
     parameter int unsigned NumSets         = 256,
     parameter int unsigned Misses          = 16,
     parameter int unsigned ParkDepth       = 64,
@@ -28,16 +31,35 @@ module nr_ctx_issue
     input  nr_sq_db_t      rq_db,
 
     // Work that waits inside the unit
-    input logic                                     park_head_valid,
-    input logic     [           $clog2(Misses)-1:0] park_head_miss,
-    input logic     [$clog2(ParkDepth+1)-1:0]       park_used,
-    input logic                                     db_wait_valid,
-    input logic     [           $clog2(Misses)-1:0] db_wait_miss,
-    input logic     [$clog2(DbWaitDepth+1)-1:0]     db_wait_count,
-    input logic     [                   Misses-1:0] miss_filled,
-    input logic     [                   Misses-1:0] miss_abort_ready,
-    input logic                                     cmd_valid,
-    input logic                                     load_valid,
+    input logic                                       park_head_valid,
+    input logic           [       $clog2(Misses)-1:0] park_head_miss,
+    input nr_lqpn_t                                   park_head_qpn,
+    input logic                                       park_head_response,
+    input logic           [  $clog2(ParkDepth+1)-1:0] park_used,
+    input logic                                       db_wait_valid,
+    input logic           [       $clog2(Misses)-1:0] db_wait_miss,
+    input nr_lqpn_t                                   db_wait_qpn,
+    input nr_idx_t                                    db_wait_pi,
+    input logic           [$clog2(DbWaitDepth+1)-1:0] db_wait_count,
+    input logic           [               Misses-1:0] miss_filled,
+    input logic           [               Misses-1:0] miss_abort_ready,
+    input logic           [               Misses-1:0] miss_restore,
+    input nr_lqpn_t       [               Misses-1:0] miss_qpn,
+    input nr_lqpn_t       [               Misses-1:0] miss_victim_qpn,
+    input logic                                       cmd_valid,
+    input logic                                       cmd_replay,
+    input logic           [       $clog2(Misses)-1:0] cmd_miss,
+    input nr_ctx_cmd_op_e                             cmd_op,
+    input nr_lqpn_t                                   cmd_qpn,
+    input nr_idx_t                                    cmd_pi,
+    input logic                                       load_valid,
+    input nr_lqpn_t                                   load_qpn,
+    input logic                                       load_stale,
+
+    // Room reserved on the output queues
+    input logic req_room,
+    input logic rsp_room,
+    input logic db_room,
 
     // Pipeline: room in the read stage, and what the decision retires
     input logic stage_free,
@@ -46,22 +68,16 @@ module nr_ctx_issue
     input logic decide_abort,
 
     // Choice, with the data of the new work
-    output logic                          clearing,
-    output logic [   $clog2(NumSets)-1:0] clear_set,
-    output logic                          fire,
-    output logic                          pick_park,
-    output logic                          pick_abort,
-    output logic                          pick_cmd,
-    output logic                          pick_db_replay,
-    output logic                          pick_db,
-    output logic                          pick_rq,
-    output logic                          pick_load,
-    output logic                          pick_rx,
-    output logic [    $clog2(Misses)-1:0] abort_pick,
-    output rx_desc_t                      rx_in,
-    output db_lookup_req_t                db_in,
-    output nr_sq_db_t                     rq_in,
-    output logic [$clog2(ParkDepth+1)-1:0] rq_reserved
+    output logic                               clearing,
+    output logic     [    $clog2(NumSets)-1:0] clear_set,
+    output logic                               fire,
+    output logic                               pick_park,
+    output logic                               pick_cmd,
+    output logic                               pick_db_replay,
+    output logic                               pick_load,
+    output op_t                                op,
+    output payload_t                           payload,
+    output logic     [$clog2(ParkDepth+1)-1:0] rq_reserved
 );
 
   localparam int unsigned SetW = $clog2(NumSets);
@@ -69,14 +85,23 @@ module nr_ctx_issue
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned DbWaitW = $clog2(DbWaitDepth + 1);
 
-  logic               rx_in_valid;
-  logic               db_in_valid;
-  logic               rq_in_valid;
-  logic               clearing_q;
-  logic [ SetW-1:0]   clear_set_q;
-  logic               abort_busy_q;
-  logic [DbWaitW-1:0] db_reserved_q;
-  logic [  ParkW-1:0] rq_reserved_q;
+  logic                         rx_in_valid;
+  rx_desc_t                     rx_in;
+  db_lookup_req_t               db_in;
+  nr_sq_db_t                    rq_in;
+  logic                         cmd_to_req;
+  logic                         pick_abort;
+  logic                         pick_db;
+  logic                         pick_rq;
+  logic                         pick_rx;
+  logic           [  MissW-1:0] abort_pick;
+  logic                         db_in_valid;
+  logic                         rq_in_valid;
+  logic                         clearing_q;
+  logic           [   SetW-1:0] clear_set_q;
+  logic                         abort_busy_q;
+  logic           [DbWaitW-1:0] db_reserved_q;
+  logic           [  ParkW-1:0] rq_reserved_q;
 
   // ---------------------------------------------------------------------------
   // Input buffers
@@ -139,32 +164,26 @@ module nr_ctx_issue
     end
   end
 
-  assign clearing  = clearing_q;
-  assign clear_set = clear_set_q;
+  assign clearing   = clearing_q;
+  assign clear_set  = clear_set_q;
 
   // ---------------------------------------------------------------------------
   // Choice
   // ---------------------------------------------------------------------------
 
-  function automatic logic [MissW-1:0] lowest_miss(logic [Misses-1:0] entries);
-    logic [MissW-1:0] result;
-    result = '0;
-    for (int index = Misses - 1; index >= 0; index--) begin
-      if (entries[index]) begin
-        result = MissW'(index);
-      end
-    end
-    return result;
-  endfunction
-
   // Failed entries retire through the pipeline, one at a time, because the
   // abort rewrites their tag row.
-  assign abort_pick = lowest_miss(miss_abort_ready);
+  assign abort_pick = MissW'(ctx_lowest(CTX_LOWEST_W'(miss_abort_ready)));
+  assign cmd_to_req = (cmd_op == CTXCMD_RQ_DB);
 
   // Replays go first so that parked work leaves ahead of new arrivals. New
   // doorbells take a waiting place, and RQ doorbells a park entry, before
   // they are issued, because neither may be dropped. An RQ doorbell leaves
   // one more entry free for a packet that parks in the same cycle.
+  //
+  // Work that may leave on an output queue is issued only with a place
+  // reserved there, so the decision stage never waits on a unit downstream
+  // and a stalled rx_rsp cannot hold back commands or doorbells.
   always_comb begin
     logic taken;
     pick_park      = 1'b0;
@@ -176,7 +195,8 @@ module nr_ctx_issue
     pick_load      = 1'b0;
     pick_rx        = 1'b0;
     taken          = 1'b0;
-    if (park_head_valid && miss_filled[park_head_miss]) begin
+    if (park_head_valid && miss_filled[park_head_miss] &&
+        (park_head_response ? rsp_room : req_room)) begin
       pick_park = 1'b1;
       taken     = 1'b1;
     end
@@ -184,33 +204,98 @@ module nr_ctx_issue
       pick_abort = 1'b1;
       taken      = 1'b1;
     end
-    if (!taken && cmd_valid) begin
+    if (!taken && cmd_valid && (!cmd_to_req || req_room)) begin
       pick_cmd = 1'b1;
       taken    = 1'b1;
     end
-    if (!taken && db_wait_valid && miss_filled[db_wait_miss]) begin
+    if (!taken && db_wait_valid && miss_filled[db_wait_miss] && db_room) begin
       pick_db_replay = 1'b1;
       taken          = 1'b1;
     end
-    if (!taken && db_in_valid && (32'(db_wait_count) + 32'(db_reserved_q) < DbWaitDepth)) begin
+    if (!taken && db_in_valid && db_room &&
+        (32'(db_wait_count) + 32'(db_reserved_q) < DbWaitDepth)) begin
       pick_db = 1'b1;
       taken   = 1'b1;
     end
-    if (!taken && rq_in_valid && (32'(park_used) + 32'(rq_reserved_q) + 1 < ParkDepth)) begin
+    if (!taken && rq_in_valid && req_room &&
+        (32'(park_used) + 32'(rq_reserved_q) + 1 < ParkDepth)) begin
       pick_rq = 1'b1;
       taken   = 1'b1;
     end
-    if (!taken && load_valid) begin
+    if (!taken && load_valid && db_room) begin
       pick_load = 1'b1;
       taken     = 1'b1;
     end
-    if (!taken && rx_in_valid) begin
+    if (!taken && rx_in_valid && (ctx_is_response(rx_in.opcode) ? rsp_room : req_room)) begin
       pick_rx = 1'b1;
     end
   end
 
   assign fire = !clearing_q && stage_free && (pick_park || pick_abort || pick_cmd ||
       pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
+
+  // ---------------------------------------------------------------------------
+  // Issued operation
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    op           = '0;
+    payload      = '0;
+    payload.kind = RX_PKT;
+    if (pick_park) begin
+      op.kind   = KIND_RX;
+      op.lane   = park_head_response ? LANE_RSP : LANE_REQ;
+      op.replay = 1'b1;
+      op.miss   = park_head_miss;
+      op.qpn    = park_head_qpn;
+    end else if (pick_abort) begin
+      op.kind = KIND_ABORT;
+      op.miss = abort_pick;
+      op.qpn  = miss_restore[abort_pick] ? miss_victim_qpn[abort_pick] : miss_qpn[abort_pick];
+    end else if (pick_cmd) begin
+      op.kind    = KIND_CMD;
+      op.lane    = cmd_to_req ? LANE_REQ : LANE_NONE;
+      op.replay  = cmd_replay;
+      op.miss    = cmd_miss;
+      op.qpn     = cmd_qpn;
+      op.invalid = (cmd_qpn < LQPN_W'(2));
+      op.pi      = cmd_pi;
+    end else if (pick_db_replay) begin
+      op.kind   = KIND_DB;
+      op.lane   = LANE_DB;
+      op.replay = 1'b1;
+      op.miss   = db_wait_miss;
+      op.qpn    = db_wait_qpn;
+      op.pi     = db_wait_pi;
+    end else if (pick_db) begin
+      op.kind    = KIND_DB;
+      op.lane    = LANE_DB;
+      op.qpn     = db_in.qpn;
+      op.invalid = (db_in.qpn < LQPN_W'(2));
+      op.pi      = db_in.pi;
+    end else if (pick_rq) begin
+      op.kind       = KIND_RQ_DB;
+      op.lane       = LANE_REQ;
+      op.qpn        = rq_in.qpn;
+      op.invalid    = (rq_in.qpn < LQPN_W'(2));
+      op.pi         = rq_in.pi;
+      payload.kind  = RX_RQ_DB;
+      payload.rq_pi = rq_in.pi;
+    end else if (pick_load) begin
+      op.kind    = KIND_LOAD;
+      op.lane    = LANE_DB;
+      op.qpn     = load_qpn;
+      op.invalid = (load_qpn < LQPN_W'(2)) || load_stale;
+    end else if (pick_rx) begin
+      op.kind = KIND_RX;
+      op.lane = ctx_is_response(rx_in.opcode) ? LANE_RSP : LANE_REQ;
+      op.qpn = rx_in.dest_qp[LQPN_W-1:0];
+      op.invalid   = (rx_in.dest_qp[QPN_W-1:LQPN_W] != '0) ||
+          (rx_in.dest_qp[LQPN_W-1:0] < LQPN_W'(2)) ||
+          !(ctx_is_request(rx_in.opcode) || ctx_is_response(rx_in.opcode));
+      payload.desc = rx_in;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Places held between issue and decision

@@ -13,11 +13,12 @@ module nr_ctx_outq
     input logic clk,
     input logic rst_n,
 
-    input  logic     push_valid,
-    output logic     push_space,
-    input  T         push_data,
-    input  nr_slot_t push_slot,
-    input  logic     push_pin,
+    input  logic                           push_valid,
+    output logic                           push_space,
+    output logic     [$clog2(Depth+1)-1:0] used,
+    input  T                               push_data,
+    input  nr_slot_t                       push_slot,
+    input  logic                           push_pin,
 
     output logic pop_valid,
     input  logic pop_ready,
@@ -45,6 +46,7 @@ module nr_ctx_outq
   logic                        pop_fire;
 
   assign push_space = (count_q != Full);
+  assign used       = count_q;
   assign push_fire  = push_valid && push_space;
   assign pop_fire   = pop_valid && pop_ready;
   assign pop_valid  = (count_q != '0);

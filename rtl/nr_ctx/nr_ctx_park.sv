@@ -19,11 +19,13 @@ module nr_ctx_park
     input T                     push_data,
     input nr_lqpn_t             push_qpn,
     input logic     [MissW-1:0] push_miss,
+    input logic                 push_response,
 
     // Oldest descriptor not yet replayed
     output logic                 head_valid,
     output nr_lqpn_t             head_qpn,
     output logic     [MissW-1:0] head_miss,
+    output logic                 head_response,
 
     // Replay select reads the payload, which is valid from the next cycle
     // until the next select
@@ -44,11 +46,13 @@ module nr_ctx_park
   logic     [      CountW-1:0]            pending_q;
   nr_lqpn_t [       Depth-1:0]            qpn_q;
   logic     [       Depth-1:0][MissW-1:0] miss_q;
+  logic     [       Depth-1:0]            response_q;
 
-  assign head_valid = (pending_q != '0);
-  assign head_qpn   = qpn_q[read_pointer_q];
-  assign head_miss  = miss_q[read_pointer_q];
-  assign used       = used_q;
+  assign head_valid    = (pending_q != '0);
+  assign head_qpn      = qpn_q[read_pointer_q];
+  assign head_miss     = miss_q[read_pointer_q];
+  assign head_response = response_q[read_pointer_q];
+  assign used          = used_q;
 
   // ---------------------------------------------------------------------------
   // Pointers and metadata
@@ -62,11 +66,13 @@ module nr_ctx_park
       pending_q       <= '0;
       qpn_q           <= '0;
       miss_q          <= '0;
+      response_q      <= '0;
     end else begin
       if (push_valid) begin
-        write_pointer_q         <= (write_pointer_q == LastEntry) ? '0 : write_pointer_q + 1'b1;
-        qpn_q[write_pointer_q]  <= push_qpn;
-        miss_q[write_pointer_q] <= push_miss;
+        write_pointer_q             <= (write_pointer_q == LastEntry) ? '0 : write_pointer_q + 1'b1;
+        qpn_q[write_pointer_q]      <= push_qpn;
+        miss_q[write_pointer_q]     <= push_miss;
+        response_q[write_pointer_q] <= push_response;
       end
       if (select) begin
         read_pointer_q <= (read_pointer_q == LastEntry) ? '0 : read_pointer_q + 1'b1;

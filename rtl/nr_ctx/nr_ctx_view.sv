@@ -5,6 +5,7 @@
 
 module nr_ctx_view
   import nr_pkg::*;
+  import nr_ctx_pkg::*;
 #(
     parameter type         row_t    = logic,
     parameter int unsigned Ways     = 8,
@@ -18,12 +19,12 @@ module nr_ctx_view
     input logic rst_n,
 
     // Operation in the read stage and its row from the tag RAM
-    input logic                         s1_advance,
-    input nr_lqpn_t                     s1_qpn,
-    input row_t                         s1_ram_row,
-    input logic     [Misses-1:0]        s1_miss_match,
-    input logic     [  Ways-1:0]        s1_miss_pin,
-    input logic     [  Ways-1:0]        s1_miss_claim,
+    input logic                  s1_advance,
+    input nr_lqpn_t              s1_qpn,
+    input row_t                  s1_ram_row,
+    input logic     [Misses-1:0] s1_miss_match,
+    input logic     [  Ways-1:0] s1_miss_pin,
+    input logic     [  Ways-1:0] s1_miss_claim,
 
     // Pins: unit holds, hand-over windows toward the units, the command
     input logic     [NUM_HOLDERS-1:0][NumSlots-1:0] hold,
@@ -42,34 +43,34 @@ module nr_ctx_view
     input nr_lqpn_t [Tracks-1:0] track_qpn,
 
     // Operation in the decision stage, and the decision before it
-    input logic                          s2_valid,
-    input logic                          s2_fire,
-    input nr_lqpn_t                      s2_qpn,
-    input logic                          last_valid,
+    input logic                           s2_valid,
+    input logic                           s2_fire,
+    input nr_lqpn_t                       s2_qpn,
+    input logic                           last_valid,
     input logic     [$clog2(NumSets)-1:0] last_set,
-    input row_t                          last_row,
-    input logic                          last_touched,
-    input logic     [  $clog2(Ways)-1:0] last_way,
-    input logic                          last_retag,
-    input logic                          last_claim,
-    input logic                          last_allocated,
-    input logic     [$clog2(Misses)-1:0] last_miss,
-    input logic     [        Misses-1:0] miss_valid,
+    input row_t                           last_row,
+    input logic                           last_touched,
+    input logic     [   $clog2(Ways)-1:0] last_way,
+    input logic                           last_retag,
+    input logic                           last_claim,
+    input logic                           last_allocated,
+    input logic     [ $clog2(Misses)-1:0] last_miss,
+    input logic     [         Misses-1:0] miss_valid,
 
     // View for the decision
-    output row_t                         row,
-    output logic     [          Ways-1:0] hit,
-    output logic     [          Ways-1:0] pins,
-    output logic     [          Ways-1:0] free_of_requester,
-    output logic                          has_hit,
-    output logic     [  $clog2(Ways)-1:0] hit_way,
-    output logic                          has_entry,
-    output logic     [$clog2(Misses)-1:0] entry,
-    output logic                          has_victim,
-    output logic     [  $clog2(Ways)-1:0] victim,
-    output logic                          requester_room,
-    output logic                          poisoned,
-    output logic                          after_same_qpn
+    output row_t                      row,
+    output logic [          Ways-1:0] hit,
+    output logic [          Ways-1:0] pins,
+    output logic [          Ways-1:0] free_of_requester,
+    output logic                      has_hit,
+    output logic [  $clog2(Ways)-1:0] hit_way,
+    output logic                      has_entry,
+    output logic [$clog2(Misses)-1:0] entry,
+    output logic                      has_victim,
+    output logic [  $clog2(Ways)-1:0] victim,
+    output logic                      requester_room,
+    output logic                      poisoned,
+    output logic                      after_same_qpn
 );
 
   localparam int unsigned WayW = $clog2(Ways);
@@ -81,38 +82,16 @@ module nr_ctx_view
   // Helpers
   // ---------------------------------------------------------------------------
 
-  function automatic int unsigned age_index(int unsigned low, int unsigned high);
-    return low * Ways - ((low * (low + 1)) >> 1) + (high - low - 1);
-  endfunction
-
   // True when way a was used less recently than way b
   function automatic logic older(logic [AgeW-1:0] age, int unsigned a, int unsigned b);
     if (a < b) begin
-      return age[age_index(a, b)];
+      return age[ctx_age_index(Ways, a, b)];
     end
-    return !age[age_index(b, a)];
+    return !age[ctx_age_index(Ways, b, a)];
   endfunction
 
   function automatic logic [WayW-1:0] lowest_way(logic [Ways-1:0] ways);
-    logic [WayW-1:0] result;
-    result = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (ways[way]) begin
-        result = WayW'(way);
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [MissW-1:0] lowest_miss(logic [Misses-1:0] entries);
-    logic [MissW-1:0] result;
-    result = '0;
-    for (int index = Misses - 1; index >= 0; index--) begin
-      if (entries[index]) begin
-        result = MissW'(index);
-      end
-    end
-    return result;
+    return WayW'(ctx_lowest(CTX_LOWEST_W'(ways)));
   endfunction
 
   function automatic logic [SetW-1:0] set_of_slot(nr_slot_t slot);
@@ -123,16 +102,16 @@ module nr_ctx_view
   // Read stage
   // ---------------------------------------------------------------------------
 
-  logic [SetW-1:0] s1_set;
+  logic [       SetW-1:0] s1_set;
   logic [LQPN_W-SetW-1:0] s1_tag;
-  row_t            s1_row;
-  logic [Ways-1:0] s1_hit;
-  logic [Ways-1:0] s1_hold_any;
-  logic [Ways-1:0] s1_hold_requester;
-  logic [Ways-1:0] s1_window;
-  logic [Ways-1:0] s1_window_claim;
-  logic [Ways-1:0] s1_cmd_pin;
-  logic            s1_poisoned;
+  row_t                   s1_row;
+  logic [       Ways-1:0] s1_hit;
+  logic [       Ways-1:0] s1_hold_any;
+  logic [       Ways-1:0] s1_hold_requester;
+  logic [       Ways-1:0] s1_window;
+  logic [       Ways-1:0] s1_window_claim;
+  logic [       Ways-1:0] s1_cmd_pin;
+  logic                   s1_poisoned;
 
   assign s1_set = s1_qpn[SetW-1:0];
   assign s1_tag = s1_qpn[LQPN_W-1:SetW];
@@ -231,7 +210,7 @@ module nr_ctx_view
   logic              predecessor;
   logic [Misses-1:0] match;
   logic [  Ways-1:0] eligible;
-  logic [Ways-1:0] lru_pick;
+  logic [  Ways-1:0] lru_pick;
 
   assign predecessor    = s2_after_write_q && s2_same_set_q && last_touched;
   assign row            = (s2_after_write_q && s2_same_set_q) ? last_row : s2_row_q;
@@ -260,7 +239,7 @@ module nr_ctx_view
   assign has_hit   = (hit != '0);
   assign hit_way   = lowest_way(hit);
   assign has_entry = (match != '0);
-  assign entry     = lowest_miss(match);
+  assign entry     = MissW'(ctx_lowest(CTX_LOWEST_W'(match)));
 
   // Victim: a free way first, otherwise the least recently used unpinned way
   assign eligible  = ~pins;
@@ -299,8 +278,7 @@ module nr_ctx_view
   else $error("nr_ctx QPN present in two ways");
 
   victim_from_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && has_victim |-> eligible[victim])
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && has_victim |-> eligible[victim])
   else $error("nr_ctx_view victim is pinned");
   // verilator lint_on SYNCASYNCNET
 `endif
