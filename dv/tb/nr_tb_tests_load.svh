@@ -129,8 +129,11 @@
     nr_tb_qp from;
     nr_tb_qp to;
     int side;
+    int sets;
+    int unsigned qpn;
     start_env();
     pairs = int'(plusarg_int("churn_pairs", 4096));
+    sets = int'(plusarg_int("churn_sets", 256));
     slot = 512;
     env.create_cqs(3, 4, 14);
     for (int e = 0; e < 2; e++) begin
@@ -139,9 +142,12 @@
       line_buffer(e, slot * 32'(pairs), AccBuffer, receive[e]);
     end
 
-    // QPNs 0x1000 up on A and 0x4000 up on B
+    // QPNs 0x1000 up on A and 0x4000 up on B. With +churn_sets=N the QPs fill
+    // the first N sets only, 16 to a set when N is pairs / 16.
     for (int i = 0; i < pairs; i++) begin
-      random_pair(a, b, sges, 16'h1000 + i, 16'h4000 + i, int'(env.rng.range(15, 18)));
+      qpn = 32'(i / sets) * 256 + 32'(i % sets);
+      random_pair(a, b, sges, int'(16'h1000 + qpn), int'(16'h4000 + qpn),
+                  int'(env.rng.range(15, 18)));
       qa.push_back(a);
       qb.push_back(b);
       max_sge.push_back(sges);
