@@ -431,7 +431,11 @@ that finds ``rx_rsp`` full. Commands, doorbells, map loads and replays of
 requests still issue, so ``nr_cmd`` gets its answer unless the command itself
 needs a slice bus cycle or a writer READ while an owner has stopped taking
 slice requests. A command that is an RQ doorbell also needs a place on
-``rx_req``.
+``rx_req``. Such a wait slows commands but ends with the owner's own
+work. In ``rnr_record_starvation`` (seed 1) a ``MODIFY_QP`` on the engine
+whose ``nr_rtx`` serves hundreds of QPs in RNR backoff takes several hundred
+cycles, most of it in the READ of its query waiting for the ``nr_rtx`` slice
+FIFO.
 
 A cycle of waits through the unit needs a consumer in the table that waits,
 directly or through other units, on a command or doorbell answer of
@@ -517,8 +521,11 @@ Host errors                               A QUERY whose image read fails (error 
 ========================================  ====================================================
 
 Seeds 1 to 3 pass with the simulator options of the project's test target
-after the host error outcomes were added, each run taking one to two minutes
-on a loaded host. Seeds 1 to 8 passed before that change. The image error
+after the output queue places were reserved at issue and the unit was split
+into its present modules, each run taking about two minutes on a loaded
+host. Seed 1 gives the same counts of descriptors, drops, misses and
+writebacks before and after the split. Seeds 1 to 8 passed before the host
+error outcomes were added. The image error
 check was seen to fail on seed 1 with a copy of the RTL that ignores the
 read error. As a check of the bench, four one-line faults
 were built with the RTL assertions compiled out, and each was caught by the
