@@ -431,11 +431,12 @@ that finds ``rx_rsp`` full. Commands, doorbells, map loads and replays of
 requests still issue, so ``nr_cmd`` gets its answer unless the command itself
 needs a slice bus cycle or a writer READ while an owner has stopped taking
 slice requests. A command that is an RQ doorbell also needs a place on
-``rx_req``. Such a wait slows commands but ends with the owner's own
-work. In ``rnr_record_starvation`` (seed 1) a ``MODIFY_QP`` on the engine
-whose ``nr_rtx`` serves hundreds of QPs in RNR backoff takes several hundred
-cycles, most of it in the READ of its query waiting for the ``nr_rtx`` slice
-FIFO.
+``rx_req``. Such a command waits as long as the owner does. In
+``rnr_record_starvation`` (seed 1) the ``nr_rtx`` of the engine that serves
+hundreds of QPs in RNR backoff takes slice requests only every few hundred
+cycles, and from about cycle 220,000 not at all, so a ``MODIFY_QP`` waits for
+the READ of its query without end. This is listed as a known issue of
+``nr_rtx``.
 
 A cycle of waits through the unit needs a consumer in the table that waits,
 directly or through other units, on a command or doorbell answer of
