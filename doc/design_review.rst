@@ -158,7 +158,8 @@ planned test and every case that is still open.
        A piece that a client holds across the epoch change and issues later
        is not counted.
      - ``nr_mpt`` proof (``dereg_after_walks``, ``dereg_after_drain``),
-       ``dereg_during_walk``, ``dereg_in_flight``
+       ``dereg_during_walk``, ``dereg_in_flight``, ``dereg_reuse_va``,
+       ``dereg_queued_writes`` (known issue: a held piece is not counted)
    * - DR-17
      - While restart-pending is set, the RNR NAK for the retransmitted PSN is
        dropped, so a QP with rnr_retry 7 fails after its ordinary retries.
@@ -257,3 +258,63 @@ planned test and every case that is still open.
        device-fatal event.
      - ``nr_ctx`` unit test (host error phases), ``ctx_fetch_error``,
        ``ctx_writeback_error``
+
+3. Faults found in the build
+============================
+
+The faults below were found by the top-level tests after the units were
+integrated, not by a review. Each was fixed in the RTL, and the test that
+found it covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Failing case
+     - Fix
+     - Covered by
+   * - A full record allocation response queue in ``nr_rtx`` held every
+       tracker source, while ``nr_req`` took no response until its gather
+       lane had room, and the lane waited for sent reports that ``nr_rtx``
+       no longer took (deadlock).
+     - Each source waits only for room in the queues it pushes, and sent
+       reports of other slots pass a loop that waits for room. ``nr_req``
+       takes record responses at once into a queue sized to its requests.
+     - ``perf_write_4k``, ``nr_rtx`` unit test (responses held)
+   * - ``nr_rtx_place`` took a translation answer only after the SGE walk
+       of its job had ended, but the walk needed room in a translation queue
+       that ``nr_mpt`` stopped draining while the answer waited (deadlock).
+     - The job enters the answer stage when its walk starts, so every
+       issued translation has a place for its answer.
+     - ``loss_random`` seed 6, ``nr_rtx`` unit test (walk answers)
+   * - ``nr_req`` wrote Error into its own slice row with an error record, so
+       the internal QP-error job of ``nr_cmd`` read the QP back as Error and
+       ended without the modify. The WRs behind never flushed.
+     - ``nr_cmd`` keeps a moved-to-Error bit per QP. A job on a QP read back
+       as Error without the bit sends the modify, and only the modify that
+       sets the bit raises the QP error event.
+     - ``gather_read_error``, ``wqe_read_error``, ``page_table_error``,
+       ``lkey_error``
+   * - ``nr_rdat`` took a new Read only when its fetch stage had room, and
+       the fetch stage held each 64 KB Read for its 16 packets, so the
+       receive path of the responder backed up and dropped requests.
+     - Accepted Reads wait in an intake RAM at their pool index, and the
+       fetch stage reads them from there.
+     - ``perf_read_64k``
+   * - ``nr_ctx`` held every command behind an RX response that waited for
+       room on its output.
+     - A lookup issues only once a place on its output queue is reserved.
+     - ``nr_ctx`` assertions on reserved places, ``rnr_record_starvation``
+       (known issue, it now stops later in ``nr_rtx``)
+   * - With several record requests of one QP in flight, a request behind a
+       refused one could be accepted once a record freed, which breaks PSN
+       order.
+     - ``nr_rtx`` refuses a request whose first PSN is not the slice's next
+       PSN, until ``nr_req`` sends the refused WQE again.
+     - ``nr_req`` assertion ``later_request_refused``
+   * - A go-back-N resend that waits for a host read longer than the ACK
+       timeout drew a second timeout before it left, so a retry was counted
+       without a resend on the wire.
+     - The first packet of the resend starts the ACK timer again.
+     - ``path_migration`` (known issue), ``retry_exhausted``
+
