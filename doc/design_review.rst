@@ -316,5 +316,5 @@ found it covers it.
        timeout drew a second timeout before it left, so a retry was counted
        without a resend on the wire.
      - The first packet of the resend starts the ACK timer again.
-     - ``path_migration`` (known issue), ``retry_exhausted``
+     - ``path_migration``
 
