@@ -82,9 +82,17 @@ request start. Pieces already answered stay answered.
 3.3 Output
 ----------
 
-Each client has a four-entry response queue. The cutter issues a piece only
-while the client has a credit, so a client that stops taking responses
-stops the cutter for every client.
+Each client has a four-entry response queue and four credits. The cutter
+issues a piece only while the client of the request at its head has a
+credit. When it has none, the request parks from its next piece with no walk
+and no dependency, and the cutter goes on with the next request. A parked
+entry is replayed only while its client has a credit. A client that stops
+taking responses therefore stops only its own requests, and the requests of
+other clients pass its parked ones.
+
+A client can hold at most half of the entries (16). Its further requests
+wait at its input, so a client that keeps sending while it takes no
+responses cannot take the entries that the other clients need.
 
 4 Misses, order and replays
 ===========================
@@ -260,8 +268,9 @@ driver handing out key indices in order.
 * A page-table read error fails the translation with ``XLAT_BAD_PTE``, and
   each client maps it to its own access error. The clients' mappings were not
   checked for this revision.
-* A ``DEREG_MR`` waits behind the checked requests of its key, so it is
-  slowed by any client that stops taking responses.
+* A ``DEREG_MR`` waits behind the checked requests of its key. A request
+  that parks for want of a credit no longer counts, so the command is slowed
+  only while such a request sits between the check and the cutter.
 * A request parked across a ``DEREG_MR`` is checked again on its replay. If
   the key index is registered again before that replay, the request is
   checked against the new registration.

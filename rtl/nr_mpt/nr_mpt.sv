@@ -272,6 +272,7 @@ module nr_mpt
   logic                       replay_walk_error;
   logic                       entry_free;
   logic     [ EntryWidth-1:0] free_entry;
+  logic     [   NUM_XLAT-1:0] client_full;
   logic                       alloc_valid;
   logic     [   NUM_XLAT-1:0] rr_request;
   // The arbiter index is used, its one-hot grant is not
@@ -295,7 +296,7 @@ module nr_mpt
   // gathers. Replays come next, because their entries hold back requests of
   // the same client and slot.
   always_comb begin
-    rr_request = request_valid;
+    rr_request = request_valid & ~client_full;
     rr_request[XLAT_RESTART] = 1'b0;
   end
 
@@ -312,7 +313,7 @@ module nr_mpt
 
   always_comb begin
     logic restart_ready;
-    restart_ready = request_valid[XLAT_RESTART] && entry_free;
+    restart_ready = request_valid[XLAT_RESTART] && !client_full[XLAT_RESTART] && entry_free;
     new_client = restart_ready ? ClientWidth'(XLAT_RESTART) : rr_index;
     new_pick      = front_room && entry_free && (restart_ready || !replay_valid) &&
         (restart_ready || rr_request != '0);
@@ -456,6 +457,7 @@ module nr_mpt
       .alloc_key_index  (KeyIndexWidth'(request[new_client].key[31:8])),
       .entry_free       (entry_free),
       .free_entry       (free_entry),
+      .client_full      (client_full),
       .item_valid       (stage2_valid_q),
       .item             (item),
       .queue_count      (queue_count),

@@ -23,6 +23,7 @@ module nr_mpt_xlat
     input  logic     [$clog2(Cfg.num_keys)-1:0] alloc_key_index,
     output logic                                entry_free,
     output logic     [     $clog2(Entries)-1:0] free_entry,
+    output logic     [            NUM_XLAT-1:0] client_full,
 
     // Checked requests
     input  logic        item_valid,
@@ -71,6 +72,7 @@ module nr_mpt_xlat
   localparam int unsigned TagPageWidth = PageWidth - SetWidth;
   localparam int unsigned LinePages = 8;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned ClientEntries = Entries / 2;
 
   // Only the responder placement client matches answers to requests by tag.
   // The other clients take answers in request order, so their requests stay
@@ -152,11 +154,15 @@ module nr_mpt_xlat
   entry_t                                    walk_done_entry;
   logic                                      walk_failed;
   logic     [Entries-1:0]                    done_line;
+  logic     [NUM_XLAT-1:0]                   client_credit;
+  logic     [NUM_XLAT-1:0][   EntryWidth:0] client_count_q;
+  logic                                      complete;
+  entry_t                                    complete_entry;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       runnable[entry] = busy_q[entry] && parked_q[entry] && !walk_pending_q[entry] &&
-          !replaying_q[entry] && (depends_q[entry] == '0);
+          !replaying_q[entry] && (depends_q[entry] == '0) && client_credit[client_q[entry]];
       key_match[entry] = busy_q[entry] && (key_index_q[entry] == dereg_key_index);
       key_walk_match[entry] = key_match[entry] && walk_pending_q[entry];
     end
@@ -178,6 +184,29 @@ module nr_mpt_xlat
   );
 
   assign entry_free = (busy_q != '1);
+
+  // Entries per client
+  // A client that stops taking answers parks its requests and keeps their
+  // entries, so it is held to half of them and the other clients always find
+  // one free.
+  for (genvar client = 0; client < NUM_XLAT; client++) begin : g_count
+    logic take;
+    logic leave;
+
+    assign take  = alloc_valid && alloc_client == ClientWidth'(client);
+    assign leave = complete && client_q[complete_entry] == ClientWidth'(client);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        client_count_q[client] <= '0;
+      end else begin
+        client_count_q[client] <= client_count_q[client] + (EntryWidth + 1)'(take) -
+            (EntryWidth + 1)'(leave);
+      end
+    end
+
+    assign client_full[client] = 32'(client_count_q[client]) >= ClientEntries;
+  end
 
   // ---------------------------------------------------------------------------
   // Cutter
@@ -201,6 +230,8 @@ module nr_mpt_xlat
   logic                      cut_depends;
   logic                      suppress;
   logic                      park_dependent;
+  logic                      park_credit;
+  logic                      park;
   logic                      emit;
   page_t                     cut_page;
   logic  [SetWidth-1:0]      cut_set;
@@ -239,6 +270,8 @@ module nr_mpt_xlat
     end
     cut_depends = !head.replay && !started_q && (depends_on != '0);
     park_dependent = head_valid && !suppress && cut_depends;
+    park_credit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] == '0);
+    park = park_dependent || park_credit;
     emit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] != '0);
   end
 
@@ -337,7 +370,7 @@ module nr_mpt_xlat
     head_pop = 1'b0;
     if (miss && !look_last_q) begin
       head_pop = 1'b1;
-    end else if (park_dependent) begin
+    end else if (park) begin
       head_pop = 1'b1;
     end else if (emit && (cut_last || cut_single)) begin
       head_pop = 1'b1;
@@ -347,7 +380,7 @@ module nr_mpt_xlat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-    end else if (miss && !look_last_q) begin
+    end else if ((miss && !look_last_q) || park_credit) begin
       started_q <= 1'b0;
     end else if (emit) begin
       started_q <= !(cut_last || cut_single);
@@ -402,6 +435,7 @@ module nr_mpt_xlat
     );
 
     assign out_pop[client] = xlat_rsp_valid[client] && xlat_rsp_ready[client];
+    assign client_credit[client] = (credit_q[client] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -464,9 +498,11 @@ module nr_mpt_xlat
   end
 
   always_comb begin
-    context_write = park_dependent || miss;
-    context_entry = miss ? look_item_q.entry : head.entry;
-    context_data  = head.request;
+    context_write    = park || miss;
+    context_entry    = miss ? look_item_q.entry : head.entry;
+    context_data     = head.request;
+    context_data.va  = cut_va;
+    context_data.len = cut_remaining;
     if (miss) begin
       context_data     = look_item_q.request;
       context_data.va  = look_va_q;
@@ -626,8 +662,6 @@ module nr_mpt_xlat
   // Entry state
   // ---------------------------------------------------------------------------
 
-  logic                 complete;
-  entry_t               complete_entry;
   logic   [Entries-1:0] pending_next;
   logic   [Entries-1:0] error_next;
   logic   [Entries-1:0] dropped_next;
@@ -683,11 +717,11 @@ module nr_mpt_xlat
       if (item_valid && item.status == XLAT_OK) begin
         passed_q[item.entry] <= 1'b1;
       end
-      if (park_dependent) begin
+      if (park) begin
         passed_q[head.entry]  <= 1'b0;
         held_q[head.entry]    <= 1'b1;
         parked_q[head.entry]  <= 1'b1;
-        depends_q[head.entry] <= depends_on;
+        depends_q[head.entry] <= cut_depends ? depends_on : '0;
       end
       if (miss) begin
         passed_q[look_item_q.entry]    <= 1'b0;
