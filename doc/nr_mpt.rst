@@ -90,9 +90,12 @@ entry is replayed only while its client has a credit. A client that stops
 taking responses therefore stops only its own requests, and the requests of
 other clients pass its parked ones.
 
-A client can hold at most half of the entries (16). Its further requests
-wait at its input, so a client that keeps sending while it takes no
-responses cannot take the entries that the other clients need.
+Every client keeps a reserve of ``Cfg.mpt_misses / NUM_XLAT`` entries,
+rounded down (3 at the shipped size, none when ``Cfg.mpt_misses`` is below
+5). A client takes a new entry only while more entries are free than the
+other clients still need to fill their reserves. Its further requests wait
+at its input, so clients that keep sending while they take no responses
+cannot take the entries that the other clients need.
 
 4 Misses, order and replays
 ===========================

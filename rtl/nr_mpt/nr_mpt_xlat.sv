@@ -72,7 +72,7 @@ module nr_mpt_xlat
   localparam int unsigned TagPageWidth = PageWidth - SetWidth;
   localparam int unsigned LinePages = 8;
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned ClientEntries = Entries / 2;
+  localparam int unsigned ClientReserve = Entries / (2 * NUM_XLAT);
 
   // Only the responder placement client matches answers to requests by tag.
   // The other clients take answers in request order, so their requests stay
@@ -187,8 +187,11 @@ module nr_mpt_xlat
 
   // Entries per client
   // A client that stops taking answers parks its requests and keeps their
-  // entries, so it is held to half of them and the other clients always find
-  // one free.
+  // entries. Each client therefore keeps a reserve of free entries that the
+  // others cannot take, so stalled clients never starve the rest.
+  logic [NUM_XLAT-1:0][EntryWidth:0] client_need;
+  logic [  EntryWidth:0]             free_count;
+
   for (genvar client = 0; client < NUM_XLAT; client++) begin : g_count
     logic take;
     logic leave;
@@ -205,7 +208,27 @@ module nr_mpt_xlat
       end
     end
 
-    assign client_full[client] = 32'(client_count_q[client]) >= ClientEntries;
+    assign client_need[client] = (32'(client_count_q[client]) < ClientReserve) ?
+        (EntryWidth + 1)'(ClientReserve - 32'(client_count_q[client])) : '0;
+  end
+
+  always_comb begin
+    logic [31:0] held;
+    logic [31:0] reserved;
+    held = '0;
+    for (int unsigned client = 0; client < NUM_XLAT; client++) begin
+      held += 32'(client_count_q[client]);
+    end
+    free_count = (EntryWidth + 1)'(32'(Entries) - held);
+    for (int unsigned client = 0; client < NUM_XLAT; client++) begin
+      reserved = '0;
+      for (int unsigned other = 0; other < NUM_XLAT; other++) begin
+        if (other != client) begin
+          reserved += 32'(client_need[other]);
+        end
+      end
+      client_full[client] = 32'(free_count) <= reserved;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -769,6 +792,15 @@ module nr_mpt_xlat
   alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !busy_q[free_entry])
   else $error("nr_mpt_xlat entry allocated twice");
+
+  alloc_within_share :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !client_full[alloc_client])
+  else $error("nr_mpt_xlat client took an entry reserved for another");
+
+  count_matches_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_count) == Entries - $countones(busy_q))
+  else $error("nr_mpt_xlat entry counts differ from the busy entries");
 
   // The drain looks only at entry flags, which is safe because nothing can
   // pass the key check under the key while it is being deregistered.
