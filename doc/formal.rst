@@ -44,7 +44,10 @@ is the form that Yosys accepts. Otherwise it is a concurrent assertion with
 ``dv/formal/run.sh`` runs every task of every ``.sby`` file with ``sby -f``
 into the build folder given as its argument. A task passes only when sby
 exits with status 0 and reports PASS. A failed, undecided or timed-out task is
-a failure, and the script then exits non-zero. The RTL is read through the
+a failure, and the script then exits non-zero. Each task must end within
+600 s. The cover tasks write their traces with the Yosys simulator
+(``vcd_sim on``), because the solver's own trace output of the ``nr_mpt``
+harness took longer than the search. The RTL is read through the
 top-level file list with ``read_slang -f``, and ``SYNTHESIS`` is defined by
 ``read_slang``, so the units' own simulation assertions are not part of the
 proofs.
@@ -239,64 +242,60 @@ twice.
 3. Results
 ==========
 
-The results of the last run of ``dv/formal/run.sh`` are given in the table
-below. Run times are wall-clock seconds on one core, and under one second
-is given as 1. ``abc pdr`` proves a
-property for every reachable state. A ``bmc`` result holds for every trace of
-up to the stated number of cycles from reset and says nothing beyond it.
+The results of the last whole run of ``dv/formal/run.sh`` (``make formal``)
+are given in the table below. Run times are wall-clock seconds on one core,
+and under one second is given as 1. The machine was shared with about 30
+other jobs on 8 cores, so the times are several times those of an idle
+machine. ``abc pdr`` proves a property for every reachable state. A ``bmc``
+result holds for every trace of up to the stated number of cycles from reset
+and says nothing beyond it.
 
 ====================  =================  ==================  ========  ========
 Task                  Engine             Mode and depth      Result    Time (s)
 ====================  =================  ==================  ========  ========
-nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      83
-nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      364
-nr_fifo, Depth 1      abc pdr            unbounded           Pass      1
-nr_fifo, Depth 2      abc pdr            unbounded           Pass      1
-nr_fifo, Depth 3      abc pdr            unbounded           Pass      1
-nr_fifo, Depth 4      abc pdr            unbounded           Pass      1
-nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      107
-nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      938
-nr_rr_arb, Width 2    abc pdr            unbounded           Pass      1
-nr_rr_arb, Width 3    abc pdr            unbounded           Pass      1
-nr_rr_arb, Width 4    abc pdr            unbounded           Pass      1
-nr_rr_arb, Width 5    abc pdr            unbounded           Pass      1
-nr_skid               abc pdr            unbounded           Pass      1
-nr_tmr, bmc           smtbmc bitwuzla    bmc, 20 cycles      Pass      48
-nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      64
+nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      452
+nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      126
+nr_fifo, Depth 1      abc pdr            unbounded           Pass      3
+nr_fifo, Depth 2      abc pdr            unbounded           Pass      4
+nr_fifo, Depth 3      abc pdr            unbounded           Pass      6
+nr_fifo, Depth 4      abc pdr            unbounded           Pass      9
+nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      199
+nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      182
+nr_rr_arb, Width 2    abc pdr            unbounded           Pass      3
+nr_rr_arb, Width 3    abc pdr            unbounded           Pass      5
+nr_rr_arb, Width 4    abc pdr            unbounded           Pass      5
+nr_rr_arb, Width 5    abc pdr            unbounded           Pass      6
+nr_skid               abc pdr            unbounded           Pass      4
+nr_tmr, bmc           smtbmc bitwuzla    bmc, 20 cycles      Pass      345
+nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      112
 ====================  =================  ==================  ========  ========
 
 The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
 and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
-the RTL. The ``nr_mpt`` rows give the proof and cover of the fixed design
-with the marker of section 2.5, run alone with the commands of ``run.sh``
-(``sby -f dv/formal/nr_mpt.sby bmc`` and ``cover``), not as part of a whole
-run of the script, with other jobs sharing the cores. The ``nr_mpt`` cover took
-101 s of process time, and its wall time reflects the load. ``run.sh`` stops
-a proof at 600 s, so under such load that task fails in ``make formal``. An
-earlier cover run, stopped at 25 minutes on a busier machine, had reached
-both events and was still writing the second trace. The cover tasks
-reach their events at the following cycles: ``nr_cq`` token request and beat
-7, overrun 9, owner bit clear 11, MSI-X and write error event 12, ``nr_mpt``
-answer to a marked request 11 and completed ``DEREG_MR`` 13, ``nr_tmr``
-expiry 12 and expiry after a re-arm 13. The ``nr_cq`` rows come from a later
-run of its two tasks alone, after the query command, the CQE write error
-event and the reset gating of its readies were added. Its events come one
-cycle later than before, because the unit opens its ports one cycle after
-reset.
+the RTL. The cover tasks reach their events at the following cycles:
+``nr_cq`` token request and beat 7, overrun 9, owner bit clear 11, MSI-X and
+write error event 12, ``nr_mpt`` answer to a marked request 11 and
+completed ``DEREG_MR`` 13, ``nr_tmr`` expiry 12 and expiry after a re-arm
+13. The answer to a marked request at cycle 11 shows that
+``no_translation_after_dereg`` is exercised within the depth of the
+``nr_mpt`` proof.
 
-The whole script, proofs and Verilator runs together, took 535 s. Run time
-depends on the load of the machine. With every core busy the
-``nr_cq`` proof took 430 s at a depth of 14 cycles, so it was cut to 13,
-which still includes cycle 12, the first at which a tracked MSI-X request or
-write error event can be taken.
+Before the cover tasks wrote their traces with the Yosys simulator, the
+``nr_mpt`` cover took 497 s under the same load, of which about 180 s was the
+search and the rest the trace of each event. With ``vcd_sim on`` it took
+92 s when run alone.
 
-Every harness builds in Verilator with ``--assert``. The ``nr_fifo``,
-``nr_skid``, ``nr_rr_arb``, ``nr_cq`` and ``nr_mpt`` harnesses run 200,000
-random cycles without an assertion failure (the ``nr_mpt`` harness was run
-alone, with the commands of ``run.sh``). The ``nr_tmr`` harness, run alone
-in the same way after the fix of section 4.3, also runs 200,000 cycles
-without a failure, and its two ``nr_tmr`` rows above come from that version
-of the unit. The whole script has not been run since the ``nr_mpt`` change.
+An unbounded proof of the ``nr_mpt`` harness with ``abc pdr`` was tried
+outside ``run.sh``. In 1,500 s it proved ``dereg_after_drain`` and
+``done_after_accept`` for every reachable state, and left
+``dereg_after_walks`` and ``no_translation_after_dereg`` undecided. The
+model has 11,162 state bits. Those two properties are therefore proved only
+to the 14 cycles of the bounded task.
+
+Every harness builds in Verilator with ``--assert`` and ran 200,000 random
+cycles without an assertion failure in the same run of the script. The
+whole script, proofs and Verilator runs together, took 2,590 s and exited
+with status 0.
 
 4. Failures
 ===========
@@ -382,5 +381,8 @@ the proof. The completion rule is still checked by ``dereg_after_walks``.
   requests, and no ``REG_MR`` of a key index while a marked request of that
   index is open. The translated
   addresses and the order of responses per client and slot are not checked.
+  At 2 walks in flight the unit keeps no entry reserve per client, so the
+  reserve is not part of the proof. Parking for want of an answer credit is,
+  because ``xlat_rsp_ready`` is free.
 * A proof holds for the configuration it was run at, and not for the shipped
   sizes.

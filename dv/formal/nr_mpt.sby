@@ -10,8 +10,8 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 14
 cover: vcd_sim on
+depth 14
 
 [engines]
 bmc: smtbmc --keep-going bitwuzla

@@ -10,6 +10,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
+cover: vcd_sim on
 depth 20
 
 [engines]
