@@ -231,6 +231,25 @@ Harness in Verilator, 200,000 cycles           Pass
 Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
 combinational loop at the shipped size.
 
+The top-level tests below were run on the present RTL, one at a time with
+``make test TEST=name SEED=n``. Their results are as follows.
+
+============================================== ================================
+Test                                           Result
+============================================== ================================
+``loss_random``, seeds 1 to 8                  Pass
+``dereg_during_walk``, ``dereg_in_flight``     Pass
+``read_basic``, ``write_unaligned_pages``      Pass
+``key_checks``, ``page_table_error``           Fail, a missing ``WR_FLUSH_ERR``
+                                               completion outside this unit
+``xlat_thrash``                                Fail, both engines stop sending
+                                               at about cycle 444,000
+============================================== ================================
+
+Seed 6 of ``loss_random`` failed before the answer credits of section 3.3,
+because the read-response placement client held its answers and the shared
+cutter then waited for it with every other client behind.
+
 8.1 Rates against the targets
 -----------------------------
 
