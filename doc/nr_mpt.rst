@@ -243,7 +243,9 @@ Test                                           Result
 ``key_checks``, ``page_table_error``           Fail, a missing ``WR_FLUSH_ERR``
                                                completion outside this unit
 ``xlat_thrash``                                Fail, both engines stop sending
-                                               at about cycle 444,000
+                                               at about cycle 444,000, with
+                                               this unit idle and no request
+                                               offered to it
 ============================================== ================================
 
 Seed 6 of ``loss_random`` failed before the answer credits of section 3.3,
