@@ -82,9 +82,20 @@ request start. Pieces already answered stay answered.
 3.3 Output
 ----------
 
-Each client has a four-entry response queue. The cutter issues a piece only
-while the client has a credit, so a client that stops taking responses
-stops the cutter for every client.
+Each client has a four-entry response queue and four credits. The cutter
+issues a piece only while the client of the request at its head has a
+credit. When it has none, the request parks from its next piece with no walk
+and no dependency, and the cutter goes on with the next request. A parked
+entry is replayed only while its client has a credit. A client that stops
+taking responses therefore stops only its own requests, and the requests of
+other clients pass its parked ones.
+
+Every client keeps a reserve of ``Cfg.mpt_misses / NUM_XLAT`` entries,
+rounded down (3 at the shipped size, none when ``Cfg.mpt_misses`` is below
+5). A client takes a new entry only while more entries are free than the
+other clients still need to fill their reserves. Its further requests wait
+at its input, so clients that keep sending while they take no responses
+cannot take the entries that the other clients need.
 
 4 Misses, order and replays
 ===========================
@@ -220,6 +231,27 @@ Harness in Verilator, 200,000 cycles           Pass
 Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
 combinational loop at the shipped size.
 
+The top-level tests below were run on the present RTL, one at a time with
+``make test TEST=name SEED=n``. Their results are as follows.
+
+============================================== ================================
+Test                                           Result
+============================================== ================================
+``loss_random``, seeds 1 to 8                  Pass
+``dereg_during_walk``, ``dereg_in_flight``     Pass
+``read_basic``, ``write_unaligned_pages``      Pass
+``key_checks``, ``page_table_error``           Fail, a missing ``WR_FLUSH_ERR``
+                                               completion outside this unit
+``xlat_thrash``                                Fail, both engines stop sending
+                                               at about cycle 444,000, with
+                                               this unit idle and no request
+                                               offered to it
+============================================== ================================
+
+Seed 6 of ``loss_random`` failed before the answer credits of section 3.3,
+because the read-response placement client held its answers and the shared
+cutter then waited for it with every other client behind.
+
 8.1 Rates against the targets
 -----------------------------
 
@@ -260,8 +292,9 @@ driver handing out key indices in order.
 * A page-table read error fails the translation with ``XLAT_BAD_PTE``, and
   each client maps it to its own access error. The clients' mappings were not
   checked for this revision.
-* A ``DEREG_MR`` waits behind the checked requests of its key, so it is
-  slowed by any client that stops taking responses.
+* A ``DEREG_MR`` waits behind the checked requests of its key. A request
+  that parks for want of a credit no longer counts, so the command is slowed
+  only while such a request sits between the check and the cutter.
 * A request parked across a ``DEREG_MR`` is checked again on its replay. If
   the key index is registered again before that replay, the request is
   checked against the new registration.
