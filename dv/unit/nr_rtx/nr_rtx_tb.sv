@@ -1303,8 +1303,8 @@ module nr_rtx_tb;
     send_all(slot);
     settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    next_psn = next_psn + 24'h7ffff0;
-    post(slot, WQE_WRITE, 32, 1'b1, REC_PSN_WINDOW, rec);
+    // One message that alone would take the outstanding PSNs past the window
+    post(slot, WQE_WRITE, 32'h800010, 1'b1, REC_PSN_WINDOW, rec);
     ack(slot, posted[0].first);
     settle();
     expect_completions(1);
