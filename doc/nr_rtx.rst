@@ -62,10 +62,8 @@ issues every cycle, on the guess that the pass ahead pops its head record.
 Stage 1 reads the head record through the next pointer that the pass ahead
 has just read, and stage 2 takes the slice and loop state that pass leaves
 from forwarding registers. The passes behind a pass that ends the loop are
-dropped. While a loop runs, only a sent report or a record allocation of
-another slot may issue, in a cycle the loop leaves free because it waits for
-room. The allocations must go on because ``nr_req`` takes no restart while its
-WQEs wait for record room, and a loop can wait for restart room. The last pass
+dropped. While a loop runs, only a sent report of another slot may issue, in a
+cycle the loop leaves free because it waits for room. The last pass
 applies the end action (restart, RNR rewind, fatal completion or retry
 exhaustion), re-arms or cancels the ACK timer and sends ``WAKE_WINDOW`` when
 the window had refused a record.
@@ -393,8 +391,8 @@ The pipeline issues one operation per cycle. The following limits apply.
   three cycles, and two operations of one slot are three cycles apart.
 * Loop passes issue one per cycle, so an acknowledge pops one record per
   cycle from its first pass on. A loop holds the pipeline, and every other
-  operation waits until it ends, except sent reports and allocations of other
-  slots in cycles in which the loop waits for room.
+  operation waits until it ends, except sent reports of other slots in cycles
+  in which the loop waits for room.
 * The pop rate is held to the release walk once the release queue is full.
   The sustained rate is one record per cycle for records of at most one SGE
   and one record per *n* cycles for records of *n* SGEs, while ``nr_cq``
