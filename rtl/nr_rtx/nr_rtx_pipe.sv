@@ -87,7 +87,6 @@ module nr_rtx_pipe
   nr_rtx_loop_t                  fwd_loop_q;
   logic                          loop_end;
   logic                          sent_free;
-  logic                          alloc_free;
 
   function automatic logic slot_busy(nr_slot_t slot, logic v1, nr_slot_t slot1, logic v2,
                                      nr_slot_t slot2);
@@ -133,38 +132,26 @@ module nr_rtx_pipe
       end
     end
 
-    // Sent reports and record requests of other slots fill the cycles a
-    // waiting loop leaves. nr_req finishes a restart and takes allocation
-    // responses only once its packets have been reported, so a loop waiting
-    // on its queues must not hold the reports back. A loop waiting for
-    // restart room must not hold the record requests back either, because
-    // nr_req takes no restart while its WQEs wait for record room.
+    // Sent reports of other slots fill the cycles a waiting loop leaves.
+    // nr_req finishes a restart and takes allocation responses only once its
+    // packets have been reported, so a loop waiting on its queues must not
+    // hold the reports back.
     if (!issue_valid && sent_free) begin
       issue_valid   = 1'b1;
       issue_op      = '0;
       issue_op.src  = SRC_SENT;
       issue_op.slot = src_slot[SRC_SENT];
-    end else if (!issue_valid && alloc_free) begin
-      issue_valid   = 1'b1;
-      issue_op      = '0;
-      issue_op.src  = SRC_ALLOC;
-      issue_op.slot = src_slot[SRC_ALLOC];
     end
   end
 
-  // A sent report or a record request reads and writes only its own slice
-  // and records, so it is independent of a loop of another slot.
-  function automatic logic fill_free(nr_rtx_src_e source);
-    return src_want[source] && src_room[source] && !src_busy_q[source] &&
-        !(cont_active_q && cont_slot_q == src_slot[source]) &&
-        !(loop_head_valid && loop_head.slot == src_slot[source]) &&
-        !slot_busy(
-        src_slot[source], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
-    );
-  endfunction
-
-  assign sent_free  = fill_free(SRC_SENT);
-  assign alloc_free = fill_free(SRC_ALLOC);
+  // A sent report reads and writes only its own slice and arms its timer, so
+  // it is independent of a loop of another slot.
+  assign sent_free = src_want[SRC_SENT] && src_room[SRC_SENT] && !src_busy_q[SRC_SENT] &&
+      !(cont_active_q && cont_slot_q == src_slot[SRC_SENT]) &&
+      !(loop_head_valid && loop_head.slot == src_slot[SRC_SENT]) &&
+      !slot_busy(
+      src_slot[SRC_SENT], s1_valid_q, s1_q.slot, s2_valid_q, s2_q.slot
+  );
 
   // ---------------------------------------------------------------------------
   // Slice and record RAMs
@@ -368,7 +355,7 @@ module nr_rtx_pipe
   loop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       cont_active_q && issue_valid |-> (issue_cont && issue_op.slot == cont_slot_q) ||
-      ((issue_op.src == SRC_SENT || issue_op.src == SRC_ALLOC) && issue_op.slot != cont_slot_q))
+      (issue_op.src == SRC_SENT && issue_op.slot != cont_slot_q))
   else $error("nr_rtx_pipe operation issued inside a running loop");
 
   loop_not_overtaken :
