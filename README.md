@@ -50,10 +50,10 @@ retransmission on hardware timers.
   park queue and deferred doorbells for fully pinned sets.
 - SL-weighted deficit round robin charged by the bytes each grant used,
   static-rate pacing, and up to 16 Read and Atomic requests outstanding per QP
-  each way (the top-level tests of pacing, SL shares and the Read limit fail
+  each way (the top-level tests of pacing, SL shares and Read depths fail
   today, see Known issues).
 - Automatic path migration on retry exhaustion and on a peer's migration
-  request (its top-level test fails today, see Known issues).
+  request.
 - Go-back-N retransmission from any PSN inside a message, with ACK timeout and
   RNR backoff timer wheels for every QP. An RNR NAK releases the QP's tracker
   records and the WQEs are fetched again after the backoff.
@@ -105,42 +105,43 @@ wall-clock limit of one test above the default of 900 seconds.
 ## Measured results
 
 The figures below were measured by the make target named in each row. A
-target of the requirements that has not been measured is listed under Known
-issues, never here.
+target of the requirements that has not been met or measured is listed under
+Known issues, never here.
 
 | Figure | Result | Make target |
 |---|---|---|
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `reset_idle`, `reset_first_cycle`, `reset_mid_traffic`, `send_basic`, `write_basic`, `send_imm`, `write_imm`, `send_write_sweep` (seeds 1 and 2), `psn_wrap_mid_message`, `write_unaligned_pages`, `backpressure`, `loss_random` (seeds 1 to 5, 7 and 8, with Reads and atomics), `retry_exhausted`, `remote_access_error`, `rnr_retry`, `rnr_infinite_modify_error`, `rnr_flush_in_flight`, `rnr_exhausted_in_flight`, `rnr_psn_wrap`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `read_basic`, `read_response_error`, `atomics`, `atomic_dup_after_later`, `read_nak_mid_response`, `read_duplicates`, `dr24_read_reservation`, `dr24_read_posted`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr25_write_error_after_ack`, `rsp_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `cqe_write_error`, `cq_overrun`, `cq_arm_msix`, `signaling_mixed`, `modify_checks`, `qp_transitions`, `recv_sges`, `recv_too_small`, `destroy_reuse`, `evict_timer_read`, `packet_filters`, `sqd_drain`, `dereg_in_flight`, `dereg_during_walk` | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `evict_timer_read`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `modify_checks`, `packet_filters`, `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
-| rumur retry-protocol model with the RNR wait, 6,429,904 states (model not updated for the read-response progress rule added since) | No error | `make model` |
-| rumur responder-pipeline model with ACKs that wait on write responses, 3,007,728 states | No error | `make model` |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain`) | Pass when each task is run alone; the `nr_tmr` and `nr_mpt` tasks were run alone after their latest changes | `make formal` |
-| Line and branch coverage of the unit testbenches (38 of 88 RTL files) | 95.8 % lines, 95.4 % branches | `make coverage` |
+| Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 78.18 % of bus capacity over a window of 71,467 cycles | `make test TEST=perf_read_64k` |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each | Every task passes, 2,590 s on a host with a load average of about 30 | `make formal` |
+| rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
+| Line and branch coverage of the unit testbenches and the seven top-level tests of `dv/tests/cases/coverage.txt` | 86.9 % of lines (1,395 of 1,605, under the 90 % target, see Known issues), 92.1 % of branches (2,640 of 2,868), 77 of 117 cover bins | `make coverage` |
+| Mutants of the unit-testbench rows (M04, M05, M07, M10, M12, M16, M19, M22, M24, M28, M29), on the RTL before the last changes to their units | 11 of 11 killed, M24 and M29 by an assertion of the unit | `dv/mutants/nr_mutant_run.sh` with the row names (the script of `make mutants`) |
 | Two-engine simulation speed, `write_basic` | About 3,500 cycles a CPU second | `make test TEST=write_basic` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test, with `cache_churn` the longest at about 25 minutes) on a host also running synthesis and other builds | 49 minutes | `.ci/run` |
+| Whole CI run (`lint`, `elab`, unit and top builds, every test) | 35.5 minutes, with synthesis and three other builds running on the host (92 passed, 9 known failures) | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
 `make synth` and `NR_SYNTH_TOPS` set to the unit. Area includes the macros.
-The `nr_pkt` row is of the current RTL. The `nr_mpt` row was taken before the
-DEREG_MR drain was added, the `nr_rsp` row before the placement error stop
-and its split, and the `nr_cq`, `nr_cmd` and `nr_ctx` rows earlier still.
+The `nr_pkt`, `nr_cq`, `nr_cmd`, `nr_ctx` and `nr_rtx` rows are of the current RTL.
+The `nr_mpt` row was taken before the DEREG_MR drain and the per-client
+answer credits were added, the `nr_rsp` row before the placement error stop,
+its split and the migration request change.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
 | `nr_pkt` | 211,597 | 83,337.5 | 8 fakeram7_256x256, 9 fakeram7_2048x39 | +884.3 | 0 |
+| `nr_cq` | 58,654 | 13,646.4 | 16 fakeram7_128x64 | +1,029.2 | 0 |
+| `nr_cmd` | 73,763 | 30,585.6 | 3 fakeram7_2048x39, 32 fakeregfile_128x64, 18 fakeregfile_32x46 | +175.0 | 0 |
 | `nr_mpt` | 138,922 | 67,031.2 | 16 fakeram7_256x256, 16 fakeregfile_128x64, 5 fakeregfile_32x46 | +526.6 | 0 |
 | `nr_rsp` | 176,150 | 69,665.2 | 16 fakeram7_256x256, 5 fakeregfile_64x64 | +597.6 | 0 |
-| `nr_cq` | 45,043 | 11,675 | not recorded | +1,009.2 | 0 |
-| `nr_cmd` | not recorded | not recorded | not recorded | +1,255 | 0 |
-| `nr_ctx` | not recorded | not recorded | not recorded | +739.6 | 0 |
-| `nr_sched`, `nr_rdat` | ABC did not finish within the script's 60-minute limit on a host with a load average of 10 to 20 | | | | |
-| `nr_rtx` | stopped in ABC after 40 minutes, on RTL that has since changed | | | | |
-| `nr_tmr` | restructured to decoded head and flag access; its run had not finished technology mapping when this build was landed | | | | |
-| `nr_req`, `nr_dma`, `nr_top` | not run | | | | |
+| `nr_ctx` | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
+| `nr_rtx` | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
+| `nr_sched`, `nr_tmr` | ABC did not finish within the script's 60-minute limit on a host with a load average of 25 to 30 (about 152,000 and 205,000 cells before mapping) | | | | |
+| `nr_dma`, `nr_top` | not run | | | | |
 
 ## Known issues
 
@@ -148,66 +149,74 @@ Each line names an issue and its reason. Tests in `dv/tests/cases/known_issues.t
 still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
-Hangs and lost completions, with what is known of each cause:
+Hangs, lost requests and host accesses, with what is known of each cause:
 
-- `loss_random` seed 6: a deadlock between `nr_rtx_place` and `nr_mpt` in engine a. `nr_rtx_place` takes a translation answer only after the SGE walk of the job has ended, but the walk of a long Read response job needs more translations than its four-entry queue and the `nr_mpt` output hold. `nr_mpt`'s shared cutter then waits for output credit and takes no request from any client, so gathers, placements and ACKs stop and engine a sends nothing after cycle 17,616. The fix is to take answers while the walk runs.
-- `perf_write_4k`: a deadlock between `nr_rtx` and `nr_req`. `nr_rtx` holds every operation while its record allocation response queue is nearly full, although only allocations push into it, and `nr_req` stops taking responses while its gather lane is full. A loop waiting for room also closes the bypass for sent reports, so the transmit lanes fill and stop. A trial build that checks that room only for allocations completed the run (not a figure of this tree).
-- `gather_read_error`, `page_table_error`, `lkey_error`, `wqe_read_error`, `key_checks`: the failed WR completes with its own status, but the WR behind it never gets WR_FLUSH_ERR. `nr_req` writes Error into its own slice row, so the internal QP-error job of `nr_cmd` reads the QP back as Error and ends without the modify, and `nr_rtx` and `nr_sched` never move to Error and flush.
-- `perf_read_64k`: not a hang. The responder's `nr_rdat` takes a new Read only as fast as its fetch stage cuts the one before, so the receive path of engine b drops most Read requests at its descriptor queue. The requester's ACK timeout (8,192 cycles) is shorter than a Read's wait behind the other QPs, and one QP runs out of retries. With a 32,768-cycle timeout the same seed passes.
-- `read_sweep`: a 1 MB Read at PMTU 256 takes longer than the ACK timeout, so it restarts at every timeout, and between runs of in-order responses the requester fails to take one response that is on the link. Where that response is lost is not found (the receive-side drops of `perf_read_64k` may explain it, not checked).
-- `perf_small_writes`: at the shipped size (1,024 QPs) the run is not hung but reaches the 900-second wall-clock limit at about cycle 1.26 million, with engine a completing about one 64-byte Write every 1,100 cycles. With 64 QPs (plusargs, outside `make test`) every CQE arrived at 69.65 cycles per packet against 3, limited by `nr_req` taking WQE data about once in 70 cycles.
-- `xlat_thrash`: after 169 requests no frame leaves either engine from cycle 453,699, and a QP ends in RETRY_EXC_ERR without a resend. The stalled stage is not found; the translation deadlock of `loss_random` seed 6 is the suspect, not confirmed.
-- `cache_churn`: a request of one QP gets no answer from the peer, with no link faults, and the WR ends in RETRY_EXC_ERR (a WRITE_ONLY_IMM in one run, a Send in another). The dropping stage is not found.
-- `rnr_record_starvation`: with 286 QP pairs looping on RNR NAKs, a CREATE_QP on engine a gets no result. The stalled stage is not found; the `nr_ctx` pipeline, which keeps commands behind RX descriptors, is the suspect.
-- `path_migration`: engine a migrates when its retries run out and engine b raises its migration request, but engine b answers nothing on the new path and engine a's retry count does not start again after the migration. Neither cause is found.
+- `xlat_thrash`: the read-response placement of `nr_rtx` counts a zero-length SGE inside a response's payload as overlapping it, so it asks for a zero-length translation and issues a zero-length host write, which the `nr_dma` assertion stops (cycle 668,389 on seed 1, after 1,087 good CQEs). A build with such SGEs skipped, a one-line change not in this tree, ran past the first round without a fault. Before that stop, the gather translation port of `nr_mpt` was seen holding both requesters for about 8,000 cycles (not probed inside `nr_mpt`).
+- `cache_churn`: engine b drops every copy of one request at its context cache because all eight ways of the set are pinned. A fill for an inbound request of a QP whose doorbell was deferred carries the deferred producer index, so `nr_sched` queues the QP and requester work takes the way kept for inbound requests (the DR-18 rule). The drops were seen in a probe; why the way stays taken was read from the code. Not fixed.
+- `rnr_record_starvation`: a cycle of waits between `nr_rtx` and `nr_req` in engine a during setup. An RNR drop pass of `nr_rtx` waits for room in the restart queue, and while a loop waits `nr_rtx` takes only sent reports. `nr_req` takes no restart while a resume is pending, the resume waits for batch room, and the fetch behind it waits for `nr_rtx` to take its record request. Letting record requests of other slots pass a waiting loop broke the cycle in a trial build, which then lost five CQEs (not analysed), so that change was not kept.
+- `read_sweep`: a 1 MB Read at PMTU 256 loses one response in each run of responses at engine a, which recovers only by an ACK timeout. The test passed in the last CI run with 215 restarts in 786 s of its 900-second wall-clock limit, and reached the limit in the run before on a more loaded host, so it stays listed. The receive path drops frames at its descriptor queue (121 at `nr_pkt` check 11 by cycle 60,022), and the `nr_rtx` placement, which reads the whole SGE list again for every response, is the suspect for the back-up.
+- `perf_small_writes` at the shipped size: not a hang. The run reaches its completion limit with 123 of the 1,024 last-round CQEs owed.
+- `dereg_queued_writes`: DEREG_MR completes while five placement writes under the key still wait for their write response, so a write can land after software has reused the memory. Cause, read from the `nr_dma` and `nr_mpt` datasheets and not probed: `nr_dma` counts an access for the epoch drain only from the cycle it takes the request, so a write that `nr_rsp` translated before the epoch changed and issues after it is not waited for. The fix needs the epoch carried in the translation answers and back in every client's host requests.
 
-Other failing tests: `read_depths` (the test counts an ACK-timeout resend
-of Read 1, same PSN, as a second Read, so the check is at fault),
-`static_rate_pacing` (3.24 bytes a cycle against 2.46: the scheduler limits
-the rate between grant starts, and the test measures the last message, which
-leaves at line rate inside one grant), `drr_sl_shares` (0.479 against 0.65 to
-0.85: with one QP per SL each SL's list is empty while its QP holds its
-grant, so each QP gets one grant in turn).
+Wrong outcomes:
+
+- `read_depths`: a fatal NAK for a later Read that arrives while an earlier Read of the same QP still writes its responses gives its status to the earlier Read (REM_INV_REQ_ERR instead of SUCCESS). The requester part of the test, the depth limit, passes.
+
+Targets missed (two attempts each, with the best figure):
+
+- RDMA Write at PMTU 4096 over 64 QPs: 65.27 % of bus capacity against 92 % (`make test TEST=perf_write_4k`, best seen 67.57 % on an earlier tree of this build). Every CQE and page is correct. Frames leave about one every 95 cycles against about 66 at line rate, and the stage that spaces them is not found (the `nr_req` gather lane and its host reads are the suspects).
+- 64-byte Writes: 71.30 cycles per packet against 3 with 64 QPs (`perf_small_writes` with `+perf_qps=64 +perf_messages=100`). A probe showed the `nr_mpt` gather translation port taking one translation about every 69 cycles, with the stages behind it rarely stalled, before `nr_mpt` gained answer credits and entry reserves per client (not measured since). At the shipped size of 1,024 QPs the test reaches its completion limit, and the testbench driver, which polls about one CQE every 515 cycles, is also too slow for that size. `nr_rtx` needs about three cycles of its pipeline per small Write (reasoned, not measured).
+- `static_rate_pacing`: 3.24 bytes a cycle against 2.46 for rate code 13. Pacing acts per message (a paced QP gets one message per grant, and the next grant waits for the charge), so a window that starts with the first frame of a message may hold one message more than the rate. Pacing per packet inside a message needs `nr_req` to end a grant inside a message, which is not built.
+- `drr_sl_shares`: 0.531 against 0.65 to 0.85. The scheduler now grants in the ratio of the quanta (0.736 in a testbench of `nr_sched` alone), but `nr_req` holds accepted messages of both QPs while the MAC is stalled and interleaves their packets, so the wire share is set there.
 
 Design items not built:
 
-- A duplicate Read inside a Read that is queued but not yet sending is run again in full after the original instead of restarting it in place. `nr_rdat` sends responses in pool order over all QPs, and takes a new Read only as fast as its fetch stage cuts the previous one (see `perf_read_64k`).
-- `nr_req` keeps one record request per QP in flight, so one QP with many queued 64-byte Writes sends about one Write every 67 cycles (calculated in `doc/nr_req.rst`).
-- DEREG_MR waits for the host accesses `nr_dma` accepted under the old epoch, but not for a piece that a client translated before the epoch change and issues after it.
-- Translation answers are kept in request order per client across every slot, and `nr_mpt` cuts pieces for every client from one queue, so one client that stops taking answers stops translation for all.
+- A duplicate Read inside a Read that `nr_rdat` has already fetched but not yet sent runs again in full. Responses leave in pool order over all QPs.
+- `nr_req` has one WQE batch read in flight per QP.
+- DEREG_MR does not wait for a piece that a client translated before the epoch change and issues after it (`dereg_queued_writes`).
+- Translation answers are matched by tag only for the placement client. The other clients rely on request order across all their slots.
 - Read responses do not move the ACK timer, so a Read whose responses take longer than the ACK timeout restarts at every timeout.
-- The flush done event (7) covers the records held at the move to Error. WRs that `nr_req` fetches in flush mode afterwards complete after the event.
+- The fence flag of the send WQE (flag bit 2) is defined in the interface but not acted on, so a WR with the fence set does not wait for earlier Reads and Atomics.
+- The flush done event covers the records held at the move to Error. WRs that `nr_req` fetches in flush mode afterwards complete after the event.
 
-Weaknesses found by reading or by the models:
+Weaknesses found by reading, by probes or by the models:
 
-- The scheduler charges a multi-SGE WQE only its first SGE's length, charges a refused grant also for the messages after the refused one, and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
-- Every move to Error puts two events into `nr_cmd`'s 16-entry event queue.
-- A command still waits behind any RX descriptor in the `nr_ctx` pipeline, so a stalled response path blocks MODIFY to Error. QUERY_QP of a QP whose doorbell is deferred reads the older producer index.
+- A go-back-N resend of a four-packet Write left as two packets and then two more about 500 cycles later (`path_migration` seed 1, before the resend re-arms the ACK timer). The cause in `nr_req` is not found.
+- The placement in `nr_rtx` reads the whole SGE list again for every Read response, at one SGE every two cycles. Any full queue that an `nr_rtx` loop needs stops every other source except sent reports (`rnr_record_starvation`). Sent reports of a slot whose ACK loop waits for room also wait, which could lock if the restart queue is full and `nr_req` waits for that report (not seen).
+- The requester reservation of the context cache is checked only on claims and doorbell hits, and a dropped inbound request gets no claim on the next way to come free (up to five copies of one request dropped in a row in smaller `cache_churn` shapes).
+- A slice bus operation needs all six owners ready, so one stalled owner stops every fill and command. RX descriptors arrive in one ordered stream, so a response waiting for `rx_rsp` holds back the requests behind it.
+- `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt, and an SL with several QPs can run above its weight (0.733 against 0.75 with 16 QPs per SL).
+- The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
+- A request parked in `nr_mpt` for want of an answer credit passes the key check again on replay, so a DEREG_MR in between can answer its first pieces and refuse the rest. The entry reserve per client is zero at the formal size and is not proved.
+- In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
+- `nr_cmd` checks MODIFY_QP transitions against the state in the `nr_req` slice, so a QP that `nr_req` stopped accepts only transitions out of Error before the internal job has run.
 - The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
-- Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID.
-- Around an RNR wait one fault can cost two retries (retry-protocol model). A fatal NAK during the RNR wait gives its status to the saved WR whatever PSN it names.
-- Restart reads in `nr_dma` have four descriptors, so a go-back-N resend needing more host reads waits one host read per four. The `nr_dma` bus writer's block-table lookup has not been timed.
+- Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID. Restart reads in `nr_dma` have four descriptors. The `nr_dma` bus writer's block-table lookup has not been timed.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
+- `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A Read restarted in place writes its ring entry from the duplicate's PSN.
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
-Targets and sign-off:
+Sign-off:
 
-- None of the three throughput targets is met. Egress payload of Writes at PMTU 4096 over 64 QPs and 64-byte Writes over 1,024 QPs are unmeasured at the shipped sizes because `perf_write_4k` and `perf_small_writes` fail (above). Runs with the QP count lowered by plusargs, outside `make test` and on the tree before the last merges, gave 48.54 % of bus capacity for 12 QPs with two 64 KB Writes each (target 92 %) and 69.65 cycles per packet for 64-byte Writes over 64 QPs (target 3).
-- Synthesis covers six units (table above) and none at its current RTL except `nr_pkt`. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
-- `make formal` as a whole did not pass when last run: on a host with a load average of about 15 the `nr_cq` tasks reached the script's 600-second limit per task. There are no proofs for `nr_dma`, `nr_ctx` or `nr_rtx`.
-- Top-level coverage and the cover points have not been measured.
-- Mutants: the table holds 28 rows, moved to their current lines; M14, M26 and M28 were redrawn on the lines that replaced theirs. The mutants have not been run against the current RTL. Coverage, formal and mutants are not run by CI.
-- `make soak` has not been run to its end. A 400-message soak found the AXI atomic ID fault, since fixed; a later run was stopped after 18 minutes without a result.
+- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes), formal (43 minutes) and the mutants (one build per row) are run outside CI, because with them the run would pass CI's time limit on this host. The requirements ask for all three in CI.
+- Line coverage is 86.9 %, under the 90 % target, with `nr_dma` (67.4 %), `nr_cmd` (68.7 %) and `nr_sched` (74.3 %) the lowest. 40 of the 117 cover bins are not hit. No exclusion has been added.
+- The 17 mutant rows that name top-level tests have not been run. The 11 unit rows were run before the last changes to their units and their lines were found again by text.
+- `make model` as a whole reports both models as failed on a loaded host, because each reached the script's 5-minute limit. The retry model then passed alone without the limit. The responder-pipeline model has not been rerun since its last pass (3,007,728 states).
+- `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints. The worst paths run from the stage-2 operation register of its pipeline to the loop-continue slot register through two unbuffered nets of 121 and 114 loads, and from the slice read address to the 384 fakeregfile_128x64 tiles of the slice RAM. Neither is pipelined yet.
+- Synthesis covers seven units (table above), five of them at their current RTL. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
+- `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
+- `make soak` has not been run to its end.
 
 Verification:
 
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
+- Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
 - `cache_churn` takes about 20 minutes of setup at about 100 cycles a command, so it runs with a one-hour limit.
 - The AXI5 `AtomicCompare` data placement in `nr_dma` and in the host memory model follows the engineers' reading of the AXI5 rules, not a check against the specification text.
 - The ASAP7 `fakeregfile` write mask is assumed active high.
 
 Style:
 
-- `nr_ctx.sv` has about 1,000 lines of logic, most of them instance port maps, and is past the split size. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
+- `nr_ctx.sv` has 657 lines of logic and `nr_rdat_exec.sv` 781 lines, both past the split size. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
