@@ -182,7 +182,22 @@ whose data holds until the next read. The read of the next row is issued in
 the cycle the last beat of the current row leaves and takes the RAM port
 ahead of a waiting row write, so once a frame has started every remaining
 beat is offered in consecutive cycles. The assertion ``frame_without_gap``
-checks this rule. A ``sent`` report (slot, PSN, AckReq) goes to ``nr_rtx``
+checks this rule.
+
+Each lane drives its own whole-packet promise to ``nr_pkt``
+(``tx_req_data_whole`` for the request lane, ``tx_rtx_data_whole`` for the
+retransmission lane). Rows are counted in one running sequence as they are
+written into the RAM and as the packets that own them leave the candidate
+register. The promise is high while a packet is being delivered and the
+written count has reached that packet's last row, so every remaining beat is
+in the RAM and is read at one beat per cycle as described above. A packet's
+rows usually reach the RAM before its descriptor is taken, but the last row
+can still wait behind the port for a few cycles, and a frame does not start
+in those cycles. The assertions ``row_read_after_write`` and
+``whole_held`` check that no row is read before it is written and that a
+promise, once given, holds to the packet's last beat.
+
+A ``sent`` report (slot, PSN, AckReq) goes to ``nr_rtx``
 for every descriptor handed over. The retransmission lane wins the port when
 both lanes have a report, except that a request-lane report already offered
 and stalled keeps the port until ``nr_rtx`` takes it, so an offered report

@@ -117,6 +117,7 @@ module nr_req
     output logic     tx_req_data_valid,
     input  logic     tx_req_data_ready,
     output nr_beat_t tx_req_data,
+    output logic     tx_req_data_whole,
 
     // Retransmission lane to nr_pkt
     output logic     tx_rtx_desc_valid,
@@ -125,6 +126,7 @@ module nr_req
     output logic     tx_rtx_data_valid,
     input  logic     tx_rtx_data_ready,
     output nr_beat_t tx_rtx_data,
+    output logic     tx_rtx_data_whole,
 
     output logic [Cfg.num_slots-1:0] hold
 );
@@ -718,12 +720,14 @@ module nr_req
       .tx_req_data_valid     (tx_req_data_valid),
       .tx_req_data_ready     (tx_req_data_ready),
       .tx_req_data           (tx_req_data),
+      .tx_req_data_whole     (tx_req_data_whole),
       .tx_rtx_desc_valid     (tx_rtx_desc_valid),
       .tx_rtx_desc_ready     (tx_rtx_desc_ready),
       .tx_rtx_desc           (tx_rtx_desc),
       .tx_rtx_data_valid     (tx_rtx_data_valid),
       .tx_rtx_data_ready     (tx_rtx_data_ready),
-      .tx_rtx_data           (tx_rtx_data)
+      .tx_rtx_data           (tx_rtx_data),
+      .tx_rtx_data_whole     (tx_rtx_data_whole)
   );
 
 endmodule

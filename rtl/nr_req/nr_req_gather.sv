@@ -60,6 +60,7 @@ module nr_req_gather
     output logic        tx_data_valid,
     input  logic        tx_data_ready,
     output nr_beat_t    tx_data,
+    output logic        tx_data_whole,
 
     output logic     sent_valid,
     input  logic     sent_ready,
@@ -672,6 +673,7 @@ module nr_req_gather
       .tx_data_valid(tx_data_valid),
       .tx_data_ready(tx_data_ready),
       .tx_data      (tx_data),
+      .tx_data_whole(tx_data_whole),
       .sent_valid   (sent_valid),
       .sent_ready   (sent_ready),
       .sent         (sent),

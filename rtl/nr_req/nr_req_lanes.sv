@@ -106,12 +106,14 @@ module nr_req_lanes
     output logic     tx_req_data_valid,
     input  logic     tx_req_data_ready,
     output nr_beat_t tx_req_data,
+    output logic     tx_req_data_whole,
     output logic     tx_rtx_desc_valid,
     input  logic     tx_rtx_desc_ready,
     output tx_desc_t tx_rtx_desc,
     output logic     tx_rtx_data_valid,
     input  logic     tx_rtx_data_ready,
-    output nr_beat_t tx_rtx_data
+    output nr_beat_t tx_rtx_data,
+    output logic     tx_rtx_data_whole
 );
 
   localparam int unsigned NumSlots = Cfg.num_slots;
@@ -204,6 +206,7 @@ module nr_req_lanes
       .tx_data_valid (tx_req_data_valid),
       .tx_data_ready (tx_req_data_ready),
       .tx_data       (tx_req_data),
+      .tx_data_whole (tx_req_data_whole),
       .sent_valid    (normal_sent_valid),
       .sent_ready    (normal_sent_ready),
       .sent          (normal_sent),
@@ -370,6 +373,7 @@ module nr_req_lanes
       .tx_data_valid (tx_rtx_data_valid),
       .tx_data_ready (tx_rtx_data_ready),
       .tx_data       (tx_rtx_data),
+      .tx_data_whole (tx_rtx_data_whole),
       .sent_valid    (rtx_sent_valid),
       .sent_ready    (rtx_sent_ready),
       .sent          (rtx_sent),

@@ -37,6 +37,7 @@ module nr_req_txbuf
     output logic        tx_data_valid,
     input  logic        tx_data_ready,
     output nr_beat_t    tx_data,
+    output logic        tx_data_whole,
 
     output logic     sent_valid,
     input  logic     sent_ready,
@@ -57,6 +58,7 @@ module nr_req_txbuf
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned RowW = $clog2(BufRows);
   localparam int unsigned RowCountW = $clog2(BufRows + 1);
+  localparam int unsigned RowSeqW = RowW + 2;
 
   typedef struct packed {
     logic [2*DATA_W-1:0] data;
@@ -200,6 +202,11 @@ module nr_req_txbuf
     logic       skip;
   } row_job_t;
 
+  typedef struct packed {
+    logic [PLEN_W-1:0]  beats;
+    logic [RowSeqW-1:0] row_end;
+  } beat_job_t;
+
   pkt_t     cand_q;
   logic     cand_valid_q;
   logic     cand_ready;
@@ -210,11 +217,13 @@ module nr_req_txbuf
   logic     cand_send;
   logic     cand_leaving;
   logic     offer_q;
+  logic     [RowSeqW-1:0] rows_issued_q;
   logic     sent_push_ready;
   logic     row_job_push_ready;
   logic     beat_job_push_ready;
-  nr_sent_t sent_in;
-  row_job_t row_job_in;
+  nr_sent_t  sent_in;
+  row_job_t  row_job_in;
+  beat_job_t beat_job_in;
 
   // The packet waits in a candidate register while the epoch of its slot
   // is read. The read address follows the packet that will sit there next
@@ -269,6 +278,8 @@ module nr_req_txbuf
     sent_in.ack_req = cand_q.desc.ack_req;
     row_job_in.rows = cand_q.rows;
     row_job_in.skip = cand_drop;
+    beat_job_in.beats = (cand_q.desc.pay_len + PLEN_W'(BeatBytes - 1)) >> BeatShift;
+    beat_job_in.row_end = rows_issued_q + RowSeqW'(cand_q.rows);
   end
 
   // Occupancy not needed
@@ -302,7 +313,7 @@ module nr_req_txbuf
   row_job_t              row_job;
   logic                  beat_job_valid;
   logic                  beat_job_pop;
-  logic     [PLEN_W-1:0] beat_job;
+  beat_job_t             beat_job;
   logic     [       6:0] rd_rows_left_q;
   logic                  read_pending_q;
   logic                  row_held_q;
@@ -332,14 +343,14 @@ module nr_req_txbuf
   );
 
   nr_fifo #(
-      .T    (logic [PLEN_W-1:0]),
+      .T    (beat_job_t),
       .Depth(4)
   ) u_beat_jobs (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(cand_send && tx_desc_ready && (cand_q.desc.pay_len != '0)),
       .push_ready(beat_job_push_ready),
-      .push_data ((cand_q.desc.pay_len + PLEN_W'(BeatBytes - 1)) >> BeatShift),
+      .push_data (beat_job_in),
       .pop_valid (beat_job_valid),
       .pop_ready (beat_job_pop),
       .pop_data  (beat_job),
@@ -390,7 +401,7 @@ module nr_req_txbuf
       end
 
       if (beat_job_pop) begin
-        beats_left_q <= beat_job;
+        beats_left_q <= beat_job.beats;
       end else if (beat_out) begin
         beats_left_q <= beats_left_q - 1'b1;
       end
@@ -403,6 +414,43 @@ module nr_req_txbuf
       end else if (beat_out) begin
         out_half_q <= !out_half_q;
         row_held_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Whole-packet promise
+  // ---------------------------------------------------------------------------
+
+  // Rows are counted in one running sequence as they are written into the
+  // RAM, as they leave the candidate register and as the read pointer passes
+  // them. The packet in delivery is promised whole once the written count
+  // has reached its last row, because reads then take the port every other
+  // cycle and never wait on a write.
+  logic [RowSeqW-1:0] rows_written_q;
+  logic [RowSeqW-1:0] rows_passed_q;
+  logic [RowSeqW-1:0] packet_row_end_q;
+  logic [RowSeqW-1:0] rows_unwritten;
+  logic               packet_written;
+
+  assign rows_unwritten = packet_row_end_q - rows_written_q;
+  assign packet_written = rows_unwritten == '0 || rows_unwritten[RowSeqW-1];
+  assign tx_data_whole  = (beats_left_q != '0) && packet_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_written_q   <= '0;
+      rows_issued_q    <= '0;
+      rows_passed_q    <= '0;
+      packet_row_end_q <= '0;
+    end else begin
+      rows_written_q <= rows_written_q + RowSeqW'(row_pop);
+      rows_passed_q  <= rows_passed_q + RowSeqW'(rows_moved);
+      if (cand_leaving && cand_q.desc.pay_len != '0) begin
+        rows_issued_q <= rows_issued_q + RowSeqW'(cand_q.rows);
+      end
+      if (beat_job_pop) begin
+        packet_row_end_q <= beat_job.row_end;
       end
     end
   end
@@ -466,6 +514,22 @@ module nr_req_txbuf
   frame_without_gap :
   assert property (@(posedge clk) disable iff (!rst_n) in_frame_q |-> tx_data_valid)
   else $error("nr_req_txbuf gap inside a frame");
+
+  // A row is read only after it has been written
+  logic [RowSeqW-1:0] rows_stored;
+
+  assign rows_stored = rows_written_q - rows_passed_q;
+
+  row_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> rows_stored != '0 && !rows_stored[RowSeqW-1])
+  else $error("nr_req_txbuf row read before it was written");
+
+  // Once given, the promise holds to the packet's last beat
+  whole_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_data_whole && !packet_end |=> tx_data_whole)
+  else $error("nr_req_txbuf whole-packet promise withdrawn");
 
   rows_within_packet :
   assert property (@(posedge clk) disable iff (!rst_n) beat_out |-> beats_left_q != '0)
