@@ -213,7 +213,7 @@ apart from ``nr_rdat_reduced`` (section 3.4).
 ID   Unit     Line at the draw          Operator              Result
 ===  =======  ========================  ====================  ==========
 M04  nr_tmr   ``nr_tmr.sv`` 445         ``and_to_or``         killed
-M05  nr_rdat  ``nr_rdat.sv`` 206        ``invert_condition``  killed
+M05  nr_rdat  ``nr_rdat.sv`` 207        ``invert_condition``  killed
 M07  nr_rtx   ``nr_rtx_place.sv`` 251   ``drop_negation``     killed
 M10  nr_rsp   ``nr_rsp_check.sv`` 249   ``plus_to_minus``     killed
 M12  nr_ctx   ``nr_ctx.sv`` 184         ``swap_bit_const``    killed

@@ -17,8 +17,10 @@ Block               Function
 ==================  ==========================================================
 ``nr_rdat``         Takes the obligations, runs the ACK lane, keeps the
                     per-slot flags and raises QP errors toward ``nr_rsp``
-``nr_rdat_exec``    Response queue, limit and ordering checks, duplicate
+``nr_rdat_exec``    Execution stage: limit and ordering checks, duplicate
                     handling, allocation of pool entries
+``nr_rdat_respq``   Response queue of obligations waiting for execution
+``nr_rdat_limit``   Tail RAM of the Read/Atomic limit and the count ahead
 ``nr_rdat_intake``  Reads and Atomics waiting for the fetch stage, and the
                     index that finds one for a duplicate
 ``nr_rdat_read``    Joins the fetch stage, the payload buffer and the lane
@@ -160,6 +162,13 @@ payload. The payload beats follow the descriptor once ``nr_pkt`` has taken
 it. Rows are read into a four-beat queue while it has room for both beats of
 a row, so once the first beat is offered every later beat of the packet is
 offered in the next cycle, as ``nr_pkt`` needs to send a frame without gaps.
+The lane states this on ``tx_rsp_data_whole``, which is high while a read
+response is being delivered (rows left to read, a row read in flight or beats
+in the queue). The promise holds for every read response, because one is
+offered only when all its rows are written and the lane's row reads take the
+buffer port ahead of the packer. The assertion ``beats_without_gap`` checks
+that once the first beat of a packet is taken, its next beat is offered in
+every cycle until the last.
 
 An Atomic response (``OP_ATOMIC_ACK``) carries the original value in
 ``swap_add``. Operands and result pass through unchanged, because the

@@ -81,6 +81,8 @@ rtl/nr_rsp/nr_rsp.sv
 rtl/nr_rdat/nr_rdat_intake.sv
 rtl/nr_rdat/nr_rdat_fetch.sv
 rtl/nr_rdat/nr_rdat_read.sv
+rtl/nr_rdat/nr_rdat_respq.sv
+rtl/nr_rdat/nr_rdat_limit.sv
 rtl/nr_rdat/nr_rdat_exec.sv
 rtl/nr_rdat/nr_rdat_lane.sv
 rtl/nr_rdat/nr_rdat_pack.sv

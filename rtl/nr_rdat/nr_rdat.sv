@@ -53,6 +53,7 @@ module nr_rdat
     output logic     tx_rsp_data_valid,
     input  logic     tx_rsp_data_ready,
     output nr_beat_t tx_rsp_data,
+    output logic     tx_rsp_data_whole,
 
     // Read source translation and reads
     output logic            read_xlat_req_valid,
@@ -417,6 +418,7 @@ module nr_rdat
       .tx_rsp_data_valid  (tx_rsp_data_valid),
       .tx_rsp_data_ready  (tx_rsp_data_ready),
       .tx_rsp_data        (tx_rsp_data),
+      .tx_rsp_data_whole  (tx_rsp_data_whole),
       .read_xlat_req_valid(read_xlat_req_valid),
       .read_xlat_req_ready(read_xlat_req_ready),
       .read_xlat_req      (read_xlat_req),

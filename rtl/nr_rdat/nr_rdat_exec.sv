@@ -61,6 +61,7 @@ module nr_rdat_exec
     output logic     tx_rsp_data_valid,
     input  logic     tx_rsp_data_ready,
     output nr_beat_t tx_rsp_data,
+    output logic     tx_rsp_data_whole,
 
     output logic            read_xlat_req_valid,
     input  logic            read_xlat_req_ready,
@@ -99,7 +100,6 @@ module nr_rdat_exec
 
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
-  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned PoolEntries = Cfg.rdat_entries;
   localparam int unsigned PoolIndexW = $clog2(PoolEntries);
   localparam logic [7:0] SyndromeAck = {1'b0, AETH_TYPE_ACK, AETH_CREDIT_INVALID};
@@ -151,41 +151,25 @@ module nr_rdat_exec
   // Response queue
   // ---------------------------------------------------------------------------
 
-  rsp_op_t                 queue_q       [QueueDepth];
-  logic    [QueuePtrW-1:0] queue_write_q;
-  logic    [QueuePtrW-1:0] queue_read_q;
-  logic    [  QueuePtrW:0] queue_count_q;
-  logic                    queue_pop;
-  rsp_op_t                 queue_head;
+  logic    queue_valid;
+  logic    queue_pop;
+  rsp_op_t queue_head;
 
-  assign push_ready = (queue_count_q != (QueuePtrW + 1)'(QueueDepth));
-  assign queue_head = queue_q[queue_read_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_write_q <= '0;
-      queue_read_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (push_valid && push_ready) begin
-        queue_write_q <= queue_write_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_read_q <= queue_read_q + 1'b1;
-      end
-      if ((push_valid && push_ready) && !queue_pop) begin
-        queue_count_q <= queue_count_q + 1'b1;
-      end else if (queue_pop && !(push_valid && push_ready)) begin
-        queue_count_q <= queue_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_valid && push_ready) begin
-      queue_q[queue_write_q] <= push_op;
-    end
-  end
+  nr_rdat_respq #(
+      .Depth   (QueueDepth),
+      .rsp_op_t(rsp_op_t)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_op   (push_op),
+      .head_valid(queue_valid),
+      .pop       (queue_pop),
+      .head      (queue_head),
+      .live_valid(live_valid[QueueDepth-1:0]),
+      .live_slot (live_slot[QueueDepth-1:0])
+  );
 
   // ---------------------------------------------------------------------------
   // Execution
@@ -226,13 +210,6 @@ module nr_rdat_exec
   logic                                 head_indexed;
   logic                [           4:0] retire_ring_index;
   logic                                 retire_indexed;
-  logic                [           4:0] tail;
-  logic                [           4:0] tail_rdata;
-  logic                                 tail_we;
-  nr_slot_t                             tail_waddr;
-  logic                [           4:0] tail_wdata;
-  logic                                 tail_fwd_valid_q;
-  logic                [           4:0] tail_fwd_q;
   logic                [           4:0] outstanding;
   logic                                 is_read;
   logic                                 fetch_push;
@@ -310,7 +287,7 @@ module nr_rdat_exec
 
   assign is_read = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_DUP_READ);
 
-  assign queue_pop = (state_q == E_IDLE) && (queue_count_q != '0);
+  assign queue_pop = (state_q == E_IDLE) && queue_valid;
 
   always_comb begin
     job_in          = '0;
@@ -417,44 +394,23 @@ module nr_rdat_exec
   // within its limit may already have seen the last response.
   assign head_indexed = (queue_head.op == RSPOP_READ) || (queue_head.op == RSPOP_ATOMIC);
 
-  assign tail_we    = tail_load_valid || (retire_valid && retire_indexed);
-  assign tail_waddr = tail_load_valid ? tail_load_slot : retire_slot;
-  assign tail_wdata = tail_load_valid ? tail_load_value : retire_ring_index + 1'b1;
-
-  nr_ram_1r1w #(
-      .Depth(NumSlots),
-      .Width(5)
-  ) u_tail (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (tail_we),
-      .waddr(tail_waddr[SlotIndexW-1:0]),
-      .wdata(tail_wdata),
-      .re   (queue_pop),
-      .raddr(queue_head.slot[SlotIndexW-1:0]),
-      .rdata(tail_rdata)
+  nr_rdat_limit #(
+      .Cfg(Cfg)
+  ) u_limit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_valid        (tail_load_valid),
+      .load_slot         (tail_load_slot),
+      .load_value        (tail_load_value),
+      .retire_valid      (retire_valid && retire_indexed),
+      .retire_slot       (retire_slot),
+      .retire_ring_index (retire_ring_index),
+      .read_valid        (queue_pop),
+      .read_slot         (queue_head.slot),
+      .compare_slot      (cur_q.slot),
+      .compare_ring_index(cur_q.ring_index),
+      .outstanding       (outstanding)
   );
-
-  // The RAM returns the old word on a write in the read cycle, and a write in
-  // the compare cycle is newer still, so both are forwarded.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_fwd_valid_q <= 1'b0;
-      tail_fwd_q       <= '0;
-    end else if (queue_pop) begin
-      tail_fwd_valid_q <= tail_we && tail_waddr == queue_head.slot;
-      tail_fwd_q       <= tail_wdata;
-    end
-  end
-
-  always_comb begin
-    tail = tail_fwd_valid_q ? tail_fwd_q : tail_rdata;
-    if (tail_we && tail_waddr == cur_q.slot) begin
-      tail = tail_wdata;
-    end
-  end
-
-  assign outstanding = cur_q.ring_index - tail;
 
   assign lookup_valid = (state_q == E_LOOKUP);
   assign lookup_qpn = cur_q.qpn;
@@ -583,7 +539,7 @@ module nr_rdat_exec
           cur_over_q   <= 1'b0;
           cur_drop_q   <= 1'b0;
           cur_merged_q <= 1'b0;
-          if (queue_count_q != '0) begin
+          if (queue_valid) begin
             cur_valid_q <= 1'b1;
             state_q     <= head_indexed ? E_COUNT :
                 (queue_head.op == RSPOP_DUP_ATOMIC) ? E_DRAIN : E_PUSH;
@@ -725,6 +681,7 @@ module nr_rdat_exec
       .tx_rsp_data_valid  (tx_rsp_data_valid),
       .tx_rsp_data_ready  (tx_rsp_data_ready),
       .tx_rsp_data        (tx_rsp_data),
+      .tx_rsp_data_whole  (tx_rsp_data_whole),
       .retire_valid       (retire_valid),
       .retire_slot        (retire_slot),
       .retire_index       (retire_index),
@@ -736,16 +693,9 @@ module nr_rdat_exec
   // Live obligations
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int i = 0; i < QueueDepth; i++) begin
-      logic [QueuePtrW-1:0] position;
-      position      = queue_read_q + QueuePtrW'(i);
-      live_valid[i] = (QueuePtrW + 1)'(i) < queue_count_q;
-      live_slot[i]  = queue_q[position].slot;
-    end
-    live_valid[QueueDepth] = cur_valid_q;
-    live_slot[QueueDepth]  = cur_q.slot;
-  end
+  // The obligation in execution follows the queued ones
+  assign live_valid[QueueDepth] = cur_valid_q;
+  assign live_slot[QueueDepth]  = cur_q.slot;
 
   // ---------------------------------------------------------------------------
   // Assertions

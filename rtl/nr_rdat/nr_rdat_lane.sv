@@ -80,6 +80,7 @@ module nr_rdat_lane
     output logic     tx_rsp_data_valid,
     input  logic     tx_rsp_data_ready,
     output nr_beat_t tx_rsp_data,
+    output logic     tx_rsp_data_whole,
 
     // Entry whose last response, payload included, has left
     output logic                                    retire_valid,
@@ -443,6 +444,11 @@ module nr_rdat_lane
   assign tx_rsp_data_valid = !ring_empty;
   assign tx_rsp_data       = ring_q[ring_read_q];
 
+  // A read response is sent only once all its rows are written, and row
+  // reads take the port ahead of the packer, so the packet in delivery is
+  // always whole
+  assign tx_rsp_data_whole = (rows_left_q != '0) || inflight_q || !ring_empty;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -464,6 +470,21 @@ module nr_rdat_lane
       tx_rsp_data
   ))
   else $error("nr_rdat_lane payload beat changed under stall");
+
+  // Once its first beat is taken, every later beat of a packet is offered
+  logic in_packet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+    end else if (ring_pop) begin
+      in_packet_q <= !tx_rsp_data.last;
+    end
+  end
+
+  beats_without_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_packet_q |-> tx_rsp_data_valid)
+  else $error("nr_rdat_lane gap inside a response packet");
 
   ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count_q <= 3'(RingDepth))

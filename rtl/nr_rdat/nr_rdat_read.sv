@@ -77,6 +77,7 @@ module nr_rdat_read
     output logic     tx_rsp_data_valid,
     input  logic     tx_rsp_data_ready,
     output nr_beat_t tx_rsp_data,
+    output logic     tx_rsp_data_whole,
 
     output logic                                    retire_valid,
     output nr_slot_t                                retire_slot,
@@ -268,6 +269,7 @@ module nr_rdat_read
       .tx_rsp_data_valid(tx_rsp_data_valid),
       .tx_rsp_data_ready(tx_rsp_data_ready),
       .tx_rsp_data      (tx_rsp_data),
+      .tx_rsp_data_whole(tx_rsp_data_whole),
       .retire_valid     (retire_valid),
       .retire_slot      (retire_slot),
       .retire_index     (retire_index),

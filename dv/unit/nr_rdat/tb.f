@@ -5,6 +5,8 @@ rtl/common/nr_ram_1r1w.sv
 rtl/nr_rdat/nr_rdat_intake.sv
 rtl/nr_rdat/nr_rdat_fetch.sv
 rtl/nr_rdat/nr_rdat_read.sv
+rtl/nr_rdat/nr_rdat_respq.sv
+rtl/nr_rdat/nr_rdat_limit.sv
 rtl/nr_rdat/nr_rdat_exec.sv
 rtl/nr_rdat/nr_rdat_lane.sv
 rtl/nr_rdat/nr_rdat_pack.sv
