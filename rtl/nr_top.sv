@@ -268,16 +268,9 @@ module nr_top
   logic        tx_req_data_ready;
   nr_beat_t    tx_req_data;
 
-  // Whole-packet promise of each payload lane, tied high until the lanes
-  // drive it. Every lane offers a packet only once its payload is buffered,
-  // but the response lane does not yet deliver one beat per cycle.
   logic        tx_rtx_data_whole;
   logic        tx_rsp_data_whole;
   logic        tx_req_data_whole;
-
-  assign tx_rtx_data_whole = 1'b1;
-  assign tx_rsp_data_whole = 1'b1;
-  assign tx_req_data_whole = 1'b1;
 
   // Completions
   logic       [NUM_CQ_SRC-1:0] cq_req_valid;
@@ -578,12 +571,14 @@ module nr_top
       .tx_req_data_valid     (tx_req_data_valid),
       .tx_req_data_ready     (tx_req_data_ready),
       .tx_req_data           (tx_req_data),
+      .tx_req_data_whole     (tx_req_data_whole),
       .tx_rtx_desc_valid     (tx_rtx_desc_valid),
       .tx_rtx_desc_ready     (tx_rtx_desc_ready),
       .tx_rtx_desc           (tx_rtx_desc),
       .tx_rtx_data_valid     (tx_rtx_data_valid),
       .tx_rtx_data_ready     (tx_rtx_data_ready),
       .tx_rtx_data           (tx_rtx_data),
+      .tx_rtx_data_whole     (tx_rtx_data_whole),
       .hold                  (hold[HOLD_REQ])
   );
 
@@ -765,6 +760,7 @@ module nr_top
       .tx_rsp_data_valid  (tx_rsp_data_valid),
       .tx_rsp_data_ready  (tx_rsp_data_ready),
       .tx_rsp_data        (tx_rsp_data),
+      .tx_rsp_data_whole  (tx_rsp_data_whole),
       .read_xlat_req_valid(xlat_req_valid[XLAT_RDAT]),
       .read_xlat_req_ready(xlat_req_ready[XLAT_RDAT]),
       .read_xlat_req      (xlat_req[XLAT_RDAT]),
