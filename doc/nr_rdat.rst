@@ -206,16 +206,25 @@ duplicate's PSN to its own last PSN. A later Read that folds to the same
 index replaces the earlier one there, so a duplicate of the earlier Read is
 then handled as below.
 
-A duplicate Read whose PSN lies inside the Read at the head of the pool, of
-the same QP and ending at the same PSN, restarts that Read when the fetch
-stage has already taken it. The head Read is cut at the duplicate's PSN: the
-fetch stage closes it when it reaches the cut, and packets from the cut on
-whose host reads were already issued are dropped once their data has
-arrived. The duplicate then runs at once from its own PSN and RETH. It takes
-a pool entry of its own but no ring number, so it does not count against
-the limit, and the cut Read keeps its ring entry and writes it once with its
-whole PSN range. A later duplicate inside the same Read keeps the earlier
-cut when that cut lies before its own PSN, and a Read under a cut is not
+A duplicate Read whose PSN lies inside a Read that the fetch stage has
+already taken, of the same QP and ending at the same PSN, restarts that Read
+while the Read's last response has not been handed to the lane. The Read at
+the head of the pool is compared with the duplicate directly. Any other such
+Read is the candidate of the restart index, and it counts only while its
+pool index lies between the lane's entry and the next allocation, because
+the key words of an entry reused by a packet without a fetch are stale. The
+Read is cut at the duplicate's PSN. The fetch stage closes it when it
+reaches the cut, and packets from the cut on whose host reads were already
+issued are dropped once their data has arrived, which frees their buffer
+rows. The duplicate then runs at once from its own PSN and RETH. It takes a
+pool entry of its own but no ring number, so it does not count against the
+limit, and the cut Read keeps its ring entry and writes it once with its
+whole PSN range.
+
+One Read is cut at a time, and the cut is cleared when the lane finishes
+that Read. A later duplicate inside the same Read keeps the earlier cut when
+that cut lies before its own PSN. A duplicate inside another Read while a
+cut is set is handled as the last case below, and a Read under a cut is not
 restarted in place.
 
 A duplicate Read whose PSN follows the end PSN of the QP's last pool entry
@@ -227,9 +236,8 @@ Reads behind it, which have already finished here. Waiting for the long Read
 to drain would hold the execution stage, and with it the next duplicate that
 could cut the long Read, for longer than the requester's ACK timeout.
 
-Any other duplicate Read, including one whose Read has been taken by the
-fetch stage but is not at the head, waits until no pool entry of the QP is
-left and then runs again from its own PSN and RETH.
+Any other duplicate Read waits until no pool entry of the QP is left and
+then runs again from its own PSN and RETH.
 
 3.8 Read/Atomic ring
 --------------------
@@ -368,6 +376,13 @@ entries).
        address, a later ACK follows, and one ring entry with the whole range
        is written. A duplicate of the whole Read after it finished runs again
        in full.
+   * - Restart behind the head
+     - Two Reads of one QP wait with the lane stopped until the fetch stage
+       has asked for the second one's last packet. A duplicate for the
+       second Read's last five packets cuts it, the duplicate sends those
+       five packets from its own address, a later ACK follows, nothing of
+       the second Read from the cut on is sent, and both Reads write their
+       ring entries with their whole ranges.
    * - Limit
      - With a limit of 2, the third Read draws a NAK invalid request, one QP
        error is raised, a later ACK and Read of the QP are dropped, another
@@ -396,12 +411,15 @@ duplicates took them.
 7. Not built
 ============
 
-* A duplicate Read inside a Read that the fetch stage has taken but that is
-  not at the head of the pool, or whose Read lost its restart index word to
-  a later Read, is not restarted in place. It waits for the QP's pool
-  entries and runs again in full, so that Read's responses are sent twice.
+* A duplicate Read whose Read lost its restart index word to a later Read,
+  or that falls inside a taken Read while another Read is cut, is not
+  restarted. It waits for the QP's pool entries and runs again, so that
+  Read's responses from the duplicate's PSN on are sent twice.
 * A restarting duplicate takes its own pool entry rather than the entry of
-  the Read it cuts, and is sent after every entry allocated before it.
+  the Read it cuts, and is sent after every entry allocated before it, so
+  the responses of later entries of the same QP leave before it. The fetch
+  stage hands packet records to the lane in pool order, and an entry it has
+  passed cannot be fetched again ahead of the entries behind it.
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.

@@ -204,8 +204,15 @@ module nr_rdat_exec
   nr_psn_t                              find_offset_q;
   logic                [PoolIndexW-1:0] find_index_q;
   logic                                 within_read;
+  logic                                 head_ok;
   logic                                 head_cut;
+  logic                                 within_taken;
+  logic                                 taken_ok;
+  logic                                 taken_cut;
+  logic                                 cut_set;
+  logic                [PoolIndexW-1:0] cut_entry;
   logic                                 cut_valid_q;
+  logic                [PoolIndexW-1:0] cut_index_q;
   nr_psn_t                              cut_psn_q;
   logic                                 head_indexed;
   logic                [           4:0] retire_ring_index;
@@ -461,9 +468,11 @@ module nr_rdat_exec
   // Duplicate Read inside a Read in progress
   // ---------------------------------------------------------------------------
 
-  // A Read is in progress while it is the oldest entry not yet sent. E_FIND
-  // compares the duplicate with that entry, and E_PATCH checks that the
-  // entry is still there and that the duplicate's PSN lies inside it.
+  // A Read is in progress from its allocation until its last response is
+  // handed to the lane. E_FIND compares the duplicate with the oldest entry
+  // not yet sent, and E_PATCH checks that the entry is still there and that
+  // the duplicate's PSN lies inside it. The restart index finds the other
+  // Reads in progress.
   always_ff @(posedge clk) begin
     if (state_q == E_FIND) begin
       find_match_q <= job_valid && job.kind == JOB_READ && job.slot == cur_q.slot &&
@@ -476,6 +485,24 @@ module nr_rdat_exec
   assign within_read = find_match_q && job_valid && (job_index == find_index_q) &&
       (find_offset_q < job.num_rsp);
 
+  // A Read that the fetch stage has taken, found by the restart index, is
+  // still in progress while its pool index lies between the lane's entry and
+  // the next allocation. The key words of an entry reused by a packet
+  // without a fetch are stale, so the range is checked as well.
+  always_comb begin
+    nr_psn_t               offset;
+    nr_psn_t               span;
+    logic [PoolIndexW-1:0] ahead;
+    logic [PoolIndexW-1:0] unsent;
+    offset       = cur_q.psn - probe_psn;
+    span         = probe_end - probe_psn;
+    ahead        = probe_index - job_index;
+    unsent       = alloc_index - job_index;
+    within_taken = (state_q == E_PATCH) && probe_valid && !probe_pending && !probe_atomic &&
+        probe_slot == cur_q.slot && probe_end == cur_end_q && offset < span &&
+        probe_index != job_index && ahead < unsent;
+  end
+
   // A duplicate inside a Read that the fetch stage has not taken yet
   // rewrites that Read from its own PSN and RETH, and sends nothing itself.
   // The Read at the head of the pool is left alone while a cut is set on it.
@@ -486,7 +513,7 @@ module nr_rdat_exec
     span = probe_end - probe_psn;
     patch_ok = (state_q == E_PATCH) && probe_valid && probe_pending && !probe_atomic &&
         probe_slot == cur_q.slot && probe_end == cur_end_q && offset < span &&
-        !(cut_valid_q && job_valid && job_index == probe_index);
+        !(cut_valid_q && cut_index_q == probe_index);
   end
 
   assign patch = patch_ok;
@@ -505,24 +532,35 @@ module nr_rdat_exec
   end
 
   // A restart cuts the Read it falls inside, so that Read sends no packet
-  // from the duplicate's PSN on. An earlier cut that lies before the new one
-  // is kept.
+  // from the duplicate's PSN on. One Read is cut at a time. An earlier cut
+  // of the same Read that lies before the new one is kept, and a duplicate
+  // inside another Read while a cut is set waits for the QP's entries.
   always_comb begin
     nr_psn_t cut_order;
     cut_order = cur_q.psn - cut_psn_q;
-    head_cut  = (state_q == E_PATCH) && !patch_ok && within_read &&
-        (!cut_valid_q || cut_order[PSN_W-1]);
+    head_ok   = (state_q == E_PATCH) && !patch_ok && within_read &&
+        (!cut_valid_q || cut_index_q == job_index);
+    taken_ok  = !patch_ok && !within_read && within_taken &&
+        (!cut_valid_q || cut_index_q == probe_index);
+    head_cut  = head_ok && (!cut_valid_q || cut_order[PSN_W-1]);
+    taken_cut = taken_ok && (!cut_valid_q || cut_order[PSN_W-1]);
   end
+
+  // A cut set on the entry the lane pops in the same cycle would outlive it
+  assign cut_entry  = head_cut ? job_index : probe_index;
+  assign cut_set    = (head_cut || taken_cut) && !(job_pop && job_index == cut_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_valid_q <= 1'b0;
+      cut_index_q <= '0;
       cut_psn_q   <= '0;
-    end else if (job_pop) begin
-      cut_valid_q <= 1'b0;
-    end else if (head_cut) begin
+    end else if (cut_set) begin
       cut_valid_q <= 1'b1;
+      cut_index_q <= cut_entry;
       cut_psn_q   <= cur_q.psn;
+    end else if (job_pop && job_index == cut_index_q) begin
+      cut_valid_q <= 1'b0;
     end
   end
 
@@ -574,7 +612,7 @@ module nr_rdat_exec
             cur_merged_q <= 1'b1;
             state_q      <= E_PUSH;
           end else begin
-            state_q <= within_read ? E_WAIT : E_DRAIN;
+            state_q <= (head_ok || taken_ok) ? E_WAIT : E_DRAIN;
           end
         end
         E_DRAIN: begin
@@ -643,6 +681,7 @@ module nr_rdat_exec
       .job_pop            (job_pop),
       .job_pop_done       (job_pop_done),
       .cut_valid          (cut_valid_q),
+      .cut_index          (cut_index_q),
       .cut_psn            (cut_psn_q),
       .ack_held           (ack_held),
       .failed             (failed),
@@ -723,8 +762,13 @@ module nr_rdat_exec
   else $error("nr_rdat_exec fetch entry pushed without room");
 
   patch_or_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) !(patch && head_cut))
+  assert property (@(posedge clk) disable iff (!rst_n) !(patch && (head_cut || taken_cut)))
   else $error("nr_rdat_exec duplicate both restarted in place and cut");
+
+  taken_cut_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_cut |-> probe_slot == cur_q.slot && probe_end == cur_end_q && !probe_pending)
+  else $error("nr_rdat_exec cut a taken entry other than the duplicate's Read");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -24,7 +24,7 @@ module nr_rdat_fetch
     input logic    [           Cfg.num_slots-1:0] failed,
     input logic                                   cut_valid,
     input nr_psn_t                                cut_psn,
-    input logic    [$clog2(Cfg.rdat_entries)-1:0] head_index,
+    input logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
 
     output logic           read_xlat_req_valid,
     input  logic           read_xlat_req_ready,
@@ -144,7 +144,7 @@ module nr_rdat_fetch
   ) : PLEN_W'(left_q);
 
   assign cut_delta = psn_q - cut_psn;
-  assign cut_hit = !head.atomic && cut_valid && (head.index == head_index) && !cut_delta[PSN_W-1];
+  assign cut_hit = !head.atomic && cut_valid && (head.index == cut_index) && !cut_delta[PSN_W-1];
   assign aborted = abort_q && (abort_seq_q == seq_q);
   assign empty_read = !head.atomic && (head.dma_len == '0);
   assign closing = failed[head.slot[SlotIndexW-1:0]] || cut_hit;

@@ -28,6 +28,7 @@ module nr_rdat_lane
     output logic                                   job_pop,
     output logic                                   job_pop_done,
     input  logic                                   cut_valid,
+    input  logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
     input  nr_psn_t                                cut_psn,
 
     input logic [Cfg.num_slots-1:0] ack_held,
@@ -145,7 +146,7 @@ module nr_rdat_lane
   assign packet_psn = started_q ? next_psn_q : job.psn;
   assign packets_left = started_q ? packets_left_q : job.num_rsp;
   assign cut_delta = packet_psn - cut_psn;
-  assign cut_hit = job_read && cut_valid && !cut_delta[PSN_W-1];
+  assign cut_hit = job_read && cut_valid && job_index == cut_index && !cut_delta[PSN_W-1];
   assign slot_failed = failed[job.slot[SlotIndexW-1:0]];
   assign discard = slot_failed || failed_q || cut_hit;
   assign has_rows = record.rows != '0;

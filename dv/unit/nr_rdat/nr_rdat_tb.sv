@@ -240,10 +240,11 @@ module nr_rdat_tb;
     nr_xlat_rsp_t    piece;
   } timed_piece_t;
 
-  timed_piece_t xlat_pieces        [$];
-  bit           xlat_bad_page      [longint unsigned];
-  int unsigned  xlat_miss_rate = 5;
-  int           xlat_pick;
+  timed_piece_t    xlat_pieces        [$];
+  bit              xlat_bad_page      [longint unsigned];
+  int unsigned     xlat_miss_rate = 5;
+  int              xlat_pick;
+  longint unsigned xlat_last_va;
 
   always @(posedge clk) begin
     if (rst_n && xlat_req_valid && xlat_req_ready) begin
@@ -252,6 +253,7 @@ module nr_rdat_tb;
       longint unsigned due;
       va   = xlat_req.va;
       left = xlat_req.len;
+      xlat_last_va = va;
       due  = cycle + (chance(xlat_miss_rate) ? 300 + $urandom % 200 : $urandom % 6);
       if (xlat_req.access != 4'(1 << ACC_REMOTE_READ) &&
           xlat_req.access != 4'(1 << ACC_REMOTE_ATOMIC))
@@ -786,6 +788,76 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 9: duplicate Read inside a fetched Read behind the lane's entry
+  // ---------------------------------------------------------------------------
+
+  // Two Reads of one QP wait with the response lane stopped until the fetch
+  // stage has asked for the last packet of the second one. A duplicate for
+  // the second Read's last five packets must cut it there, run at once from
+  // its own PSN and address, and be followed by a later ACK. Nothing of the
+  // second Read from the duplicate's PSN on may be sent.
+  task automatic case_restart_taken();
+    localparam int unsigned Slot = 11;
+    localparam nr_qpn_t Qpn = 24'h000102;
+    localparam int unsigned FirstCount = 4;
+    localparam int unsigned Count = 8;
+    localparam int unsigned Skip = 3;
+    localparam longint unsigned FirstVa = 64'h1800_0000;
+    localparam longint unsigned Va = 64'h1800_4f00;
+    nr_psn_t         first;
+    nr_psn_t         second;
+    longint unsigned start;
+    int unsigned     writes_before;
+    int unsigned     expected;
+    logic      [3:0] index;
+    slice_fill(Slot);
+    first         = 24'hfffffc;
+    second        = first + PSN_W'(FirstCount);
+    writes_before = ring_write_count;
+    rsp_lane_rate = 0;
+    send_op(read_op(Slot, Qpn, first, FirstVa, FirstCount * MtuBytes, 16, 0));
+    index = ring_seq[Slot][3:0];
+    send_op(read_op(Slot, Qpn, second, Va, Count * MtuBytes, 16, 0));
+    start = cycle;
+    while (xlat_last_va != Va + (Count - 1) * MtuBytes && cycle - start < Timeout) @(posedge clk);
+    if (got[Slot].size() != 0) fail("restart taken: lane not stopped");
+    send_op(read_op(Slot, Qpn, second + Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16,
+                    1));
+    send_op(ack_op(Slot, second + Count));
+    rsp_lane_rate = 80;
+    wait_quiet("restart taken");
+
+    // First Read, second Read up to the cut, the restart, then the ACK
+    expected = FirstCount + Skip + (Count - Skip) + 1;
+    if (got[Slot].size() != expected) begin
+      fail($sformatf("restart taken: %0d packets, expected %0d", got[Slot].size(), expected));
+    end else begin
+      for (int k = 0; k < FirstCount; k++)
+      check_read_packet("restart taken first", got[Slot][k], first, k, FirstCount, FirstVa,
+                        FirstCount * MtuBytes);
+      for (int k = 0; k < Skip; k++)
+      check_read_packet("restart taken cut", got[Slot][FirstCount+k], second, k, Count, Va,
+                        Count * MtuBytes);
+      for (int k = 0; k < Count - Skip; k++)
+      check_read_packet("restart taken duplicate", got[Slot][FirstCount+Skip+k], second + Skip, k,
+                        Count - Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes);
+      check_plain("restart taken ACK", got[Slot][expected-1], OP_ACK, second + Count, SyndromeAck);
+    end
+
+    // Both Reads write their entries, the cut one with its whole range
+    if (ring_write_count != writes_before + 2)
+      fail($sformatf("restart taken: %0d ring writes", ring_write_count - writes_before));
+    begin
+      nr_ring_entry_t e;
+      e = ring_entry(Qpn, index);
+      if (!e.valid || e.atomic != '0 || e.first_psn != second ||
+          e.last_psn != second + PSN_W'(Count - 1))
+        fail("restart taken: ring entry of the cut Read");
+    end
+    got[Slot].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Case 2: Reads beyond max_dest_rd_atomic
   // ---------------------------------------------------------------------------
 
@@ -1201,6 +1273,7 @@ module nr_rdat_tb;
     case_dr24();
     case_read_errors();
     case_restart();
+    case_restart_taken();
     case_limit();
     case_ring();
     case_pool();
