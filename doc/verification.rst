@@ -58,7 +58,19 @@ assertion, either in the design or in the models, fails the run.
 The driver (``nr_tb_driver``, one per engine) issues every command through
 the mailbox and polls ``CMD_RESULT`` for the matching token, and it drains the
 event FIFO after each command. It writes only the mailbox words that differ
-from the previous command, because the mailbox keeps its contents. It loads the tables as follows:
+from the previous command, because the mailbox keeps its contents.
+
+Tests that set up many QPs or keys post their commands instead. The driver
+reads ``CMD_FREE`` once, submits up to that many commands back to back
+without waiting, and then reads the results of the oldest half in order
+before it submits more, draining the event FIFO after each group. Every
+posted result must match its token and opcode and return ``OK``, so the test
+fails on the first posted command that does not. A ``QUERY_QP`` is never
+posted, because its image is read right after the result. With at most
+``CMD_FREE`` commands outstanding, a submit never meets a full queue, and at
+most as many command-done events wait in the 16-entry event FIFO.
+
+The driver loads the tables as follows:
 
 - GID entry 0 is IPv4-mapped (``::ffff:10.0.0.n``) and entry 1 is IPv6
   (``fd00::n``), where n is 1 for engine A and 2 for engine B.

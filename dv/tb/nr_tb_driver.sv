@@ -203,6 +203,7 @@ package nr_tb_drv_pkg;
   localparam logic [19:0] RegMailbox = 20'h00100;
   localparam logic [19:0] RegCmdSubmit = 20'h00180;
   localparam logic [19:0] RegCmdResult = 20'h00184;
+  localparam logic [19:0] RegCmdFree = 20'h00188;
   localparam logic [19:0] RegQueryData = 20'h00400;
   localparam logic [19:0] RegSqDoorbell = 20'h01000;
   localparam logic [19:0] RegRqDoorbell = 20'h01004;
@@ -439,6 +440,13 @@ package nr_tb_drv_pkg;
     bit                     check_events;
     logic            [31:0] mailbox[int];
 
+    // Posted commands
+    bit                     posting;
+    int unsigned            post_room;
+    int                     posted_ops   [$];
+    int unsigned            posted_tokens[$];
+    int                     posted_qpns  [$];
+
     function new(int index);
       this.index   = index;
       engine       = engines[index];
@@ -514,9 +522,7 @@ package nr_tb_drv_pkg;
       end
     endtask
 
-    task cmd(int op, logic [31:0] words[$], output int status);
-      logic [31:0] result;
-      int unsigned polls;
+    task submit(int op, logic [31:0] words[$]);
       if (words.size() > 32) fail($sformatf("engine %s: %0d mailbox words", name(), words.size()));
 
       // The mailbox keeps its contents after a submit, so only changed words
@@ -528,6 +534,11 @@ package nr_tb_drv_pkg;
       end
       token = (token + 1) % 256;
       write_reg(RegCmdSubmit, {16'h0, 8'(token), 8'(op)});
+    endtask
+
+    task wait_result(int op, int unsigned expected_token, output int status);
+      logic [31:0] result;
+      int unsigned polls;
       polls = 0;
       do begin
         read_reg(RegCmdResult, result);
@@ -537,15 +548,73 @@ package nr_tb_drv_pkg;
                ));
         end
       end while (!result[31]);
-      if (int'(result[15:8]) != token || int'(result[7:0]) != op) begin
-        fail($sformatf("engine %s: result %h for command %0d token %0d", name(), result, op, token
-             ));
+      if (int'(result[15:8]) != expected_token || int'(result[7:0]) != op) begin
+        fail($sformatf("engine %s: result %h for command %0d token %0d", name(), result, op,
+                       expected_token));
       end
       status = int'(result[23:16]);
       $display("[drv %s] cycle %0d command %0d token %0d result %h", name(), engine.cycle(), op,
-               token, result);
+               expected_token, result);
       cmd_count++;
+    endtask
+
+    task cmd(int op, logic [31:0] words[$], output int status);
+      if (posting && op != CmdQueryQp) begin
+        post(op, words);
+        status = StatusOk;
+        return;
+      end
+      flush_posted();
+      submit(op, words);
+      wait_result(op, token, status);
       drain_events();
+    endtask
+
+    // While posting, commands are submitted back to back up to the room of
+    // the command queue, and their results are read later in order. A posted
+    // command must succeed, so the caller's bookkeeping for success is safe.
+    task start_posting();
+      logic [31:0] free;
+      flush_posted();
+      read_reg(RegCmdFree, free);
+      if (free == 0) fail($sformatf("engine %s: no room in the command queue", name()));
+      post_room = int'(free);
+      posting   = 1'b1;
+    endtask
+
+    task stop_posting();
+      flush_posted();
+      posting = 1'b0;
+    endtask
+
+    task post(int op, logic [31:0] words[$]);
+      if (posted_tokens.size() >= post_room) collect_posted();
+      submit(op, words);
+      posted_ops.push_back(op);
+      posted_tokens.push_back(token);
+      posted_qpns.push_back(words.size() != 0 ? int'(words[0]) : -1);
+    endtask
+
+    // Results of the oldest half of the window, then the events they raised
+    task collect_posted();
+      int status;
+      int count;
+      count = (posted_tokens.size() + 1) / 2;
+      for (int i = 0; i < count; i++) begin
+        wait_result(posted_ops[0], posted_tokens[0], status);
+        if (status != StatusOk) begin
+          fail($sformatf("engine %s: posted command %0d (word 0 %h) returned status %0d", name(),
+                         posted_ops[0], posted_qpns[0], status));
+        end
+        void'(posted_ops.pop_front());
+        void'(posted_tokens.pop_front());
+        void'(posted_qpns.pop_front());
+      end
+      drain_events();
+    endtask
+
+    task flush_posted();
+      while (posted_tokens.size() != 0) collect_posted();
     endtask
 
     task cmd_ok(int op, logic [31:0] words[$], string what);
@@ -1076,6 +1145,21 @@ package nr_tb_drv_pkg;
           drivers[1].to_rtr(qb);
           drivers[1].to_rts(qb);
         end
+      join
+    endtask
+
+    // Commands of both engines are posted between these two calls
+    task start_posting();
+      fork
+        drivers[0].start_posting();
+        drivers[1].start_posting();
+      join
+    endtask
+
+    task stop_posting();
+      fork
+        drivers[0].stop_posting();
+        drivers[1].stop_posting();
       join
     endtask
 

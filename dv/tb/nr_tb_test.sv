@@ -995,6 +995,7 @@ module nr_tb_test;
     qb = {};
     perf_source = {};
     perf_target = {};
+    env.start_posting();
     for (int i = 0; i < count; i++) begin
       pair(a, b, 5, 1'b0, 1, 1'b0, 0, 1'b1, 7, 7, timeout);
       qa.push_back(a);
@@ -1004,6 +1005,7 @@ module nr_tb_test;
       perf_source.push_back(buf_a);
       perf_target.push_back(buf_b);
     end
+    env.stop_posting();
   endtask
 
   task automatic report_figure(string test, real value, string unit, string target,

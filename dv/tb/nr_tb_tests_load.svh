@@ -144,6 +144,7 @@
 
     // QPNs 0x1000 up on A and 0x4000 up on B. With +churn_sets=N the QPs fill
     // the first N sets only, 16 to a set when N is pairs / 16.
+    env.start_posting();
     for (int i = 0; i < pairs; i++) begin
       qpn = 32'(i / sets) * 256 + 32'(i % sets);
       random_pair(a, b, sges, int'(16'h1000 + qpn), int'(16'h4000 + qpn),
@@ -152,6 +153,7 @@
       qb.push_back(b);
       max_sge.push_back(sges);
     end
+    env.stop_posting();
     $display("[test] %0d pairs connected at cycle %0d", pairs, engines[0].cycle());
 
     // Traffic both ways in a random order, doorbells rung afterwards
@@ -234,6 +236,7 @@
     rounds = int'(plusarg_int("xlat_rounds", 2));
     quarter = 2048;
     env.create_cqs(3, 4, 14);
+    env.start_posting();
     for (int i = 0; i < pairs; i++) begin
       random_pair(a, b, sges, 16'h0800 + i, 16'h0c00 + i, int'(env.rng.range(15, 17)));
       qa.push_back(a);
@@ -244,6 +247,7 @@
         regions[e].push_back(region);
       end
     end
+    env.stop_posting();
     $display("[test] %0d pairs and %0d regions set up at cycle %0d", pairs, 2 * pairs,
              engines[0].cycle());
 
