@@ -6,6 +6,7 @@
 SHELL       := /bin/bash
 BUILD       ?= build
 JOBS        ?= $(shell nproc)
+UNIT_JOBS   ?= 2
 TEST        ?=
 SEED        ?= 1
 VERILATOR   ?= verilator
@@ -55,7 +56,7 @@ UNIT_NAMES  := $(patsubst dv/unit/%/tb.f,%,$(UNIT_DIRS))
 $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(shell find dv/unit -name '*.sv' 2>/dev/null)
 	@mkdir -p $(@D)
 	top=$$(sed -n 's|^// top: *||p' $< | head -1); \
-	$(VERILATOR) --binary $(VFLAGS) -j 2 -f $< --top-module $${top:-$*_tb} -Mdir $(@D) -o Vtb \
+	$(VERILATOR) --binary $(VFLAGS) -j $(UNIT_JOBS) -f $< --top-module $${top:-$*_tb} -Mdir $(@D) -o Vtb \
 	  >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Top-level testbench: both engines, link, host models, driver and reference model.
@@ -77,15 +78,17 @@ top: $(TOP_BIN)
 test: unit top
 	dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
-# Long random run outside CI: 50,000 messages over 64 QPs with link faults.
-# SOAK_MESSAGES sets a shorter run and leaves the suite line as it is.
+# Long runs outside CI: the random soak of 50,000 messages over 64 QPs with
+# link faults, and the full forms of the suite tests shortened for CI.
+# make soak TEST=name SEED=n runs one line. SOAK_MESSAGES sets a shorter
+# random soak and leaves the list as it is.
 SOAK_TIMEOUT  ?= 36000
 SOAK_MESSAGES ?=
 soak: top
 	sed -e '/^soak /s/$$/ $(if $(SOAK_MESSAGES),+soak_messages=$(SOAK_MESSAGES))/' \
 	  dv/tests/cases/soak.txt >$(BUILD)/soak.txt
-	NR_SUITE=$(BUILD)/soak.txt NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
-	  dv/scripts/nr_run_suite.sh $(BUILD) soak "$(SEED)"
+	NR_SUITE=$(BUILD)/soak.txt NR_UNITS=0 NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
+	  NR_TEST_CPU_LIMIT=$(SOAK_TIMEOUT) dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -11,36 +11,47 @@ only_seed=${3:-1}
 suite=${NR_SUITE:-dv/tests/cases/suite.txt}
 known=dv/tests/cases/known_issues.txt
 limit=${NR_TEST_TIMEOUT:-900}
+cpu_limit=${NR_TEST_CPU_LIMIT:-600}
 jobs=${NR_TEST_JOBS:-$(nproc)}
+units=${NR_UNITS:-1}
 results=$build/results
 
 is_known() {
   [ -f "$known" ] && grep -qE "^$1([[:space:]]|$)" "$known"
 }
 
-# One run: log, command...
+# One run: log, command... Each run has a wall-clock and a CPU limit, and
+# its wall and CPU seconds go to the log.
 run_one() {
   local log=$1
   shift
   mkdir -p "$(dirname "$log")"
-  local status=0
-  timeout "$limit" "$@" >"$log" 2>&1 || status=$?
+  local status=0 wall cpu TIMEFORMAT='%R %U'
+  { time { (ulimit -St "$cpu_limit" && exec timeout "$limit" "$@") >"$log" 2>&1; }; } \
+    2>"$log.time" || status=$?
+  read -r wall cpu < <(tail -1 "$log.time")
+  rm -f "$log.time"
+  [ -z "$(tail -c 1 "$log")" ] || echo >>"$log"
+  echo "TIME: ${wall%.*} s wall, ${cpu%.*} s CPU" >>"$log"
   if [ $status -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^RESULT: FAIL' "$log"; then
     return 0
   fi
   [ $status -eq 124 ] && echo "RESULT: FAIL wall-clock limit of ${limit}s" >>"$log"
+  [ $status -eq 152 ] && echo "RESULT: FAIL CPU limit of ${cpu_limit}s" >>"$log"
   return 1
 }
 
-# Each run leaves one line in its own result file
+# Each run leaves one line in its own result file, with its times
 tally() {
-  local name=$1 ok=$2 log=$3 line
+  local name=$1 ok=$2 log=$3 line times
+  times=$(sed -n 's/^TIME: \(.*\) s wall, \(.*\) s CPU$/\1 s, \2 s CPU/p' "$log" 2>/dev/null | tail -1)
+  times=$(printf '%-22s' "${times:-no time}")
   if [ "$ok" -eq 0 ]; then
-    line="PASS  $name"
+    line="PASS  $times $name"
   elif is_known "${name%%:*}"; then
-    line="KNOWN $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'))"
+    line="KNOWN $times $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'))"
   else
-    line="FAIL  $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'), log $log)"
+    line="FAIL  $times $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'), log $log)"
   fi
   echo "$line" >"$results/${name/:/.}"
   echo "$line"
@@ -113,6 +124,7 @@ if [ -n "$only" ]; then
   fi
 else
   for tb in dv/unit/*/tb.f; do
+    [ "$units" = 1 ] || break
     unit=$(basename "$(dirname "$tb")")
     for seed in 1 2 3; do
       launch unit_test "$unit" "$seed"
