@@ -172,10 +172,12 @@ comparison.
 
 The tests below are listed with their seeds and plusargs in the suite file
 of the test cases. Every test ends with the checks of section 3 and runs
-under the cycle watchdog. The suite script also stops a run after a
-wall-clock limit, 900 s unless ``NR_TEST_TIMEOUT`` gives another. A field
-``limit=`` with a number of seconds on a suite line sets the limit of that run
-alone, and it is used by the long tests of section 4.2.
+under the cycle watchdog. The suite script also stops a run after 600 s of
+CPU time or 900 s of wall-clock time, unless ``NR_TEST_CPU_LIMIT`` or
+``NR_TEST_TIMEOUT`` gives another, and prints the wall and CPU seconds of
+every run in its result line. A field ``limit=`` with a number of seconds on
+a suite line sets the wall-clock limit of that run alone. The suite file
+lists the longest runs first, so that they do not finish last.
 
 =============================  =================================================================
 Test                           What it checks
@@ -390,10 +392,12 @@ Plusarg             Effect
 ``perf_messages``   Messages per QP (1, 12 and 4 in the same order)
 ==================  ===========================================================
 
-``make soak``, outside CI, runs the ``soak`` test: 50,000 Sends, Writes, Reads
-and atomics from A over 64 QPs with random drops, duplicates, delays and ICRC
-damage, in rounds that fit the work queues. ``make soak SOAK_MESSAGES=n`` runs
-the same line with n messages.
+``make soak``, outside CI, runs the soak list. Its ``soak`` test sends 50,000
+Sends, Writes, Reads and atomics from A over 64 QPs with random drops,
+duplicates, delays and ICRC damage, in rounds that fit the work queues, and
+the other lines are the full forms of the tests of section 4.2. ``make soak
+SOAK_MESSAGES=n`` runs the ``soak`` line with n messages, and ``make soak
+TEST=name`` runs one line.
 
 4.1 Running checks
 ------------------
@@ -451,23 +455,27 @@ moment the access or frame is seen, and not only at the end.
 4.2 Long tests
 --------------
 
-Two tests need more than the default wall-clock limit, because their setup
-alone issues several thousand commands per engine at about 100 cycles each.
-Their suite lines carry their own limits, given in the table below with the
-times seen for seed 1 on the shared build machine.
+Every suite test must fit the CPU limit on the shipped configuration. A test
+that needs more runs a shorter form in the suite, with the same shapes and
+fewer rounds or QPs, and its full form is a line of the soak list, run by
+``make soak`` outside CI. The table below gives the two forms.
 
-=================  ======  ==================================================
-Test               Limit   Time seen on seed 1
-=================  ======  ==================================================
-``cache_churn``    3600 s  About 1,140 s for the setup of the 4,096 pairs
-                           (1.5 million cycles) before the traffic starts
-``xlat_thrash``    2400 s  About 390 s for the setup of the 1,024 pairs and
-                           2,048 keys (425,000 cycles), and 772 s to the end
-                           of a run that fails early in its first round
-=================  ======  ==================================================
+=================  ==================================  ==========================
+Test               Suite form                          Full form (``make soak``)
+=================  ==================================  ==========================
+``xlat_thrash``    First round only                    Both rounds
+                   (``+xlat_rounds=1``)
+``cache_churn``    2,560 pairs in 160 sets, 16 QPs     4,096 pairs in 256 sets
+                   to a set (``+churn_pairs=2560``
+                   ``+churn_sets=160``)
+=================  ==================================  ==========================
 
-The time of a full passing run of either test is not known yet, so each limit
-leaves room for traffic that lasts at least as long as the setup.
+The setup of these tests is bound by the engine, not by the driver, because
+the commands are posted (section 2). In seed 1 of the suite form of
+``cache_churn`` the 2,560 pairs are connected at cycle 674,362, about 263
+cycles a pair. Each engine spends about 129 cycles on a ``CREATE_QP``, which
+waits for the write that clears the QP's Read/Atomic ring, and about 25
+cycles on each ``MODIFY_QP``.
 
 5. Cover points
 ===============
