@@ -860,9 +860,12 @@ package nr_pkg;
   // A read of up to 4,096 bytes. Data returns in request order per client,
   // realigned so that the byte at addr is byte 0 of the first beat, with
   // bytes past len zero.
+  // The epoch is that of the translation the address came from (zero for
+  // clients that use no translation).
   typedef struct packed {
     nr_addr_t          addr;
     logic [PLEN_W-1:0] len;
+    logic              epoch;
     nr_tag_t           tag;
   } nr_dma_rd_req_t;
 
@@ -882,6 +885,7 @@ package nr_pkg;
     logic [PLEN_W-1:0]     len;
     logic                  from_rxb;
     logic [RXB_ADDR_W-1:0] rxb_addr;
+    logic                  epoch;
     nr_tag_t               tag;
   } nr_dma_wr_req_t;
 
@@ -907,6 +911,7 @@ package nr_pkg;
     nr_addr_t      addr;
     logic [63:0]   swap_add;
     logic [63:0]   compare;
+    logic          epoch;
     nr_tag_t       tag;
   } nr_dma_atomic_req_t;
 
@@ -991,8 +996,15 @@ package nr_pkg;
     logic [PLEN_W-1:0] len;
     logic              last;
     nr_xlat_status_e   status;
+    logic              epoch;
     nr_tag_t           tag;
   } nr_xlat_rsp_t;
+
+  // Bytes of translated pieces that a client drops without a host access,
+  // split by the epoch of each piece
+  typedef struct packed {
+    logic [1:0][PLEN_W-1:0] len;
+  } nr_xlat_release_t;
 
   // ---------------------------------------------------------------------------
   // Scheduler and requester

@@ -113,6 +113,8 @@ module nr_top
   logic       [ CNT_DMA_NUM-1:0][STAT_W-1:0] dma_counters;
   logic       [ CNT_MPT_NUM-1:0][STAT_W-1:0] mpt_counters;
   logic                                      dma_epoch;
+  logic       [    NUM_XLAT-1:0]             dma_answer;
+  logic       [      PLEN_W-1:0]             dma_answer_len;
   logic       [             1:0]             dma_epoch_busy;
 
   always_comb begin
@@ -315,12 +317,17 @@ module nr_top
   assign dma_wr_data[DMA_WR_PLACE]        = '0;
 
   // Translation clients
-  logic         [NUM_XLAT-1:0] xlat_req_valid;
-  logic         [NUM_XLAT-1:0] xlat_req_ready;
-  nr_xlat_req_t [NUM_XLAT-1:0] xlat_req;
-  logic         [NUM_XLAT-1:0] xlat_rsp_valid;
-  logic         [NUM_XLAT-1:0] xlat_rsp_ready;
-  nr_xlat_rsp_t [NUM_XLAT-1:0] xlat_rsp;
+  logic             [NUM_XLAT-1:0] xlat_req_valid;
+  logic             [NUM_XLAT-1:0] xlat_req_ready;
+  nr_xlat_req_t     [NUM_XLAT-1:0] xlat_req;
+  logic             [NUM_XLAT-1:0] xlat_rsp_valid;
+  logic             [NUM_XLAT-1:0] xlat_rsp_ready;
+  nr_xlat_rsp_t     [NUM_XLAT-1:0] xlat_rsp;
+  nr_xlat_release_t [NUM_XLAT-1:0] xlat_release;
+
+  // The read-response placement of nr_rtx writes every translated piece it
+  // takes, so it never releases one
+  assign xlat_release[XLAT_RPLACE] = '0;
 
   // ---------------------------------------------------------------------------
   // Commands and registers
@@ -530,6 +537,7 @@ module nr_top
       .gather_xlat_rsp_valid (xlat_rsp_valid[XLAT_GATHER]),
       .gather_xlat_rsp_ready (xlat_rsp_ready[XLAT_GATHER]),
       .gather_xlat_rsp       (xlat_rsp[XLAT_GATHER]),
+      .gather_xlat_release   (xlat_release[XLAT_GATHER]),
       .gather_rd_req_valid   (dma_rd_req_valid[DMA_RD_GATHER]),
       .gather_rd_req_ready   (dma_rd_req_ready[DMA_RD_GATHER]),
       .gather_rd_req         (dma_rd_req[DMA_RD_GATHER]),
@@ -542,6 +550,7 @@ module nr_top
       .restart_xlat_rsp_valid(xlat_rsp_valid[XLAT_RESTART]),
       .restart_xlat_rsp_ready(xlat_rsp_ready[XLAT_RESTART]),
       .restart_xlat_rsp      (xlat_rsp[XLAT_RESTART]),
+      .restart_xlat_release  (xlat_release[XLAT_RESTART]),
       .restart_rd_req_valid  (dma_rd_req_valid[DMA_RD_RESTART]),
       .restart_rd_req_ready  (dma_rd_req_ready[DMA_RD_RESTART]),
       .restart_rd_req        (dma_rd_req[DMA_RD_RESTART]),
@@ -717,6 +726,7 @@ module nr_top
       .place_xlat_rsp_valid(xlat_rsp_valid[XLAT_PLACE]),
       .place_xlat_rsp_ready(xlat_rsp_ready[XLAT_PLACE]),
       .place_xlat_rsp      (xlat_rsp[XLAT_PLACE]),
+      .place_xlat_release  (xlat_release[XLAT_PLACE]),
       .place_wr_req_valid  (dma_wr_req_valid[DMA_WR_PLACE]),
       .place_wr_req_ready  (dma_wr_req_ready[DMA_WR_PLACE]),
       .place_wr_req        (dma_wr_req[DMA_WR_PLACE]),
@@ -771,6 +781,7 @@ module nr_top
       .read_xlat_rsp_valid(xlat_rsp_valid[XLAT_RDAT]),
       .read_xlat_rsp_ready(xlat_rsp_ready[XLAT_RDAT]),
       .read_xlat_rsp      (xlat_rsp[XLAT_RDAT]),
+      .read_xlat_release  (xlat_release[XLAT_RDAT]),
       .read_rd_req_valid  (dma_rd_req_valid[DMA_RD_RDAT]),
       .read_rd_req_ready  (dma_rd_req_ready[DMA_RD_RDAT]),
       .read_rd_req        (dma_rd_req[DMA_RD_RDAT]),
@@ -827,6 +838,8 @@ module nr_top
       .pt_rd_data_ready(dma_rd_data_ready[DMA_RD_MPT]),
       .pt_rd_data      (dma_rd_data[DMA_RD_MPT]),
       .dma_epoch       (dma_epoch),
+      .dma_answer      (dma_answer),
+      .dma_answer_len  (dma_answer_len),
       .dma_epoch_busy  (dma_epoch_busy),
       .counters        (mpt_counters)
   );
@@ -897,6 +910,9 @@ module nr_top
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
       .epoch            (dma_epoch),
+      .xlat_answer      (dma_answer),
+      .xlat_answer_len  (dma_answer_len),
+      .xlat_release     (xlat_release),
       .epoch_busy       (dma_epoch_busy),
       .counters         (dma_counters)
   );

@@ -52,6 +52,7 @@ module nr_cmd_host
   assign dma_rd_req_valid = rd_issue;
   assign dma_rd_req.addr = addr;
   assign dma_rd_req.len = PLEN_W'(64);
+  assign dma_rd_req.epoch = 1'b0;
   assign dma_rd_req.tag = '0;
   assign dma_rd_data_ready = rd_wait;
 
@@ -62,6 +63,7 @@ module nr_cmd_host
   assign dma_wr_req.len = ring_write ? PLEN_W'(CTX_BYTES) : PLEN_W'(64);
   assign dma_wr_req.from_rxb = 1'b0;
   assign dma_wr_req.rxb_addr = '0;
+  assign dma_wr_req.epoch = 1'b0;
   assign dma_wr_req.tag = '0;
 
   assign dma_wr_data_valid = wr_issue && (beats_sent_q != beats);

@@ -344,6 +344,7 @@ module nr_ctx_wb
   assign dma_wr_req.len = is_image_job ? PLEN_W'(CTX_BYTES) : PLEN_W'(2);
   assign dma_wr_req.from_rxb = 1'b0;
   assign dma_wr_req.rxb_addr = '0;
+  assign dma_wr_req.epoch = 1'b0;
   assign dma_wr_req.tag = TAG_W'(job_q.track);
 
   assign dma_wr_data_valid = (state_q == WB_WRITE) && !data_done_q;

@@ -87,9 +87,13 @@ module nr_dma
     input  logic                m_axi_rvalid,
     output logic                m_axi_rready,
 
-    // Translation epoch and accesses outstanding under each value
-    input  logic       epoch,
-    output logic [1:0] epoch_busy,
+    // Translation epoch, answers given and pieces released by the clients,
+    // and translated bytes or accesses outstanding under each value
+    input  logic                            epoch,
+    input  logic             [NUM_XLAT-1:0] xlat_answer,
+    input  logic             [  PLEN_W-1:0] xlat_answer_len,
+    input  nr_xlat_release_t [NUM_XLAT-1:0] xlat_release,
+    output logic             [         1:0] epoch_busy,
 
     output logic [CNT_DMA_NUM-1:0][STAT_W-1:0] counters
 );
@@ -285,12 +289,19 @@ module nr_dma
   // Deregistration drain
   // ---------------------------------------------------------------------------
 
-  // Only the clients that carry translated addresses are counted. A read
-  // ends when its last beat reaches the client, a write at its completion.
+  // Only the clients that carry translated addresses are counted. A piece
+  // counts in bytes from its answer until the client's request for it is
+  // taken or the client releases it, and then as an access until the last
+  // read beat reaches the client or the write completes.
   localparam int unsigned Streams = 6;
+  localparam int unsigned HoldWidth = 24;
+  localparam int unsigned AtomicBytes = 8;
 
-  logic [Streams-1:0] epoch_start;
-  logic [Streams-1:0] epoch_finish;
+  logic [ Streams-1:0]                          epoch_start;
+  logic [ Streams-1:0]                          epoch_start_epoch;
+  logic [ Streams-1:0]                          epoch_finish;
+  logic [NUM_XLAT-1:0][PLEN_W-1:0]              answer_len;
+  logic [NUM_XLAT-1:0][     1:0][HoldWidth-1:0] used_len;
 
   always_comb begin
     epoch_start = {
@@ -300,6 +311,14 @@ module nr_dma
       rd_req_valid[DMA_RD_RDAT] && rd_req_ready[DMA_RD_RDAT],
       rd_req_valid[DMA_RD_RESTART] && rd_req_ready[DMA_RD_RESTART],
       rd_req_valid[DMA_RD_GATHER] && rd_req_ready[DMA_RD_GATHER]
+    };
+    epoch_start_epoch = {
+      atomic_req.epoch,
+      wr_req[DMA_WR_RPLACE].epoch,
+      wr_req[DMA_WR_PLACE].epoch,
+      rd_req[DMA_RD_RDAT].epoch,
+      rd_req[DMA_RD_RESTART].epoch,
+      rd_req[DMA_RD_GATHER].epoch
     };
     epoch_finish = {
       atomic_rsp_valid && atomic_rsp_ready,
@@ -312,16 +331,49 @@ module nr_dma
     };
   end
 
+  // Bytes used per translation client
+  always_comb begin
+    for (int unsigned client = 0; client < NUM_XLAT; client++) begin
+      answer_len[client] = xlat_answer[client] ? xlat_answer_len : '0;
+      for (int unsigned value = 0; value < 2; value++) begin
+        used_len[client][value] = HoldWidth'(xlat_release[client].len[value]);
+      end
+    end
+    if (epoch_start[0]) begin
+      used_len[XLAT_GATHER][epoch_start_epoch[0]] += HoldWidth'(rd_req[DMA_RD_GATHER].len);
+    end
+    if (epoch_start[1]) begin
+      used_len[XLAT_RESTART][epoch_start_epoch[1]] += HoldWidth'(rd_req[DMA_RD_RESTART].len);
+    end
+    if (epoch_start[2]) begin
+      used_len[XLAT_RDAT][epoch_start_epoch[2]] += HoldWidth'(rd_req[DMA_RD_RDAT].len);
+    end
+    if (epoch_start[3]) begin
+      used_len[XLAT_PLACE][epoch_start_epoch[3]] += HoldWidth'(wr_req[DMA_WR_PLACE].len);
+    end
+    if (epoch_start[4]) begin
+      used_len[XLAT_RPLACE][epoch_start_epoch[4]] += HoldWidth'(wr_req[DMA_WR_RPLACE].len);
+    end
+    if (epoch_start[5]) begin
+      used_len[XLAT_RDAT][epoch_start_epoch[5]] += HoldWidth'(AtomicBytes);
+    end
+  end
+
   nr_dma_epoch #(
       .Streams   (Streams),
-      .CountWidth(10)
+      .Clients   (NUM_XLAT),
+      .CountWidth(10),
+      .HoldWidth (HoldWidth)
   ) u_epoch (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .epoch (epoch),
-      .start (epoch_start),
-      .finish(epoch_finish),
-      .busy  (epoch_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .epoch      (epoch),
+      .answer_len (answer_len),
+      .used_len   (used_len),
+      .start      (epoch_start),
+      .start_epoch(epoch_start_epoch),
+      .finish     (epoch_finish),
+      .busy       (epoch_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -123,7 +123,10 @@ module nr_dma_wr
   logic [Requesters-1:0] request_valid;
   logic [Requesters-1:0] request_ready;
 
+  // The epoch of a request is counted in nr_dma_epoch, not here
+  // verilator lint_off UNUSEDSIGNAL
   function automatic job_t shape_write(wr_req_t request);
+  // verilator lint_on UNUSEDSIGNAL
     job_t        shaped;
     // Only the beat counts of the spans are used
     // verilator lint_off UNUSEDSIGNAL
@@ -160,7 +163,9 @@ module nr_dma_wr
   // Atomics follow the AXI5 placement: the operand sits in the lanes of its
   // address, and for AtomicCompare the swap value takes the other half of the
   // 16-byte window.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic job_t shape_atomic(atomic_req_t request);
+  // verilator lint_on UNUSEDSIGNAL
     job_t       shaped;
     logic [5:0] lane;
     logic [5:0] window;

@@ -38,9 +38,12 @@ module nr_mpt
     output logic            pt_rd_data_ready,
     input  nr_dma_rd_data_t pt_rd_data,
 
-    // Translation epoch and host accesses outstanding under each value
-    output logic       dma_epoch,
-    input  logic [1:0] dma_epoch_busy,
+    // Translation epoch, answers given under it and host accesses
+    // outstanding under each value
+    output logic                dma_epoch,
+    output logic [NUM_XLAT-1:0] dma_answer,
+    output logic [  PLEN_W-1:0] dma_answer_len,
+    input  logic [         1:0] dma_epoch_busy,
 
     output logic [CNT_MPT_NUM-1:0][STAT_W-1:0] counters
 );
@@ -225,10 +228,11 @@ module nr_mpt
     end
   end
 
-  // The epoch flips after the last answer under the key, and the command then
-  // waits for the host accesses that nr_dma took under the old value. A piece
-  // that a client still holds at the flip and issues later counts under the
-  // new value and is not waited for.
+  // The epoch flips after the last answer under the key has entered its
+  // answer queue. Every answer carries the epoch it was pushed under, and
+  // nr_dma counts its bytes from that push until the client's host access
+  // under it ends or the client releases the piece, so the command then waits
+  // for every piece translated before the flip.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q <= 1'b0;
@@ -469,6 +473,9 @@ module nr_mpt
       .dereg_active     (dereg_active),
       .dereg_key_index  (cmd_index),
       .key_in_flight    (key_in_flight),
+      .epoch            (epoch_q),
+      .answer_push      (dma_answer),
+      .answer_len       (dma_answer_len),
       .xlat_rsp_valid   (xlat_rsp_valid),
       .xlat_rsp_ready   (xlat_rsp_ready),
       .xlat_rsp         (xlat_rsp),
@@ -509,6 +516,7 @@ module nr_mpt
 
   assign counters = counters_q;
   // verilator lint_on PINCONNECTEMPTY
+
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -42,6 +42,11 @@ module nr_mpt_xlat
     input  logic [$clog2(Cfg.num_keys)-1:0] dereg_key_index,
     output logic                            key_in_flight,
 
+    // Answers stamped with the epoch and counted at the push
+    input  logic                epoch,
+    output logic [NUM_XLAT-1:0] answer_push,
+    output logic [  PLEN_W-1:0] answer_len,
+
     // Translation clients
     output logic      [NUM_XLAT-1:0] xlat_rsp_valid,
     input  logic      [NUM_XLAT-1:0] xlat_rsp_ready,
@@ -433,14 +438,19 @@ module nr_mpt_xlat
     answer_rsp.tag    = look_item_q.request.tag;
     answer_rsp.last   = look_last_q;
     answer_rsp.status = look_item_q.status;
+    answer_rsp.epoch  = epoch;
     if (!look_single_q) begin
       answer_rsp.pa  = ({hit_frame, 12'h000} & ~mask) | (look_offset_q & mask);
       answer_rsp.len = look_len_q;
     end
   end
 
+  assign answer_len = answer_rsp.len;
+
   for (genvar client = 0; client < NUM_XLAT; client++) begin : g_out
     logic push_ready;
+
+    assign answer_push[client] = answer && look_item_q.request.client == ClientWidth'(client);
 
     nr_fifo #(
         .T    (xlat_rsp_t),
@@ -448,7 +458,7 @@ module nr_mpt_xlat
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(answer && look_item_q.request.client == ClientWidth'(client)),
+        .push_valid(answer_push[client]),
         .push_ready(push_ready),
         .push_data (answer_rsp),
         .pop_valid (xlat_rsp_valid[client]),

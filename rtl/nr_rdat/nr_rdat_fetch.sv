@@ -35,6 +35,7 @@ module nr_rdat_fetch
     // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t   read_xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
+    output nr_xlat_release_t read_xlat_release,
     output logic           read_rd_req_valid,
     input  logic           read_rd_req_ready,
     output nr_dma_rd_req_t read_rd_req,
@@ -74,6 +75,7 @@ module nr_rdat_fetch
   typedef struct packed {
     logic [63:0]       pa;
     logic [PLEN_W-1:0] len;
+    logic              epoch;
   } nr_rdat_span_t;
 
   typedef struct packed {
@@ -314,7 +316,8 @@ module nr_rdat_fetch
     if (read_xlat_rsp_valid) begin
       tag_span_q[rsp_tag][tag_pieces_q[rsp_tag]] <= '{
           pa: read_xlat_rsp.pa,
-          len: read_xlat_rsp.len
+          len: read_xlat_rsp.len,
+          epoch: read_xlat_rsp.epoch
       };
     end
   end
@@ -447,15 +450,36 @@ module nr_rdat_fetch
   always_ff @(posedge clk) begin
     if (issue_read || issue_second) begin
       rd_q.addr <= issue_span.pa;
-      rd_q.len  <= issue_span.len;
-      rd_q.tag  <= '0;
+      rd_q.len   <= issue_span.len;
+      rd_q.epoch <= issue_span.epoch;
+      rd_q.tag   <= '0;
     end
     if (issue_atomic) begin
       atomic_q.op       <= operand.cmp_swap ? ATOMIC_CMP_SWAP : ATOMIC_FETCH_ADD;
       atomic_q.addr     <= tag_span_q[issue_tag_q][0].pa;
       atomic_q.swap_add <= operand.swap_add;
       atomic_q.compare  <= operand.compare;
+      atomic_q.epoch    <= tag_span_q[issue_tag_q][0].epoch;
       atomic_q.tag      <= '0;
+    end
+  end
+
+  // A dropped or failed tag issues no access for its translated pieces, so
+  // their bytes go back to the epoch count. A failed piece has no bytes.
+  always_comb begin
+    logic [1:0][PLEN_W-1:0] len;
+    logic [1:0]             epoch;
+    for (int unsigned piece = 0; piece < 2; piece++) begin
+      len[piece]   = tag_span_q[issue_tag_q][piece].len;
+      epoch[piece] = tag_span_q[issue_tag_q][piece].epoch;
+    end
+    read_xlat_release = '0;
+    if ((issue_drop || (issue_plain && tag_fail_q[issue_tag_q])) &&
+        (issue_kind == TAG_READ || issue_kind == TAG_ATOMIC)) begin
+      read_xlat_release.len[epoch[0]] = len[0];
+      if (len[0] != '0 && len[0] != issue_len) begin
+        read_xlat_release.len[epoch[1]] = read_xlat_release.len[epoch[1]] + len[1];
+      end
     end
   end
 

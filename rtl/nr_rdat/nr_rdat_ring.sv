@@ -192,6 +192,7 @@ module nr_rdat_ring
       req_q.len <= PLEN_W'(16);
       req_q.from_rxb <= 1'b0;
       req_q.rxb_addr <= '0;
+      req_q.epoch <= 1'b0;
       req_q.tag <= TAG_W'(free_tag);
       data_q.data <= DATA_W'(queue_q[read_q].entry);
       data_q.keep <= BYTES_W'(16'hffff);
@@ -307,6 +308,7 @@ module nr_rdat_ring
         ctx_base[63:32] + 32'(lookup_carry_q) + 32'(lookup_low_q[32]), lookup_low_q[31:0]
       };
       rd_q.len <= PLEN_W'(RingBytes);
+      rd_q.epoch <= 1'b0;
       rd_q.tag <= '0;
     end
     if (lookup_state_q == L_DATA && ring_rd_data_valid && beat_found) begin

@@ -43,6 +43,7 @@ module nr_req_gather
     // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t    xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
+    output nr_xlat_release_t xlat_release,
     output logic            rd_req_valid,
     input  logic            rd_req_ready,
     output nr_dma_rd_req_t  rd_req,
@@ -429,10 +430,19 @@ module nr_req_gather
   // The piece never crosses 4 KB, so only the low twelve bits move
   assign rd_req_valid = cut_valid;
   always_comb begin
-    rd_req      = '0;
-    rd_req.addr = piece_open_q ? {piece_pa_q[ADDR_W-1:12], piece_offset_q} : xlat_rsp.pa;
-    rd_req.len  = cut_len;
-    rd_req.tag  = '0;
+    rd_req       = '0;
+    rd_req.addr  = piece_open_q ? {piece_pa_q[ADDR_W-1:12], piece_offset_q} : xlat_rsp.pa;
+    rd_req.len   = cut_len;
+    rd_req.epoch = xlat_rsp.epoch;
+    rd_req.tag   = '0;
+  end
+
+  // Bytes of a stale response go back to the epoch count
+  always_comb begin
+    xlat_release = '0;
+    if (!error_mode_q && xlat_rsp_valid && info_valid && rsp_stale && !rsp_error) begin
+      xlat_release.len[xlat_rsp.epoch] = piece_open_q ? piece_left_q : xlat_rsp.len;
+    end
   end
 
   // A response is consumed when its last byte is cut, when it is stale, or

@@ -45,6 +45,7 @@ module nr_rsp_place
     // verilator lint_off UNUSEDSIGNAL
     input  nr_xlat_rsp_t    place_xlat_rsp,
     // verilator lint_on UNUSEDSIGNAL
+    output nr_xlat_release_t place_xlat_release,
     output logic            place_wr_req_valid,
     input  logic            place_wr_req_ready,
     output nr_dma_wr_req_t  place_wr_req,
@@ -244,7 +245,17 @@ module nr_rsp_place
     wr_in.len      = place_xlat_rsp.len;
     wr_in.from_rxb = 1'b1;
     wr_in.rxb_addr = rxb_next_q[piece_index];
+    wr_in.epoch    = place_xlat_rsp.epoch;
     wr_in.tag      = TAG_W'(piece_index);
+  end
+
+  // A translated piece of a poisoned entry is not written, so its bytes go
+  // back to the epoch count
+  always_comb begin
+    place_xlat_release = '0;
+    if (piece_fire && !piece_denied && poison_q[piece_index]) begin
+      place_xlat_release.len[place_xlat_rsp.epoch] = place_xlat_rsp.len;
+    end
   end
 
   nr_fifo #(

@@ -194,9 +194,10 @@ module nr_rsp_queues
       rwqe_len_q  <= rwqe_head.len;
     end
     if (rwqe_out_open && rwqe_low_valid_q) begin
-      rwqe_req_q.addr <= {rwqe_high_q + 32'(rwqe_low_q[32]), rwqe_low_q[31:0]};
-      rwqe_req_q.len  <= rwqe_len_q;
-      rwqe_req_q.tag  <= '0;
+      rwqe_req_q.addr  <= {rwqe_high_q + 32'(rwqe_low_q[32]), rwqe_low_q[31:0]};
+      rwqe_req_q.len   <= rwqe_len_q;
+      rwqe_req_q.epoch <= 1'b0;
+      rwqe_req_q.tag   <= '0;
     end
   end
 

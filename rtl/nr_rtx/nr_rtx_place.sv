@@ -315,6 +315,7 @@ module nr_rtx_place
     wr_req.len      = xlat_rsp.len;
     wr_req.from_rxb = !mid_job.inline_data;
     wr_req.rxb_addr = mid_job.inline_data ? '0 : piece_cursor;
+    wr_req.epoch    = xlat_rsp.epoch;
     wr_req.tag      = nr_tag_t'(mid_job.rec);
   end
 
