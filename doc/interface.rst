@@ -856,7 +856,13 @@ flight                                           fails. The command completes af
                                                  before it has completed at ``m_axi`` (last read
                                                  beat returned, or write response received). No
                                                  access under the key is issued after the
-                                                 command's result
+                                                 command's result. An access that was
+                                                 translated but then dropped by the engine
+                                                 (for example on a QP error) never reaches
+                                                 ``m_axi`` and does not delay the result. The
+                                                 command also waits for the accesses translated
+                                                 under other keys before it, so its latency
+                                                 grows with the traffic in flight
 Host error response on one write of a            The packets before it are acknowledged, the
 responder QP while later packets of the QP       failing one is answered with the NAK of section
 have their write responses                       10, and the later ones are neither acknowledged

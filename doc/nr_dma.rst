@@ -20,8 +20,8 @@ arrives. It has three parts:
   builds the W beats.
 * ``nr_dma_done`` turns B responses into write completions and pairs the R
   and B responses of atomics.
-* ``nr_dma_epoch`` counts the translated accesses in flight for
-  ``DEREG_MR``.
+* ``nr_dma_epoch`` counts the translated bytes and accesses outstanding
+  for ``DEREG_MR``.
 
 R is registered once at the top (``nr_skid``) and split by ID between the
 reorder buffer and the atomic results. ``nr_dma_align`` is the two-stage
@@ -214,19 +214,36 @@ the reference search found no copy of the specification text.
 5 Deregistration drain
 ======================
 
-The unit counts the accesses of the clients that carry translated addresses
-under the translation epoch that ``nr_mpt`` drives on ``epoch``. These are the
-``GATHER``, ``RESTART`` and ``RDAT`` reads, the ``PLACE`` and ``RPLACE`` writes
-and the atomics. An access counts from the cycle its request is taken until
-its last read beat is taken by the client, its write completion is sent, or
-its atomic response is taken. ``epoch_busy[e]`` is high while any access
-counted under value *e* is outstanding.
+The unit counts the work of the clients that carry translated addresses,
+per translation epoch. These are the ``GATHER``, ``RESTART`` and ``RDAT``
+reads, the ``PLACE`` and ``RPLACE`` writes and the atomics. A translated
+piece is counted in two steps, and ``epoch_busy[e]`` is high while either
+step has anything left under value *e*.
 
-``nr_mpt`` flips the epoch only while the other value has nothing left, so
-each client's accesses hold at most one run of the previous value ahead of
-the current one. Because each client's accesses finish in order, a finish is
-charged to the previous value while that count is not zero. Each of the six
-streams has a 10-bit count per value.
+The first step counts bytes per translation client. ``nr_mpt`` reports the
+length of each answer as it enters the client's answer queue
+(``xlat_answer``, ``xlat_answer_len``), and the bytes are added under the
+current ``epoch``. The epoch of the answer comes back in the ``epoch`` field
+of each request made from it. When the request is taken its length is
+counted as used under that field, and an atomic counts as 8 bytes. Bytes
+that a client drops without a request are reported on ``xlat_release``,
+split by epoch, and are counted as used too. The value is held while its
+given and used totals differ. Both totals are 24-bit counts that only grow,
+and the used total is updated one cycle late, which only holds the value
+longer.
+
+The second step counts accesses per stream, from the cycle the request is
+taken until its last read beat is taken by the client, its write completion
+is sent, or its atomic response is taken. The access counts under the
+``epoch`` field of its request. ``nr_mpt`` flips the epoch only while the
+other value has nothing left, and each client issues its requests in the
+order of its answers, so each stream holds at most one run of the previous
+value ahead of the current one. Because each client's accesses finish in
+order, a finish is charged to the previous value while that count is not
+zero. Each of the six streams has a 10-bit count per value.
+
+The clients without translation drive ``epoch`` to zero, and it is not used
+for them.
 
 6 RAMs and rates
 ================
@@ -345,8 +362,11 @@ their time limit).
 * The bus writer looks up the block table of the beat's client in the cycle
   the beat is accepted, behind the ID queue mux and a 10-bit add. This path
   has not been timed.
-* The drain count starts when ``nr_dma`` takes a request, not when the piece
-  is translated (section 5).
+* The byte count of section 5 needs every translated byte to be either
+  requested or released by its client. A byte that is neither holds
+  ``epoch_busy`` high for good, and the next ``DEREG_MR`` does not complete.
+  An assertion catches a client that uses more bytes than it was given,
+  but no check finds a byte that is never used.
 * The 13-bit beat counts and the 52-bit next-page address are computed in
   front of the input skid buffers, in the client's cycle.
 * The B responses of the bench return in order. Reordering of B across IDs
