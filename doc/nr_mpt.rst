@@ -302,6 +302,43 @@ give at most one translation per 30 cycles, well under the target. These
 figures are calculated, not measured. The target therefore rests on the
 driver handing out key indices in order.
 
+8.2 Gather port under small Writes
+----------------------------------
+
+The gather port was measured in ``perf_small_writes`` with
+``+perf_qps=64 +perf_messages=100`` (seed 1), with counters added to an
+uncommitted copy of this unit and printed every 20,000 cycles. In each cycle
+that the gather request is offered and not taken, the first refusing
+condition is counted, in the order client share full, no free entry, key
+table used by a command, front queue full, replay first, and arbitration
+lost. The counts of engine A in one steady window are as follows.
+
+===================================== ========================
+Count                                 Cycles 80,000 to 100,000
+===================================== ========================
+Cycles with a gather request offered  20,000
+Gather requests taken                 288
+Refused, client share of entries      19,712
+Refused, any other condition          0
+Misses of gather pieces               36
+Requests parked behind a gather entry 288
+Gather replays taken                  324
+Gather entries held, mean             19.99
+===================================== ========================
+
+The next window (cycles 100,000 to 120,000) took 280 requests and refused
+19,720 cycles on the client share. The port is held by the entry pool.
+Every gather request parks behind an earlier gather entry that waits on a
+walk, because the gather client takes its answers in request order, so the
+client holds all 20 entries of its share and takes a new request only when
+a parked one completes. With one miss in eight pieces and a walk of about
+500 cycles, that gives the measured one translation every 69 cycles
+(reasoned from the counts). The answer credits, the front queue and the
+arbiter never refuse the port. Why one gather piece in eight still misses
+after the warm-up round over 64 regions was not found. The run was stopped
+before its end, so it gives no cycles-per-packet figure. The last figure
+measured for this test is 71.30 cycles per packet, on an earlier tree.
+
 9 Limits
 ========
 
