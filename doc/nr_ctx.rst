@@ -252,8 +252,13 @@ of requester-side holds. It reads the lowest marked row of the set, takes the
 lowest QPN in it and issues a load through the pipeline. The load obeys the
 same rules as a doorbell miss, and its fetch follows the producer-index write
 through the tracking entries. The FILL carries the deferred ``sq_pi``. A load
-found while a clear was queued is skipped and retried on a later pass, so a
-QP destroyed in the meantime is not loaded.
+that finds the QP resident wakes it instead, when the QP's way already holds
+requester work or the set has room for more (section 3.5). The wake is an
+unasked ``LOOKUP_HIT`` with ``wake`` set, and ``nr_sched`` treats it as a
+doorbell that repeats the producer index in its slice. A load that finds a
+miss entry of the QP does nothing and is retried on a later pass, and so is a
+load found while a clear was queued, so a QP destroyed in the meantime is not
+loaded.
 
 3.5 Requester reservation
 -------------------------
@@ -287,6 +292,16 @@ The stale way is resolved in one of three ways:
 
 ``DESTROY`` and a ``MODIFY`` to Reset of a resident QP clear its map bit and
 its record.
+
+A load for inbound work (an RX descriptor that misses) or for a ``MODIFY`` or
+``QUERY`` can bring a deferred producer index in from the host image. When
+the map row of its QPN is marked, the FILL is sent with ``sq_deferred`` set.
+``nr_sched`` then stores the index in its slice without queueing the QP, so
+the way stays free of requester work, and the index goes back to host memory
+with the slice if the way is evicted. The decision marks the QP's map bit
+instead of clearing it, and the loader wakes the QP once the set has room.
+The test is on the map row, so some QPs without a deferred doorbell are
+loaded this way too, and their wake finds nothing to send.
 
 3.6 Host errors
 ---------------
@@ -459,7 +474,9 @@ random read latency and write responses in any order, six slice-owner stubs
 that store the filled images, answer each READ with their own fields after a
 random delay and change their own fields as work arrives, and stub units that
 take descriptors and doorbell answers with random backpressure and hold their
-slots for random times (some of them long enough to pin whole sets). The model
+slots for random times (some of them long enough to pin whole sets). The
+``nr_sched`` stub also holds a slot that is woken, or whose FILL brings a
+deferred doorbell without ``sq_deferred``, as the unit does. The model
 keeps the current image of every QP, written from the stimulus alone.
 
 Two directed phases run first, and a reset in mid-traffic is applied halfway
@@ -473,7 +490,13 @@ seven of them are given doorbells held by ``nr_sched``. Two doorbells of the
 eighth are deferred. In the first set the holds end and the second index
 must reach the slice through the map load, and in the second a request for
 a ninth QP is delivered first, so the index must survive the eighth QP's
-eviction. Then 30,000 cycles of random traffic follow (RX requests
+eviction. In two more sets, seven doorbells are held by ``nr_sched`` and the
+eighth is deferred for a missing QP, and then an inbound request for that
+QP must be delivered with a FILL that has ``sq_deferred`` set, and its way
+must come free when the request's hold ends. In the first set the holds end
+and the QP must be woken. In the second a request for a tenth QP evicts it
+first, and the loader must load it again. Either way ``nr_sched`` must get
+the deferred index. Then 30,000 cycles of random traffic follow (RX requests
 and responses, invalid QPNs and opcodes, SQ and RQ doorbells, CREATE, MODIFY,
 QUERY and DESTROY), and the bench waits until everything has drained. Half
 of the RX packets follow the previous packet's QP, so that several packets of
@@ -522,11 +545,11 @@ Host errors                               A QUERY whose image read fails (error 
 ========================================  ====================================================
 
 Seeds 1 to 3 pass with the simulator options of the project's test target
-after the output queue places were reserved at issue and the unit was split
-into its present modules, each run taking about two minutes on a loaded
-host. Seed 1 gives the same counts of descriptors, drops, misses and
-writebacks before and after the split. Seeds 1 to 8 passed before the host
-error outcomes were added. The image error
+after loads for inbound work began to keep a deferred index back, each run
+taking about two minutes on a loaded host. With a copy of the RTL that never
+sets ``sq_deferred``, seed 1 fails in both inbound-deferred phases and in
+both builds. Seeds 1 to 8 passed before the host error outcomes were
+added. The image error
 check was seen to fail on seed 1 with a copy of the RTL that ignores the
 read error. As a check of the bench, four one-line faults
 were built with the RTL assertions compiled out, and each was caught by the
@@ -555,3 +578,11 @@ high on the alternate path (host memory stub), fetch not held behind writes
   writeback is still on its way to host memory.
 * The loader finds candidate sets by polling, one set per idle cycle, so a
   deferred doorbell can wait up to one pass over the sets after a way frees.
+* An inbound request dropped because every way of its set is pinned gets no
+  claim on the next way to come free, so the request of another QP can take
+  it first. The peer's retries are the only recovery.
+* A ``MODIFY`` of a QP whose FILL kept its index back makes ``nr_sched``
+  look at the QP again, and ``nr_sched`` queues it if the index is ahead,
+  without the requester reservation.
+* The loader always takes the lowest marked QPN of a row, so while that QP
+  has a miss entry or cannot be woken the other marked QPs of the row wait.

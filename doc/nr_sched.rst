@@ -52,6 +52,9 @@ held only while eight different QPs wait for their lookup. The head is sent
 to ``nr_ctx`` on ``db_lookup``. A ``LOOKUP_HIT`` answer enters the update
 pipeline with its slot. A ``LOOKUP_DEFERRED`` answer is dropped, because the
 producer index was written to the host image and arrives with the FILL.
+``nr_ctx`` also sends unasked hits from its pending-doorbell loader. One with
+``wake`` set carries no index and is handled as a doorbell with the slice's
+own producer index.
 
 1.2 Update pipeline
 -------------------
@@ -65,8 +68,10 @@ wake flags and the wait kind. The events, in priority order, are the following.
 ============ =====================================================================
 Event        Work
 ============ =====================================================================
-Slice op     FILL queues the QP when ``sq_pi`` differs from ``sq_ci``. MODIFY
-             applies the state and the path (SL, rate). READ returns ``sq_pi``.
+Slice op     FILL queues the QP when ``sq_pi`` differs from ``sq_ci``, unless
+             ``sq_deferred`` is set. Such a FILL stores ``sq_pi`` and leaves
+             the QP idle until a wake. MODIFY applies the state and the path
+             (SL, rate). READ returns ``sq_pi``.
 Return       Grant return from ``nr_req`` (see 1.3)
 Wake         Wake from ``nr_rtx`` (see 1.4)
 Doorbell     Keep the newer producer index (counted from the last fetch

@@ -644,10 +644,14 @@ package nr_pkg;
   // FILL loads a slice from an image, MODIFY applies the fields under the
   // attribute mask (and a state change) in the unit's pipeline order, READ
   // returns the unit's own fields, FREE marks the slot empty.
+  // A FILL with sq_deferred set carries a producer index that was deferred
+  // for a pinned set. nr_sched keeps it without queueing the QP until a
+  // doorbell answer wakes the slot.
   typedef struct packed {
     nr_slice_op_e  op;
     nr_slot_t      slot;
     nr_attr_mask_t mask;
+    logic          sq_deferred;
     nr_qpc_t       qpc;
   } nr_slice_req_t;
 
@@ -717,8 +721,11 @@ package nr_pkg;
     nr_idx_t  pi;
   } nr_db_lookup_req_t;
 
+  // wake: an unasked hit that queues the QP on the producer index already
+  // in its slice, and carries no index of its own
   typedef struct packed {
     nr_lookup_status_e status;
+    logic              wake;
     nr_slot_t          slot;
     nr_lqpn_t          qpn;
     nr_idx_t           pi;

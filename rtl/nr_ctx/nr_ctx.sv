@@ -191,6 +191,7 @@ module nr_ctx
   logic                             do_allocate;
   logic                             allocate_create;
   logic                             allocate_claim;
+  logic                             allocate_defer;
   logic                             allocate_parks;
   logic                             opcode_response;
   logic                             do_park_rx;
@@ -228,6 +229,7 @@ module nr_ctx
   logic              [  Misses-1:0] miss_waiting;
   logic              [  Misses-1:0] miss_failed;
   logic              [  Misses-1:0] miss_restore;
+  logic              [  Misses-1:0] miss_deferred;
   logic              [  Misses-1:0] miss_quiet;
   logic              [  Misses-1:0] miss_abort_ready;
   nr_lqpn_t          [  Misses-1:0] miss_qpn;
@@ -494,6 +496,7 @@ module nr_ctx
       .do_allocate        (do_allocate),
       .allocate_create    (allocate_create),
       .allocate_claim     (allocate_claim),
+      .allocate_defer     (allocate_defer),
       .allocate_parks     (allocate_parks),
       .opcode_response    (opcode_response),
       .do_park_rx         (do_park_rx),
@@ -561,6 +564,7 @@ module nr_ctx
       .alloc_qpn        (s2_op_q.qpn),
       .alloc_slot       (victim_slot),
       .alloc_claim      (allocate_claim),
+      .alloc_defer      (allocate_defer),
       .alloc_victim     (victim_valid),
       .alloc_victim_qpn (victim_qpn),
       .alloc_fetch      (!allocate_create),
@@ -594,6 +598,7 @@ module nr_ctx
       .waiting          (miss_waiting),
       .failed           (miss_failed),
       .restore          (miss_restore),
+      .deferred         (miss_deferred),
       .quiet            (miss_quiet),
       .abort_ready      (miss_abort_ready),
       .qpn              (miss_qpn),
@@ -697,6 +702,7 @@ module nr_ctx
       .miss_victim      (miss_victim),
       .miss_write       (miss_write),
       .miss_failed      (miss_failed),
+      .miss_deferred    (miss_deferred),
       .miss_slot        (miss_slot),
       .map_valid        (s2_fire && do_map),
       .map_space        (map_space),

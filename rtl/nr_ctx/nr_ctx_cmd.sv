@@ -54,6 +54,7 @@ module nr_ctx_cmd
     input logic     [Misses-1:0] miss_victim_pending,
     input logic     [Misses-1:0] miss_write_pending,
     input logic     [Misses-1:0] miss_failed,
+    input logic     [Misses-1:0] miss_deferred,
     input nr_slot_t [Misses-1:0] miss_slot,
 
     // Slice bus sources
@@ -127,9 +128,10 @@ module nr_ctx_cmd
       slice_req.op   = SLICE_READ;
       slice_req.slot = read_slot;
     end else if (fill_fetch) begin
-      slice_req.op   = SLICE_FILL;
-      slice_req.slot = miss_slot[image_miss];
-      slice_req.qpc  = image;
+      slice_req.op          = SLICE_FILL;
+      slice_req.slot        = miss_slot[image_miss];
+      slice_req.sq_deferred = miss_deferred[image_miss];
+      slice_req.qpc         = image;
     end else if (fill_create) begin
       slice_req.op   = SLICE_FILL;
       slice_req.slot = miss_slot[create_miss_q];

@@ -55,6 +55,7 @@ module nr_ctx_decide
     output logic                                   do_allocate,
     output logic                                   allocate_create,
     output logic                                   allocate_claim,
+    output logic                                   allocate_defer,
     output logic                                   allocate_parks,
     output logic                                   do_free_way,
     output logic                                   do_dispatch,
@@ -68,6 +69,7 @@ module nr_ctx_decide
     output logic                                   do_release,
     output logic                                   do_db_rsp,
     output nr_lookup_status_e                      db_status,
+    output logic                                   db_wake,
     output logic                                   do_job,
     output logic              [               1:0] job_kind,
     output nr_slot_t                               job_slot,
@@ -109,6 +111,7 @@ module nr_ctx_decide
     do_allocate           = 1'b0;
     allocate_create       = 1'b0;
     allocate_claim        = 1'b0;
+    allocate_defer        = 1'b0;
     allocate_parks        = 1'b0;
     do_free_way           = 1'b0;
     do_dispatch           = 1'b0;
@@ -122,6 +125,7 @@ module nr_ctx_decide
     do_release            = 1'b0;
     do_db_rsp             = 1'b0;
     db_status             = LOOKUP_HIT;
+    db_wake               = 1'b0;
     do_job                = 1'b0;
     job_kind              = JobWriteback;
     job_slot              = victim_slot;
@@ -190,6 +194,7 @@ module nr_ctx_decide
         count_event[CntDropSetPinned] = 1'b1;
       end else begin
         do_allocate    = 1'b1;
+        allocate_defer = map_pending;
         allocate_parks = 1'b1;
         do_park_rx     = 1'b1;
         park_entry     = free_miss;
@@ -330,6 +335,7 @@ module nr_ctx_decide
               do_map         = command_resets && hit_stale && map_pending;
             end else if (has_free_miss && has_victim) begin
               do_allocate    = 1'b1;
+              allocate_defer = map_pending;
               allocate_parks = 1'b1;
               do_park_cmd    = 1'b1;
               park_entry     = free_miss;
@@ -352,15 +358,27 @@ module nr_ctx_decide
           do_stale_clear = 1'b1;
           do_map         = map_pending;
         end
-      end else if (has_entry || has_hit) begin
-        do_map = map_pending;
+      end else if (has_entry) begin
+        // A load in progress may be a deferred one, so try again later
+        do_map = 1'b0;
+      end else if (has_hit) begin
+        // Loaded for inbound work with the index kept back. Wake the slot
+        // once it may take requester work.
+        if (!hit_requester_free || requester_room) begin
+          do_db_rsp = 1'b1;
+          db_wake   = 1'b1;
+          do_touch  = 1'b1;
+          do_map    = map_pending;
+        end
       end else if (has_free_miss && has_victim && requester_room) begin
         do_allocate    = 1'b1;
         allocate_claim = 1'b1;
       end
     end
 
-    // A new way: write the victim back, fetch unless created, clear the map
+    // A new way: write the victim back and fetch unless created. A load for
+    // inbound work or a command keeps a deferred doorbell out of nr_sched,
+    // so the QP stays marked in the map and the loader wakes it later.
     if (do_allocate) begin
       do_touch  = 1'b1;
       touch_way = victim;
@@ -369,7 +387,7 @@ module nr_ctx_decide
       job_slot  = victim_slot;
       job_qpn   = victim_qpn;
       do_map    = map_pending;
-      map_mark  = 1'b0;
+      map_mark  = allocate_defer;
       count_event[CntMiss] = !allocate_create;
     end
   end

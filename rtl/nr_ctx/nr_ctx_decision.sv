@@ -75,6 +75,7 @@ module nr_ctx_decision
     output logic                                    do_allocate,
     output logic                                    allocate_create,
     output logic                                    allocate_claim,
+    output logic                                    allocate_defer,
     output logic                                    allocate_parks,
     output logic                                    opcode_response,
     output logic                                    do_park_rx,
@@ -204,6 +205,7 @@ module nr_ctx_decision
   logic              [       WayW-1:0] touch_way;
   logic                                do_free_way;
   nr_lookup_status_e                   db_status;
+  logic                                db_wake;
   nr_idx_t                             job_pi;
   logic                                hit_stale;
   logic                                victim_stale;
@@ -363,6 +365,7 @@ module nr_ctx_decision
       .do_allocate       (do_allocate),
       .allocate_create   (allocate_create),
       .allocate_claim    (allocate_claim),
+      .allocate_defer    (allocate_defer),
       .allocate_parks    (allocate_parks),
       .do_free_way       (do_free_way),
       .do_dispatch       (do_dispatch),
@@ -376,6 +379,7 @@ module nr_ctx_decision
       .do_release        (do_release),
       .do_db_rsp         (do_db_rsp),
       .db_status         (db_status),
+      .db_wake           (db_wake),
       .do_job            (do_job),
       .job_kind          (job_kind),
       .job_slot          (job_slot),
@@ -448,6 +452,7 @@ module nr_ctx_decision
   always_comb begin
     db_answer        = '0;
     db_answer.status = db_status;
+    db_answer.wake   = db_wake;
     db_answer.slot   = (db_status == LOOKUP_HIT) ? hit_slot : '0;
     db_answer.qpn    = s2_op.qpn;
     db_answer.pi     = (s2_op.kind == KIND_LOAD) ? row.stale_pi : s2_op.pi;

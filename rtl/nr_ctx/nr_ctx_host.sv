@@ -58,6 +58,7 @@ module nr_ctx_host
     input  logic     [        Misses-1:0] miss_victim,
     input  logic     [        Misses-1:0] miss_write,
     input  logic     [        Misses-1:0] miss_failed,
+    input  logic     [        Misses-1:0] miss_deferred,
     input  nr_slot_t [        Misses-1:0] miss_slot,
 
     // Pending-doorbell map
@@ -283,6 +284,7 @@ module nr_ctx_host
       .miss_victim_pending(miss_victim),
       .miss_write_pending (miss_write),
       .miss_failed        (miss_failed),
+      .miss_deferred      (miss_deferred),
       .miss_slot          (miss_slot),
       .read_valid         (read_valid),
       .read_slot          (read_slot),

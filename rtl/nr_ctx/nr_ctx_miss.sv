@@ -20,6 +20,7 @@ module nr_ctx_miss
     input nr_lqpn_t                      alloc_qpn,
     input nr_slot_t                      alloc_slot,
     input logic                          alloc_claim,
+    input logic                          alloc_defer,
     input logic                          alloc_victim,
     input nr_lqpn_t                      alloc_victim_qpn,
     input logic                          alloc_fetch,
@@ -62,6 +63,7 @@ module nr_ctx_miss
     output logic     [Misses-1:0] waiting,
     output logic     [Misses-1:0] failed,
     output logic     [Misses-1:0] restore,
+    output logic     [Misses-1:0] deferred,
     output logic     [Misses-1:0] quiet,
     output logic     [Misses-1:0] abort_ready,
     output nr_lqpn_t [Misses-1:0] qpn,
@@ -82,6 +84,7 @@ module nr_ctx_miss
   nr_slot_t [Misses-1:0]             slot_q;
   logic     [Misses-1:0]             filled_q;
   logic     [Misses-1:0]             claim_q;
+  logic     [Misses-1:0]             defer_q;
   logic     [Misses-1:0]             victim_q;
   logic     [Misses-1:0]             write_q;
   logic     [Misses-1:0]             fetch_q;
@@ -117,6 +120,7 @@ module nr_ctx_miss
       slot_q       <= '0;
       filled_q     <= '0;
       claim_q      <= '0;
+      defer_q      <= '0;
       victim_q     <= '0;
       write_q      <= '0;
       fetch_q      <= '0;
@@ -174,6 +178,7 @@ module nr_ctx_miss
         slot_q[alloc_index]       <= alloc_slot;
         filled_q[alloc_index]     <= 1'b0;
         claim_q[alloc_index]      <= alloc_claim;
+        defer_q[alloc_index]      <= alloc_defer;
         victim_q[alloc_index]     <= alloc_victim;
         write_q[alloc_index]      <= alloc_victim;
         fetch_q[alloc_index]      <= alloc_fetch;
@@ -203,6 +208,7 @@ module nr_ctx_miss
   assign write_pending  = write_q;
   assign failed         = failed_q;
   assign restore        = restore_q;
+  assign deferred       = defer_q;
   assign quiet          = quiet_q;
   assign qpn            = qpn_q;
   assign victim_qpn     = victim_qpn_q;

@@ -124,6 +124,10 @@ module nr_pkt_slice
   logic op_pop;
   logic op_needs_ram;
 
+  // The deferred-doorbell flag of a FILL is for nr_sched only
+  logic unused_sq_deferred;
+  assign unused_sq_deferred = slice_req.sq_deferred;
+
   always_comb begin
     incoming = '0;
     incoming.op = slice_req.op;

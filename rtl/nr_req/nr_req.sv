@@ -241,6 +241,10 @@ module nr_req
   logic     restart_pop;
   restart_t restart_head;
 
+  // The deferred-doorbell flag of a FILL is for nr_sched only
+  logic unused_sq_deferred;
+  assign unused_sq_deferred = slice_req.sq_deferred;
+
   always_comb begin
     op_in            = '0;
     op_in.op         = slice_req.op;

@@ -93,6 +93,10 @@ module nr_rsp_pipe
   logic                [     1:0] slice_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The deferred-doorbell flag of a FILL is for nr_sched only
+  logic unused_sq_deferred;
+  assign unused_sq_deferred = slice_req.sq_deferred;
+
   always_comb begin
     slice_in = '0;
     slice_in.seq = seq_q;

@@ -73,6 +73,7 @@ module nr_sched
     logic [5:0]   rate;
     nr_idx_t      pi;
     nr_idx_t      ci;
+    logic         deferred;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -129,6 +130,7 @@ module nr_sched
     op_in.rate      = slice_req.qpc.path.static_rate[5:0];
     op_in.pi        = slice_req.qpc.dyn.sq_pi;
     op_in.ci        = slice_req.qpc.dyn.sq_ci;
+    op_in.deferred  = slice_req.sq_deferred;
   end
 
   nr_fifo #(

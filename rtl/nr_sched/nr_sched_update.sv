@@ -130,6 +130,7 @@ module nr_sched_update
   event_e     u1_event_q;
   nr_slot_t   u1_slot_q;
   logic       u1_db_hit_q;
+  logic       u1_db_wake_q;
   nr_idx_t    u1_pi_q;
   // The slot of each event is carried separately
   // verilator lint_off UNUSEDSIGNAL
@@ -191,6 +192,7 @@ module nr_sched_update
       u1_event_q  <= EV_DUE;
       u1_slot_q   <= '0;
       u1_db_hit_q <= 1'b0;
+      u1_db_wake_q <= 1'b0;
     end else begin
       u1_valid_q <= u0_valid;
       if (u0_valid) begin
@@ -198,7 +200,8 @@ module nr_sched_update
         u1_slot_q  <= u0_slot;
       end
       if (sel_db) begin
-        u1_db_hit_q <= lookup_head.status == LOOKUP_HIT;
+        u1_db_hit_q  <= lookup_head.status == LOOKUP_HIT;
+        u1_db_wake_q <= lookup_head.wake;
       end
     end
   end
@@ -247,6 +250,10 @@ module nr_sched_update
   logic                 pi_wr_valid;
   logic                 path_wr_valid;
   nr_sched_mode_e       mode;
+  nr_idx_t              db_pi;
+
+  // A wake carries no index, so the slice keeps its own
+  assign db_pi = u1_db_wake_q ? row_in.pi : u1_pi_q;
 
   always_comb begin
     logic  queue_now;
@@ -290,8 +297,10 @@ module nr_sched_update
               return_clear     = 1'b1;
               append_list      = 5'(u1_op_q.sl);
               mode             = mode_of(u1_op_q.state);
-              // A doorbell parked while the set was pinned arrives here
-              queue_now        = mode != SCHED_STOP && u1_op_q.pi != u1_op_q.ci;
+              // A doorbell parked while the set was pinned arrives here,
+              // unless the load was for inbound work and waits for a wake
+              queue_now        = mode != SCHED_STOP && u1_op_q.pi != u1_op_q.ci &&
+                  !u1_op_q.deferred;
             end
             SLICE_MODIFY: begin
               row_we = 1'b1;
@@ -445,12 +454,12 @@ module nr_sched_update
         EV_DB: begin
           // Keep the newer index, counted from the last one fetched, since
           // lookups of one QP can come back out of order
-          if (u1_db_hit_q && nr_idx_t'(u1_pi_q - row_in.returned) >=
+          if (u1_db_hit_q && nr_idx_t'(db_pi - row_in.returned) >=
               nr_idx_t'(row_in.pi - row_in.returned)) begin
             row_we      = 1'b1;
-            row_out.pi  = u1_pi_q;
+            row_out.pi  = db_pi;
             pi_wr_valid = 1'b1;
-            queue_now   = phase == PHASE_IDLE && mode != SCHED_STOP && u1_pi_q != row_in.returned;
+            queue_now   = phase == PHASE_IDLE && mode != SCHED_STOP && db_pi != row_in.returned;
           end
         end
 

@@ -187,6 +187,7 @@ module nr_ctx_check
 
   int unsigned             rng;
   int                      trace_slot = -1;
+  int                      trace_qpn = -1;
   bit                      checking_reset = 1'b0;
   bit                      db_in_reset = 1'b0;
   int unsigned             cycle = 0;
@@ -234,6 +235,10 @@ module nr_ctx_check
   int unsigned             db_resolved;
   nr_lookup_status_e       db_status_last;
   int unsigned             db_deferred;
+  bit                      deferred_qp           [int];
+  int unsigned             deferred_pi           [int];
+  bit                      fill_kept_back        [int];
+  int unsigned             wakes                 [int];
   int unsigned             sq_pi_writes;
   int unsigned             rq_resolved;
 
@@ -554,6 +559,13 @@ module nr_ctx_check
             resident[slot]   = qpn;
             where[qpn]       = slot;
             slot_image[slot] = slice_req.qpc;
+            // nr_sched queues a QP whose FILL brings a deferred doorbell,
+            // unless the FILL keeps it back
+            fill_kept_back[qpn] = slice_req.sq_deferred;
+            if (deferred_qp.exists(qpn) && deferred_qp[qpn] && !slice_req.sq_deferred) begin
+              deferred_qp[qpn] = 1'b0;
+              start_hold(HOLD_SCHED, slot, hold_length());
+            end
           end
         end
         SLICE_READ: begin
@@ -761,18 +773,46 @@ module nr_ctx_check
   task automatic answer_db();
     int qpn;
     int slot;
+    bit unasked;
     qpn = int'(db_lookup_rsp.qpn);
     slot = int'(db_lookup_rsp.slot);
-    db_status_last = db_lookup_rsp.status;
-    db_resolved++;
+    if (trace_qpn == qpn) begin
+      $display("[%s] %0d doorbell answer qpn %0d %s wake %0d slot %0d pi %0d", Name, cycle, qpn,
+               db_lookup_rsp.status.name(), db_lookup_rsp.wake, slot, db_lookup_rsp.pi);
+    end
+    // A wake answers no lookup and carries no index
+    if (db_lookup_rsp.wake) begin
+      if (db_lookup_rsp.status != LOOKUP_HIT || qpn < 2 || resident[slot] != qpn) begin
+        fail($sformatf("wake for QP %0d names slot %0d of QP %0d", qpn, slot, resident[slot]));
+      end else begin
+        wakes[qpn] = wakes.exists(qpn) ? wakes[qpn] + 1 : 1;
+        if (deferred_qp.exists(qpn) && deferred_qp[qpn]) begin
+          deferred_qp[qpn] = 1'b0;
+          start_hold(HOLD_SCHED, slot, hold_length());
+        end
+      end
+      return;
+    end
+    // The map load of a resident QP answers unasked with the index of its
+    // last deferred doorbell, and may pass a later doorbell of the QP
+    unasked = db_lookup_rsp.status == LOOKUP_HIT && deferred_pi.exists(qpn) &&
+        deferred_pi[qpn] == int'(db_lookup_rsp.pi);
     for (int index = 0; index < sq_pending.size(); index++) begin
       if (int'(sq_pending[index].qpn) == qpn) begin
-        if (sq_pending[index].pi != db_lookup_rsp.pi) begin
+        if (sq_pending[index].pi == db_lookup_rsp.pi) begin
+          unasked = 1'b0;
+        end else if (!unasked) begin
           fail($sformatf("doorbell answer of QP %0d out of order", qpn));
         end
-        sq_pending.delete(index);
+        if (!unasked) begin
+          sq_pending.delete(index);
+        end
         break;
       end
+    end
+    if (!unasked) begin
+      db_status_last = db_lookup_rsp.status;
+      db_resolved++;
     end
     unique case (db_lookup_rsp.status)
       LOOKUP_HIT: begin
@@ -782,6 +822,7 @@ module nr_ctx_check
         end else begin
           slot_image[slot].dyn.sq_pi = db_lookup_rsp.pi;
           golden[qpn].dyn.sq_pi      = db_lookup_rsp.pi;
+          deferred_qp[qpn]           = 1'b0;
           start_hold(HOLD_SCHED, slot, hold_length());
           if (chance(50)) begin
             start_hold(HOLD_REQ, slot, hold_length());
@@ -794,6 +835,8 @@ module nr_ctx_check
           fail("invalid QPN deferred");
         end else begin
           golden[qpn].dyn.sq_pi = db_lookup_rsp.pi;
+          deferred_qp[qpn]      = 1'b1;
+          deferred_pi[qpn]      = int'(db_lookup_rsp.pi);
         end
       end
       LOOKUP_INVALID: begin
@@ -1149,6 +1192,9 @@ module nr_ctx_check
       sq_pi_issued[longint'(qpn)*65536+longint'(pi%65536)] = 1'b1;
     end
     sq_pending.push_back('{qpn: qpn, pi: pi % 65536});
+    if (trace_qpn == int'(qpn)) begin
+      $display("[%s] %0d doorbell sent qpn %0d pi %0d", Name, cycle, qpn, pi % 65536);
+    end
     db_lookup_valid <= 1'b1;
     db_lookup.qpn   <= LQPN_W'(qpn);
     db_lookup.pi    <= IDX_W'(pi);
@@ -1388,6 +1434,73 @@ module nr_ctx_check
     wait_sq_pi(qpns[Ways-1], 31, evict ? "resident set after eviction" : "resident set");
   endtask
 
+  // A QP whose doorbell was deferred is loaded by an inbound request while
+  // requester work holds the other seven ways. Its FILL must keep the index
+  // back, so the way still serves inbound requests. The index reaches
+  // nr_sched once the holds end, by a wake of the resident QP or by a load
+  // after a request for a tenth QP has evicted it.
+  task automatic directed_inbound_deferred(int unsigned set, bit evict);
+    nr_lookup_status_e status;
+    int unsigned       result;
+    int unsigned       deferred;
+    int unsigned       limit;
+    bit                held;
+    deferred = qpn_of(set, 120 + Ways);
+
+    sticky[HOLD_SCHED] = 1'b1;
+    for (int way = 0; way < Ways - 1; way++) begin
+      directed_db(qpn_of(set, 120 + way), 1 + way, status);
+      if (status != LOOKUP_HIT) begin
+        fail($sformatf("inbound deferred: doorbell %0d answered %0d", way, status));
+      end
+    end
+    directed_db(deferred, 200, status);
+    if (status != LOOKUP_DEFERRED) begin
+      fail($sformatf("inbound deferred: doorbell for the last way answered %0d", status));
+    end
+    directed_rx(deferred, result);
+    if (result != RxDelivered) begin
+      fail("inbound deferred: request for the deferred QP dropped");
+    end
+    if (!fill_kept_back.exists(int'(deferred)) || !fill_kept_back[int'(deferred)]) begin
+      fail("inbound deferred: FILL gave the deferred index to nr_sched");
+    end
+
+    // The way must come free once the request's own hold ends
+    limit = cycle + 5000;
+    do begin
+      @(posedge clk);
+      held = 1'b0;
+      for (int unit = 0; unit < NUM_HOLDERS; unit++) begin
+        if (where.exists(int'(deferred)) && hold_count[unit][where[int'(deferred)]] != 0) begin
+          held = 1'b1;
+        end
+      end
+    end while (held && cycle < limit);
+    if (held) begin
+      fail("inbound deferred: the way kept for inbound requests stays held");
+    end
+    repeat (4) @(posedge clk);
+    if (evict) begin
+      directed_rx(qpn_of(set, 121 + Ways), result);
+      if (result != RxDelivered) begin
+        fail("inbound deferred: request for a tenth QP dropped");
+      end
+    end
+
+    release_sticky(HOLD_SCHED);
+    limit = cycle + 5000;
+    while (deferred_qp[int'(deferred)] && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (deferred_qp[int'(deferred)]) begin
+      fail($sformatf("inbound deferred: index of QP %0d never reached nr_sched", deferred));
+    end
+    if (!evict && !wakes.exists(int'(deferred))) begin
+      fail($sformatf("inbound deferred: resident QP %0d was loaded again, not woken", deferred));
+    end
+  endtask
+
   // Waits until no unit holds the slot of any listed QP
   task automatic wait_unheld(int unsigned qpns[$]);
     bit held;
@@ -1487,6 +1600,7 @@ module nr_ctx_check
     end
 
     if (!$value$plusargs("trace_slot=%d", trace_slot)) trace_slot = -1;
+    if (!$value$plusargs("trace_qpn=%d", trace_qpn)) trace_qpn = -1;
     repeat (2) @(posedge clk);
     rng = seed * 32'h9e37_79b9 + 32'h1234_5677;
     if (rng == 0) rng = 1;
@@ -1515,6 +1629,8 @@ module nr_ctx_check
     directed_tests();
     directed_resident(2 % NumSets, 1'b0);
     directed_resident(3 % NumSets, 1'b1);
+    directed_inbound_deferred(5 % NumSets, 1'b0);
+    directed_inbound_deferred(6 % NumSets, 1'b1);
     directed_lru();
     directed_fetch_error();
     directed_writeback_error();
@@ -1613,6 +1729,8 @@ module nr_ctx_check
     end
     sq_pending.delete();
     rq_pending.delete();
+    deferred_qp.delete();
+    deferred_pi.delete();
     read_jobs.delete();
     write_jobs.delete();
     write_dones.delete();
