@@ -344,6 +344,16 @@ an error response, the command returns ``HOST_ERROR``, the state and
 attributes are unchanged, and the QP has no alternate path loaded, because
 the host copy can no longer be trusted.
 
+The transition is checked against one state of the QP. A QP that the engine
+has stopped on an error of its own (a WQE read error, a gather read error or
+a failed gather translation) is in Error from that moment, also before its
+QP error event has been raised. Such a QP accepts only the moves to Reset and
+to Error and a mask without ``STATE``. A command that succeeds on it
+completes the move to Error in the whole QP, or moves it on to Reset, and
+raises the QP error event of that move if it has not been raised yet, so the
+event is raised once whether the command or the engine's own handling comes
+first.
+
 A move to SQ Error or Error stops new packets for the QP at once, cancels its
 timers, and completes every posted send WR, fetched or not, with
 ``WR_FLUSH_ERR`` in posting order. Receive WRs posted before or after the move

@@ -219,16 +219,23 @@ The rules are the following.
 * Every ``CTXCMD_MODIFY`` that the executor sends with state Error, for a
   submitted ``MODIFY_QP`` or for a unit event, sets the map bit of the QP.
   Any other state change, ``CREATE_QP`` and ``DESTROY_QP`` clear it.
-* A QP error event is raised by the modify that sets the bit and by no other
+* A QP error event is raised by the modify that sets the bit, and by a
+  submitted modify of a QP stopped by ``nr_req`` (below), and by no other
   step. A QP therefore raises one QP error event for each move to Error,
   whether the host or a unit asks first, and merged or late unit events of
   the QP raise none.
 * A unit event job on a QP whose bit is set ends after the query.
-* A submitted ``MODIFY_QP`` checks its transition against the queried state.
-  A QP stopped by ``nr_req`` therefore accepts only the transitions out of
-  Error. A move to Error on it completes the move in every unit and raises
-  the QP error event, and the unit event job that follows ends after its
-  query.
+* A submitted ``MODIFY_QP`` checks its transition against one state, Error
+  when the map bit is set or the queried state is Error, and the queried
+  state otherwise. A QP stopped by ``nr_req`` is in Error from that moment,
+  so it accepts only the transitions out of Error (to Reset or Error, or a
+  mask without ``ATTR_STATE``).
+* Such a command, once its checks pass, sends its ``CTXCMD_MODIFY`` with
+  ``ATTR_STATE`` set, so every unit takes the new state (Error for a mask
+  without ``ATTR_STATE``), and raises the QP error event of the move that
+  ``nr_req`` began. The unit event job that follows ends after its query,
+  because the map bit is set or the QP is in Reset. The event is raised
+  before a move to Reset too, because the QP had reached Error.
 
 4 RAMs and rates
 ================

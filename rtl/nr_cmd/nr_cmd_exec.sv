@@ -161,6 +161,7 @@ module nr_cmd_exec
   logic                                 param_bad_q;
   logic                                 map_alt_q;
   logic                                 map_error_q;
+  logic                                 unit_stop_q;
   logic                                 new_exists_q;
   logic                                 new_alt_q;
   logic                                 new_error_q;
@@ -359,6 +360,7 @@ module nr_cmd_exec
       param_bad_q     <= 1'b0;
       map_alt_q       <= 1'b0;
       map_error_q     <= 1'b0;
+      unit_stop_q     <= 1'b0;
       new_exists_q    <= 1'b0;
       new_alt_q       <= 1'b0;
       new_error_q     <= 1'b0;
@@ -383,6 +385,7 @@ module nr_cmd_exec
           modify_phase_q <= 1'b0;
           cq_phase_q     <= 1'b0;
           status_q       <= CMD_OK;
+          unit_stop_q    <= 1'b0;
           if (pick_sw) begin
             internal_q          <= 1'b0;
             result_owed_q       <= 1'b1;
@@ -495,8 +498,7 @@ module nr_cmd_exec
               end else if (mask[ATTR_ALT_PATH]) begin
                 new_alt_q <= 1'b1;
               end
-              // A modify without STATE keeps the state it found, which for a
-              // QP stopped by nr_req alone is Error in nr_req only.
+              // A modify without STATE keeps the state and Error bit it found
               if (mask[ATTR_STATE]) begin
                 new_error_q <= (new_state_q == QPS_ERR);
               end
@@ -521,6 +523,7 @@ module nr_cmd_exec
                 end
                 default: begin
                   cur_state_q <= nr_qp_state_e'(ctx_cmd_rsp.qpc.attr.state[2:0]);
+                  unit_stop_q <= (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) && !map_error_q;
                   if (!internal_q && opcode_q == CMD_QUERY_QP) begin
                     query_q          <= ctx_cmd_rsp.qpc;
                     query_q.alt_path <= '0;
@@ -592,6 +595,15 @@ module nr_cmd_exec
             ctx_op_q       <= CTXCMD_MODIFY;
             modify_phase_q <= 1'b1;
             state_q        <= ST_CTX_REQ;
+          end
+          // nr_req writes Error into its own slice when it stops a QP, and the
+          // rest of the move waits for the internal job. A command that finds
+          // such a QP was checked against Error, so it finishes the move in
+          // every slice and raises the QP error event itself.
+          if (!chk_state_bad_q && !chk_mask_bad_q && !chk_cur_bad_q && !chk_param_bad_q &&
+              unit_stop_q) begin
+            words_q[WordMask]   <= words_q[WordMask] | 32'(MaskState);
+            pend_q[EV_QP_ERROR] <= 1'b1;
           end
         end
 
@@ -764,7 +776,7 @@ module nr_cmd_exec
   // A QP moved to Error once raises no second QP error event
   qp_error_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == ST_MAP_WR && pend_q[EV_QP_ERROR] |-> !map_error_q && new_error_q)
+      state_q == ST_MAP_WR && pend_q[EV_QP_ERROR] |-> !map_error_q && (new_error_q || unit_stop_q))
   else $error("nr_cmd_exec second QP error event for QP %0h", qpn);
 
   // A command result is owed only by a software command
