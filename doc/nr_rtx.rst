@@ -352,6 +352,53 @@ Index Count
 7     Restarts sent
 ===== ===================================================================
 
+2.10 Waits on nr_req
+--------------------
+
+``nr_rtx`` and ``nr_req`` wait on each other through four queues, so the
+rules below keep the waits between them free of a cycle. The following table
+gives every wait between the two units.
+
+=========================== ==================================================
+Waiter                      Waits for
+=========================== ==================================================
+``nr_req`` WQE              Room among the record requests outstanding, which
+                            ``nr_rtx`` frees by answering allocations
+``nr_req`` restart          Answers to every record request of its slot, and
+                            for a go-back restart an idle restart engine and
+                            the resume of the walk before it
+``nr_req`` resume           Room in the WQE batch queue, which drains only as
+                            WQEs become record requests
+``nr_req`` restart walk     Record reads, and the sent reports of its packets
+``nr_rtx`` restart room     ``nr_req`` taking restarts and ending walks
+``nr_rtx`` allocation       Room in the allocation response queue, which
+                            ``nr_req`` empties without condition
+Every ``nr_rtx`` source     A loop waiting at the head of the loop queue
+except sent reports
+=========================== ==================================================
+
+A loop pass never waits for restart room. A loop at the head holds every
+source but the sent reports, so a pass that waited on the restart queue would
+hold the allocations, and through them every restart ``nr_req`` could take,
+and the two units would stop each other. Restart room is claimed instead by
+the operations that can start a loop ending in a restart or a rewind, before
+they issue: a response, an ACK timer expiry and a MODIFY of the migration
+state. Each operation starts at most one loop, each loop sends at most one
+restart or rewind, and a source issues only while no loop is queued or
+running, so three free entries cover the operation and the two ahead of it.
+A placed response and an error record start their loop at the oldest
+unacknowledged PSN minus one. That PSN covers no record, so the loop pops
+only Reads whose data is written and never restarts, and those two sources
+claim no restart room.
+
+With this rule a waiting loop depends only on ``nr_cq``, ``nr_sched``,
+``nr_tmr``, ``nr_cmd`` and the release walk, none of which waits on
+``nr_req``. Allocations and sent reports, which ``nr_req`` needs in order to
+take restarts, never wait on the restart queue. A response or an expiry that
+waits for restart room holds only its own source. The order of the operations
+of one slot is unchanged, because loop passes still issue ahead of every
+other operation.
+
 3 Storage and accesses
 ======================
 
@@ -401,19 +448,21 @@ The pipeline issues one operation per cycle. The following limits apply.
   entries (four for the wake queue), as the following table gives. Every
   source can end an SQ drain, so every source needs room for an event. A full
   allocation response queue therefore stops only allocations, and the sent
-  reports and loops that let ``nr_req`` take its head go on.
+  reports and loops that let ``nr_req`` take its head go on. Restart room
+  means three free entries in the restart queue and in the walk table.
 
   ============ ==========================================================
   Source       Queues that must have room
   ============ ==========================================================
-  Slice port   Wake, loop, event
-  Expiry       Wake, loop, event
-  Response     RX buffer release, loop, event (and the placement jobs)
+  Slice port   Wake, loop, event, and restart room for a MODIFY of the
+               migration state
+  Expiry       Wake, loop, event, and restart room for an ACK timeout
+  Response     RX buffer release, loop, event, restart room (and the
+               placement jobs)
   Sent report  Timer requests, event
   Allocation   Allocation response, CQE, loop, event, SGE plan
   Placed       RX buffer release, loop, event
-  Loop pass    CQE, wake, timer requests, restart, event, loop, release
-               queue, walk table
+  Loop pass    CQE, wake, timer requests, event, loop, release queue
   ============ ==========================================================
 * Responses also wait while the placement job queue has fewer than three free
   entries. Other sources do not, because the job queue drains only behind
@@ -550,6 +599,10 @@ Responses held      ``rec_alloc_rsp_ready`` is held low until six responses
 Walk answers        The translation model takes no request while an answer
                     waits. One Read response overlaps seven SGEs, more than
                     the translation queue holds, and the Read completes.
+Restart held        With ``restart_ready`` held low, seven ACK timeouts give
+                    six restarts and a seventh that waits for room. A record
+                    request is still answered, and after the release all
+                    seven restarts follow in order and the WRs complete.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,

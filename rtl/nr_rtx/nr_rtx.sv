@@ -381,6 +381,9 @@ module nr_rtx
   slice_t                                    s2_slice_q;
   logic                                      tmr_space;
   logic                                      walk_space;
+  logic                                      restart_room;
+  logic                                      slice_restarts;
+  logic                                      expiry_restarts;
   logic         [            NumSources-1:0] src_room;
   logic                                      loop_room;
   nr_slot_t     [            NumSources-1:0] src_slot;
@@ -416,14 +419,27 @@ module nr_rtx
   assign tmr_space = 32'(tmr_count) + 3 <= OutDepth;
   assign walk_space = 32'(walk_count) + 3 <= WalkDepth;
 
-  assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space;
-  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space;
-  assign src_room[SRC_RX] = rxb_space && loop_space && uevent_space;
+  // Restart and walk room is claimed by the operations that can start a loop
+  // ending in a restart or rewind, never by the loop passes. A waiting loop
+  // holds the record requests back, and nr_req takes restarts only while its
+  // record requests are answered, so a pass waiting on the restart queue
+  // closes a cycle of waits between the two units. Each operation starts at
+  // most one loop, each loop sends at most one restart, and sources issue
+  // only while no loop is queued or running, so room for three is enough.
+  assign restart_room = restart_space && walk_space;
+  assign slice_restarts = slice_head.op == SLICE_MODIFY && slice_head.mask[ATTR_PATH_MIG_STATE];
+  assign expiry_restarts = expiry_head.kind == TMR_ACK;
+
+  assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space &&
+      (restart_room || !slice_restarts);
+  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space &&
+      (restart_room || !expiry_restarts);
+  assign src_room[SRC_RX] = rxb_space && loop_space && uevent_space && restart_room;
   assign src_room[SRC_SENT] = tmr_space && uevent_space;
   assign src_room[SRC_ALLOC] = rsp_space && cq_space && loop_space && uevent_space && plan_room;
   assign src_room[SRC_PLACED] = rxb_space && loop_space && uevent_space;
-  assign loop_room = cq_space && wake_space && tmr_space && restart_space && uevent_space &&
-      loop_space && release_room && walk_space;
+  assign loop_room = cq_space && wake_space && tmr_space && uevent_space && loop_space &&
+      release_room;
 
   assign src_slot[SRC_SLICE] = slice_head.slot;
   assign src_slot[SRC_EXPIRY] = expiry_head.slot;

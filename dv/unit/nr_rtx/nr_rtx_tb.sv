@@ -187,6 +187,7 @@ module nr_rtx_tb;
   bit                verbose;
   bit                tmr_block;
   bit                rsp_block;
+  bit                restart_block;
   bit                xlat_hold;
   nr_restart_t       walk_queue      [$];
 
@@ -204,7 +205,7 @@ module nr_rtx_tb;
   always @(negedge clk) begin
     cq_ready            = pick_ready();
     wake_ready          = pick_ready();
-    restart_ready       = pick_ready();
+    restart_ready       = pick_ready() && !restart_block;
     tmr_req_ready       = pick_ready() && !tmr_block;
     uevent_ready        = pick_ready();
     rec_alloc_rsp_ready = pick_ready() && !rsp_block;
@@ -2202,6 +2203,48 @@ module nr_rtx_tb;
     seen_slice.delete();
   endtask
 
+  // An allocation is answered while the restart queue is full. The timeout
+  // that finds no restart room waits at the expiry input, so no loop holds
+  // the pipeline on nr_req.
+  task automatic case_restart_held(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h000500, 7, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+
+    restart_block = 1'b1;
+    for (int unsigned attempt = 0; attempt < 7; attempt++) begin
+      drive_expiry(slot, TMR_ACK);
+      settle();
+    end
+    check(seen_restart.size() == 0, "restart taken while the queue is held");
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    drive_sent(slot, posted[1].first);
+    restart_block = 1'b0;
+    settle(100);
+
+    check(seen_restart.size() == 7, $sformatf("%0d restarts, expected 7", seen_restart.size()));
+    while (seen_restart.size() > 0) begin
+      nr_restart_t got;
+      got = seen_restart.pop_front();
+      check(
+          got.slot == slot && got.kind == RESTART_GO_BACK && got.psn == first &&
+                got.rec == posted[0].rec,
+          $sformatf("restart from %0h, expected %0h", got.psn, first));
+      expect_wake(slot, WAKE_RESTART);
+      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    end
+    ack(slot, posted[1].first);
+    settle();
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("restart held");
+  endtask
+
   // Reset with records outstanding, a FILL presented through the reset and
   // taken in the first cycle ready rises, then normal traffic.
   task automatic case_reset(nr_slot_t slot);
@@ -2359,6 +2402,7 @@ module nr_rtx_tb;
       case_gather_error(nr_slot_t'(5 + pass));
       case_rsp_held(nr_slot_t'(0 + pass));
       case_walk_answers(nr_slot_t'(2 + 6 * pass));
+      case_restart_held(nr_slot_t'(11 + 51 * pass));
     end
 
     // Counters clear with the reset case below
