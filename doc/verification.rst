@@ -39,6 +39,7 @@ Plusarg                    Default         Effect
 ``probe_period``           0               Cycles between probes (0 for one probe)
 ``probe_engine``           0               Engine of the probed QP (0 for A)
 ``probe_qpn``              0               Probed QPN, in decimal
+``flow_period``            256             Cycles between snapshots of the flow probe
 =========================  ==============  ==========================================================
 
 A context probe prints the non-zero ``COUNTERS`` of both engines. It then
@@ -163,7 +164,7 @@ of the test cases. Every test ends with the checks of section 3 and runs
 under the cycle watchdog. The suite script also stops a run after a
 wall-clock limit, 900 s unless ``NR_TEST_TIMEOUT`` gives another. A field
 ``limit=`` with a number of seconds on a suite line sets the limit of that run
-alone, and it is used by the long tests of section 4.2.
+alone, and it is used by the long tests of section 4.3.
 
 =============================  =================================================================
 Test                           What it checks
@@ -318,6 +319,33 @@ Test                           What it checks
                                order of the checks, each with its status and no change to the
                                QP. Each allowed transition is then made with random optional
                                attributes, and ``QUERY_QP`` must show them
+``tx_gapless_lanes``           Multi-packet Writes and Sends, a go-back-N resend after a lost
+                               frame and Read responses both ways, with ready gaps on every
+                               AXI channel and a stalled MAC. The MAC model fails the run on
+                               any gap inside a frame, and each lane must have carried traffic
+``fence_after_read``           A 64 KB Read, then a fenced Send and a fenced Write of bytes the
+                               Read placed, then another 64 KB Read with an unfenced Send and
+                               Write behind it, once without and once with link loss. The
+                               first packet of a fenced WR must leave after the Read's
+                               responses have all arrived in PSN order
+``ack_timer_long_read``        A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
+                               ACK timeout (20,000 to 40,000 cycles, ACK tick 4 to 64 cycles)
+                               must be requested once. Two Reads whose responses are dropped
+                               from a drawn PSN on: every resend starts at that PSN with the
+                               remaining length, the first no sooner than the timeout after
+                               the last response. A cut that ends leaves at most retry count
+                               resends and the Read completes, an endless cut gives exactly
+                               retry count resends and ``RETRY_EXC_ERR``
+``flush_done_order``           WRs posted and rung while every request is dropped, MODIFY to
+                               Error with the event FIFO read as the command runs, then more
+                               WRs. Every flush CQE below the producer index of the move must
+                               be written before the flush done event is read, and the event
+                               must be raised once
+``modify_near_internal_error`` Six rounds of a Write with a wrong rkey variant and a
+                               MODIFY_QP (to Error, RTS to RTS or to SQD) submitted 0 to 399
+                               cycles after the remote-access NAK leaves B. To Error must
+                               return ``OK``, the others ``OK`` or ``BAD_STATE``. Both QPs end
+                               in Error, every WR completes once, one QP error event each
 =============================  =================================================================
 
 Each test draws the driver's run-time values from its seed: PMTU 256 to
@@ -348,6 +376,9 @@ Test                               Fixed values                    Reason
 ``retry_exhausted``                PMTU 1024, IPv4, one SGE        A resend must be gathered within
                                                                    the test's ACK timeout of 512
                                                                    cycles
+``ack_timer_long_read``            PMTU 256 for the long Read      The Read must outlast its timeout
+``modify_near_internal_error``     Signal-all                      The outcome of a raced move is
+                                                                   checked on every WR
 =================================  ==============================  ===================================
 
 The measuring tests take their figures at the stream ports. The MAC model
@@ -436,7 +467,47 @@ moment the access or frame is seen, and not only at the end.
   under it. A test can also hold a host memory model's write address channel
   closed.
 
-4.2 Long tests
+4.2 Flow probe
+--------------
+
+A probe module (``nr_tb_flow``) is bound into each ``nr_top`` from the
+testbench and reads only signals that ``nr_top`` wires between its units and
+its ports. For every valid/ready interface between units, each AXI4 channel,
+both streams and ``msix`` it counts transfers (valid and ready) and blocked
+cycles (valid without ready). Idle cycles (no valid) are the rest. A channel
+without a ready signal counts as always ready. It also keeps running counts
+of occupancy that can be derived at the unit ports, and every
+``flow_period`` cycles (256 by default) it stores a snapshot of all counts and
+the number of slots held by each unit. A test starts the history and prints a
+table for any window, which is taken at the snapshots inside it. The perf
+tests print one for their measurement window. The counting costs two
+increments per interface and cycle.
+
+The occupancy figures are the following.
+
+====================================  =====================================================
+Figure                                Derived from
+====================================  =====================================================
+Host read beats in flight             ``m_axi`` AR beats requested (and atomics) minus R
+                                      beats taken
+Host write bursts awaiting B          AW handshakes minus B handshakes
+``nr_dma`` reorder beats              R beats taken minus read data beats delivered to
+                                      clients and atomic answers
+``nr_req`` payload beats              Gather and restart read beats minus request and
+                                      retransmission data beats to ``nr_pkt``
+``nr_rdat`` payload beats             Read-response source beats minus response data
+                                      beats to ``nr_pkt``
+Page-table reads in flight            ``nr_mpt`` page-table read requests minus their beats
+Translations in flight per client     Translation requests minus answers
+Slots held per unit                   Bits set in each unit's hold vector, at snapshots
+====================================  =====================================================
+
+The payload figures count beats, so a buffer that realigns bytes between its
+input and output shows a small drift. Tracker records, the RX buffer and
+space reserved but not yet filled in the reorder and payload buffers are not
+visible at the unit ports and are not probed.
+
+4.3 Long tests
 --------------
 
 Two tests need more than the default wall-clock limit, because their setup

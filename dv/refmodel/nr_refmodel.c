@@ -99,6 +99,7 @@ typedef struct {
   int   aborted;
   int   abort_failed;
   int   abort_status;
+  int   abort_flush_ok;
   uint64_t sq_base;
   int   sq_log_stride;
   int   sq_log_depth;
@@ -521,6 +522,7 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
   if (qp->fail_index >= 0 && (wr->wqe_index & 0xffff) == qp->fail_index) {
     qp->fail_index = -1;
     mark_later(engine, qp);
+    mark_wr(engine, wr);
     if (qp->fail_peer) return fail_both(engine, qp, wr, qp->fail_status, peer);
     return fail_requester(engine, qp, wr, qp->fail_status);
   }
@@ -991,10 +993,18 @@ void nr_ref_qp_abort(int engine, int qpn) {
   }
 }
 
+/* The WR that ends an abort may also complete with WR_FLUSH_ERR, for a move
+ * to Error that the test raced against the failure */
+void nr_ref_qp_abort_flush_ok(int engine, int qpn) {
+  qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
+  if (qp != NULL) qp->abort_flush_ok = 1;
+}
+
 static const char *status_name(int status);
 
 static int check_aborted(int engine, qp_t *qp, long long wr_id, int status) {
   wr_t *wr;
+  int ends = status == qp->abort_status || (qp->abort_flush_ok && status == WC_WR_FLUSH_ERR);
   if (qp->sq_next >= qp->sq_count) {
     snprintf(message, sizeof(message), "engine %d: CQE after every WR of aborted QP 0x%06x",
              engine, qp->qpn);
@@ -1008,7 +1018,7 @@ static int check_aborted(int engine, qp_t *qp, long long wr_id, int status) {
     return NR_REF_MISMATCH;
   }
   if ((qp->abort_failed && status != WC_WR_FLUSH_ERR) ||
-      (!qp->abort_failed && status != WC_SUCCESS && status != qp->abort_status)) {
+      (!qp->abort_failed && status != WC_SUCCESS && !ends)) {
     snprintf(message, sizeof(message),
              "engine %d: aborted QP 0x%06x wr_id 0x%llx has status %s, expected %s", engine,
              qp->qpn, (unsigned long long)wr_id, status_name(status),
@@ -1016,7 +1026,7 @@ static int check_aborted(int engine, qp_t *qp, long long wr_id, int status) {
     return NR_REF_MISMATCH;
   }
   qp->sq_next++;
-  if (status == qp->abort_status) {
+  if (!qp->abort_failed && ends) {
     qp_t *peer = qp->dest_qpn >= 0 ? engines[1 - engine]->qps[qp->dest_qpn & (NUM_QPS - 1)]
                                    : NULL;
     qp->abort_failed = 1;

@@ -65,6 +65,7 @@ void nr_ref_cq_room(int engine, int cqn, int count);
 void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error);
 void nr_ref_qp_abort(int engine, int qpn);
 void nr_ref_qp_abort_status(int engine, int qpn, int status);
+void nr_ref_qp_abort_flush_ok(int engine, int qpn);
 void nr_ref_run(void);
 
 /* -----------------------------------------------------------------------------

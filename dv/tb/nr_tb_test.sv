@@ -973,6 +973,7 @@ module nr_tb_test;
     end
     window = stop > start ? stop - start : 0;
     share = window != 0 ? real'(bytes) / (BusBytes * real'(window)) : 0.0;
+    flow_report(test, start, stop);
     $display("[perf] %s: first frame at cycle %0d, window from %0d to %0d, %0d frames, %0d bytes, %0d of %0d QPs done",
              test, first, start, stop, frames, bytes, finished, qps);
     if (window < SteadyWindowCycles) begin
@@ -1035,6 +1036,7 @@ module nr_tb_test;
                 perf_source[i], perf_target[i]);
       end
     end
+    flow_start();
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_write_4k");
     steady_share("perf_write_4k", log, 0, messages * 16, qps, share, window);
@@ -1081,6 +1083,7 @@ module nr_tb_test;
                 perf_target[i]);
       end
     end
+    flow_start();
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_small_writes");
 
@@ -1101,6 +1104,7 @@ module nr_tb_test;
     start = log.sent[first].first_cycle;
     stop = log.sent[last].first_cycle;
     rate = real'(stop - start) / real'(measured.size() - 2 * (measured.size() / 8) - 1);
+    flow_report("perf_small_writes", start, stop);
     if (stop - start < SteadyWindowCycles) begin
       fail($sformatf("perf_small_writes: steady window of %0d cycles is under %0d", stop - start,
                      SteadyWindowCycles));
@@ -1142,8 +1146,10 @@ module nr_tb_test;
     for (int m = 0; m < 48; m++) begin
       message(qa, qb, WqeWrite, 4096, 1, m == 47, 0, 1'b1, 1'b0, source, target);
     end
+    flow_start();
     env.drivers[0].ring_sq(qa);
     env.finish("perf_nak_restart");
+    if (log.sent.size() != 0) flow_report("perf_nak_restart", log.sent[0].first_cycle, engines[0].cycle());
 
     nak_cycle = 0;
     acked_seen = 1'b0;
@@ -1231,6 +1237,7 @@ module nr_tb_test;
                 perf_target[i]);
       end
     end
+    flow_start();
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_read_64k");
     steady_share("perf_read_64k", log, 1, messages * 16, qps, share, window);
@@ -1352,6 +1359,7 @@ module nr_tb_test;
   `include "nr_tb_tests_feature.svh"
   `include "nr_tb_tests_path.svh"
   `include "nr_tb_tests_load.svh"
+  `include "nr_tb_tests_order.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

@@ -48,6 +48,11 @@
       "dereg_queued_writes":        test_dereg_queued_writes();
       "dereg_reuse_va":             test_dereg_reuse_va();
       "qp_transitions":             test_qp_transitions();
+      "tx_gapless_lanes":           test_tx_gapless_lanes();
+      "fence_after_read":           test_fence_after_read();
+      "ack_timer_long_read":        test_ack_timer_long_read();
+      "flush_done_order":           test_flush_done_order();
+      "modify_near_internal_error": test_modify_near_internal_error();
       default:                      found = 1'b0;
     endcase
   endtask
