@@ -498,7 +498,10 @@ Host write bursts awaiting B          AW handshakes minus B handshakes
 ``nr_rdat`` payload beats             Read-response source beats minus response data
                                       beats to ``nr_pkt``
 Page-table reads in flight            ``nr_mpt`` page-table read requests minus their beats
-Translations in flight per client     Translation requests minus answers
+Translation requests less answers     Translation requests minus answers, per client.
+                                      ``nr_mpt`` answers once per piece, so a request cut
+                                      into pieces drives the figure below zero, and it
+                                      is an occupancy only for one-piece requests
 Slots held per unit                   Bits set in each unit's hold vector, at snapshots
 ====================================  =====================================================
 

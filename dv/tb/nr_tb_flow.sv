@@ -293,7 +293,7 @@ module nr_tb_flow
       3: return "nr_req payload beats (gather in, req/rtx data out)";
       4: return "nr_rdat payload beats (rdat data in, rsp data out)";
       5: return "page-table reads in flight (mpt req-data)";
-      default: return {"translations in flight ", xlat_name(index - 6)};
+      default: return {"translation requests less answers ", xlat_name(index - 6)};
     endcase
   endfunction
 
