@@ -566,6 +566,11 @@ The following items are not covered by any test yet:
   no transaction is outstanding then. ``reset_first_cycle`` checks the
   register port and the receive stream only.
 - The QP error events of an engine that is reset during the test.
+- A MODIFY_QP that runs before an internal move to Error of its QP. In
+  ``modify_near_internal_error`` the command is submitted after the NAK has
+  left B, and on seed 1 every one of the six ran after the internal move.
+- The flow probe's figures are taken at the unit ports only. Tracker
+  records, RX buffer use and reserved buffer space are not probed.
 - The full ranges of the run-time values in ``reset_first_cycle``,
   ``reset_mid_traffic``, ``send_imm``, ``write_imm``, ``read_duplicates``,
   the RNR tests, the requester host error tests, ``key_checks``,
