@@ -329,8 +329,8 @@ Test                           What it checks
                                first packet of a fenced WR must leave after the Read's
                                responses have all arrived in PSN order
 ``ack_timer_long_read``        A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
-                               ACK timeout (20,000 to 40,000 cycles, ACK tick 4 to 64 cycles)
-                               must be requested once. Two Reads whose responses are dropped
+                               ACK timeout (32,768 cycles as 512 to 8,192 ticks of a drawn
+                               ACK tick) must be requested once. Two Reads whose responses are dropped
                                from a drawn PSN on: every resend starts at that PSN with the
                                remaining length, the first no sooner than the timeout after
                                the last response. A cut that ends leaves at most retry count
