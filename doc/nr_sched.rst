@@ -263,7 +263,15 @@ flags and the arbiter state. The charge multiply (16 by 24 bits) is split
 into two partial products and a sum over three stages beside the update
 pipeline. At a round end every SL debt takes a 34-bit subtract followed by a
 34-bit add in one cycle, and the round end itself is a 16-input AND of
-registered flags. Synthesis of this structure has not been run.
+registered flags.
+
+The hold bits come from two flops per slot for the phase and one flop per
+slot for a doorbell hit or FILL still between its handshake and the end of
+the update pipeline. That flop is set by the handshake and cleared when the
+event leaves stage 2, unless another tracked event of the slot is still in
+the input queues, which costs four slot compares per queue. Every per-slot
+write is selected by a decoder built from two small predecoders, so a select
+costs one AND gate per slot. Synthesis of this structure has not finished.
 
 4 Measured
 ==========

@@ -256,8 +256,8 @@ the designers.
 ==========  ==========================================================  ==================================
 Unit        Structure                                                   Effect
 ==========  ==========================================================  ==================================
-nr_sched    The loop that builds ``hold`` compares every slot against   Passes the default slang unroll
-            every doorbell and operation tracker entry                  limit at 2,048 slots
+nr_sched    Phase and tracked flops of every slot, each written         Three flops per slot and six
+            through a decoder of the writer's slot index                2,048-way decoders
 nr_req      Per-slot ``granted_q``, ``active_q``, ``alloc_busy_q``,     Over 25 minutes to read, and
             ``restarting_q`` and ``msg_count_q`` in flops, each set     2,048 decoders per flag
             and cleared through a compare with every slot index

@@ -123,6 +123,9 @@ proc synthesize {top} {
   renames -wire
   opt -purge
 
+  # Cells handed to ABC, so a run that does not finish still shows its size
+  tee -q -o $out_dir/$top.generic.rpt stat -top $top
+
   # Technology mapping
   techmap -map $::env(FLOW_HOME)/platforms/asap7/yoSys/cells_latch_R.v
   dfflibmap -liberty $seq_lib {*}$dont_use

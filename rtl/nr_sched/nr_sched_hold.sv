@@ -48,8 +48,25 @@ module nr_sched_hold
     nr_slot_t slot;
   } track_t;
 
+  localparam int unsigned LowW = SlotIdxW / 2;
+  localparam int unsigned HighW = SlotIdxW - LowW;
+
   function automatic logic [SlotIdxW-1:0] slot_index(nr_slot_t slot);
     return SlotIdxW'(slot);
+  endfunction
+
+  // Slot decoder from two small predecoders, so a 2,048-way select costs
+  // one AND gate per slot
+  function automatic logic [NumSlots-1:0] slot_select(nr_slot_t slot, logic enable);
+    logic [SlotIdxW-1:0] index;
+    logic [2**HighW-1:0] high;
+    logic [ 2**LowW-1:0] low;
+    index = slot_index(slot);
+    high  = enable ? (2 ** HighW)'(1) << index[SlotIdxW-1:LowW] : '0;
+    low   = (2 ** LowW)'(1) << index[LowW-1:0];
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_select[s] = high[s>>LowW] && low[s%(2**LowW)];
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -57,24 +74,32 @@ module nr_sched_hold
   // ---------------------------------------------------------------------------
 
   nr_sched_phase_e [NumSlots-1:0] phase_q;
+  logic            [NumSlots-1:0] update_at;
+  logic            [NumSlots-1:0] popped_at;
+  logic            [NumSlots-1:0] settled_at;
+  nr_sched_phase_e                settled_phase;
 
-  assign update_phase = phase_q[slot_index(update_slot)];
+  assign update_phase  = phase_q[slot_index(update_slot)];
+  assign update_at     = slot_select(update_slot, update_we);
+  assign popped_at     = slot_select(popped_slot, popped_valid);
+  assign settled_at    = slot_select(settled_slot, settled_valid);
+  assign settled_phase = settled_queued ? PHASE_QUEUED : PHASE_IDLE;
 
   // The update pipeline never writes a queued slot and the grant side only
-  // writes slots it popped, so the writers never meet on one slot. Writes
-  // still go lowest priority first.
+  // writes slots it popped, so the writers never meet on one slot. The
+  // update pipeline still takes priority.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '{default: PHASE_IDLE};
     end else begin
-      if (settled_valid) begin
-        phase_q[slot_index(settled_slot)] <= settled_queued ? PHASE_QUEUED : PHASE_IDLE;
-      end
-      if (popped_valid) begin
-        phase_q[slot_index(popped_slot)] <= PHASE_GRANTED;
-      end
-      if (update_we) begin
-        phase_q[slot_index(update_slot)] <= update_new;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (update_at[s]) begin
+          phase_q[s] <= update_new;
+        end else if (popped_at[s]) begin
+          phase_q[s] <= PHASE_GRANTED;
+        end else if (settled_at[s]) begin
+          phase_q[s] <= settled_phase;
+        end
       end
     end
   end
@@ -127,26 +152,43 @@ module nr_sched_hold
   // Holds
   // ---------------------------------------------------------------------------
 
-  logic [NumSlots-1:0] tracked;
+  // Tracked slots are kept in one flop per slot rather than decoded from
+  // every tracker entry each cycle, which cost nine 2,048-way decoders. A
+  // bit is set by the handshake and cleared when its event leaves the update
+  // pipeline, unless another tracked event of the slot is still queued.
+  logic [NumSlots-1:0] tracked_q;
+  logic [NumSlots-1:0] lookup_in_at;
+  logic [NumSlots-1:0] op_in_at;
+  logic [NumSlots-1:0] update_done_at;
+  logic                update_again;
 
   always_comb begin
-    tracked = '0;
+    update_again = 1'b0;
     for (int i = 0; i < FifoDepth; i++) begin
-      if (lookup_track_q[i].valid) begin
-        tracked[slot_index(lookup_track_q[i].slot)] = 1'b1;
+      if (lookup_track_q[i].valid && lookup_track_q[i].slot == update_slot) begin
+        update_again = 1'b1;
       end
-      if (op_track_q[i].valid) begin
-        tracked[slot_index(op_track_q[i].slot)] = 1'b1;
+      if (op_track_q[i].valid && op_track_q[i].slot == update_slot) begin
+        update_again = 1'b1;
       end
     end
-    if (update_valid && update_tracked) begin
-      tracked[slot_index(update_slot)] = 1'b1;
+  end
+
+  assign lookup_in_at = slot_select(lookup_in_slot, lookup_in_valid && lookup_in_hit);
+  assign op_in_at = slot_select(op_in_slot, op_in_valid && op_in_fill);
+  assign update_done_at = slot_select(update_slot, update_valid && update_tracked && !update_again);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q <= '0;
+    end else begin
+      tracked_q <= lookup_in_at | op_in_at | (tracked_q & ~update_done_at);
     end
   end
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked[s];
+      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked_q[s];
     end
   end
 
