@@ -8,6 +8,7 @@ BUILD       ?= build
 JOBS        ?= $(shell nproc)
 TEST        ?=
 SEED        ?= 1
+UNITS       ?=
 VERILATOR   ?= verilator
 export TMPDIR ?= /tmp
 
@@ -117,7 +118,7 @@ gls:
 	NR_SYNTH_OUT=$(BUILD)/synth syn/nr_gls.sh $(BUILD)/gls
 
 pnr:
-	syn/nr_pnr.sh $(BUILD)/pnr
+	syn/nr_pnr.sh $(BUILD)/pnr $(UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -135,8 +135,9 @@ not been sized. The design-rule report lists those nets.
 ----------
 
 ``make pnr`` runs the stock flow once per unit with the settings below. The
-script lays out every unit, or the units named after the output folder, and
-writes ``summary.txt`` there.
+script lays out every unit, or only the units named in ``UNITS`` (for
+example ``make pnr UNITS=nr_cq``), and writes ``summary.txt`` in the output
+folder.
 
 =============================  ====================================================
 Setting                        Value
