@@ -9,6 +9,7 @@ JOBS        ?= $(shell nproc)
 UNIT_JOBS   ?= 2
 TEST        ?=
 SEED        ?= 1
+UNITS       ?=
 VERILATOR   ?= verilator
 export TMPDIR ?= /tmp
 
@@ -120,7 +121,7 @@ gls:
 	NR_SYNTH_OUT=$(BUILD)/synth syn/nr_gls.sh $(BUILD)/gls
 
 pnr:
-	syn/nr_pnr.sh $(BUILD)/pnr
+	syn/nr_pnr.sh $(BUILD)/pnr $(UNITS)
 
 clean:
 	rm -rf $(BUILD)
