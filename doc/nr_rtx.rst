@@ -157,13 +157,14 @@ handled as section 2.4 describes.
 2.3 Placement
 -------------
 
-Each accepted response with payload becomes a placement job. The job reads
+Each accepted response with payload becomes a placement job. The job walks
 the record's SGE list, asks ``nr_mpt`` (``XLAT_RPLACE``, lkey of the SGE,
-``ACC_LOCAL_WRITE``, the QP's PD) for every SGE the payload overlaps at byte
-offset (PSN minus the Read's first PSN) times the PMTU, and issues one
-``DMA_WR_RPLACE`` write from the RX buffer per returned piece. The RX buffer
-span is released and the Read is marked done after the write completions of
-the job return. A job enters the answer stage when its SGE walk starts, and
+``ACC_LOCAL_WRITE``, the QP's PD) for every SGE of non-zero length that the
+payload overlaps at byte offset (PSN minus the Read's first PSN) times the
+PMTU, and issues one ``DMA_WR_RPLACE`` write from the RX buffer per returned
+piece. A zero-length SGE places nothing, wherever it lies in the list. The RX
+buffer span is released and the Read is marked done after the write
+completions of the job return. A job enters the answer stage when its SGE walk starts, and
 its request count follows at the last SGE beat. Answers are taken while the
 walk still issues requests, so every request issued to ``nr_mpt`` has a place
 for its answer even while the four-entry translation queue is full. A
@@ -213,11 +214,18 @@ oldest unacknowledged PSN. A move to Error then completes the head WR with
 count is handled as section 2.5 describes.
 
 A NAK for an invalid request, remote access or remote operational error
-completes the WR at its PSN with ``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR``
-or ``WC_REM_OP_ERR``, raises ``UEV_QP_ERROR`` and halts the QP until the move
-to Error. When placements of the slot are still in flight (a NAK after some
-responses of a Read), the head record is kept with its SGEs, and the flush
-completes it with the NAK's status after the last placement.
+acknowledges every PSN before its own, completes the WR at its PSN with
+``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR`` or ``WC_REM_OP_ERR``, raises
+``UEV_QP_ERROR`` and halts the QP until the move to Error. When placements of
+the slot are still in flight, the records are kept with their SGEs and the
+NAK's PSN is kept in the slice (in the restart PSN, which a halted QP does not
+use). Placements that finish on a halted or flushing QP still mark their
+Read done or failed. The flush then waits for the last placement and
+completes every record that ends before the NAK's PSN with success (a Read
+only once all its responses were placed, a failed placement with
+``WC_LOC_PROT_ERR``), the NAKed WR with the NAK's status, and the rest with
+``WC_WR_FLUSH_ERR``. A Read ahead of the NAK that still misses responses
+takes the NAK's status, as it does without placements in flight.
 
 2.5 RNR wait
 ------------
@@ -550,6 +558,15 @@ Responses held      ``rec_alloc_rsp_ready`` is held low until six responses
 Walk answers        The translation model takes no request while an answer
                     waits. One Read response overlaps seven SGEs, more than
                     the translation queue holds, and the Read completes.
+Fatal NAK placing   An invalid-request NAK for the second of two Reads
+                    while the first still writes its responses, and the
+                    move to Error before those writes end: the first Read
+                    completes with success after them, the NAKed Read with
+                    ``WC_REM_INV_REQ_ERR``, the Write behind with
+                    ``WC_WR_FLUSH_ERR``, and both pools are full again.
+Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
+                    one of them strictly inside the first response: no
+                    translation or write of zero length.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
@@ -584,8 +601,6 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 * ``UEV_FLUSH_DONE`` covers the records the tracker held at the move to
   Error. WRs that ``nr_req`` fetches afterwards in flush mode complete after
   the event, because the tracker cannot tell which flush record is the last.
-* A fatal NAK that arrives while an earlier Read still writes its responses
-  gives its status to that Read, which is then the head record.
 * Responses of a Read do not move the ACK timer. A Read whose responses take
   longer than the ACK timeout is therefore restarted at its first missing
   response at every timeout, and each such restart takes a retry.

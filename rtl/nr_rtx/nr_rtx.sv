@@ -167,6 +167,7 @@ module nr_rtx
     logic            ack_armed;
     logic            exc_wait;
     logic [7:0]      flush_status;
+    logic            fatal_held;
     logic            halted;
     logic            flushing;
     logic [PD_W-1:0] pd;

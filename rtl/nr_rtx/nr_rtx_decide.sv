@@ -559,16 +559,17 @@ module nr_rtx_decide
             if (s.place_pending == 6'd1) begin
               start_loop(LOOP_RNR_DROP, s.una, END_NONE, s.una, '0);
             end
-          end else if (!s.flushing && !s.halted) begin
+          end else begin
+            // A halted or flushing QP keeps the outcome for its flush
             set_error     = placed_error;
             set_resp_done = placed_read_done;
             resp_done_rec = placed_rec;
-            if (placed_read_done) begin
+            if (!s.flushing && !s.halted && placed_read_done) begin
               start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+            end else if (s.flushing && s.place_pending == 6'd1) begin
+              // The flush waits for the last placement of the slot
+              start_loop(LOOP_FLUSH, s.una, END_NONE, s.una, '0);
             end
-          end else if (s.flushing && s.place_pending == 6'd1) begin
-            // The flush waits for the last placement of the slot
-            start_loop(LOOP_FLUSH, s.una, END_NONE, s.una, '0);
           end
         end
 

@@ -287,12 +287,16 @@ module nr_rtx_loop
         end
       end
       END_FATAL: begin
-        // A Read still writing earlier responses keeps its record and SGEs
-        // until the flush, which completes it with the kept status.
+        // With placements in flight the records stay until the flush. The
+        // NAK's PSN is kept in the restart PSN, which a halted QP does not
+        // use, so the flush completes the records before it with success
+        // and gives the kept status to the NAKed WR.
         if (s.list_valid && s.place_pending == '0) begin
           pop_head(lp.status);
         end else if (s.list_valid) begin
           ns.flush_status = lp.status;
+          ns.fatal_held   = 1'b1;
+          ns.restart_psn  = lp.action_psn;
         end
         halt_qp();
       end
@@ -393,6 +397,10 @@ module nr_rtx_loop
               pop_head(s.err_status);
               cq_data.cqe.byte_len = '0;
               ns.err_pending       = 1'b0;
+            end else if (s.fatal_held && !psn_ge(m.last, s.restart_psn) &&
+                         (!head_is_read || head_resp_done)) begin
+              // Acknowledged by the fatal NAK of a later WR
+              pop_head(WC_SUCCESS);
             end else begin
               pop_head((s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR);
               ns.flush_status = WC_SUCCESS;
@@ -407,6 +415,7 @@ module nr_rtx_loop
             ns.rd_out      = '0;
             ns.credit_wait = 1'b0;
             ns.dropping    = 1'b0;
+            ns.fatal_held  = 1'b0;
           end
 
           // Flush of the held records done

@@ -140,7 +140,9 @@ module nr_rtx_place
   assign span_start   = job_head.offset;
   assign span_end     = job_head.offset + MLEN_W'(job_head.span.len);
   assign sge_end      = prefix_q + sge_beat.sge.length;
-  assign overlap      = (sge_end > span_start) && (prefix_q < span_end);
+  // A zero-length SGE places nothing, even strictly inside the span
+  assign overlap      = (sge_beat.sge.length != '0) && (sge_end > span_start) &&
+      (prefix_q < span_end);
   assign piece_start  = (prefix_q > span_start) ? prefix_q : span_start;
   assign piece_end    = (sge_end < span_end) ? sge_end : span_end;
 

@@ -188,6 +188,7 @@ module nr_rtx_tb;
   bit                tmr_block;
   bit                rsp_block;
   bit                xlat_hold;
+  bit                writes_slow;
   nr_restart_t       walk_queue      [$];
 
   function automatic int unsigned next_random();
@@ -346,7 +347,7 @@ module nr_rtx_tb;
     if (wr_req_fired) begin
       int unsigned delay;
       writes_seen++;
-      delay = next_random() % 40;
+      delay = next_random() % 40 + (writes_slow ? 300 : 0);
       done_due.push_back(cycle + 5 + longint'(delay));
     end
     wr_done_valid = 1'b0;
@@ -2179,6 +2180,77 @@ module nr_rtx_tb;
     expect_quiet("walk answers");
   endtask
 
+  // A fatal NAK for a later WR that arrives while the Read ahead of it still
+  // writes its responses: the Read completes with success after its writes,
+  // the NAKed WR takes the NAK's status and the Write behind it flushes. The
+  // move to Error comes before the writes are done, so the flush waits.
+  task automatic case_fatal_placing(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h001300, 3, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 3);
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    writes_slow = 1'b1;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    nak(slot, posted[1].first, AETH_TYPE_NAK, NAK_INVALID_REQUEST);
+    settle();
+    check(seen_cq.size() == 0, "completion while the Read ahead of the NAK still writes");
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    modify_state(slot, QPS_ERR);
+    settle(400);
+    writes_slow = 1'b0;
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1);
+    expect_completions(1, WC_REM_INV_REQ_ERR);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_pool_full("fatal placing");
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("fatal placing");
+  endtask
+
+  // Zero-length SGEs between and around the SGEs of a Read place nothing
+  task automatic case_zero_sges(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    wr_t         wr;
+    nr_sge_t     sges   [$];
+    fill(slot, 24'h001400, 3, 3, 4);
+    make_wr(slot, WQE_READ, 2, 1'b1, 4, header, wr);
+    foreach (wr.sges[index]) begin
+      nr_sge_t empty;
+      empty        = wr.sges[index];
+      empty.length = 0;
+      empty.lkey   = 32'h41 + index;
+      sges.push_back(empty);
+      sges.push_back(wr.sges[index]);
+    end
+    sges.push_back(sges[0]);
+    wr.sges        = sges;
+    header.num_sge = 5'(sges.size());
+    drive_alloc(header, wr.sges);
+    wait_for_rsp(slot, REC_OK, rec);
+    wr.rec = rec;
+    posted.push_back(wr);
+    next_psn = next_psn + 2;
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    read_response(slot, posted[0].first, OP_READ_RSP_FIRST);
+    read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
+    settle(300);
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("zero-length SGEs");
+  endtask
+
   // Slice READ returns the tracker fields
   task automatic case_slice_read(nr_slot_t slot);
     nr_slice_req_t request;
@@ -2287,6 +2359,7 @@ module nr_rtx_tb;
     flush_done_owed  = 0;
     stall_percent    = 0;
     xlat_refuse      = 1'b0;
+    writes_slow      = 1'b0;
     rst_n            = 1'b0;
     slice_req_valid  = 1'b0;
     slice_req        = '0;
@@ -2359,6 +2432,8 @@ module nr_rtx_tb;
       case_gather_error(nr_slot_t'(5 + pass));
       case_rsp_held(nr_slot_t'(0 + pass));
       case_walk_answers(nr_slot_t'(2 + 6 * pass));
+      case_fatal_placing(nr_slot_t'(11 + 51 * pass));
+      case_zero_sges(nr_slot_t'(2 + 6 * pass));
     end
 
     // Counters clear with the reset case below
