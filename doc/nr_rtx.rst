@@ -162,10 +162,24 @@ the record's SGE list, asks ``nr_mpt`` (``XLAT_RPLACE``, lkey of the SGE,
 ``ACC_LOCAL_WRITE``, the QP's PD) for every SGE of non-zero length that the
 payload overlaps at byte offset (PSN minus the Read's first PSN) times the
 PMTU, and issues one ``DMA_WR_RPLACE`` write from the RX buffer per returned
-piece. A zero-length SGE places nothing, wherever it lies in the list. The RX
-buffer span is released and the Read is marked done after the write
-completions of the job return. A job enters the answer stage when its SGE walk starts, and
-its request count follows at the last SGE beat. Answers are taken while the
+piece. A zero-length SGE places nothing, wherever it lies in the list.
+
+The walk position of a record is kept after each job: the last SGE the
+payload overlapped, its byte offset in the message, its chain link, the
+number of SGEs after it, and the byte offset at which the payload ended. An
+eight-entry table indexed by the low three bits of the record index holds the
+positions. A job whose record owns its entry and whose payload starts where
+the last one ended goes on from the kept SGE, and reads the SGEs after it one
+at a time through the chain (four cycles each) only when the payload runs
+past it. Every other job reads the whole SGE list from the record header,
+which covers the first response of a Read, a resend that goes back inside a
+Read, and a record whose entry another record took. A new Read in a reused
+record starts at offset 0, which never matches a kept end, so a stale entry is
+never followed.
+
+The RX buffer span is released and the Read is marked done after the write
+completions of the job return. A job enters the answer stage when its SGE
+walk starts, and its request count follows at the last SGE. Answers are taken while the
 walk still issues requests, so every request issued to ``nr_mpt`` has a place
 for its answer even while the four-entry translation queue is full. A
 translation error marks the record, and the WR completes
@@ -427,8 +441,13 @@ The pipeline issues one operation per cycle. The following limits apply.
   entries. Other sources do not, because the job queue drains only behind
   the placed responses, which must keep issuing.
 * A record read for retransmission returns the header after three cycles and
-  one SGE every two cycles. Placement uses the same engine behind it and
-  re-reads the whole SGE list for every response.
+  one SGE every three cycles. Placement uses the same engine behind it. A
+  continued placement walk takes two cycles for a response inside the kept
+  SGE and four more for every further SGE it reads, and a full walk reads
+  the whole list.
+* A read response of the head Read with full retry counters and nothing
+  ahead of it in the list starts no acknowledge pass, so it costs two
+  operations of its slot (the response and its placed report).
 * The release walk uses the first-SGE and chain RAMs only in cycles the
   record reads leave free.
 * Deferred records join the release queue in cycles in which stage 2
@@ -444,6 +463,26 @@ Records retired             Cycles
 32 records of one SGE       38
 48 records of three SGEs    110
 =========================== ========
+
+Read responses at PMTU 256 were measured in the same run, one 64-packet Read
+answered back to back on one QP, once with one SGE and once with 16 SGEs. The
+first column gives the spacing of responses 16 to 48 as the tracker takes
+them, the second the cycles from the first response to the CQE. The target is
+one response every 5 cycles (line rate at PMTU 256), which is not met.
+
+=========================== ==================== ===================
+Read of 64 responses        Cycles per response  Cycles to the CQE
+=========================== ==================== ===================
+One SGE                     5.4                  411
+16 SGEs                     5.6                  465
+=========================== ==================== ===================
+
+Before the walk position was kept, and with an acknowledge pass for every
+response, the same Read took 614 cycles to the CQE with one SGE and 3,277
+with 16 SGEs (about 9.6 and 51 cycles per response, the spacing itself was
+not measured). The remaining limit is the issue rule of the pipeline: the
+two operations of each response belong to one slot and issue at least three
+cycles apart (reasoned from the issue rule, not probed).
 
 5 Verification
 ==============
@@ -567,6 +606,9 @@ Fatal NAK placing   An invalid-request NAK for the second of two Reads
 Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
                     one of them strictly inside the first response: no
                     translation or write of zero length.
+Placement rate      The Reads of section 4 at PMTU 256 with one and 16
+                    SGEs complete with every placement. The rates are
+                    printed, and not compared with the target.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,

@@ -536,8 +536,14 @@ module nr_rtx_decide
                 ns.rd_rec     = rd_next_rec;
                 ns.rd_fresh   = 1'b1;
               end
-              start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
-              loop_data.refill = 1'b1;
+              // The acknowledge pass pops records ahead of the Read and
+              // refills the counters. A placed response of the head Read with
+              // full counters needs neither, and its placement ends the Read.
+              if (!job_push || s.head != s.rd_rec || s.err_pending ||
+                  s.retry_left != s.retry_limit || s.rnr_left != s.rnr_limit) begin
+                start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
+                loop_data.refill = 1'b1;
+              end
             end
           end else begin
             count_up[CntIgnored] = 1'b1;

@@ -30,6 +30,10 @@ module nr_rtx_place
     input  logic                                       sge_valid,
     output logic                                       sge_ready,
     input  nr_sge_beat_t                               sge_beat,
+    output logic                                       sge_rd_from,
+    output logic         [  $clog2(Cfg.num_sges)-1:0] sge_rd_sge,
+    input  logic         [  $clog2(Cfg.num_sges)-1:0] sge_next,
+    input  logic         [                        4:0] sge_left,
 
     // Translation and host writes
     output logic            xlat_req_valid,
@@ -68,6 +72,11 @@ module nr_rtx_place
   localparam int unsigned JobDepth = 8;
   localparam int unsigned XlatDepth = 4;
   localparam int unsigned CountW = 8;
+  localparam int unsigned PositionDepth = 8;
+  localparam int unsigned PositionW = $clog2(PositionDepth);
+  localparam int unsigned SgeW = $clog2(Cfg.num_sges);
+
+  typedef logic [SgeW-1:0] sge_t;
 
   typedef struct packed {
     nr_slot_t          slot;
@@ -116,14 +125,63 @@ module nr_rtx_place
   assign job_room = 32'(job_count) + 3 <= JobDepth;
 
   // ---------------------------------------------------------------------------
+  // Walk positions
+  // ---------------------------------------------------------------------------
+
+  // The last SGE a placed response overlapped, kept per record in a small
+  // table indexed by the low record bits. A response that starts where the
+  // last one of its record ended goes on from that SGE, so the SGEs before
+  // it are not read again. Any other response walks the whole list.
+  typedef struct packed {
+    logic              valid;
+    logic [RecW-1:0]   rec;
+    logic [MLEN_W-1:0] stop;
+    nr_sge_t           sge;
+    logic [MLEN_W-1:0] prefix;
+    sge_t              next;
+    logic [4:0]        left;
+  } position_t;
+
+  position_t              position_q [PositionDepth];
+  position_t              position;
+  logic                   hit;
+  logic [PositionW-1:0]   position_index;
+
+  assign position_index = job_head.rec[PositionW-1:0];
+  assign position       = position_q[position_index];
+  assign hit = position.valid && position.rec == job_head.rec && position.stop == job_head.offset &&
+      !job_head.inline_data;
+
+  // ---------------------------------------------------------------------------
   // SGE walk: one translation request per SGE the payload overlaps
   // ---------------------------------------------------------------------------
 
-  logic                      walk_active_q;
+  // A full walk takes every SGE of the list from the store. A continued walk
+  // starts from the kept SGE and reads one SGE at a time through the chain
+  // until the payload ends.
+  typedef enum logic [1:0] {
+    WALK_IDLE = 2'd0,
+    WALK_FULL = 2'd1,
+    WALK_STEP = 2'd2,
+    WALK_READ = 2'd3
+  } walk_e;
+
+  walk_e                     walk_q;
+  logic                      read_sent_q;
+  nr_sge_t                   step_sge_q;
+  sge_t                      step_next_q;
+  logic         [       4:0] step_left_q;
+  logic                      found_q;
+  position_t                 last_q;
   logic         [MLEN_W-1:0] prefix_q;
   logic         [CountW-1:0] requests_q;
   logic         [MLEN_W-1:0] span_start;
   logic         [MLEN_W-1:0] span_end;
+  logic                      cand_valid;
+  nr_sge_t                   cand_sge;
+  sge_t                      cand_next;
+  logic         [       4:0] cand_left;
+  logic                      cand_last;
   logic         [MLEN_W-1:0] sge_end;
   logic                      overlap;
   logic         [MLEN_W-1:0] piece_start;
@@ -135,56 +193,131 @@ module nr_rtx_place
   logic                      mid_ready;
   logic                      count_push;
   logic                      count_ready;
-  logic                      beat_fire;
+  logic                      step_fire;
+  logic                      start_full;
+  logic                      start_step;
+  position_t                 position_new;
 
-  assign span_start   = job_head.offset;
-  assign span_end     = job_head.offset + MLEN_W'(job_head.span.len);
-  assign sge_end      = prefix_q + sge_beat.sge.length;
+  assign span_start = job_head.offset;
+  assign span_end   = job_head.offset + MLEN_W'(job_head.span.len);
+
+  // The SGE under test comes from the store, or from the kept position
+  always_comb begin
+    cand_valid = sge_valid;
+    cand_sge   = sge_beat.sge;
+    cand_next  = sge_next;
+    cand_left  = sge_left;
+    case (walk_q)
+      WALK_STEP: begin
+        cand_valid = 1'b1;
+        cand_sge   = step_sge_q;
+        cand_next  = step_next_q;
+        cand_left  = step_left_q;
+      end
+      WALK_READ: cand_left = step_left_q;
+      WALK_IDLE: cand_valid = 1'b0;
+      default: ;
+    endcase
+  end
+
   // A zero-length SGE places nothing, even strictly inside the span
-  assign overlap      = (sge_beat.sge.length != '0) && (sge_end > span_start) &&
-      (prefix_q < span_end);
-  assign piece_start  = (prefix_q > span_start) ? prefix_q : span_start;
-  assign piece_end    = (sge_end < span_end) ? sge_end : span_end;
+  assign sge_end     = prefix_q + cand_sge.length;
+  assign overlap     = (cand_sge.length != '0) && (sge_end > span_start) && (prefix_q < span_end);
+  assign piece_start = (prefix_q > span_start) ? prefix_q : span_start;
+  assign piece_end   = (sge_end < span_end) ? sge_end : span_end;
+  assign cand_last   = (walk_q == WALK_FULL) ? sge_beat.last :
+      (sge_end >= span_end || cand_left == '0);
 
   // A job enters the answer stage when its walk starts and its request count
-  // follows at the last SGE beat. Answers are then taken while the walk still
+  // follows at the last SGE. Answers are then taken while the walk still
   // issues requests, because the translation unit may hold later requests
   // until an answer is taken.
-  assign sge_rd_valid = job_head_valid && !walk_active_q && mid_ready;
+  assign start_step   = walk_q == WALK_IDLE && job_head_valid && mid_ready && hit;
+  assign start_full   = walk_q == WALK_IDLE && job_head_valid && mid_ready && !hit && sge_rd_ready;
+  assign sge_rd_valid = (walk_q == WALK_IDLE && job_head_valid && mid_ready && !hit) ||
+      (walk_q == WALK_READ && !read_sent_q);
   assign sge_rd_rec   = job_head.rec;
-  assign sge_ready    = walk_active_q && xq_ready;
-  assign beat_fire    = sge_valid && sge_ready;
-  assign xq_push      = beat_fire && overlap;
-  assign mid_push     = sge_rd_valid && sge_rd_ready;
-  assign count_push   = beat_fire && sge_beat.last;
+  assign sge_rd_from  = (walk_q == WALK_READ);
+  assign sge_rd_sge   = step_next_q;
+  assign sge_ready    = (walk_q == WALK_FULL || walk_q == WALK_READ) && xq_ready;
+  assign step_fire    = cand_valid && xq_ready;
+  assign xq_push      = step_fire && overlap;
+  assign mid_push     = start_step || start_full;
+  assign count_push   = step_fire && cand_last;
   assign job_pop      = count_push;
 
   always_comb begin
     xq_data        = '0;
     xq_data.slot   = job_head.slot;
-    xq_data.key    = sge_beat.sge.lkey;
+    xq_data.key    = cand_sge.lkey;
     xq_data.pd     = job_head.pd;
     xq_data.access = 4'b0001 << ACC_LOCAL_WRITE;
-    xq_data.va     = sge_beat.sge.addr + 64'(piece_start - prefix_q);
+    xq_data.va     = cand_sge.addr + 64'(piece_start - prefix_q);
     xq_data.len    = piece_end - piece_start;
+  end
+
+  // Position left by this walk: the last SGE it placed into
+  always_comb begin
+    position_new        = last_q;
+    position_new.valid  = (found_q || overlap) && !job_head.inline_data;
+    position_new.rec    = job_head.rec;
+    position_new.stop   = span_end;
+    if (overlap) begin
+      position_new.sge    = cand_sge;
+      position_new.prefix = prefix_q;
+      position_new.next   = cand_next;
+      position_new.left   = cand_left;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active_q <= 1'b0;
-      prefix_q      <= '0;
-      requests_q    <= '0;
+      walk_q      <= WALK_IDLE;
+      read_sent_q <= 1'b0;
+      step_sge_q  <= '0;
+      step_next_q <= '0;
+      step_left_q <= '0;
+      found_q     <= 1'b0;
+      last_q      <= '0;
+      prefix_q    <= '0;
+      requests_q  <= '0;
+      for (int index = 0; index < PositionDepth; index++) begin
+        position_q[index] <= '0;
+      end
     end else begin
-      if (sge_rd_valid && sge_rd_ready) begin
-        walk_active_q <= 1'b1;
-        prefix_q      <= '0;
-        requests_q    <= '0;
-      end else if (beat_fire) begin
+      if (start_step) begin
+        walk_q      <= WALK_STEP;
+        step_sge_q  <= position.sge;
+        step_next_q <= position.next;
+        step_left_q <= position.left;
+        prefix_q    <= position.prefix;
+        requests_q  <= '0;
+        found_q     <= 1'b0;
+      end else if (start_full) begin
+        walk_q     <= WALK_FULL;
+        prefix_q   <= '0;
+        requests_q <= '0;
+        found_q    <= 1'b0;
+      end else if (step_fire) begin
         prefix_q   <= sge_end;
         requests_q <= requests_q + CountW'(overlap);
-        if (sge_beat.last) begin
-          walk_active_q <= 1'b0;
+        if (overlap) begin
+          found_q <= 1'b1;
+          last_q  <= position_new;
         end
+        if (cand_last) begin
+          walk_q                       <= WALK_IDLE;
+          position_q[position_index]   <= position_new;
+        end else if (walk_q != WALK_FULL) begin
+          // The next SGE of the chain, read on its own
+          walk_q      <= WALK_READ;
+          read_sent_q <= 1'b0;
+          step_next_q <= cand_next;
+          step_left_q <= cand_left - 1'b1;
+        end
+      end
+      if (sge_rd_valid && sge_rd_ready && walk_q == WALK_READ) begin
+        read_sent_q <= 1'b1;
       end
     end
   end

@@ -99,6 +99,7 @@ module nr_rtx_records
   localparam int unsigned NumRecords = Cfg.num_records;
 
   typedef logic [$clog2(NumRecords)-1:0] rec_t;
+  typedef logic [$clog2(Cfg.num_sges)-1:0] sge_t;
 
   // ---------------------------------------------------------------------------
   // Record pool
@@ -177,6 +178,10 @@ module nr_rtx_records
   logic         place_sge_valid;
   logic         place_sge_ready;
   nr_sge_beat_t place_sge;
+  logic         place_rd_from;
+  sge_t         place_rd_sge;
+  sge_t         place_sge_next;
+  logic [4:0]   place_sge_left;
 
   nr_rtx_store #(
       .Cfg         (Cfg),
@@ -212,6 +217,10 @@ module nr_rtx_records
       .place_sge_valid (place_sge_valid),
       .place_sge_ready (place_sge_ready),
       .place_sge       (place_sge),
+      .place_rd_from   (place_rd_from),
+      .place_rd_sge    (place_rd_sge),
+      .place_sge_next  (place_sge_next),
+      .place_sge_left  (place_sge_left),
       .sge_wr_valid    (sge_wr_valid),
       .sge_wr_ready    (sge_wr_ready),
       .sge_wr          (sge_wr),
@@ -262,6 +271,10 @@ module nr_rtx_records
       .sge_valid     (place_sge_valid),
       .sge_ready     (place_sge_ready),
       .sge_beat      (place_sge),
+      .sge_rd_from   (place_rd_from),
+      .sge_rd_sge    (place_rd_sge),
+      .sge_next      (place_sge_next),
+      .sge_left      (place_sge_left),
       .xlat_req_valid(xlat_req_valid),
       .xlat_req_ready(xlat_req_ready),
       .xlat_req      (xlat_req),

@@ -61,9 +61,13 @@ module nr_rtx_store
     input  logic                                       place_rd_valid,
     output logic                                       place_rd_ready,
     input  logic         [$clog2(Cfg.num_records)-1:0] place_rd_rec,
+    input  logic                                       place_rd_from,
+    input  logic         [  $clog2(Cfg.num_sges)-1:0] place_rd_sge,
     output logic                                       place_sge_valid,
     input  logic                                       place_sge_ready,
-    output nr_sge_beat_t                               place_sge
+    output nr_sge_beat_t                               place_sge,
+    output logic         [  $clog2(Cfg.num_sges)-1:0] place_sge_next,
+    output logic         [                        4:0] place_sge_left
 );
 
   localparam int unsigned NumRecords = Cfg.num_records;
@@ -269,7 +273,7 @@ module nr_rtx_store
   // Retransmission reads
   // ---------------------------------------------------------------------------
 
-  // A read returns the header, then walks the SGE chain at one link per two
+  // A read returns the header, then walks the SGE chain at one link per three
   // cycles. The first-SGE and chain RAMs are shared with the release walk,
   // which takes the cycles this walk leaves free.
   typedef enum logic [2:0] {
@@ -317,6 +321,8 @@ module nr_rtx_store
   assign rec_sge_valid = beat_valid_q && !rd_place_q;
   assign place_sge_valid = beat_valid_q && rd_place_q;
   assign place_sge = rec_sge;
+  assign place_sge_next = rd_cur_q;
+  assign place_sge_left = rd_left_q - 1'b1;
   assign beat_ready = rd_place_q ? place_sge_ready : rec_sge_ready;
 
   // A walk of nr_req ends with the last beat of a record that has no successor
@@ -344,6 +350,14 @@ module nr_rtx_store
             rd_req_q   <= rec_rd_valid ? rec_rd : place_req;
             rd_place_q <= !rec_rd_valid;
             rd_state_q <= RD_HEADER;
+            // A placement read of one SGE from a chain link skips the header
+            if (!rec_rd_valid && place_rd_from) begin
+              rd_cur_q   <= place_rd_sge;
+              rd_left_q  <= 5'd1;
+              rd_first_q <= 1'b0;
+              rd_last_q  <= 1'b0;
+              rd_state_q <= RD_SGE;
+            end
           end
         end
         RD_HEADER: begin

@@ -189,6 +189,9 @@ module nr_rtx_tb;
   bit                rsp_block;
   bit                xlat_hold;
   bit                writes_slow;
+  int unsigned       packet_bytes;
+  int unsigned       rate_cycles     [2];
+  nr_mtu_e           mtu_code;
   nr_restart_t       walk_queue      [$];
 
   function automatic int unsigned next_random();
@@ -483,7 +486,7 @@ module nr_rtx_tb;
     qpc                             = '0;
     qpc.attr.qpn                    = 24'h000101;
     qpc.attr.state                  = 8'(QPS_RTS);
-    qpc.attr.pmtu                   = 8'(MTU_1024);
+    qpc.attr.pmtu                   = 8'(mtu_code);
     qpc.attr.scq                    = 16'd3;
     qpc.attr.pd                     = 32'd7;
     qpc.attr.retry_cnt              = 4'(retry);
@@ -539,13 +542,13 @@ module nr_rtx_tb;
     int unsigned count;
     int unsigned left;
     count = (sge_count != 0) ? sge_count : 1 + next_random() % 3;
-    left  = packets * 1024;
+    left  = packets * packet_bytes;
     wr.sges.delete();
     for (int index = 0; index < count; index++) begin
       nr_sge_t sge;
       sge.lkey = 32'h21 + index;
       if (sge_count != 0) begin
-        sge.length = (index == count - 1) ? left : packets * 1024 / count;
+        sge.length = (index == count - 1) ? left : packets * packet_bytes / count;
       end else begin
         sge.length = (index == count - 1) ? left : 1 + next_random() % (left / 2 + 1);
       end
@@ -559,7 +562,7 @@ module nr_rtx_tb;
     header.wqe_index = 16'(next_random());
     header.opcode    = opcode;
     header.signaled  = signaled;
-    header.length    = 32'(packets * 1024);
+    header.length    = 32'(packets * packet_bytes);
     header.first_psn = next_psn;
     header.num_psn   = nr_psn_t'(packets);
     header.num_sge   = 5'(count);
@@ -648,8 +651,8 @@ module nr_rtx_tb;
   task automatic read_response(nr_slot_t slot, nr_psn_t psn, logic [7:0] opcode,
                                logic accepted = 1'b1);
     nr_rx_slot_desc_t desc;
-    desc = aeth_desc(slot, opcode, psn, 8'd0, 1024);
-    if (accepted) expect_placement(psn, desc.desc.rxb_addr, 1024);
+    desc = aeth_desc(slot, opcode, psn, 8'd0, packet_bytes);
+    if (accepted) expect_placement(psn, desc.desc.rxb_addr, packet_bytes);
     drive_rx(desc);
     expected_rxb.push_back('{addr: desc.desc.rxb_addr, len: desc.desc.pay_len});
   endtask
@@ -676,7 +679,7 @@ module nr_rtx_tb;
       return;
     end
     wr     = posted[found];
-    offset = 32'(nr_psn_t'(psn - wr.first)) * 1024;
+    offset = 32'(nr_psn_t'(psn - wr.first)) * packet_bytes;
     prefix = 0;
     cursor = rxb_addr;
     foreach (wr.sges[index]) begin
@@ -2251,6 +2254,42 @@ module nr_rtx_tb;
     expect_quiet("zero-length SGEs");
   endtask
 
+  // Placement rate: a 64-packet Read at PMTU 256 answered back to back. The
+  // tracker takes responses as fast as it places them once the job queue is
+  // full, so the rate is the spacing of responses 16 to 48 taken.
+  task automatic case_place_rate(nr_slot_t slot, int unsigned sge_count,
+                                 output int unsigned cycles);
+    nr_rec_t rec;
+    nr_psn_t first;
+    longint  start;
+    longint  taken [64];
+    packet_bytes = 256;
+    mtu_code     = MTU_256;
+    fill(slot, 24'h001500, 3, 3, 4);
+    post(slot, WQE_READ, 64, 1'b1, REC_OK, rec, sge_count);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    start = cycle;
+    for (int unsigned index = 0; index < 64; index++) begin
+      read_response(
+          slot, first + nr_psn_t'(index),
+          (index == 0) ? OP_READ_RSP_FIRST : (index == 63) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
+      taken[index] = cycle;
+    end
+    while (seen_cq.size() == 0 && cycle - start < 20000) @(negedge clk);
+    cycles = int'(taken[48] - taken[16]);
+    $display("nr_rtx_tb: PMTU 256, %0d SGEs: 32 responses taken in %0d cycles, 64 placed in %0d",
+             sge_count, cycles, cycle - start);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    packet_bytes = 1024;
+    mtu_code     = MTU_1024;
+    expect_quiet("placement rate");
+  endtask
+
   // Slice READ returns the tracker fields
   task automatic case_slice_read(nr_slot_t slot);
     nr_slice_req_t request;
@@ -2360,6 +2399,8 @@ module nr_rtx_tb;
     stall_percent    = 0;
     xlat_refuse      = 1'b0;
     writes_slow      = 1'b0;
+    packet_bytes     = 1024;
+    mtu_code         = MTU_1024;
     rst_n            = 1'b0;
     slice_req_valid  = 1'b0;
     slice_req        = '0;
@@ -2435,6 +2476,11 @@ module nr_rtx_tb;
       case_fatal_placing(nr_slot_t'(11 + 51 * pass));
       case_zero_sges(nr_slot_t'(2 + 6 * pass));
     end
+
+    // Placement rate without backpressure
+    stall_percent = 0;
+    case_place_rate(nr_slot_t'(11), 1, rate_cycles[0]);
+    case_place_rate(nr_slot_t'(62), 16, rate_cycles[1]);
 
     // Counters clear with the reset case below
     case_reset(nr_slot_t'(7));
