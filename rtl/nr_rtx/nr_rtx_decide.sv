@@ -536,8 +536,14 @@ module nr_rtx_decide
                 ns.rd_rec     = rd_next_rec;
                 ns.rd_fresh   = 1'b1;
               end
-              start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
-              loop_data.refill = 1'b1;
+              // The acknowledge pass pops records ahead of the Read and
+              // refills the counters. A placed response of the head Read with
+              // full counters needs neither, and its placement ends the Read.
+              if (!job_push || s.head != s.rd_rec || s.err_pending ||
+                  s.retry_left != s.retry_limit || s.rnr_left != s.rnr_limit) begin
+                start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
+                loop_data.refill = 1'b1;
+              end
             end
           end else begin
             count_up[CntIgnored] = 1'b1;
@@ -559,16 +565,17 @@ module nr_rtx_decide
             if (s.place_pending == 6'd1) begin
               start_loop(LOOP_RNR_DROP, s.una, END_NONE, s.una, '0);
             end
-          end else if (!s.flushing && !s.halted) begin
+          end else begin
+            // A halted or flushing QP keeps the outcome for its flush
             set_error     = placed_error;
             set_resp_done = placed_read_done;
             resp_done_rec = placed_rec;
-            if (placed_read_done) begin
+            if (!s.flushing && !s.halted && placed_read_done) begin
               start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+            end else if (s.flushing && s.place_pending == 6'd1) begin
+              // The flush waits for the last placement of the slot
+              start_loop(LOOP_FLUSH, s.una, END_NONE, s.una, '0);
             end
-          end else if (s.flushing && s.place_pending == 6'd1) begin
-            // The flush waits for the last placement of the slot
-            start_loop(LOOP_FLUSH, s.una, END_NONE, s.una, '0);
           end
         end
 
