@@ -347,9 +347,47 @@ figures above are compared with them.
      - 0.93 beats per cycle with an ideal slave, 0.88 with 6% R gaps
 
 The 64-byte case has a margin of about 18%. The PMTU 4096 case has about 1%
-with an ideal slave, and with gaps on R it falls short by about 4%. Neither target has been measured at the top
-level (the tests ``perf_small_writes`` and ``perf_write_4k`` do not finish in
-their time limit).
+with an ideal slave, and with gaps on R it falls short by about 4%. At the
+top level the PMTU 4096 case reaches 65.27 % (section 8.2).
+
+8.2 Gather admission at the top level
+-------------------------------------
+
+The test ``perf_write_4k`` seed 1 (``make test TEST=perf_write_4k SEED=1``)
+was run on a copy of this revision with observing counters added to
+``nr_dma_rd`` and ``nr_dma_rob_space``. It reported 65.27 % of bus capacity
+against the target of 92 %. The counts of engine A from cycle 32,768 to
+cycle 79,872 after reset are given in the following table.
+
+=================================================== ==================
+Figure                                              Value
+=================================================== ==================
+``GATHER`` requests refused at the port             28.1 % of cycles
+``GATHER`` read waiting to be granted               51.0 % of cycles
+Of those, its ring has too little room              51.0 % of cycles
+Of those, order queue, ID, AR queue or arbitration  0
+``GATHER`` ring with room for less than 65 beats    78.0 % of cycles
+Of those, pool down to the reserves owed            69.8 % of cycles
+Of those, pool empty                                0
+Blocks held by ``GATHER``, average                  62.0 of 96
+Blocks held by the other clients, average           27.8
+Free blocks, average                                6.3
+Reserves owed to clients below them, average        3.8
+``GATHER`` reads granted                            481
+=================================================== ==================
+
+Every refused gather read waits for room in its own ring, and no ID, order
+queue or AR limit is reached. The ring cannot grow because the free pool is
+down to the reserves still owed. The other clients hold about 28 blocks
+although they read almost nothing in the window. An idle ring grows until it
+has room for its client's largest read (9 blocks each for ``RESTART`` and
+``RDAT``), and ``WQE`` keeps prefetched WQEs that its client has not yet
+taken (its data port is blocked in 87 % of the window). The gather client is
+then left about 66 blocks (528 beats). That covers the reads in flight that
+line rate needs (about 440 beats, reasoned as 0.92 beats per cycle over 480
+cycles), but not also the beats that have arrived and wait for delivery (82
+on average in the whole buffer) and the room for the next read. The space kept for idle clients, not the ID or queue sizes, is
+therefore what limits this target.
 
 9 Limits
 ========
