@@ -489,14 +489,17 @@ moment the access or frame is seen, and not only at the end.
 A probe module (``nr_tb_flow``) is bound into each ``nr_top`` from the
 testbench and reads only signals that ``nr_top`` wires between its units and
 its ports. For every valid/ready interface between units, each AXI4 channel,
-both streams and ``msix`` it counts transfers (valid and ready) and blocked
-cycles (valid without ready). Idle cycles (no valid) are the rest. A channel
-without a ready signal counts as always ready. It also keeps running counts
-of occupancy that can be derived at the unit ports, and every
-``flow_period`` cycles (256 by default) it stores a snapshot of all counts and
-the number of slots held by each unit. A test starts the history and prints a
-table for any window, which is taken at the snapshots inside it. The perf
-tests print one for their measurement window. The counting costs two
+the address channels of the AXI4-Lite port, both streams and ``msix`` it
+counts transfers (valid and ready) and blocked cycles (valid without ready).
+Idle cycles (no valid) are the rest. A channel without a ready signal counts
+as always ready. It also keeps running counts of occupancy that can be derived
+at the unit ports, and every ``flow_period`` cycles (256 by default) it stores
+a snapshot of all counts and the number of slots held by each unit. A test
+starts the history and prints a table for any window, which is taken at the
+snapshots inside it. The perf tests print one for their measurement window,
+and ``rnr_record_starvation`` prints one for its completion phase, together
+with the write cycle of each send CQE of engine A and the number of earlier
+CQEs the driver had not yet read at that write. The counting costs two
 increments per interface and cycle.
 
 The occupancy figures are the following.

@@ -141,7 +141,11 @@ module nr_tb_flow
     input logic       s_axis_rx_tvalid,
     input logic       s_axis_rx_tready,
     input logic       msix_valid,
-    input logic       msix_ready
+    input logic       msix_ready,
+    input logic       s_axil_awvalid,
+    input logic       s_axil_awready,
+    input logic       s_axil_arvalid,
+    input logic       s_axil_arready
 );
 
   import nr_tb_pkg::*;
@@ -174,7 +178,7 @@ module nr_tb_flow
       tx_rsp_data_valid, tx_req_desc_valid, tx_req_data_valid,
       atomic_req_valid, atomic_rsp_valid,
       m_axi_awvalid, m_axi_wvalid, m_axi_bvalid, m_axi_arvalid, m_axi_rvalid,
-      m_axis_tx_tvalid, s_axis_rx_tvalid, msix_valid, 1'b0, 1'b0,
+      m_axis_tx_tvalid, s_axis_rx_tvalid, msix_valid, s_axil_awvalid, s_axil_arvalid,
       uevent_valid, rxb_free_valid, cq_req_valid, dma_rd_req_valid, dma_rd_data_valid,
       dma_wr_req_valid, dma_wr_data_valid, dma_wr_done_valid, xlat_req_valid, xlat_rsp_valid
     };
@@ -190,7 +194,7 @@ module nr_tb_flow
       tx_rsp_data_ready, tx_req_desc_ready, tx_req_data_ready,
       atomic_req_ready, atomic_rsp_ready,
       m_axi_awready, m_axi_wready, m_axi_bready, m_axi_arready, m_axi_rready,
-      m_axis_tx_tready, s_axis_rx_tready, msix_ready, 1'b1, 1'b1,
+      m_axis_tx_tready, s_axis_rx_tready, msix_ready, s_axil_awready, s_axil_arready,
       uevent_ready, rxb_free_ready, cq_req_ready, dma_rd_req_ready, dma_rd_data_ready,
       dma_wr_req_ready, dma_wr_data_ready, {NUM_DMA_WR{1'b1}}, xlat_req_ready, xlat_rsp_ready
     };
@@ -251,7 +255,7 @@ module nr_tb_flow
         "tx_req_data req>pkt",
         "atomic_req rdat>dma", "atomic_rsp dma>rdat",
         "m_axi_aw", "m_axi_w", "m_axi_b", "m_axi_ar", "m_axi_r",
-        "m_axis_tx", "s_axis_rx", "msix", "", ""
+        "m_axis_tx", "s_axis_rx", "msix", "s_axil_aw", "s_axil_ar"
     };
     base = Channels - Fixed;
     if (channel >= base) return fixed[Channels-1-channel];
@@ -455,7 +459,6 @@ module nr_tb_flow
     $display("[flow] %s %-30s %10s %10s %10s %7s %7s", name, "interface", "transfers", "blocked",
              "idle", "xfer%", "block%");
     for (int i = Channels - 1; i >= 0; i--) begin
-      if (channel_name(i) == "") continue;
       moved = snap_transfer[last*Channels+i] - snap_transfer[first*Channels+i];
       held  = snap_blocked[last*Channels+i] - snap_blocked[first*Channels+i];
       $display("[flow] %s %-30s %10d %10d %10d %7.2f %7.2f", name, channel_name(i), moved, held,

@@ -161,6 +161,51 @@
     if (sends_of(qb, qa.sq_psn) < 2) fail("the Send was not sent again from its first PSN");
   endtask
 
+  // CQE writes of one CQ of engine A, each with the number of CQEs written
+  // before it that the driver had not yet read
+  class cqe_pace extends nr_tb_cqe_observer;
+    nr_tb_cq         cq;
+    int unsigned     read_before;
+    int unsigned     written;
+    int unsigned     unread_peak;
+    longint unsigned unread_sum;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+
+    function new(nr_tb_cq cq);
+      this.cq = cq;
+      read_before = cq.seen;
+    endfunction
+
+    virtual function void cqe(int engine, int cqn, bit [511:0] line);
+      int unsigned unread;
+      if (engine != 0 || cqn != cq.cqn) return;
+      unread = read_before + written - cq.seen;
+      if (written == 0) first_cycle = now_cycle();
+      last_cycle = now_cycle();
+      unread_sum += longint'(unread);
+      if (unread > unread_peak) unread_peak = unread;
+      written++;
+      $display("[cqe a] cycle %0d cq %0d written wr_id %h qpn %h unread %0d", now_cycle(), cqn,
+               line[0+:64], line[16*8+:24], unread);
+    endfunction
+  endclass
+
+  // Prints the flow table of the completion phase before the completion
+  // limit can end the run
+  task automatic rnr_flow_report(cqe_pace pace);
+    longint unsigned start;
+    start = engines[0].cycle();
+    while ((nr_ref_pending(0) != 0 || nr_ref_pending(1) != 0) &&
+           engines[0].cycle() - start < longint'(env.completion_limit) - 1024) begin
+      engines[0].wait_cycles(256);
+    end
+    $display("[test] %0d CQEs of cq %0d written from cycle %0d to %0d, unread at a write %0.2f on average, %0d at most",
+             pace.written, pace.cq.cqn, pace.first_cycle, pace.last_cycle,
+             real'(pace.unread_sum) / real'(pace.written > 0 ? pace.written : 1), pace.unread_peak);
+    if (pace.written > 1) flow_report("rnr_record_starvation", pace.first_cycle, engines[0].cycle());
+  endtask
+
   // Many QPs loop on RNR NAKs with rnr_retry 7. A Write on another QP to a
   // healthy peer must still complete within a bound, because a QP in RNR
   // backoff holds no tracker record.
@@ -171,6 +216,7 @@
     nr_tb_qp b;
     nr_tb_buffer source;
     nr_tb_buffer target;
+    cqe_pace pace;
     int qps;
     int found;
     longint unsigned start;
@@ -209,6 +255,12 @@
     if (found == 0) fail($sformatf("Write not completed in %0d cycles", bound));
 
     // Every Send gets its receive, so all complete
+    pace = new(env.drivers[0].cqs[3]);
+    cqe_observers.push_back(pace);
+    flow_start();
     foreach (qb[i]) post_receive(qb[i], 64, target);
+    fork
+      rnr_flow_report(pace);
+    join_none
     env.finish("RNR record starvation");
   endtask
