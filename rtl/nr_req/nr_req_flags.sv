@@ -83,22 +83,28 @@ module nr_req_flags
   assign rnr_wait_at_p1   = rnr_wait_q[slot_index(p1_slot)];
   assign msg_count_at_p1  = msg_count_q[slot_index(p1_slot)];
 
-  logic [NumSlots-1:0]                msg_inc_at;
-  logic [NumSlots-1:0]                msg_dec_at;
-  logic [NumSlots-1:0]                issue_at;
-  logic [NumSlots-1:0]                taken_at;
-  logic [NumSlots-1:0][ReqCountW-1:0] req_count_next;
+  // ---------------------------------------------------------------------------
+  // Change sources
+  // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      msg_inc_at[s] = msg_inc && slot_index(msg_inc_slot) == SlotIdxW'(s);
-      msg_dec_at[s] = msg_dec && slot_index(msg_dec_slot) == SlotIdxW'(s);
-      issue_at[s] = issue_p1 && p1_valid && slot_index(p1_slot) == SlotIdxW'(s);
-      taken_at[s] = taken_h && slot_index(slot_h) == SlotIdxW'(s);
-      req_count_next[s] = req_count_q[s] + ReqCountW'(issue_at[s]) - ReqCountW'(taken_at[s]);
-      req_idle[s] = (req_count_q[s] == '0) && !refused_q[s];
-    end
-  end
+  logic                 issue;
+  logic                 issue_taken_same;
+  logic [ReqCountW-1:0] issue_count_next;
+  logic [ReqCountW-1:0] taken_count_next;
+  logic                 msg_same;
+
+  assign issue = issue_p1 && p1_valid;
+  assign issue_taken_same = issue && taken_h && slot_index(p1_slot) == slot_index(slot_h);
+
+  // Counts after this cycle at the two slots that can change
+  assign issue_count_next = req_count_q[slot_index(p1_slot)] + 1'b1 - ReqCountW'(issue_taken_same);
+  assign taken_count_next = req_count_q[slot_index(slot_h)] - 1'b1 + ReqCountW'(issue_taken_same);
+
+  assign msg_same = msg_inc && msg_dec && slot_index(msg_inc_slot) == slot_index(msg_dec_slot);
+
+  // ---------------------------------------------------------------------------
+  // Flag updates
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,72 +118,93 @@ module nr_req_flags
       rnr_wait_q   <= '0;
       msg_count_q  <= '0;
     end else begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (grant_accept && slot_index(grant_slot) == SlotIdxW'(s)) begin
-          granted_q[s] <= 1'b1;
-        end else if ((clear_granted_p1 && slot_index(
-                p1_slot
-            ) == SlotIdxW'(s)) || (clear_granted_h && slot_index(
-                slot_h
-            ) == SlotIdxW'(s))) begin
-          granted_q[s] <= 1'b0;
-        end
+      // Grant, set over clear
+      if (clear_granted_p1) begin
+        granted_q[slot_index(p1_slot)] <= 1'b0;
+      end
+      if (clear_granted_h) begin
+        granted_q[slot_index(slot_h)] <= 1'b0;
+      end
+      if (grant_accept) begin
+        granted_q[slot_index(grant_slot)] <= 1'b1;
+      end
 
-        // A grant returned by the event that accepted it is not live
-        if (set_active_p1 && !clear_granted_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          active_q[s] <= 1'b1;
-        end else if ((clear_granted_p1 && slot_index(
-                p1_slot
-            ) == SlotIdxW'(s)) || (clear_granted_h && slot_index(
-                slot_h
-            ) == SlotIdxW'(s))) begin
-          active_q[s] <= 1'b0;
-        end
+      // Live grant, set over clear
+      if (clear_granted_p1) begin
+        active_q[slot_index(p1_slot)] <= 1'b0;
+      end
+      if (clear_granted_h) begin
+        active_q[slot_index(slot_h)] <= 1'b0;
+      end
+      // A grant returned by the event that accepted it is not live
+      if (set_active_p1 && !clear_granted_p1) begin
+        active_q[slot_index(p1_slot)] <= 1'b1;
+      end
 
-        // Record requests in flight. A Read or Atomic in flight keeps the
-        // slot's next request back until the count drains.
-        req_count_q[s] <= req_count_next[s];
-        if (issue_at[s] && issue_ordered_p1) begin
-          ordered_q[s] <= 1'b1;
-        end else if (req_count_next[s] == '0) begin
-          ordered_q[s] <= 1'b0;
+      // Record requests in flight, ordered set over drain clear. A Read or
+      // Atomic in flight keeps the slot's next request back until the count
+      // drains. Only the two slots whose count can change are checked for a
+      // drain, because an ordered slot always has a request in flight.
+      if (taken_h) begin
+        req_count_q[slot_index(slot_h)] <= taken_count_next;
+        if (taken_count_next == '0) begin
+          ordered_q[slot_index(slot_h)] <= 1'b0;
         end
+      end
+      if (issue) begin
+        req_count_q[slot_index(p1_slot)] <= issue_count_next;
+        if (issue_ordered_p1) begin
+          ordered_q[slot_index(p1_slot)] <= 1'b1;
+        end else if (issue_count_next == '0) begin
+          ordered_q[slot_index(p1_slot)] <= 1'b0;
+        end
+      end
 
-        // First refusal of a run, until the slice pipeline rolls back
-        if (refuse_first_h && slot_index(slot_h) == SlotIdxW'(s)) begin
-          refused_q[s] <= 1'b1;
-          run_q[s]     <= !run_q[s];
-        end else if (refuse_done_p1 && p1_valid && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          refused_q[s] <= 1'b0;
-        end
+      // First refusal of a run over rollback clear
+      if (refuse_done_p1 && p1_valid) begin
+        refused_q[slot_index(p1_slot)] <= 1'b0;
+      end
+      if (refuse_first_h) begin
+        refused_q[slot_index(slot_h)] <= 1'b1;
+        run_q[slot_index(slot_h)]     <= !run_q[slot_index(slot_h)];
+      end
 
-        if (set_restarting_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          restarting_q[s] <= 1'b1;
-        end else if (clear_restarting_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          restarting_q[s] <= 1'b0;
-        end
+      // Restart and RNR wait, set over clear
+      if (set_restarting_p1) begin
+        restarting_q[slot_index(p1_slot)] <= 1'b1;
+      end else if (clear_restarting_p1) begin
+        restarting_q[slot_index(p1_slot)] <= 1'b0;
+      end
+      if (set_rnr_wait_p1) begin
+        rnr_wait_q[slot_index(p1_slot)] <= 1'b1;
+      end else if (clear_rnr_wait_p1) begin
+        rnr_wait_q[slot_index(p1_slot)] <= 1'b0;
+      end
 
-        if (set_rnr_wait_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          rnr_wait_q[s] <= 1'b1;
-        end else if (clear_rnr_wait_p1 && slot_index(p1_slot) == SlotIdxW'(s)) begin
-          rnr_wait_q[s] <= 1'b0;
-        end
-
-        if (msg_inc_at[s] && !msg_dec_at[s]) begin
-          msg_count_q[s] <= msg_count_q[s] + 1'b1;
-        end else if (msg_dec_at[s] && !msg_inc_at[s]) begin
-          msg_count_q[s] <= msg_count_q[s] - 1'b1;
-        end
+      // Messages, increment and decrement of one slot cancel
+      if (msg_inc && !msg_same) begin
+        msg_count_q[slot_index(msg_inc_slot)] <= msg_count_q[slot_index(msg_inc_slot)] + 1'b1;
+      end
+      if (msg_dec && !msg_same) begin
+        msg_count_q[slot_index(msg_dec_slot)] <= msg_count_q[slot_index(msg_dec_slot)] - 1'b1;
       end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = granted_q[s] || !req_idle[s] || restarting_q[s] || rnr_wait_q[s] ||
-          (msg_count_q[s] != '0);
-    end
+  // ---------------------------------------------------------------------------
+  // Idle and hold
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlots-1:0] req_busy;
+  logic [NumSlots-1:0] msg_busy;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    assign req_busy[s] = req_count_q[s] != '0;
+    assign msg_busy[s] = msg_count_q[s] != '0;
   end
+
+  assign req_idle = ~req_busy & ~refused_q;
+  assign hold     = granted_q | ~req_idle | restarting_q | rnr_wait_q | msg_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
