@@ -9,10 +9,13 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it (requests
 that meet on one state, full queues, errors and resets in mid-operation) and
 recomputed its budgets, and reported only faults they could show. A second
-review of the revised plan found the cases DR-16 to DR-21, and a review of
-the changes made after the first build found DR-22 to DR-26. Every finding was
-fixed in the plan before the RTL was written or changed, except where the
-table says otherwise.
+review of the revised plan found the cases DR-16 to DR-21, a review of the
+changes made after the first build found DR-22 to DR-26, and a review of the
+per-packet pacing, fence, grant order and ACK timer changes found DR-27 to
+DR-32. Every finding was fixed in the plan before the RTL was written or
+changed, except where the table says otherwise. The RTL does not yet follow
+the fixes of DR-27 to DR-32, and their tests are planned or fail (see the
+known issues in the README).
 
 2. Findings
 ===========
@@ -258,6 +261,67 @@ planned test and every case that is still open.
        device-fatal event.
      - ``nr_ctx`` unit test (host error phases), ``ctx_fetch_error``,
        ``ctx_writeback_error``
+   * - DR-27
+     - A paced QP has one 70,000-byte Write at PMTU 1024 posted. The grant
+       returns after one packet with the fetch index equal to the producer
+       index, so the scheduler never queues the QP again and every later
+       packet waits for an ACK timeout. SQD cannot tell a message boundary
+       from a paced return.
+     - High (hang, false error)
+     - The paced return carries a message-in-progress bit. The scheduler
+       puts the QP back through the calendar while the bit is set, and SQD
+       stops grants only at a return with the bit clear.
+     - ``static_rate_pacing`` (fails, per-packet pacing not built)
+   * - DR-28
+     - A paced QP waits in the calendar without a grant when an RNR NAK
+       releases its records. Its bucket comes due and it resends at once,
+       so a finite RNR count is used up in microseconds. A doorbell during
+       the backoff does the same, and a fenced WR waits forever behind a
+       released Read.
+     - High (wrong retry count, deadlock)
+     - The rewind sets an RNR-park flag in the scheduler slice on the
+       ordered wake path. Calendar, doorbells and wakes are ignored until
+       the RNR timer expires, and released Reads and Atomics leave the
+       outstanding count.
+     - *planned* (RNR NAK during pacing, doorbell during backoff, fence
+       behind a released Read)
+   * - DR-29
+     - A 67 ms ACK timer sits at level 2 while Read responses keep moving
+       its deadline. At the bucket's drain the entry falls to lower levels
+       with time still to go and fires early, so the long Read restarts.
+       Records of a paced message not yet sent also kept the timer running
+       between packets.
+     - Medium (spurious restarts)
+     - A drained entry whose deadline lies past its bucket is linked again
+       by its remaining time. The timer runs only while a sent PSN is
+       unacknowledged.
+     - ``ack_timer_long_read``
+   * - DR-30
+     - QP B holds a four-packet grant when QP A's restart is granted. Grant
+       order holds A's first retransmitted packet behind B's packets, about
+       850 cycles against the NAK budget of 680.
+     - Medium (target)
+     - Retransmissions are exempt from grant order and use the
+       retransmission lane, and a retransmit-pending QP is granted ahead of
+       the DRR lists.
+     - *planned* (``perf_nak_restart`` with a competing multi-packet grant)
+   * - DR-31
+     - A paced QP idles for longer than half its time counter's period. The
+       modulo compare reads its old next eligible time as far in the future,
+       and the QP cycles through the calendar for up to seconds.
+     - Medium (stall)
+     - An eligible bit in the slice, kept through writeback and fill, and
+       the time compared only while the bit is clear.
+     - *planned* (formal proof of the pacing block at a reduced counter
+       width)
+   * - DR-32
+     - Path migration writes the alternate path into ``nr_pkt`` only, so
+       the QP keeps the failed path's static rate and SL in the scheduler.
+     - Low
+     - Migration also writes the rate and SL into the ``nr_sched`` slice and
+       moves the slot to the new SL's list.
+     - *planned* (``path_migration`` with a different SL and rate on the
+       alternate path)
 
 3. Faults found in the build
 ============================
