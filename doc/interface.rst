@@ -379,6 +379,13 @@ atomic segment by the atomics only. A Read scatters into its SGEs, an atomic
 writes the 8-byte original value to its first SGE. The engine reads the first
 64 bytes of a WQE, and the rest only when its SGE count needs it.
 
+A WR with the fence flag, of any opcode, is not sent until every earlier Read
+and Atomic of its SQ has completed, which means all their responses have
+been received and their data written to host memory. The QP waits as it does
+at the Read/Atomic limit and is scheduled again when the last of those
+completes. WRs after a fenced WR wait behind it, so the send order of the SQ
+is kept. The fence does not wait for earlier Sends or Writes.
+
 5.2 Receive WQE
 ---------------
 

@@ -102,15 +102,19 @@ the next grant, because waiting could deadlock behind its own tail read.
 Each allocated WQE produces a record header on ``rec_alloc`` and its SGEs on
 ``sge_wr`` (one per cycle, last on the final one). The header carries the
 first PSN (the slice's next PSN) and the PSN count: ``ceil(len / PMTU)`` with a
-minimum of one for Send, Write and Read, and one for an atomic. The slice's
+minimum of one for Send, Write and Read, and one for an atomic. It also
+carries the WQE's fence flag, and ``nr_rtx`` refuses a fenced record with
+``REC_NO_CREDIT`` while any Read or Atomic of the QP is outstanding. The
+fence therefore shares the Read/Atomic limit's grant return and wake, and
+``nr_sched`` needs no reason of its own for it. The slice's
 next PSN and fetch index advance when the header is written, so the WQEs of
 one QP are sent to ``nr_rtx`` back to back without waiting for responses.
 
 A slot can have up to eight record requests outstanding (``ReqPerSlot``). A
 WQE waits for the slot's outstanding requests to be answered in these cases:
 
-* one of them is a Read or Atomic, whose credit refusal must not be passed
-  by a later request;
+* one of them is a Read, an Atomic or a WR with the fence flag, whose credit
+  refusal must not be passed by a later request;
 * the WQE could end the grant (a multi-SGE WQE that found the park taken, a
   WQE read error, or a message count that would reach the limit of 1.9);
 * a state change, restart or failure report of the slot is queued;

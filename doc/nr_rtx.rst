@@ -13,8 +13,8 @@ unacknowledged PSN, the newest sent PSN, the next new PSN, the restart-pending
 flag with its restart and recovery PSNs, the RNR-wait, expiry and drop flags
 with the saved SQ index, the status kept for the first WR of a flush, the
 retry and RNR counters and limits, the outstanding Read/Atomic count and
-``max_rd_atomic``, the credit-wait and window-wait flags, PMTU, ACK timeout
-code, migration state, SCQ, signaling mode, PD, QPN and state.
+``max_rd_atomic``, the credit-wait, fence-wait and window-wait flags, PMTU,
+ACK timeout code, migration state, SCQ, signaling mode, PD, QPN and state.
 
 The unit is built from the modules in the following table.
 
@@ -90,9 +90,13 @@ Status             Condition
 ``REC_NO_RECORD``  No free record, or fewer free SGEs than the message needs.
                    The slot joins a waiter queue and receives ``WAKE_RECORD``
                    once a record is free.
-``REC_NO_CREDIT``  A Read or Atomic with ``max_rd_atomic`` already outstanding.
-                   The credit-wait flag is set, and the retirement of a Read or
-                   Atomic in the same pipeline sends ``WAKE_CREDIT``.
+``REC_NO_CREDIT``  A Read or Atomic with ``max_rd_atomic`` already outstanding,
+                   or a record with ``fence`` set while any Read or Atomic is
+                   outstanding. The credit-wait flag is set, and the retirement
+                   of a Read or Atomic in the same pipeline sends
+                   ``WAKE_CREDIT``. For a fenced record the fence-wait flag is
+                   also set, and only the retirement that leaves no Read or
+                   Atomic outstanding sends the wake.
 ``REC_PSN_WINDOW`` The message would take the PSNs outstanding from the oldest
                    unacknowledged one past 2^23. ``WAKE_WINDOW`` follows the
                    next acknowledge that makes progress.
@@ -407,11 +411,11 @@ The state is held as follows at the shipped sizes.
 ================ ================ ======== =======================================
 Storage          Size             Kind     Accesses per cycle
 ================ ================ ======== =======================================
-Tracker slice    2,048 x 312 bits 1r1w RAM 1 read (issue), 1 write (stage 2)
+Tracker slice    2,048 x 387 bits 1r1w RAM 1 read (issue), 1 write (stage 2)
 Record fields    1,024 x 176 bits 1r1w RAM 1 read (head), 1 write (allocation)
 Read PSN range   1,024 x 48 bits  1r1w RAM 1 read (oldest Read), 1 write
 Next, next Read  2 x 1,024 x 10   1r1w RAM 1 read each, 1 write each
-Record headers   1,024 x 443 bits 1r1w RAM 1 read (record reads), 1 write
+Record headers   1,024 x 452 bits 1r1w RAM 1 read (record reads), 1 write
 First SGE, chain 1,024 x 12,      1r1w RAM shared by record reads and the
                  4,096 x 12                SGE release walk, 1 write each
 SGE words        4,096 x 128 bits 1r1w RAM 1 read, 1 write
@@ -521,6 +525,11 @@ RNR forever         Twelve RNR NAKs with ``rnr_retry`` 7, each releasing
 Credit              ``REC_NO_CREDIT`` then ``WAKE_CREDIT`` at the Read's
                     retirement, no wake when the Read retires first, and the
                     atomic original value written inline.
+Fence               A fenced Send behind a Read and an Atomic is refused
+                    with ``REC_NO_CREDIT``, no wake at the Read's
+                    retirement, ``WAKE_CREDIT`` at the Atomic's. Sent again
+                    it is taken, and a fenced Write with nothing outstanding
+                    is taken at once.
 Fatal NAK           Remote access NAK completion and ``UEV_QP_ERROR``.
 Refusals            ``REC_STOPPED`` and ``UEV_SQ_DRAINED`` in SQD with no
                     records, ``REC_PSN_WINDOW`` and ``WAKE_WINDOW``.

@@ -1072,6 +1072,7 @@ package nr_pkg;
     logic [7:0]        opcode;
     logic              signaled;
     logic              solicited;
+    logic              fence;
     logic              flush;
     nr_wc_status_e     status;
     logic [31:0]       imm;

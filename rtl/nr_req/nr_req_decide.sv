@@ -276,7 +276,7 @@ module nr_req_decide
             row_out.fetch_index = row_in.fetch_index + 1'b1;
             row_out.quantum_left = wqe.batch.quantum;
             issue = 1'b1;
-            issue_ordered = !wqe.batch.flush && is_ordered(wqe.ctrl.opcode);
+            issue_ordered = !wqe.batch.flush && is_ordered(wqe.ctrl.opcode, wqe.ctrl.flags);
 
             hdr.slot = slot;
             hdr.wr_id = wqe.ctrl.wr_id;
@@ -284,6 +284,7 @@ module nr_req_decide
             hdr.opcode = wqe.ctrl.opcode;
             hdr.signaled = wqe.ctrl.flags[WQE_FLAG_SIGNALED] || row_in.flags[QP_FLAG_SIG_ALL];
             hdr.solicited = wqe.ctrl.flags[WQE_FLAG_SOLICITED];
+            hdr.fence = wqe.ctrl.flags[WQE_FLAG_FENCE];
             hdr.flush = wqe.batch.flush;
             hdr.imm = wqe.ctrl.imm;
             hdr.status = wqe.batch.flush ? WC_WR_FLUSH_ERR : WC_SUCCESS;

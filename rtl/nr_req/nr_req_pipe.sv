@@ -260,7 +260,8 @@ module nr_req_pipe
     slot = wqe.batch.slot;
     wqe_count = req_count[slot_index(slot)] + ReqCountW'(p1_requests(slot));
     wqe_ordered = req_ordered[slot_index(slot)] ||
-        (p1_requests(slot) && p1_event_q == EV_WQE && is_ordered(p1_wqe_q.ctrl.opcode));
+        (p1_requests(slot) && p1_event_q == EV_WQE &&
+         is_ordered(p1_wqe_q.ctrl.opcode, p1_wqe_q.ctrl.flags));
     wqe_waiter = (op_valid && op_stops && op_head.slot == slot) ||
         (restart_in_valid && restart_head.slot == slot) ||
         (error_in_valid && error_head.slot == slot);

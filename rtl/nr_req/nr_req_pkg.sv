@@ -30,9 +30,10 @@ package nr_req_pkg;
     EV_GRANT
   } nr_req_event_e;
 
-  // Opcodes that take a Read/Atomic credit in nr_rtx
-  function automatic logic is_ordered(logic [7:0] opcode);
-    return opcode == WQE_READ || opcode == WQE_CMP_SWAP || opcode == WQE_FETCH_ADD;
+  // WQEs that nr_rtx can refuse for Read/Atomic credit
+  function automatic logic is_ordered(logic [7:0] opcode, logic [7:0] flags);
+    return opcode == WQE_READ || opcode == WQE_CMP_SWAP || opcode == WQE_FETCH_ADD ||
+        flags[WQE_FLAG_FENCE];
   endfunction
 
   // Slot epoch, bumped whenever the slot's work in flight is dropped

@@ -140,6 +140,7 @@ module nr_rtx
     logic [4:0]      max_rd;
     logic [4:0]      rd_out;
     logic            credit_wait;
+    logic            fence_wait;
     logic            window_wait;
     nr_psn_t         una;
     nr_psn_t         sent_psn;

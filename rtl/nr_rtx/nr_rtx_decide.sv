@@ -630,10 +630,14 @@ module nr_rtx_decide
                        32'(sge_available) < 32'(alloc_head.num_sge) + 32'(sges_promised)) begin
             rsp_data.status = REC_NO_RECORD;
             waiter_push     = !alloc_waiting;
-          end else if ((alloc_head.opcode == WQE_READ || alloc_head.opcode == WQE_CMP_SWAP ||
-                        alloc_head.opcode == WQE_FETCH_ADD) && s.rd_out >= s.max_rd) begin
+          end else if (((alloc_head.opcode == WQE_READ || alloc_head.opcode == WQE_CMP_SWAP ||
+                         alloc_head.opcode == WQE_FETCH_ADD) && s.rd_out >= s.max_rd) ||
+                       (alloc_head.fence && s.rd_out != '0)) begin
+            // A fenced WR waits for every earlier Read and Atomic, and is
+            // woken only when the last of them retires.
             rsp_data.status = REC_NO_CREDIT;
             ns.credit_wait  = 1'b1;
+            ns.fence_wait   = alloc_head.fence;
           end else if (s.list_valid &&
                        (alloc_head.first_psn + alloc_head.num_psn - s.una) > nr_psn_t'(1 << (PSN_W - 1))) begin
             rsp_data.status = REC_PSN_WINDOW;

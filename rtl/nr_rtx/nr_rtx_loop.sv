@@ -95,8 +95,9 @@ module nr_rtx_loop
     ns.head = next_rec;
     if (head_is_read) begin
       ns.rd_out = s.rd_out - 1'b1;
-      if (s.credit_wait && wake_credit) begin
+      if (s.credit_wait && wake_credit && (!s.fence_wait || s.rd_out == 5'd1)) begin
         ns.credit_wait   = 1'b0;
+        ns.fence_wait    = 1'b0;
         wake_push        = 1'b1;
         wake_data.slot   = lp.slot;
         wake_data.reason = WAKE_CREDIT;
@@ -406,6 +407,7 @@ module nr_rtx_loop
             ns.rd_valid    = 1'b0;
             ns.rd_out      = '0;
             ns.credit_wait = 1'b0;
+            ns.fence_wait  = 1'b0;
             ns.dropping    = 1'b0;
           end
 

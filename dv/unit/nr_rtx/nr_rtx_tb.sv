@@ -1168,6 +1168,63 @@ module nr_rtx_tb;
     expect_quiet("credit");
   endtask
 
+  // A fenced WR is refused for credit while an earlier Read or Atomic is
+  // outstanding, and woken only when the last of them retires.
+  task automatic case_fence(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    wr_t         wr;
+    fill(slot, 24'h000600, 3, 3, 4);
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec);
+    make_wr(slot, WQE_SEND, 1, 1'b1, 1, header, wr);
+    header.fence = 1'b1;
+    drive_alloc(header, wr.sges);
+    wait_for_rsp(slot, REC_NO_CREDIT, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    // One retirement of two: no wake yet
+    read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    check(seen_wake.size() == 0, "fenced WR woken with an Atomic outstanding");
+    begin
+      nr_rx_slot_desc_t desc;
+      desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[0].first, 8'd0);
+      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+      expect_placement(posted[0].first, '0, 8, 1'b1, desc.desc.swap_add);
+      drive_rx(desc);
+    end
+    settle();
+    expect_wake(slot, WAKE_CREDIT);
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    // Sent again it is taken, and so is a fenced WR with nothing ahead
+    for (int unsigned index = 0; index < 2; index++) begin
+      if (index == 1) begin
+        make_wr(slot, WQE_WRITE, 1, 1'b1, 1, header, wr);
+        header.fence = 1'b1;
+      end
+      drive_alloc(header, wr.sges);
+      wait_for_rsp(slot, REC_OK, rec);
+      wr.rec = rec;
+      posted.push_back(wr);
+      next_psn = next_psn + 1;
+    end
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, posted[1].first);
+    settle();
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("fence");
+  endtask
+
   // Fatal NAK completes the WR with its status and reports the QP
   task automatic case_fatal(nr_slot_t slot);
     nr_rec_t rec;
@@ -2403,6 +2460,7 @@ module nr_rtx_tb;
       case_rsp_held(nr_slot_t'(0 + pass));
       case_walk_answers(nr_slot_t'(2 + 6 * pass));
       case_restart_held(nr_slot_t'(11 + 51 * pass));
+      case_fence(nr_slot_t'(30 + pass));
     end
 
     // Counters clear with the reset case below

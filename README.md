@@ -176,7 +176,6 @@ Design items not built:
 - DEREG_MR does not wait for a piece that a client translated before the epoch change and issues after it (`dereg_queued_writes`).
 - Translation answers are matched by tag only for the placement client. The other clients rely on request order across all their slots.
 - Read responses do not move the ACK timer, so a Read whose responses take longer than the ACK timeout restarts at every timeout.
-- The fence flag of the send WQE (flag bit 2) is defined in the interface but not acted on, so a WR with the fence set does not wait for earlier Reads and Atomics.
 - The flush done event covers the records held at the move to Error. WRs that `nr_req` fetches in flush mode afterwards complete after the event.
 
 Weaknesses found by reading, by probes or by the models:
