@@ -50,8 +50,10 @@ retransmission on hardware timers.
   park queue and deferred doorbells for fully pinned sets.
 - SL-weighted deficit round robin charged by the bytes each grant used,
   static-rate pacing, and up to 16 Read and Atomic requests outstanding per QP
-  each way (the top-level tests of pacing, SL shares and Read depths fail
-  today, see Known issues).
+  each way (the top-level tests of pacing and SL shares fail today, see Known
+  issues).
+- WQE fence: a fenced WR starts only once every earlier Read and Atomic of its
+  QP has retired.
 - Automatic path migration on retry exhaustion and on a peer's migration
   request.
 - Go-back-N retransmission from any PSN inside a message, with ACK timeout and
@@ -60,7 +62,9 @@ retransmission on hardware timers.
 - Read responses streamed packet by packet through a 40 KB response buffer,
   for Reads of any length up to 2^31 bytes.
 - 4,096-entry memory key table and a 1,024-entry non-blocking translation cache
-  for 4 KB, 2 MB and 1 GB pages.
+  for 4 KB, 2 MB and 1 GB pages. `DEREG_MR` completes only after every host
+  access translated under the key has completed, counted per translation
+  epoch from the answer on.
 - AXI4 512-bit host master with 64 IDs, 48 KB of reads in flight and a reorder
   buffer.
 
@@ -95,12 +99,17 @@ make lint elab test
 `make test TEST=name SEED=n` runs one test. `make model` runs the rumur
 models, `make formal` the proofs, `make soak` a long run of 50,000 messages
 under link faults, and `make synth` and `make pnr` the physical flow. These
-last five run outside CI. The test sequences of the top-level testbench are
-compiled at -O0 (`dv/tb/nr_tb_build.mk`), because Verilator inlines them
-into one function that GCC takes most of an hour to optimize. The top rule
-passes `--output-groups 0` so that this split holds for any `JOBS`. A line
-of `dv/tests/cases/suite.txt` may carry `limit=seconds` to raise the
-wall-clock limit of one test above the default of 900 seconds.
+last five run outside CI. `make soak` also runs the full forms of the two
+suite tests that CI runs shortened: `xlat_thrash` (both rounds, CI runs the
+first) and `cache_churn` (4,096 pairs in 256 sets, CI runs 2,560 pairs in 160
+sets, which keeps 16 QPs to a set). The test sequences of the top-level
+testbench are compiled at -O0 (`dv/tb/nr_tb_build.mk`), because Verilator
+inlines them into one function that GCC takes most of an hour to optimize.
+The top rule passes `--output-groups 0` so that this split holds for any
+`JOBS`. Every test runs under a 600-second CPU limit and a 900-second
+wall-clock limit, and its result line gives both times. A line of
+`dv/tests/cases/suite.txt` may carry `limit=seconds` to raise the
+wall-clock limit of one test. `.ci/run` sizes its jobs from `nproc`.
 
 ## Measured results
 
