@@ -122,23 +122,27 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `evict_timer_read`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `modify_checks`, `packet_filters`, `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `evict_timer_read`, `fence_after_read`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `modify_checks`, `modify_near_internal_error`, `packet_filters`, `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
-| Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 78.18 % of bus capacity over a window of 71,467 cycles | `make test TEST=perf_read_64k` |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each | Every task passes, 2,590 s on a host with a load average of about 30 | `make formal` |
+| Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 77.90 % of bus capacity over a window of 71,561 cycles | `make test TEST=perf_read_64k` |
+| Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs | `make test TEST=nr_rtx` (placement rate case) |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each | Every task passes, 2,590 s on a host with a load average of about 30, on an earlier tree. The `nr_mpt` proof and cover tasks pass alone on this tree | `make formal` |
 | rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
-| Line and branch coverage of the unit testbenches and the seven top-level tests of `dv/tests/cases/coverage.txt` | 86.9 % of lines (1,395 of 1,605, under the 90 % target, see Known issues), 92.1 % of branches (2,640 of 2,868), 77 of 117 cover bins | `make coverage` |
+| Line and branch coverage of the unit testbenches and the seven top-level tests of `dv/tests/cases/coverage.txt`, on an earlier tree | 86.9 % of lines (1,395 of 1,605, under the 90 % target, see Known issues), 92.1 % of branches (2,640 of 2,868), 77 of 117 cover bins | `make coverage` |
 | Mutants of the unit-testbench rows (M04, M05, M07, M10, M12, M16, M19, M22, M24, M28, M29), on the RTL before the last changes to their units | 11 of 11 killed, M24 and M29 by an assertion of the unit | `dv/mutants/nr_mutant_run.sh` with the row names (the script of `make mutants`) |
-| Two-engine simulation speed, `write_basic` | About 3,500 cycles a CPU second | `make test TEST=write_basic` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test) | 35.5 minutes, with synthesis and three other builds running on the host (92 passed, 9 known failures) | `.ci/run` |
+| Two-engine simulation speed, `write_basic` (48,000 cycles), in the CI run below with eight tests at once | About 2,040 cycles a CPU second (23.6 s). The requester slot flags were taking about 43 % of the simulation time in a profile and are now written as indexed updates | `make test TEST=write_basic` |
+| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a clean clone, eight cores | 37.9 minutes with one synthesis job beside it for the first 12 minutes (96 passed, 0 failed, 10 known failures). Lint and elab took about 2 minutes, the unit builds 11 (the `nr_rtx` bench builds on one core for 10), the top build 7 and the tests 18. On two cores the tests alone would take about 40 minutes (estimated from the 4,783 s their runs took in all), so the run is estimated at over an hour there; it was not measured | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
 `make synth` and `NR_SYNTH_TOPS` set to the unit. Area includes the macros.
-The `nr_pkt`, `nr_cq`, `nr_cmd`, `nr_ctx` and `nr_rtx` rows are of the current RTL.
-The `nr_mpt` row was taken before the DEREG_MR drain and the per-client
-answer credits were added, the `nr_rsp` row before the placement error stop,
-its split and the migration request change.
+The `nr_pkt`, `nr_cq` and `nr_cmd` rows are of the current RTL. The `nr_ctx`
+row was taken before the deferred fill, the `nr_rtx` row before the restart
+room claim, the fence and the placement walk position, the `nr_sched` row
+before the deferred fill reached its update stage, the `nr_mpt` row before
+the DEREG_MR drain, the per-client answer credits and the epoch count of the
+answers were added, and the `nr_rsp` row before the placement error stop, its
+split and the migration request change.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
@@ -149,8 +153,10 @@ its split and the migration request change.
 | `nr_rsp` | 176,150 | 69,665.2 | 16 fakeram7_256x256, 5 fakeregfile_64x64 | +597.6 | 0 |
 | `nr_ctx` | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
 | `nr_rtx` | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
-| `nr_sched`, `nr_tmr` | ABC did not finish within the script's 60-minute limit on a host with a load average of 25 to 30 (about 152,000 and 205,000 cells before mapping) | | | | |
-| `nr_dma`, `nr_top` | not run | | | | |
+| `nr_sched` | 104,860 | 44,536.0 | 112 fakeregfile_128x64 | -1,091.3 | 3,832 |
+| `nr_tmr` | Not mapped. 170,305 cells before ABC, most of them in the bucket heads and the per-entry flags held in flops | | | | |
+| `nr_dma` | ABC did not finish in 99 minutes on a host with a load average of 24 to 35 (241,046 gates handed to it) | | | | |
+| `nr_req`, `nr_rdat`, `nr_top` | not run | | | | |
 
 ## Known issues
 
@@ -158,62 +164,61 @@ Each line names an issue and its reason. Tests in `dv/tests/cases/known_issues.t
 still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
-Hangs, lost requests and host accesses, with what is known of each cause:
+Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- `xlat_thrash`: the read-response placement of `nr_rtx` counts a zero-length SGE inside a response's payload as overlapping it, so it asks for a zero-length translation and issues a zero-length host write, which the `nr_dma` assertion stops (cycle 668,389 on seed 1, after 1,087 good CQEs). A build with such SGEs skipped, a one-line change not in this tree, ran past the first round without a fault. Before that stop, the gather translation port of `nr_mpt` was seen holding both requesters for about 8,000 cycles (not probed inside `nr_mpt`).
-- `cache_churn`: engine b drops every copy of one request at its context cache because all eight ways of the set are pinned. A fill for an inbound request of a QP whose doorbell was deferred carries the deferred producer index, so `nr_sched` queues the QP and requester work takes the way kept for inbound requests (the DR-18 rule). The drops were seen in a probe; why the way stays taken was read from the code. Not fixed.
-- `rnr_record_starvation`: a cycle of waits between `nr_rtx` and `nr_req` in engine a during setup. An RNR drop pass of `nr_rtx` waits for room in the restart queue, and while a loop waits `nr_rtx` takes only sent reports. `nr_req` takes no restart while a resume is pending, the resume waits for batch room, and the fetch behind it waits for `nr_rtx` to take its record request. Letting record requests of other slots pass a waiting loop broke the cycle in a trial build, which then lost five CQEs (not analysed), so that change was not kept.
-- `read_sweep`: a 1 MB Read at PMTU 256 loses one response in each run of responses at engine a, which recovers only by an ACK timeout. The test passed in the last CI run with 215 restarts in 786 s of its 900-second wall-clock limit, and reached the limit in the run before on a more loaded host, so it stays listed. The receive path drops frames at its descriptor queue (121 at `nr_pkt` check 11 by cycle 60,022), and the `nr_rtx` placement, which reads the whole SGE list again for every response, is the suspect for the back-up.
-- `perf_small_writes` at the shipped size: not a hang. The run reaches its completion limit with 123 of the 1,024 last-round CQEs owed.
-- `dereg_queued_writes`: DEREG_MR completes while five placement writes under the key still wait for their write response, so a write can land after software has reused the memory. Cause, read from the `nr_dma` and `nr_mpt` datasheets and not probed: `nr_dma` counts an access for the epoch drain only from the cycle it takes the request, so a write that `nr_rsp` translated before the epoch changed and issues after it is not waited for. The fix needs the epoch carried in the translation answers and back in every client's host requests.
+- `tx_gapless_lanes` (seed 1): a go-back-N resend names the wrong record. B's Read at PSN 0xc02f0e has all its responses but is still writing the last one to host memory, so it stays at the head of the record list. A sequence-error NAK for 0xc02f15, the middle packet of the Write behind it, stops its pops at that Read, and the restart names the Read with P = 0xc02f15, so `nr_req` resends a Read request carrying PSN 0xc02f15. The peer answers with an invalid-request NAK and both QPs move to Error. The cause was found in the `nr_rtx` unit testbench with a new case that fails on this tree. A fix that holds a NAK or response gap past such a Read at the head of the response queue until the Read retires is written and not yet tested, so it is not in this tree. A plain ACK that covers such a Read stops at it in the same way, and the records behind it wait for the next ACK (read from the code, not run).
+- `rnr_record_starvation` (seed 1): the cycle of waits between `nr_rtx` and `nr_req` in setup is removed, and the Write beside the 1,024 QPs in RNR backoff completes after 8,037 cycles (bound 20,000). The test then fails because the resumed Sends complete at one per about 515 cycles. The flow probe shows a restart from `nr_rtx` waiting for `nr_req` in every cycle of the completion phase, and `nr_req` taking one restart per 511 cycles: its restart walk serves one restart at a time and each waits for its own host read. The driver reads each CQE within 64 cycles of its write, so the pace is the engine's.
+- `flush_done_order` (seed 1): the flush done event is raised once the records held at the move to Error have completed, and the flush CQEs of WQEs that `nr_req` reads in flush mode afterwards (one host read each) come after it. The event must follow the flush completion of every WR up to the producer index seen at the move. Not built.
+- `ack_timer_long_read` (seed 1): read responses do not move the ACK timer, so a 4 MB Read at PMTU 256 whose transfer outlasts the timeout restarts at every timeout and gains about 30 responses each time. The re-arm on progress and the relink of a drained wheel entry by its remaining time (review case DR-29) are not built.
+- `cache_churn` (2,560 pairs in 160 sets) and `xlat_thrash` (first round) reach the 600-second CPU limit without a fault, after 4,672 and 3,263 correct CQEs. The `cache_churn` fault seen before (every copy of one request dropped at a fully pinned set, because a fill for an inbound request carried a deferred producer index into `nr_sched`) is fixed in `nr_ctx`, and the zero-length placement write that stopped `xlat_thrash` is fixed in `nr_rtx`. Neither test is decided until its CI form is cut further or the simulation gets faster.
 
-Wrong outcomes:
+Targets missed, with the best figure:
 
-- `read_depths`: a fatal NAK for a later Read that arrives while an earlier Read of the same QP still writes its responses gives its status to the earlier Read (REM_INV_REQ_ERR instead of SUCCESS). The requester part of the test, the depth limit, passes.
-
-Targets missed (two attempts each, with the best figure):
-
-- RDMA Write at PMTU 4096 over 64 QPs: 65.27 % of bus capacity against 92 % (`make test TEST=perf_write_4k`, best seen 67.57 % on an earlier tree of this build). Every CQE and page is correct. Frames leave about one every 95 cycles against about 66 at line rate, and the stage that spaces them is not found (the `nr_req` gather lane and its host reads are the suspects).
-- 64-byte Writes: 71.30 cycles per packet against 3 with 64 QPs (`perf_small_writes` with `+perf_qps=64 +perf_messages=100`). A probe showed the `nr_mpt` gather translation port taking one translation about every 69 cycles, with the stages behind it rarely stalled, before `nr_mpt` gained answer credits and entry reserves per client (not measured since). At the shipped size of 1,024 QPs the test reaches its completion limit, and the testbench driver, which polls about one CQE every 515 cycles, is also too slow for that size. `nr_rtx` needs about three cycles of its pipeline per small Write (reasoned, not measured).
-- `static_rate_pacing`: 3.24 bytes a cycle against 2.46 for rate code 13. Pacing acts per message (a paced QP gets one message per grant, and the next grant waits for the charge), so a window that starts with the first frame of a message may hold one message more than the rate. Pacing per packet inside a message needs `nr_req` to end a grant inside a message, which is not built.
-- `drr_sl_shares`: 0.531 against 0.65 to 0.85. The scheduler now grants in the ratio of the quanta (0.736 in a testbench of `nr_sched` alone), but `nr_req` holds accepted messages of both QPs while the MAC is stalled and interleaves their packets, so the wire share is set there.
+- RDMA Write at PMTU 4096 over 64 QPs: 66.47 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; best seen 67.57 % on an earlier tree). Every CQE and page is correct. The flow probe places the limit at the admission of gather reads in `nr_dma`: gather read requests are refused in 28.4 % of the cycles while the AR channel is idle 98.9 % of the time, and host reads in flight peak at 522 beats (33 KB). Counters inside `nr_dma` show every refusal caused by room in the gather client's reorder ring: idle rings of other clients grow to their largest read before any request waits, and WQE data that `nr_req` has not taken holds more, which leaves the gather client about 528 beats where line rate needs about 440 in flight plus the data waiting for delivery (`nr_dma` datasheet, section 8.2). No change was made.
+- 64-byte Writes: 71.43 cycles per packet against 3 with 64 QPs (`perf_small_writes` with `+perf_qps=64 +perf_messages=100`). The flow probe places the limit at the gather translation port of `nr_mpt`, refused in 97.2 % of the cycles. Counters inside `nr_mpt` show every refusal on the gather client's share of entries, because gather answers stay in request order across slots, so a page-table read for one QP holds the gathers of every QP (one page-table read every 561 cycles). Both engines miss in the measured rounds although the warm-up translated every key, which is not yet explained. The suite runs the shipped size of 1,024 QPs, which reaches the CPU limit without a figure.
+- Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
+- `static_rate_pacing`: 3.24 bytes a cycle against 2.46 for rate code 13. Pacing acts per message, and per-packet pacing inside a message (review cases DR-27 and DR-31) is not built.
+- `drr_sl_shares`: 0.531 against 0.65 to 0.85. The scheduler grants in the ratio of the quanta (0.736 in a testbench of `nr_sched` alone), but `nr_req` interleaves the packets of the messages it holds while the MAC is stalled, so the wire share is set there. Grant-order emission (DR-30) is not built.
 
 Design items not built:
 
-- A duplicate Read inside a Read that `nr_rdat` has already fetched but not yet sent runs again in full. Responses leave in pool order over all QPs.
-- `nr_req` has one WQE batch read in flight per QP.
-- DEREG_MR does not wait for a piece that a client translated before the epoch change and issues after it (`dereg_queued_writes`).
-- Translation answers are matched by tag only for the placement client. The other clients rely on request order across all their slots.
-- Read responses do not move the ACK timer, so a Read whose responses take longer than the ACK timeout restarts at every timeout.
-- The flush done event covers the records held at the move to Error. WRs that `nr_req` fetches in flush mode afterwards complete after the event.
+- A duplicate Read inside a Read that `nr_rdat` has already fetched cuts that Read and runs at once, but in a pool entry of its own, sent after every entry allocated before it, where the architecture (section 4.3) restarts it in the same entry. Later Reads of the same QP can therefore leave before the restarted one. Responses leave in pool order over all QPs.
+- `nr_req` keeps one WQE batch read in flight per QP, and its restart walk serves one restart at a time.
+- Translation answers are matched by tag only for the placement client. The other clients rely on request order across all their slots, so one miss holds every later answer of the client.
+- Per-packet pacing, the RNR park flag in the scheduler (DR-28), grant-order emission with the retransmission exemption (DR-30), the alternate path's rate and SL in the scheduler on migration (DR-32), the flush done event rule and the ACK timer re-arm (DR-29) are in the architecture and not in the RTL.
+- The fence returns the grant with the Read/Atomic limit reason, because the grant return's reason field has no free code. The behaviour is the one the architecture states.
+- Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID.
 
 Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write left as two packets and then two more about 500 cycles later (`path_migration` seed 1, before the resend re-arms the ACK timer). The cause in `nr_req` is not found.
-- The placement in `nr_rtx` reads the whole SGE list again for every Read response, at one SGE every two cycles. Any full queue that an `nr_rtx` loop needs stops every other source except sent reports (`rnr_record_starvation`). Sent reports of a slot whose ACK loop waits for room also wait, which could lock if the restart queue is full and `nr_req` waits for that report (not seen).
-- The requester reservation of the context cache is checked only on claims and doorbell hits, and a dropped inbound request gets no claim on the next way to come free (up to five copies of one request dropped in a row in smaller `cache_churn` shapes).
+- `nr_rtx` claims restart room at every response, ACK timer expiry and migration MODIFY before it issues, so while the restart queue to `nr_req` is nearly full every response waits at the RX input. A loop still waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The loops started by a placed response or an error record are exempt from the restart room on the argument that they cannot restart; no assertion states it.
+- The `nr_rtx` placement continues from a kept walk position only for a record that owns its entry in an 8-entry table indexed by the low record bits; other responses walk the whole SGE list. A Read ahead of a fatal NAK that still misses responses takes the NAK's status and the NAKed WR a flush error, which neither the architecture nor the interface specification settles.
+- The DEREG_MR drain holds only while every client reports the bytes of each translated piece it drops. A missed drop path would leave the epoch busy and hang the next DEREG_MR, and nothing checks for bytes never used. The QP-error drop paths of `nr_rsp` and `nr_rdat` are not exercised by the tests. An atomic counts 8 bytes, so an unaligned atomic split over two pages under two epochs would not drain. DEREG_MR also waits for accesses translated under other keys before the flip.
+- `nr_ctx` decides a deferred fill on the pending-doorbell row, not on the QPN's own bit, so some QPs without a deferred doorbell get a fill with the deferred bit and a wake that does nothing. A MODIFY of a QP whose fill kept its index back can queue it in `nr_sched` without the seven-way check (read from the code). The map loader takes the lowest marked QPN of a row and tries only a set with a way no unit holds. A dropped inbound request still gets no claim on the next way to come free.
+- The `nr_req` TX payload buffer reads a row without checking that it has been written and relies on timing (an assertion checks it, and it did not fire). Its whole-packet promise waits for the packet's last row to be written, which can delay a frame start by a few cycles.
 - A slice bus operation needs all six owners ready, so one stalled owner stops every fill and command. RX descriptors arrive in one ordered stream, so a response waiting for `rx_rsp` holds back the requests behind it.
-- `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt, and an SL with several QPs can run above its weight (0.733 against 0.75 with 16 QPs per SL).
-- The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
+- `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt. The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
 - A request parked in `nr_mpt` for want of an answer credit passes the key check again on replay, so a DEREG_MR in between can answer its first pieces and refuse the rest. The entry reserve per client is zero at the formal size and is not proved.
 - In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
-- `nr_cmd` checks MODIFY_QP transitions against the state in the `nr_req` slice, so a QP that `nr_req` stopped accepts only transitions out of Error before the internal job has run.
+- A MODIFY_QP of a QP that `nr_req` stopped on its own is checked against Error and completes the move itself, raising the QP error event once. `modify_near_internal_error` passes, but on seed 1 every MODIFY ran after the internal move, so the case where the command wins the race is not covered.
 - The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
-- Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID. Restart reads in `nr_dma` have four descriptors. The `nr_dma` bus writer's block-table lookup has not been timed.
+- Restart reads in `nr_dma` have four descriptors. The `nr_dma` bus writer's block-table lookup has not been timed.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
 - `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A Read restarted in place writes its ring entry from the duplicate's PSN.
+- A fenced WR was seen leaving about 9,900 cycles after the Read ahead of it finished in the first round of `fence_after_read` (about 2,300 under loss). Why the wake takes so long was not found. The fenced WR caught by an RNR rewind or a flush is not covered by a test.
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
 Sign-off:
 
-- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes), formal (43 minutes) and the mutants (one build per row) are run outside CI, because with them the run would pass CI's time limit on this host. The requirements ask for all three in CI.
+- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes), formal (43 minutes) and the mutants (one build per row) are run outside CI, because with them the run would pass CI's time limit. The requirements ask for all three in CI. None of the three was run again on this tree, except the `nr_mpt` bounded proof (14 cycles) and cover run alone after the DEREG_MR epoch count was added.
 - Line coverage is 86.9 %, under the 90 % target, with `nr_dma` (67.4 %), `nr_cmd` (68.7 %) and `nr_sched` (74.3 %) the lowest. 40 of the 117 cover bins are not hit. No exclusion has been added.
 - The 17 mutant rows that name top-level tests have not been run. The 11 unit rows were run before the last changes to their units and their lines were found again by text.
 - `make model` as a whole reports both models as failed on a loaded host, because each reached the script's 5-minute limit. The retry model then passed alone without the limit. The responder-pipeline model has not been rerun since its last pass (3,007,728 states).
-- `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints. The worst paths run from the stage-2 operation register of its pipeline to the loop-continue slot register through two unbuffered nets of 121 and 114 loads, and from the slice read address to the 384 fakeregfile_128x64 tiles of the slice RAM. Neither is pipelined yet.
-- Synthesis covers seven units (table above), five of them at their current RTL. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
+- `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
+- Synthesis covers seven units (table above), five of them at their current RTL. `nr_sched`, `nr_tmr`, `nr_dma`, `nr_req`, `nr_rdat` and `nr_top` have no figure. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
 - `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
 - `make soak` has not been run to its end.
 
@@ -221,10 +226,10 @@ Verification:
 
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
 - Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
-- `cache_churn` takes about 20 minutes of setup at about 100 cycles a command, so it runs with a one-hour limit.
+- The flow probe sees only the unit ports. Tracker records, RX buffer use and space reserved but not yet filled in the reorder and payload buffers are not probed.
 - The AXI5 `AtomicCompare` data placement in `nr_dma` and in the host memory model follows the engineers' reading of the AXI5 rules, not a check against the specification text.
 - The ASAP7 `fakeregfile` write mask is assumed active high.
 
 Style:
 
-- `nr_ctx.sv` has 657 lines of logic and `nr_rdat_exec.sv` 781 lines, both past the split size. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
+- `nr_rdat_exec.sv` has 776 lines, of which about 514 are logic. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
