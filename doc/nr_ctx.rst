@@ -446,12 +446,10 @@ that finds ``rx_rsp`` full. Commands, doorbells, map loads and replays of
 requests still issue, so ``nr_cmd`` gets its answer unless the command itself
 needs a slice bus cycle or a writer READ while an owner has stopped taking
 slice requests. A command that is an RQ doorbell also needs a place on
-``rx_req``. Such a command waits as long as the owner does. In
-``rnr_record_starvation`` (seed 1) the ``nr_rtx`` of the engine that serves
-hundreds of QPs in RNR backoff takes slice requests only every few hundred
-cycles, and from about cycle 220,000 not at all, so a ``MODIFY_QP`` waits for
-the READ of its query without end. This is listed as a known issue of
-``nr_rtx``.
+``rx_req``. Such a command waits as long as the owner does. An owner that
+stops taking slice requests for long was seen once, in an ``nr_rtx`` that
+waited on ``nr_req`` for restart room (nr_rtx unit document, section 2.10),
+and that wait is now removed.
 
 A cycle of waits through the unit needs a consumer in the table that waits,
 directly or through other units, on a command or doorbell answer of
