@@ -158,6 +158,17 @@ later PSN is a gap, and an acknowledge that covers a Read still missing
 responses means they were lost. Both are implicit NAKs from the expected PSN,
 handled as section 2.4 describes.
 
+A Read or Atomic at the head of the list whose responses have all arrived
+cannot be popped until its last placement has written. An ACK, RNR NAK or
+sequence-error NAK whose PSN lies past the last PSN of such a head record, and
+a response gap behind it, would stop its pops at that record and name it in a
+restart or rewind that does not hold its PSN. Such a response therefore waits
+at the head of the response queue. It issues again after the next operation
+of its slot has passed stage 2, which is normally the placed report that
+retires the Read, and then acts as if it had arrived after the Read retired.
+Fatal NAKs are not held (section 2.4). Responses of other slots wait behind
+the held one, for at most the write response of one placement.
+
 2.3 Placement
 -------------
 
@@ -490,6 +501,10 @@ The pipeline issues one operation per cycle. The following limits apply.
   Placed       RX buffer release, loop, event
   Loop pass    CQE, wake, timer requests, event, loop, release queue
   ============ ==========================================================
+* A response held behind a placing Read (section 2.2) does not issue again
+  until another operation of its slot has passed stage 2. The response source
+  wins the issue over the placed reports, so issuing it every time it is free
+  would keep the Read from retiring.
 * Responses also wait while the placement job queue has fewer than three free
   entries. Other sources do not, because the job queue drains only behind
   the placed responses, which must keep issuing.
@@ -665,6 +680,16 @@ Fatal NAK placing   An invalid-request NAK for the second of two Reads
                     completes with success after them, the NAKed Read with
                     ``WC_REM_INV_REQ_ERR``, the Write behind with
                     ``WC_WR_FLUSH_ERR``, and both pools are full again.
+NAK placing         A sequence-error NAK at the second PSN of a Write
+                    behind a two-packet Read whose last response is still
+                    being written, and a response gap of the second of two
+                    Reads while the first is in that state. Neither
+                    restarts before the Read ahead completes, then the
+                    restart names the record that holds the PSN and takes
+                    one retry.
+ACK placing         A coalesced ACK of a Write behind a Read still writing
+                    its last response completes the Read, then the Write,
+                    and cancels the ACK timer.
 Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
                     one of them strictly inside the first response: no
                     translation or write of zero length.

@@ -406,6 +406,8 @@ module nr_rtx
   logic                                      rx_current_q;
   logic                                      rx_stale_q;
   logic                                      rx_next_bound;
+  logic                                      rx_wait_q;
+  nr_slot_t                                  rx_wait_slot_q;
 
   // A responder that fails packet k of a Read NAKs at the Read's PSN plus k,
   // past the newest sent PSN, so NAKs are bounded like read responses.
@@ -454,7 +456,10 @@ module nr_rtx
   assign src_want[SRC_EXPIRY] = expiry_head_valid;
   // Only responses push placement jobs. Placed responses must still issue
   // while the job queue is full, because the jobs behind them wait on them.
-  assign src_want[SRC_RX] = rx_head_valid && job_room;
+  // A response held behind a placing Read issues again only after another
+  // operation of its slot, because the response source wins the issue over
+  // the placed reports and would otherwise keep the Read from retiring.
+  assign src_want[SRC_RX] = rx_head_valid && job_room && !rx_wait_q;
   assign src_want[SRC_SENT] = sent_head_valid;
   assign src_want[SRC_ALLOC] = alloc_head_valid;
   assign src_want[SRC_PLACED] = placed_valid;
@@ -752,6 +757,22 @@ module nr_rtx
   );
 
   // ---------------------------------------------------------------------------
+  // Held response
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_wait_q      <= 1'b0;
+      rx_wait_slot_q <= '0;
+    end else if (s2_valid_q && src_retry[SRC_RX]) begin
+      rx_wait_q      <= 1'b1;
+      rx_wait_slot_q <= s2_q.slot;
+    end else if (s2_valid_q && s2_q.src != SRC_RX && s2_q.slot == rx_wait_slot_q) begin
+      rx_wait_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slice read responses
   // ---------------------------------------------------------------------------
 
@@ -801,6 +822,12 @@ module nr_rtx
       s2_valid_q
   ))
   else $error("nr_rtx slice response without a read");
+
+  // A held response waits on a placement of its own slot
+  rx_wait_on_placement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && src_retry[SRC_RX] |-> s2_slice_q.place_pending != '0)
+  else $error("nr_rtx response held with no placement in flight");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -132,6 +132,8 @@ module nr_rtx_decide
   logic own_record;
   logic drained;
   nr_psn_t timeout_psn;
+  logic head_placing;
+  logic rx_past_head;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -233,6 +235,26 @@ module nr_rtx_decide
   // The responses of a Read at the head acknowledge its PSNs, so a timeout
   // resumes it at its first missing response instead of its first PSN.
   assign timeout_psn = (s.rd_valid && s.rd_rec == s.head && !s.rd_fresh) ? s.rd_epsn : s.una;
+
+  // A Read or Atomic at the head with all its responses in may still be
+  // writing the last of them, so no acknowledge pass can pop it yet.
+  assign head_placing = s.list_valid && meta_in.kind != KIND_PLAIN && !head_resp_done &&
+      !(s.rd_valid && s.rd_rec == s.head);
+
+  // An ACK, RNR NAK, sequence-error NAK or response gap that acts past the
+  // head record. Behind a placing Read it waits at the head of the response
+  // queue until the Read retires, because its pops would stop at the Read and
+  // its restart or rewind would name a record that does not hold its PSN.
+  always_comb begin
+    rx_past_head = 1'b0;
+    if (rx_head.desc.opcode == OP_ACK) begin
+      rx_past_head = !psn_ge(meta_in.last, rx_psn) && (aeth_type == AETH_TYPE_ACK ||
+          aeth_type == AETH_TYPE_RNR ||
+          (aeth_type == AETH_TYPE_NAK && aeth_code == NAK_PSN_SEQ_ERROR));
+    end else if (read_rsp) begin
+      rx_past_head = s.rd_valid && psn_ge(rx_psn, rd_expected) && rx_psn != rd_expected;
+    end
+  end
 
   // Fatal NAK codes and the completion status they give
   always_comb begin
@@ -471,6 +493,9 @@ module nr_rtx_decide
               ns.halted        = 1'b1;
               ns.flush_status  = fatal_status;
             end
+          end else if (rx_current && head_placing && rx_past_head) begin
+            src_pop[SRC_RX]   = 1'b0;
+            src_retry[SRC_RX] = 1'b1;
           end else if (!rx_current) begin
             // Stale responses are dropped silently, unexpected ones counted
             count_up[CntIgnored] = !rx_stale;
@@ -548,7 +573,7 @@ module nr_rtx_decide
           end else begin
             count_up[CntIgnored] = 1'b1;
           end
-          if (rx_head.desc.pay_len != '0 && !job_push) begin
+          if (rx_head.desc.pay_len != '0 && !job_push && !src_retry[SRC_RX]) begin
             rxb_push      = 1'b1;
             rxb_data.addr = rx_head.desc.rxb_addr;
             rxb_data.len  = rx_head.desc.pay_len;

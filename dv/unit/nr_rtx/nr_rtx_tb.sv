@@ -2277,6 +2277,92 @@ module nr_rtx_tb;
     expect_quiet("fatal placing");
   endtask
 
+  // A sequence-error NAK and a response gap that land behind a Read whose
+  // responses are all in but still being written act only once that Read
+  // has retired, so the restart names the record that holds its PSN.
+  task automatic case_nak_placing(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_psn_t     first;
+    nr_psn_t     second;
+    int unsigned retries;
+    fill(slot, 24'hfffffd, 3, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    retries     = counters[0];
+    writes_slow = 1'b1;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    nak(slot, posted[1].first + 1, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
+    settle(40);
+    check(seen_restart.size() == 0, "restart while the Read ahead of the NAK still writes");
+    settle(500);
+    writes_slow = 1'b0;
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_restart(slot, posted[0].first + 1);
+    check(counters[0] == retries + 1, "NAK behind a placing Read not counted once");
+    ack(slot, posted[0].first + 2);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    // Gap in the responses of the second of two Reads
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    second      = posted[1].first;
+    writes_slow = 1'b1;
+    read_response(slot, first, OP_READ_RSP_ONLY);
+    read_response(slot, second + 1, OP_READ_RSP_MIDDLE, 1'b0);
+    settle(40);
+    check(seen_restart.size() == 0, "restart while the Read ahead of the gap still writes");
+    settle(500);
+    writes_slow = 1'b0;
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_restart(slot, second);
+    read_response(slot, second, OP_READ_RSP_FIRST);
+    read_response(slot, second + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, second + 2, OP_READ_RSP_LAST);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("nak placing");
+  endtask
+
+  // A coalesced ACK past a Read that is still writing its last response
+  // completes the Write behind it once the Read has retired
+  task automatic case_ack_placing(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h003000, 3, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 3);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    writes_slow = 1'b1;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    ack(slot, posted[1].first + 1);
+    settle(540);
+    writes_slow = 1'b0;
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("ack placing");
+  endtask
+
   // Zero-length SGEs between and around the SGEs of a Read place nothing
   task automatic case_zero_sges(nr_slot_t slot);
     nr_rec_t     rec;
@@ -2577,6 +2663,8 @@ module nr_rtx_tb;
       case_fatal_placing(nr_slot_t'(11 + 51 * pass));
       case_zero_sges(nr_slot_t'(2 + 6 * pass));
       case_fence(nr_slot_t'(30 + pass));
+      case_nak_placing(nr_slot_t'(40 + pass));
+      case_ack_placing(nr_slot_t'(50 + pass));
     end
 
     // Placement rate without backpressure
