@@ -28,7 +28,7 @@ Module               Contents
 ``nr_rtx_decide``    Stage 2 for slice, expiry, response, sent, allocation and
                      placement operations
 ``nr_rtx_loop``      Stage 2 for loop passes: pops, flush and end actions
-``nr_rtx_timer``     Timer request queue and stale expiry filter
+``nr_rtx_timer``     Timer request queue, merged re-arms, stale expiry filter
 ``nr_rtx_slots``     Record flags, slot holds and the record waiter queue
 ``nr_rtx_records``   Record pool, store, deferred release and placement
 ``nr_rtx_defer``     Record release held back behind retransmission reads
@@ -232,8 +232,7 @@ The rules of *Protocol Models*, section 5.1, apply as follows.
   implicit NAK that restarts the QP. The RNR counter counts every RNR NAK
   acted on, except with ``rnr_retry`` 7. Both reload whenever the oldest
   unacknowledged PSN advances or a response of the oldest Read is taken at
-  its expected PSN, before the event's own count is taken. A taken read
-  response does not move the ACK timer.
+  its expected PSN, before the event's own count is taken.
 
 When a counter is already zero, the event raises ``UEV_RETRY_EXC`` instead,
 and the QP waits without retransmitting. A MODIFY that sets the migration
@@ -304,12 +303,37 @@ with ``WC_WR_FLUSH_ERR``.
 2.6 Timers, flush and hold
 --------------------------
 
-The ACK timer (``TMR_ACK`` with the slice's timeout code, none for code 0) is
-armed by the first sent packet while records are outstanding, re-armed on
-progress, on a restart and when the first packet of the resend leaves, and
-cancelled when the list empties and by the first drop pass of an RNR rewind.
-The re-arm at the resend keeps a timeout shorter than the resend's host read
-from counting a retry for a resend that has not left yet.
+The ACK timer (``TMR_ACK`` with the slice's timeout code, none for code 0)
+runs while a sent PSN is unacknowledged, that is while the newest sent PSN is
+at or past the oldest unacknowledged PSN. A Read or Atomic counts until it
+retires, because the oldest unacknowledged PSN moves past it only then. The
+timer is armed as follows.
+
+* A sent report whose PSN is not yet acknowledged arms it when it is not
+  armed. The first packet of a go-back resend arms it again, so a timeout
+  shorter than the resend's host read does not count a retry for a resend
+  that has not left yet.
+* An acknowledge pass that advances the oldest unacknowledged PSN, and a read
+  response or atomic acknowledge taken at the expected PSN of the oldest Read,
+  arm it again while a sent PSN is still unacknowledged. Otherwise they
+  cancel it, even while records still have packets to send (a paced
+  message), and the next sent report arms it.
+* A restart arms it when it is not armed.
+
+It is cancelled by the first drop pass of an RNR rewind, by a halt and by a
+move to SQE or Error. A Read whose responses take longer than the timeout
+therefore completes without a restart, and a Read whose responses stop
+restarts one timeout after the last response taken.
+
+Timer requests pass a staging register and an eight-entry queue. An arm whose
+timer has only arms with the same code waiting in the queue is merged into
+them instead of being queued. ``nr_tmr`` takes the deadline from the tick at
+which it accepts an arm, and the waiting arm is accepted no earlier than the
+merged one would have been. A merged re-arm therefore gives a deadline that
+is never earlier than its own event asks for, and never later than a request
+of its own would have given, which is within one tick of the event while the
+queue wait is shorter than a tick. Re-arms are not limited in any other way,
+and at most one is pushed per response or acknowledge pass.
 
 An expiry acts only if no later request for its timer could have replaced the
 arm it fired for. ``nr_tmr`` withdraws expiries it fired before it accepted a
@@ -494,8 +518,8 @@ The pipeline issues one operation per cycle. The following limits apply.
   Slice port   Wake, loop, event, and restart room for a MODIFY of the
                migration state
   Expiry       Wake, loop, event, and restart room for an ACK timeout
-  Response     RX buffer release, loop, event, restart room (and the
-               placement jobs)
+  Response     RX buffer release, timer requests, loop, event, restart
+               room (and the placement jobs)
   Sent report  Timer requests, event
   Allocation   Allocation response, CQE, loop, event, SGE plan
   Placed       RX buffer release, loop, event
@@ -541,8 +565,8 @@ one response every 5 cycles (line rate at PMTU 256), which is not met.
 =========================== ==================== ===================
 Read of 64 responses        Cycles per response  Cycles to the CQE
 =========================== ==================== ===================
-One SGE                     5.4                  411
-16 SGEs                     5.6                  465
+One SGE                     5.4                  428
+16 SGEs                     5.6                  457
 =========================== ==================== ===================
 
 Before the walk position was kept, and with an acknowledge pass for every
@@ -629,7 +653,9 @@ RNR placing         An RNR NAK right behind the first response of a Read
 Response classes    Stale ACKs are not counted, unexpected ACK, NAK and
                     read response are counted, and none acts.
 Stale expiry        An ACK expiry arriving while requests for its timer
-                    still wait for ``nr_tmr`` is dropped. A later one
+                    still wait for ``nr_tmr`` is dropped. The re-arm of an
+                    ACK pushed while the first arm waits is merged into it,
+                    so one request reaches ``nr_tmr``. A later expiry
                     restarts.
 Record reuse        Records popped before the restart walk reads them are
                     not given to another QP (``REC_NO_RECORD`` with 61 of
@@ -690,6 +716,12 @@ NAK placing         A sequence-error NAK at the second PSN of a Write
 ACK placing         A coalesced ACK of a Write behind a Read still writing
                     its last response completes the Read, then the Write,
                     and cancels the ACK timer.
+ACK timer           An ACK of every sent packet of a four-packet Write
+                    cancels the timer, a report of an acknowledged packet
+                    arms nothing, the next packet arms it once. Each
+                    response of a six-packet Read re-arms it once, a
+                    duplicate does not, and the Read's retirement cancels
+                    it.
 Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
                     one of them strictly inside the first response: no
                     translation or write of zero length.
@@ -730,9 +762,6 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 * ``UEV_FLUSH_DONE`` covers the records the tracker held at the move to
   Error. WRs that ``nr_req`` fetches afterwards in flush mode complete after
   the event, because the tracker cannot tell which flush record is the last.
-* Responses of a Read do not move the ACK timer. A Read whose responses take
-  longer than the ACK timeout is therefore restarted at its first missing
-  response at every timeout, and each such restart takes a retry.
 * The walk table assumes that ``nr_req`` walks every go-back restart exactly
   once, in order, including one that an RNR rewind overtakes. The testbench
   models this, but the pair has not run together in the top-level test.

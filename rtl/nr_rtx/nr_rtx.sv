@@ -438,7 +438,7 @@ module nr_rtx
       (restart_room || !slice_restarts);
   assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space &&
       (restart_room || !expiry_restarts);
-  assign src_room[SRC_RX] = rxb_space && loop_space && uevent_space && restart_room;
+  assign src_room[SRC_RX] = rxb_space && tmr_space && loop_space && uevent_space && restart_room;
   assign src_room[SRC_SENT] = tmr_space && uevent_space;
   assign src_room[SRC_ALLOC] = rsp_space && cq_space && loop_space && uevent_space && plan_room;
   assign src_room[SRC_PLACED] = rxb_space && loop_space && uevent_space;

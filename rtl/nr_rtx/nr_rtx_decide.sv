@@ -248,9 +248,9 @@ module nr_rtx_decide
   always_comb begin
     rx_past_head = 1'b0;
     if (rx_head.desc.opcode == OP_ACK) begin
-      rx_past_head = !psn_ge(meta_in.last, rx_psn) && (aeth_type == AETH_TYPE_ACK ||
-          aeth_type == AETH_TYPE_RNR ||
-          (aeth_type == AETH_TYPE_NAK && aeth_code == NAK_PSN_SEQ_ERROR));
+      rx_past_head = !psn_ge(meta_in.last, rx_psn) &&
+          (aeth_type == AETH_TYPE_ACK || aeth_type == AETH_TYPE_RNR ||
+           (aeth_type == AETH_TYPE_NAK && aeth_code == NAK_PSN_SEQ_ERROR));
     end else if (read_rsp) begin
       rx_past_head = s.rd_valid && psn_ge(rx_psn, rd_expected) && rx_psn != rd_expected;
     end
@@ -448,9 +448,11 @@ module nr_rtx_decide
           end
           // The first packet of a go-back-N resend starts the timer again,
           // because the resend can wait a host read longer than the timeout.
+          // A report of a packet already acknowledged arms nothing.
           if (s.valid && s.list_valid && !s.rnr_wait && !s.exc_wait && !s.halted &&
-              !s.flushing && (!s.ack_armed ||
-              (s.restart_pending && sent_head.psn == s.restart_psn))) begin
+              !s.flushing && psn_ge(
+                  sent_head.psn, s.una
+              ) && (!s.ack_armed || (s.restart_pending && sent_head.psn == s.restart_psn))) begin
             arm_ack();
           end
         end
@@ -561,13 +563,16 @@ module nr_rtx_decide
                 ns.rd_rec     = rd_next_rec;
                 ns.rd_fresh   = 1'b1;
               end
-              // The acknowledge pass pops records ahead of the Read and
-              // refills the counters. A placed response of the head Read with
-              // full counters needs neither, and its placement ends the Read.
+              // The acknowledge pass pops records ahead of the Read, refills
+              // the counters and moves the ACK timer on. A placed response of
+              // the head Read with full counters needs only the timer, and its
+              // placement ends the Read.
               if (!job_push || s.head != s.rd_rec || s.err_pending ||
                   s.retry_left != s.retry_limit || s.rnr_left != s.rnr_limit) begin
                 start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
                 loop_data.refill = 1'b1;
+              end else begin
+                arm_ack();
               end
             end
           end else begin

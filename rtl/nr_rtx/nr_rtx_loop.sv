@@ -321,13 +321,19 @@ module nr_rtx_loop
         end
       end
       default: begin
-        if (progress) begin
-          if (!ns.list_valid && s.ack_armed) begin
+        // Progress, or a response of the oldest Read, moves the ACK timer on
+        // while a sent PSN is still unacknowledged. Packets not yet sent do
+        // not count, so a paced message leaves the timer cancelled between
+        // its packets.
+        if (progress || lp.refill) begin
+          if (ns.list_valid && !s.rnr_wait && psn_ge(s.sent_psn, ns.una)) begin
+            arm_ack();
+          end else if (s.ack_armed) begin
             cancel_timer(TMR_ACK);
             ns.ack_armed = 1'b0;
-          end else if (ns.list_valid && !s.rnr_wait) begin
-            arm_ack();
           end
+        end
+        if (progress) begin
           if (s.window_wait) begin
             ns.window_wait   = 1'b0;
             wake_push        = 1'b1;

@@ -46,6 +46,26 @@ module nr_rtx_timer
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic logic same_entry(tmr_req_t first, tmr_req_t second);
+    return first.slot == second.slot && first.kind == second.kind;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Staged request and merge
+  // ---------------------------------------------------------------------------
+
+  // A push is held one cycle and compared with the queued requests from
+  // flops. An arm whose timer has only arms of the same code queued is
+  // merged into them. The queued arm reaches nr_tmr no earlier than the
+  // merged one would have, so the deadline it sets is never earlier than
+  // the later event asks for, and never later than a separate request.
+  logic                    stage_valid_q;
+  tmr_req_t                stage_q;
+  logic     [   Depth-1:0] stage_same;
+  logic     [   Depth-1:0] stage_other;
+  logic                    stage_merge;
+  logic                    enqueue;
+
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
@@ -60,16 +80,34 @@ module nr_rtx_timer
   assign tmr_req_valid = req_count_q != '0;
   assign tmr_req       = req_q[req_head_q];
   assign req_fire      = tmr_req_valid && tmr_req_ready;
-  assign count         = req_count_q;
+  assign count         = req_count_q + CountW'(stage_valid_q);
+
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      stage_same[index] = req_live_q[index] && same_entry(req_q[index], stage_q) &&
+          !req_q[index].cancel && req_q[index].code == stage_q.code;
+      stage_other[index] = req_live_q[index] && same_entry(req_q[index], stage_q) &&
+          !stage_same[index];
+    end
+  end
+
+  assign stage_merge = !stage_q.cancel && (|stage_same) && !(|stage_other);
+  assign enqueue     = stage_valid_q && !stage_merge;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_live_q  <= '0;
-      req_head_q  <= '0;
-      req_tail_q  <= '0;
-      req_count_q <= '0;
+      stage_valid_q <= 1'b0;
+      stage_q       <= '0;
+      req_live_q    <= '0;
+      req_head_q    <= '0;
+      req_tail_q    <= '0;
+      req_count_q   <= '0;
     end else begin
+      stage_valid_q <= push_valid;
       if (push_valid) begin
+        stage_q <= push_data;
+      end
+      if (enqueue) begin
         req_live_q[req_tail_q] <= 1'b1;
         req_tail_q <= (32'(req_tail_q) == Depth - 1) ? '0 : req_tail_q + 1'b1;
       end
@@ -77,13 +115,13 @@ module nr_rtx_timer
         req_live_q[req_head_q] <= 1'b0;
         req_head_q <= (32'(req_head_q) == Depth - 1) ? '0 : req_head_q + 1'b1;
       end
-      req_count_q <= req_count_q + CountW'(push_valid) - CountW'(req_fire);
+      req_count_q <= req_count_q + CountW'(enqueue) - CountW'(req_fire);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push_valid) begin
-      req_q[req_tail_q] <= push_data;
+    if (enqueue) begin
+      req_q[req_tail_q] <= stage_q;
     end
   end
 
@@ -92,7 +130,8 @@ module nr_rtx_timer
   // ---------------------------------------------------------------------------
 
   // An expiry is stale when a request for its timer was pushed before it
-  // arrived and reached nr_tmr no earlier than the cycle it was offered.
+  // arrived and reached nr_tmr no earlier than the cycle it was offered. The
+  // staged request counts as queued.
   // nr_tmr withdraws expiries it fired before it accepted a request, except
   // the one it is already offering.
   logic [Depth-1:0] queued_match;
@@ -109,6 +148,8 @@ module nr_rtx_timer
   assign expiry_fire = tmr_expiry_valid && tmr_expiry_ready;
   assign arrival_stale = offered_stale_q || (|queued_match) || (push_valid && same_timer(
       push_data, tmr_expiry
+  )) || (stage_valid_q && same_timer(
+      stage_q, tmr_expiry
   ));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,7 +238,7 @@ module nr_rtx_timer
   // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
   req_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 32'(req_count_q) < Depth)
+  assert property (@(posedge clk) disable iff (!rst_n) enqueue |-> 32'(req_count_q) < Depth)
   else $error("nr_rtx_timer request queue overflow");
 
   req_stable :

@@ -194,6 +194,7 @@ module nr_rtx_tb;
   int unsigned       rate_cycles     [2];
   nr_mtu_e           mtu_code;
   nr_restart_t       walk_queue      [$];
+  int unsigned       tmr_handshakes;
 
   function automatic int unsigned next_random();
     rng = rng * 1103515245 + 12345;
@@ -223,7 +224,10 @@ module nr_rtx_tb;
         seen_restart.push_back(restart);
         if (restart.kind == RESTART_GO_BACK) walk_queue.push_back(restart);
       end
-      if (tmr_req_valid && tmr_req_ready) seen_tmr.push_back(tmr_req);
+      if (tmr_req_valid && tmr_req_ready) begin
+        seen_tmr.push_back(tmr_req);
+        tmr_handshakes++;
+      end
       // Flush done events are counted against the moves to Error
       if (uevent_valid && uevent_ready) begin
         if (uevent.kind == UEV_FLUSH_DONE) flush_done_seen++;
@@ -879,6 +883,16 @@ module nr_rtx_tb;
     end
   endtask
 
+  // Re-arms on progress: one ACK arm of the slot at least, and every arm
+  // right behind it, because the request queue may merge them
+  task automatic expect_rearms(nr_slot_t slot);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    while (seen_tmr.size() > 0 && seen_tmr[0].slot == slot && seen_tmr[0].kind == TMR_ACK &&
+           !seen_tmr[0].cancel) begin
+      void'(seen_tmr.pop_front());
+    end
+  endtask
+
   task automatic expect_uevent(nr_slot_t slot, nr_uevent_e kind);
     if (seen_uevent.size() == 0) begin
       fail($sformatf("missing unit event %0d", kind));
@@ -985,7 +999,7 @@ module nr_rtx_tb;
     read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
     settle();
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
 
     // Response first+2 lost: the gap restarts from it
     read_response(slot, first + 3, OP_READ_RSP_MIDDLE, 1'b0);
@@ -1009,6 +1023,7 @@ module nr_rtx_tb;
     read_response(slot, first + 4, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("read gap");
   endtask
@@ -1144,6 +1159,7 @@ module nr_rtx_tb;
     settle();
     expect_wake(slot, WAKE_CREDIT);
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
 
     // Retirement before the request: no refusal and no wake
@@ -1160,6 +1176,7 @@ module nr_rtx_tb;
     end
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     post(slot, WQE_READ, 1, 1'b1, REC_OK, rec);
     send_all(slot);
@@ -1168,6 +1185,7 @@ module nr_rtx_tb;
     read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("credit");
   endtask
@@ -1193,7 +1211,7 @@ module nr_rtx_tb;
     read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
     settle();
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     check(seen_wake.size() == 0, "fenced WR woken with an Atomic outstanding");
     begin
       nr_rx_slot_desc_t desc;
@@ -1205,6 +1223,7 @@ module nr_rtx_tb;
     settle();
     expect_wake(slot, WAKE_CREDIT);
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
 
     // Sent again it is taken, and so is a fenced WR with nothing ahead
@@ -1320,6 +1339,7 @@ module nr_rtx_tb;
     end
     settle(400);
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(!hold[slot[5:0]], "hold set after the long Read");
     expect_quiet("long read");
@@ -1342,12 +1362,13 @@ module nr_rtx_tb;
     drive_expiry(slot, TMR_ACK);
     settle();
     expect_restart(slot, first + 2);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     read_response(slot, first + 2, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 3, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 4, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("timeout mid read");
   endtask
@@ -1445,6 +1466,7 @@ module nr_rtx_tb;
     xlat_refuse = 1'b0;
     expect_completions(1, WC_LOC_PROT_ERR);
     expect_uevent(slot, UEV_QP_ERROR);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_cq.size() == 0, "Write behind the failed Read completed before the flush");
 
@@ -1589,6 +1611,7 @@ module nr_rtx_tb;
     settle();
     release_from(0);
     expect_rewind(slot);
+    expect_rearms(slot);
     expect_timer(slot, TMR_RNR, 1'b0, 5'd6);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_cq.size() == 0, "completion for a record released by the RNR NAK");
@@ -1837,7 +1860,7 @@ module nr_rtx_tb;
     read_response(slot, first + 2, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     ack(slot, posted[0].first);
     settle();
     expect_completions(1);
@@ -1878,11 +1901,12 @@ module nr_rtx_tb;
     read_response(slot, first + 4, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     read_response(slot, second, OP_READ_RSP_FIRST);
     read_response(slot, second + 1, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_restart.size() == 0, "restart after both Reads completed");
     check(counters[5] == ignored, "response of the second Read counted as unexpected");
@@ -2075,7 +2099,8 @@ module nr_rtx_tb;
   // An ACK expiry that arrives while newer requests for that timer still wait
   // to reach nr_tmr belongs to an older arm and must not restart the QP.
   task automatic case_stale_expiry(nr_slot_t slot);
-    nr_rec_t rec;
+    nr_rec_t     rec;
+    int unsigned handshakes;
     fill(slot, 24'h000c00, 3, 3, 4);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
@@ -2087,9 +2112,14 @@ module nr_rtx_tb;
     drive_expiry(slot, TMR_ACK);
     settle();
     check(seen_restart.size() == 0, "stale ACK expiry restarted the QP");
-    tmr_block = 1'b0;
+
+    // The re-arm of the ACK is merged into the arm still queued
+    handshakes = tmr_handshakes;
+    tmr_block  = 1'b0;
     settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    check(tmr_handshakes == handshakes + 1, $sformatf(
+          "%0d timer requests after the release, expected one merged arm",
+          tmr_handshakes - handshakes));
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
 
     // An expiry after the requests went out acts
@@ -2201,10 +2231,12 @@ module nr_rtx_tb;
     send_all(slot);
     settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    // Every sent PSN is acknowledged, so the records not yet sent leave the
+    // timer cancelled until their first packet
     ack(slot, posted[1].first);
     settle();
     expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
 
     rsp_block = 1'b0;
     foreach (held[index]) begin
@@ -2214,6 +2246,7 @@ module nr_rtx_tb;
     end
     send_all(slot);
     settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     ack(slot, posted[posted.size()-1].first);
     settle();
     expect_completions(held.size());
@@ -2236,6 +2269,7 @@ module nr_rtx_tb;
     read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
     settle(600);
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     xlat_hold = 1'b0;
     expect_quiet("walk answers");
@@ -2263,6 +2297,7 @@ module nr_rtx_tb;
     settle();
     check(seen_cq.size() == 0, "completion while the Read ahead of the NAK still writes");
     expect_uevent(slot, UEV_QP_ERROR);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     modify_state(slot, QPS_ERR);
     settle(400);
@@ -2302,7 +2337,7 @@ module nr_rtx_tb;
     settle(500);
     writes_slow = 1'b0;
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     expect_restart(slot, posted[0].first + 1);
     check(counters[0] == retries + 1, "NAK behind a placing Read not counted once");
     ack(slot, posted[0].first + 2);
@@ -2326,13 +2361,14 @@ module nr_rtx_tb;
     settle(500);
     writes_slow = 1'b0;
     expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     expect_restart(slot, second);
     read_response(slot, second, OP_READ_RSP_FIRST);
     read_response(slot, second + 1, OP_READ_RSP_MIDDLE);
     read_response(slot, second + 2, OP_READ_RSP_LAST);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("nak placing");
@@ -2357,10 +2393,69 @@ module nr_rtx_tb;
     settle(540);
     writes_slow = 1'b0;
     expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("ack placing");
+  endtask
+
+  // The ACK timer follows progress: an ACK of every sent PSN cancels it
+  // although packets are still to be sent, the next packet arms it, a report
+  // of an acknowledged packet does not, and every response that advances the
+  // oldest Read moves it on.
+  task automatic case_ack_timer(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h7ffffe, 3, 3, 4);
+    post(slot, WQE_WRITE, 4, 1'b1, REC_OK, rec);
+    first = posted[0].first;
+    drive_sent(slot, first);
+    drive_sent(slot, first + 1);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, first + 1);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    drive_sent(slot, first + 1);
+    settle();
+    check(seen_tmr.size() == 0, "report of an acknowledged packet armed the ACK timer");
+    drive_sent(slot, first + 2);
+    drive_sent(slot, first + 3);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    check(seen_tmr.size() == 0, "second packet armed the ACK timer again");
+    ack(slot, first + 3);
+    settle();
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    // Responses of a Read, one at a time
+    post(slot, WQE_READ, 6, 1'b1, REC_OK, rec, 2);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    for (int unsigned index = 0; index < 6; index++) begin
+      read_response(
+          slot, first + nr_psn_t'(index),
+          (index == 0) ? OP_READ_RSP_FIRST : (index == 5) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
+      settle(40);
+      if (index < 5) begin
+        expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+        check(seen_tmr.size() == 0, "one response armed the ACK timer twice");
+      end
+      if (index == 2) begin
+        read_response(slot, first + 1, OP_READ_RSP_MIDDLE, 1'b0);
+        settle(40);
+        check(seen_tmr.size() == 0, "duplicate response moved the ACK timer");
+      end
+    end
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("ack timer");
   endtask
 
   // Zero-length SGEs between and around the SGEs of a Read place nothing
@@ -2394,6 +2489,7 @@ module nr_rtx_tb;
     read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
     settle(300);
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("zero-length SGEs");
   endtask
@@ -2428,6 +2524,7 @@ module nr_rtx_tb;
              sge_count, cycles, cycle - start);
     settle();
     expect_completions(1);
+    expect_rearms(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     packet_bytes = 1024;
     mtu_code     = MTU_1024;
@@ -2582,6 +2679,7 @@ module nr_rtx_tb;
     cycle            = 0;
     flush_done_seen  = 0;
     flush_done_owed  = 0;
+    tmr_handshakes   = 0;
     stall_percent    = 0;
     xlat_refuse      = 1'b0;
     writes_slow      = 1'b0;
@@ -2665,6 +2763,7 @@ module nr_rtx_tb;
       case_fence(nr_slot_t'(30 + pass));
       case_nak_placing(nr_slot_t'(40 + pass));
       case_ack_placing(nr_slot_t'(50 + pass));
+      case_ack_timer(nr_slot_t'(3 + pass));
     end
 
     // Placement rate without backpressure
