@@ -104,10 +104,13 @@ A wheel step advances the cursor of one kind by one tick. It detaches the
 bucket of every level whose boundary the new cursor crosses, the highest level
 first, and walks each list at one entry per cycle. A walked entry that is not
 armed is dropped. One whose deadline is reached fires. Any other entry is
-placed again relative to the new cursor, which puts it at a finer level. An
-entry more than a span ahead is parked in the furthest bucket of the top level
-and placed again when that bucket drains. The cursor trails the tick count
-while a step is being drained, and catches up one step at a time.
+linked again by its remaining time exactly as a new arm is, at whatever level
+that time gives. Without a re-arm this is a finer level, but an arm that
+moved the deadline later (the ACK timer on progress) can send the entry back
+to the level it came from or higher, and it fires only at its last deadline.
+An entry more than a span ahead is parked in the furthest bucket of the top
+level and placed again when that bucket drains. The cursor trails the tick
+count while a step is being drained, and catches up one step at a time.
 
 The state is held as follows.
 
@@ -150,8 +153,9 @@ up to *N* cycles after the start of its step, and a step whose walks take
 longer than a tick leaves the cursor behind the tick count. The one-tick bound
 therefore holds only while the entries drained in one step fit in one tick.
 In general the lateness is bounded as follows. While steps are pending, no
-request issues, so no entry is linked. Every linked entry moves only to finer
-levels until it fires or is dropped, so it is walked at most once per level.
+request issues, so no entry is linked and no deadline moves. Every linked
+entry then moves only to finer levels until it fires or is dropped, so it is
+walked at most once per level during the backlog.
 A step costs at most 3 *L* + 2 cycles besides its walks (start, one detach
 per level and the pipeline refill behind each). With the expiry output ready
 every cycle and a tick *T* of at least 2 (3 *L* + 2) cycles, the backlog of
@@ -199,6 +203,15 @@ Due together              Both tables are loaded with falling durations, and
                           the arms straddle a tick edge), so each wheel drains
                           one bucket holding all its entries. Never early, no
                           loss, every expiry within the bound of section 4.
+Moving deadlines          At a tick of 8 cycles, two entries of 5,000 ticks
+                          (level 2 of the full wheel) and two of 100 ticks
+                          (level 1) are armed again with the same code at
+                          half their duration, 150 times for the short ones
+                          and 3 times for the long ones, so their buckets
+                          drain while the deadlines keep moving. None fires
+                          during the re-arms, each fires within one tick
+                          plus 24 cycles of its last deadline. In the small
+                          wheel both durations are past the span.
 Random, no cap            Never early, no loss, at most 16 ticks late.
 Expiry backpressure       Never early, no loss.
 Reset in mid-traffic      No handshake during reset, an arm presented in the first
@@ -214,8 +227,11 @@ build (bound 32,860 with a 64-cycle tick), 50 in the reduced build (bound
 1,100) and 87 in the two-level wheel (bound 568). With timers falling due
 together, the latest expiry came 523 cycles after its deadline in the shipped
 build (863 timers in both wheels), 91 in the reduced build and 94 in the
-two-level wheel (128 timers each). These figures were measured by
-``make test TEST=nr_tmr SEED=1``.
+two-level wheel (128 timers each). With moving deadlines the latest expiry
+came 13 cycles after its last deadline in the shipped build, 14 in the
+reduced build and 10 in the two-level wheel. These figures were measured by
+``make test TEST=nr_tmr SEED=1``. The moving-deadline phase has been run at
+seed 1 only.
 
 6 Not built
 ===========

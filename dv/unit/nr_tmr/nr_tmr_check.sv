@@ -45,6 +45,13 @@ module nr_tmr_check
   // Duration of code 0 in the one-bucket phase, in ticks
   localparam int unsigned OneBucketTicks = 40;
 
+  // Moving deadlines: a level 2 and a level 1 duration of the full wheel,
+  // both past the span of the small one, at a short tick
+  localparam int unsigned MovingLongTicks = 5000;
+  localparam int unsigned MovingShortTicks = 100;
+  localparam int unsigned MovingRounds = 150;
+  localparam int unsigned MovingTick = 8;
+
   logic                          rst_n;
   nr_csr_t                       csr;
   logic                          tbl_wr_valid;
@@ -94,6 +101,7 @@ module nr_tmr_check
   longint      strict_late;
   longint      full_late;
   longint      one_bucket_late;
+  longint      moving_late;
   int unsigned one_bucket_arms;
   int unsigned span_fired;
   longint      armed_ticks     [NumEntries];
@@ -106,9 +114,23 @@ module nr_tmr_check
     return rng >> 8;
   endfunction
 
+  // Tick lengths in cycles, changed only while nothing is armed
+  int unsigned tick_cycles[2];
+
   function automatic int unsigned tick_of(int unsigned kind);
-    return (kind == 0) ? AckTick : RnrTick;
+    return tick_cycles[kind];
   endfunction
+
+  task automatic set_ticks(int unsigned ack_cycles, int unsigned rnr_cycles);
+    tick_cycles[0] = ack_cycles;
+    tick_cycles[1] = rnr_cycles;
+    @(negedge clk);
+    observe();
+    csr.ack_tick = ack_cycles;
+    csr.rnr_tick = rnr_cycles;
+    // The running countdown finishes at the old length
+    for (int unsigned settle = 0; settle < 2 * MaxTickCycles + 4; settle++) idle_cycle();
+  endtask
 
   task automatic fail(string message);
     errors++;
@@ -454,6 +476,60 @@ module nr_tmr_check
     load_tables();
   endtask
 
+  // Re-arms that keep moving a deadline later, as the ACK timer does on
+  // progress. The entries sit at level 1 and level 2 of a full wheel (past
+  // the span of the small one) when their buckets drain, and each must be
+  // linked again by its remaining time and fire only at its last deadline.
+  task automatic directed_moving_deadline();
+    int unsigned saved  [2] [32];
+    int unsigned entries[4];
+    int unsigned codes  [4];
+    int unsigned rounds;
+    int unsigned fired_start;
+    longint      late_before;
+    longint      limit;
+    bit          busy;
+    saved       = table_ticks;
+    late_before = worst_late;
+    worst_late  = 0;
+    table_ticks[0][2] = MovingLongTicks;
+    table_ticks[0][3] = MovingShortTicks;
+    table_ticks[1][2] = MovingLongTicks;
+    table_ticks[1][3] = MovingShortTicks;
+    load_tables();
+    set_ticks(MovingTick, MovingTick);
+
+    fired_start = fired;
+    entries     = '{7, NumSlots + 9, 11, NumSlots + 13};
+    codes   = '{2, 2, 3, 3};
+    foreach (entries[index]) request(entries[index], 1'b0, codes[index]);
+
+    // Each entry is armed again with its own code at half its duration, so
+    // its deadline never comes while the re-arms go on
+    for (rounds = 0; rounds < MovingRounds; rounds++) begin
+      for (int unsigned gap = 0; gap < MovingShortTicks / 2 * MovingTick; gap++) idle_cycle();
+      for (int unsigned index = 2; index < 4; index++) request(entries[index], 1'b0, codes[index]);
+      if (rounds % (MovingLongTicks / MovingShortTicks) == 0) begin
+        for (int unsigned index = 0; index < 2; index++) request(entries[index], 1'b0, codes[index]);
+      end
+    end
+    if (fired != fired_start) fail("a timer fired while its deadline kept moving");
+
+    limit = cycle + longint'(MovingLongTicks + 4) * MovingTick + 1000;
+    do begin
+      idle_cycle();
+      busy = 1'b0;
+      foreach (entries[index]) busy |= armed[entries[index]];
+    end while (busy && cycle < limit);
+    if (busy) fail("a timer whose deadline moved never fired");
+    check_overdue();
+    moving_late = worst_late;
+    worst_late  = late_before;
+    set_ticks(AckTick, RnrTick);
+    table_ticks = saved;
+    load_tables();
+  endtask
+
   // Durations past the wheel span park at the top level until in range
   task automatic directed_span();
     int unsigned entry;
@@ -541,6 +617,7 @@ module nr_tmr_check
     strict_late     = 0;
     full_late       = 0;
     one_bucket_late = 0;
+    moving_late     = 0;
     one_bucket_arms = 0;
     errors          = 0;
     cycle           = 0;
@@ -554,6 +631,8 @@ module nr_tmr_check
     csr             = '0;
     csr.ack_tick    = AckTick;
     csr.rnr_tick    = RnrTick;
+    tick_cycles[0]  = AckTick;
+    tick_cycles[1]  = RnrTick;
     tbl_wr_valid    = 1'b0;
     tbl_wr          = '0;
     req_valid       = 1'b0;
@@ -578,6 +657,7 @@ module nr_tmr_check
     drain_all();
     directed_full_bucket();
     directed_one_bucket();
+    directed_moving_deadline();
 
     // Heavy load: every entry can be armed, so cascades of whole buckets
     // delay firing past the one-tick bound. Order, loss and never-early are
@@ -640,9 +720,9 @@ module nr_tmr_check
     if (relinks == 0) fail("no arm ever moved a linked entry earlier");
     if (Span < MaxDur && span_fired == 0) fail("no timer past the wheel span fired");
     $display(
-        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load, %0d with every entry in a few buckets, %0d with %0d entries of both wheels falling due together, bound %0d), longest request wait %0d",
+        "%s: %0d arms, %0d cancels, %0d relinks, %0d fired (%0d past the span), latest %0d cycles past the deadline (%0d under heavy load, %0d with every entry in a few buckets, %0d with %0d entries of both wheels falling due together, bound %0d, %0d with moving deadlines), longest request wait %0d",
         Name, arms, cancels, relinks, fired, span_fired, worst_late, heavy_late, full_late,
-        one_bucket_late, one_bucket_arms, MaxTick + DrainBound, wait_cycles);
+        one_bucket_late, one_bucket_arms, MaxTick + DrainBound, moving_late, wait_cycles);
     done = 1'b1;
   end
 
