@@ -57,9 +57,13 @@ Cancel            Clears the armed bit and leaves the entry linked. The entry is
                   dropped when its bucket drains.
 ================= ================================================================
 
-``hold[slot]`` is high from the cycle an arm is accepted until the entry is
-cancelled or fires. The expiry queue is eight entries deep, and the wheel
+``hold[slot]`` is high from the cycle after an arm is accepted until the entry
+is cancelled or fires. The expiry queue is eight entries deep, and the wheel
 stops firing while it has no room.
+
+After reset, ``tmr_req_ready`` stays low for one cycle per entry plus one
+(4,097 cycles at the shipped size) while the entry words are cleared. Ticks
+and wheel steps run from the end of reset.
 
 An arm or cancel replaces any expiry of its entry that fired before the
 request was accepted. Such an expiry is marked when the request is accepted,
@@ -77,27 +81,30 @@ The unit is built from the modules below.
 ================= ==========================================================
 Module            Role
 ================= ==========================================================
-``nr_tmr``        Request register, issue, pipeline, link RAMs, commit,
-                  walk and replay registers
+``nr_tmr``        Request register, issue, pipeline, entry RAMs and their
+                  clearing after reset, commit, walk and replay registers
 ``nr_tmr_clock``  Duration tables, tick counters and wheel cursors
 ``nr_tmr_place``  Level, bucket and drain time of a placed entry
-``nr_tmr_heads``  Bucket heads with four read ports and decoded writes
-``nr_tmr_flags``  Armed and linked bits, slot holds
+``nr_tmr_heads``  Bucket head RAM with write forwarding, head valid bits
+``nr_tmr_hold``   Per-entry hold bits and the ``hold`` output
 ``nr_tmr_expiry`` Expiry queue with withdrawal of replaced timers
 ================= ==========================================================
 
-Requests and wheel work share one three-stage pipeline.
+Requests and wheel work share one four-stage pipeline.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
 Issue Pick one operation: replayed relink, wheel step, bucket walk, request.
-      Read the link and deadline RAMs for its entry.
+      Read the pointer and entry RAMs for its entry.
 1     Subtract the wheel cursor from the deadline. Compare the deadline with
       the drain time of the bucket that holds the entry, and that drain time
       with the cursor.
-2     Place the entry (level, bucket, drain time), update the bucket head,
-      write the RAMs, update the armed and linked bits, queue an expiry.
+2     Place the entry (level, bucket, drain time) and decide the commit
+      (link, update, relink, fire, drop, unlink). Read the head of the bucket
+      it links into or unlinks from.
+3     Write the head, pointer and entry RAMs and the head valid bit, queue an
+      expiry, release the hold of a fired entry.
 ===== ======================================================================
 
 A wheel step advances the cursor of one kind by one tick. It detaches the
@@ -112,27 +119,42 @@ An entry more than a span ahead is parked in the furthest bucket of the top
 level and placed again when that bucket drains. The cursor trails the tick
 count while a step is being drained, and catches up one step at a time.
 
-The state is held as follows.
+The state is held as follows. Every array over 4,096 bits is a
+``nr_ram_1r1w`` with a registered read, which maps to ASAP7 register-file
+macros.
 
-============== ============================ ======== ==============================
-Storage        Contents                     Kind     Accesses per cycle
-============== ============================ ======== ==============================
-Next pointers  4,096 x 13 bits              1r1w RAM 1 read, 1 write
-Prev pointers  4,096 x 12 bits              1r1w RAM 1 read (unlink only), 1 write
-Entry words    4,096 x 76 bits: deadline,   1r1w RAM 1 read, 1 write
-               drain time, level, bucket
-Bucket heads   512 x 13 bits                flops    4 reads (AND-OR trees), up to
-                                                     3 decoded writes
-Armed, linked  2 x 4,096 bits               flops    stage 2, one decoder shared by
-                                                     the reads and writes
-Duration table 2 x 32 x 32 bits             flops    read at acceptance
-Expiry queue   8 x 13 bits: entry and       flops    1 push, 1 pop, marks on
-               withdrawn mark                        acceptance
-============== ============================ ======== ==============================
+============== ============================ ========= ==============================
+Storage        Contents                     Kind      Accesses per cycle
+============== ============================ ========= ==============================
+Next pointers  4,096 x 13 bits              1r1w RAM  1 read, 1 write
+Prev pointers  4,096 x 12 bits              1r1w RAM  1 read (unlink only), 1 write
+Entry words    4,096 x 78 bits: deadline,   1r1w RAM  1 read, 1 write
+               drain time, level, bucket,
+               armed, linked
+Bucket heads   512 x 12 bits                1r1w RAM  1 read (stage 2 or a detach),
+                                                      1 write
+Head valid     512 bits                     flops     2 reads, 1 write and 1 clear
+Holds          4,096 bits                   flops     set or clear at acceptance,
+                                                      clear at an expiry
+Duration table 2 x 32 x 32 bits             flops     read at acceptance
+Expiry queue   8 x 13 bits: entry and       flops     1 push, 1 pop, marks on
+               withdrawn mark                         acceptance
+============== ============================ ========= ==============================
 
 A link needs one write to each RAM (new entry's next pointer, old head's
-previous pointer, entry word), and an unlink one write to each pointer RAM, so
-one list operation commits per cycle.
+previous pointer, entry word, bucket head), and an unlink one write to each
+pointer RAM, the entry word and possibly the head, so one list operation
+commits per cycle. The head RAM returns the word of the read cycle, so a head
+written by stage 3 in the cycle that stage 2 reads it is forwarded. A detach
+clears the head valid bit only. The RAMs hold no reset value, so after reset
+the entry words are written to zero one per cycle, clearing the armed and
+linked bits, before the first request is accepted.
+
+The armed bit in the entry word decides what a walk does with the entry. The
+hold bits follow the requests instead. An arm sets the entry's bit and a
+cancel clears it when the request is accepted, and an expiry clears it at
+commit unless a later request for the entry has been accepted. ``hold`` is the
+OR of the two kinds of each slot.
 
 4 Rates and conflict stalls
 ===========================
@@ -140,12 +162,16 @@ one list operation commits per cycle.
 An arm or a cancel is accepted every cycle while no wheel work is pending.
 The following stalls apply.
 
-* An operation waits while stage 1 or 2 holds the same entry, so a burst of
-  re-arms of one slot runs at one every three cycles.
-* A wheel step waits one cycle for stage 2 to be empty and blocks requests in
-  that cycle. Bucket walks take the issue slot ahead of requests.
-* A relink commits in two passes (unlink, then link). It waits for an empty
-  pipeline and blocks other work for about six cycles.
+* An operation waits while stage 1, 2 or 3 holds the same entry, so a burst
+  of re-arms of one slot runs at one every four cycles.
+* A wheel step waits for stages 2 and 3 to be empty and blocks requests
+  meanwhile. Bucket walks take the issue slot ahead of requests. The first
+  entry of a detached bucket issues one cycle after the detach, when the head
+  RAM returns it, and the detach of the next level waits for stage 2 to be
+  empty.
+* A relink commits in two passes (unlink, then link). Requests stop for two
+  cycles when it is decided, and it then waits for an empty pipeline and
+  blocks other work for about eight cycles.
 * A walk waits when the expiry queue has no room for the entries in flight.
 
 A bucket of *N* entries takes about *N* cycles to walk, so an entry can fire
@@ -156,17 +182,19 @@ In general the lateness is bounded as follows. While steps are pending, no
 request issues, so no entry is linked and no deadline moves. Every linked
 entry then moves only to finer levels until it fires or is dropped, so it is
 walked at most once per level during the backlog.
-A step costs at most 3 *L* + 2 cycles besides its walks (start, one detach
-per level and the pipeline refill behind each). With the expiry output ready
-every cycle and a tick *T* of at least 2 (3 *L* + 2) cycles, the backlog of
-steps shrinks by at least half a step per tick, and an entry fires at most
+A step costs at most 4 *L* + 2 cycles besides its walks (start, one detach
+per level and the three-cycle pipeline drain behind each). With the expiry
+output ready every cycle and a tick *T* of at least 2 (4 *L* + 2) cycles, the
+backlog of steps shrinks by at least half a step per tick, and an entry fires
+at most
 
-    *T* + 2 (*L* *A* + 3 *L* + 2) cycles
+    *T* + 2 (*L* *A* + 4 *L* + 2) cycles
 
 after its deadline, where *L* is the number of levels and *A* the number of
 entries linked in both wheels (at most 2 x ``Cfg.num_slots``). At the shipped
-sizes (*L* = 4, *A* = 4,096) this is one tick plus 32,796 cycles (82 us at
-400 MHz), about 20 ACK ticks of 4.096 us. A slow expiry consumer adds its own
+sizes (*L* = 4, *A* = 4,096) this is one tick plus 32,804 cycles (82 us at
+400 MHz), about 20 ACK ticks of 4.096 us. This bound is reasoned from the
+pipeline. The testbench checks it (section 5). A slow expiry consumer adds its own
 delay, because the wheel stops firing while the expiry queue is full.
 
 5 Verification
@@ -219,19 +247,19 @@ Reset in mid-traffic      No handshake during reset, an arm presented in the fir
 ========================= ========================================================
 
 Ticks of 32 to 64 cycles are used so that a run finishes in about half a
-minute. Seeds 1 to 3 pass. With at most 24 entries armed, the latest expiry
-came 70 cycles after the earliest allowed time at a tick of 64 cycles, and
-117 cycles without the cap. With every entry armed within a few ticks, the
-latest expiry at seed 1 came 1,083 cycles after its deadline in the shipped
-build (bound 32,860 with a 64-cycle tick), 50 in the reduced build (bound
-1,100) and 87 in the two-level wheel (bound 568). With timers falling due
-together, the latest expiry came 523 cycles after its deadline in the shipped
-build (863 timers in both wheels), 91 in the reduced build and 94 in the
-two-level wheel (128 timers each). With moving deadlines the latest expiry
-came 13 cycles after its last deadline in the shipped build, 14 in the
-reduced build and 10 in the two-level wheel. These figures were measured by
-``make test TEST=nr_tmr SEED=1``. The moving-deadline phase has been run at
-seed 1 only.
+minute, and the moving-deadline phase uses 8 cycles. Seeds 1 to 3 pass. With
+at most 24 entries armed, the latest expiry came 71 cycles after the earliest
+allowed time at a tick of 64 cycles, and 92 cycles without the cap. With
+every entry armed within a few ticks, the latest expiry at seed 1 came 992
+cycles after its deadline in the shipped build (bound 32,868 with a 64-cycle
+tick), 53 in the reduced build (bound 1,108) and 76 in the two-level wheel
+(bound 572). With timers falling due together, the latest expiry came 482
+cycles after its deadline in the shipped build (785 timers in both wheels),
+92 in the reduced build and 97 in the two-level wheel (128 timers each). With
+moving deadlines the latest expiry came 13 cycles after its last deadline in
+the shipped build, 14 in the reduced build and 13 in the two-level wheel.
+These figures were measured by ``make test TEST=nr_tmr SEED=1`` (and seeds 2
+and 3 for the first two).
 
 6 Not built
 ===========

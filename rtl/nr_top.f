@@ -66,10 +66,11 @@ rtl/nr_rtx/nr_rtx_loop.sv
 rtl/nr_rtx/nr_rtx_decide.sv
 rtl/nr_rtx/nr_rtx.sv
 rtl/nr_tmr/nr_tmr_clock.sv
-rtl/nr_tmr/nr_tmr_flags.sv
+rtl/nr_tmr/nr_tmr_hold.sv
 rtl/nr_tmr/nr_tmr_heads.sv
 rtl/nr_tmr/nr_tmr_place.sv
 rtl/nr_tmr/nr_tmr_expiry.sv
+rtl/nr_tmr/nr_tmr_store.sv
 rtl/nr_tmr/nr_tmr.sv
 rtl/nr_rsp/nr_rsp_check.sv
 rtl/nr_rsp/nr_rsp_pipe.sv

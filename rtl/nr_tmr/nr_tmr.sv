@@ -68,6 +68,8 @@ module nr_tmr
     time_t              drain;
     logic [LevelW-1:0]  level;
     logic [BucketW-1:0] bucket;
+    logic               armed;
+    logic               linked;
   } meta_t;
 
   typedef enum logic [2:0] {
@@ -115,10 +117,10 @@ module nr_tmr
   // Duration tables, tick counters and wheel cursors
   // ---------------------------------------------------------------------------
 
-  // now_q counts ticks of each kind. ref_q is the step the wheel has reached,
-  // which trails now_q while a backlog of buckets is drained.
+  // The clock counts ticks of each kind. ref_q is the step the wheel has
+  // reached, which trails the tick count while a backlog of buckets drains.
   logic  [31:0] duration;
-  time_t [ 1:0] now_q;
+  time_t [ 1:0] now_plus_one_q;
   time_t [ 1:0] ref_q;
   time_t [ 1:0] ref_plus_one_q;
   time_t [ 1:0] ref_plus_span_q;
@@ -141,7 +143,7 @@ module nr_tmr
       .duration       (duration),
       .step_go        (start_go),
       .step_kind      (start_kind),
-      .now_q          (now_q),
+      .now_plus_one_q (now_plus_one_q),
       .ref_q          (ref_q),
       .ref_plus_one_q (ref_plus_one_q),
       .ref_plus_span_q(ref_plus_span_q),
@@ -149,93 +151,80 @@ module nr_tmr
   );
 
   // ---------------------------------------------------------------------------
-  // Entry state
+  // Entry RAMs
   // ---------------------------------------------------------------------------
 
-  logic   [NumEntries-1:0] armed_q;
-  logic   [NumEntries-1:0] linked_q;
-  logic   [           4:0] arm_pending;
-  entry_t [           4:0] arm_pending_entry;
+  // Next and previous pointers, and the entry word: deadline, bucket
+  // location, armed and linked bits
+  logic   next_re;
+  entry_t next_raddr;
+  link_t  next_rdata;
+  logic   next_we;
+  entry_t next_waddr;
+  link_t  next_wdata;
+  logic   prev_re;
+  entry_t prev_raddr;
+  entry_t prev_rdata;
+  logic   prev_we;
+  entry_t prev_waddr;
+  entry_t prev_wdata;
+  logic   meta_re;
+  entry_t meta_raddr;
+  meta_t  meta_rdata;
+  logic   meta_we;
+  entry_t meta_waddr;
+  meta_t  meta_wdata;
 
-  // Link RAMs: next and previous pointers, deadline and bucket location
-  logic                    next_re;
-  entry_t                  next_raddr;
-  link_t                   next_rdata;
-  logic                    next_we;
-  entry_t                  next_waddr;
-  link_t                   next_wdata;
-  logic                    prev_re;
-  entry_t                  prev_raddr;
-  entry_t                  prev_rdata;
-  logic                    prev_we;
-  entry_t                  prev_waddr;
-  entry_t                  prev_wdata;
-  logic                    meta_re;
-  entry_t                  meta_raddr;
-  meta_t                   meta_rdata;
-  logic                    meta_we;
-  entry_t                  meta_waddr;
-  meta_t                   meta_wdata;
+  logic   sweep_active;
 
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width($bits(link_t))
-  ) u_next_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (next_we),
-      .waddr(next_waddr),
-      .wdata(next_wdata),
-      .re   (next_re),
-      .raddr(next_raddr),
-      .rdata(next_rdata)
-  );
-
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width(EntryW)
-  ) u_prev_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (prev_we),
-      .waddr(prev_waddr),
-      .wdata(prev_wdata),
-      .re   (prev_re),
-      .raddr(prev_raddr),
-      .rdata(prev_rdata)
-  );
-
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width($bits(meta_t))
-  ) u_meta_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (meta_we),
-      .waddr(meta_waddr),
-      .wdata(meta_wdata),
-      .re   (meta_re),
-      .raddr(meta_raddr),
-      .rdata(meta_rdata)
+  nr_tmr_store #(
+      .NumEntries(NumEntries),
+      .entry_t   (entry_t),
+      .link_t    (link_t),
+      .meta_t    (meta_t)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .next_re     (next_re),
+      .next_raddr  (next_raddr),
+      .next_rdata  (next_rdata),
+      .next_we     (next_we),
+      .next_waddr  (next_waddr),
+      .next_wdata  (next_wdata),
+      .prev_re     (prev_re),
+      .prev_raddr  (prev_raddr),
+      .prev_rdata  (prev_rdata),
+      .prev_we     (prev_we),
+      .prev_waddr  (prev_waddr),
+      .prev_wdata  (prev_wdata),
+      .meta_re     (meta_re),
+      .meta_raddr  (meta_raddr),
+      .meta_rdata  (meta_rdata),
+      .meta_we     (meta_we),
+      .meta_waddr  (meta_waddr),
+      .meta_wdata  (meta_wdata),
+      .sweep_active(sweep_active)
   );
 
   // ---------------------------------------------------------------------------
   // Request register
   // ---------------------------------------------------------------------------
 
-  logic  in_valid_q;
-  op_t   in_q;
-  logic  in_go;
-  logic  ready_en_q;
-  logic  req_fire;
-  time_t req_deadline;
+  logic   in_valid_q;
+  op_t    in_q;
+  logic   in_go;
+  logic   ready_en_q;
+  logic   req_fire;
+  time_t  req_deadline;
+  entry_t req_entry;
 
   assign tmr_req_ready = ready_en_q && (!in_valid_q || in_go);
-  assign req_fire = tmr_req_valid && tmr_req_ready;
+  assign req_fire      = tmr_req_valid && tmr_req_ready;
+  assign req_entry     = entry_of(tmr_req.kind, tmr_req.slot);
 
   // The deadline is taken at acceptance, one tick past the duration, so a
   // timer never fires before its full duration has passed.
-  assign req_deadline = now_q[tmr_req.kind] + time_t'(duration) + time_t'(1);
+  assign req_deadline  = now_plus_one_q[tmr_req.kind] + time_t'(duration);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,11 +232,11 @@ module nr_tmr
       in_valid_q <= 1'b0;
       in_q       <= '0;
     end else begin
-      ready_en_q <= 1'b1;
+      ready_en_q <= !sweep_active;
       if (req_fire) begin
         in_valid_q    <= 1'b1;
         in_q.op       <= tmr_req.cancel ? OP_CANCEL : OP_ARM;
-        in_q.entry    <= entry_of(tmr_req.kind, tmr_req.slot);
+        in_q.entry    <= req_entry;
         in_q.deadline <= req_deadline;
       end else if (in_go) begin
         in_valid_q <= 1'b0;
@@ -259,21 +248,38 @@ module nr_tmr
   // Pipeline registers
   // ---------------------------------------------------------------------------
 
-  logic s1_valid_q;
-  op_t s1_q;
-  logic s2_valid_q;
-  op_t s2_q;
-  meta_t s2_meta_q;
-  link_t s2_next_q;
-  entry_t s2_prev_q;
-  time_t s2_delta_q;
-  logic s2_early_q;
+  logic                    s1_valid_q;
+  op_t                     s1_q;
+  logic                    s2_valid_q;
+  op_t                     s2_q;
+  meta_t                   s2_meta_q;
+  link_t                   s2_next_q;
+  entry_t                  s2_prev_q;
+  time_t                   s2_delta_q;
+  logic                    s2_early_q;
+  logic                    s3_valid_q;
+  op_t                     s3_q;
+  meta_t                   s3_meta_q;
+  link_t                   s3_next_q;
+  entry_t                  s3_prev_q;
+  head_idx_t               s3_head_q;
+  logic      [ LevelW-1:0] s3_level_q;
+  logic      [BucketW-1:0] s3_bucket_q;
+  time_t                   s3_drain_q;
+  logic                    s3_insert_q;
+  logic                    s3_update_q;
+  logic                    s3_replay_q;
+  logic                    s3_fire_q;
+  logic                    s3_drop_q;
+  logic                    s3_unlink_q;
 
-  // An entry is issued only when neither later stage holds the same entry, so
-  // its RAM words are never read while a write to them is pending.
+  // An entry is issued only when no later stage holds it, so its RAM words
+  // are never read while a write to them is pending.
   function automatic logic entry_busy(entry_t entry, logic s1_valid, entry_t s1_entry,
-                                      logic s2_valid, entry_t s2_entry);
-    return (s1_valid && s1_entry == entry) || (s2_valid && s2_entry == entry);
+                                      logic s2_valid, entry_t s2_entry, logic s3_valid,
+                                      entry_t s3_entry);
+    return (s1_valid && s1_entry == entry) || (s2_valid && s2_entry == entry) ||
+        (s3_valid && s3_entry == entry);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -283,10 +289,13 @@ module nr_tmr
   logic                         walk_active_q;
   logic                         walk_kind_q;
   logic      [      LevelW-1:0] walk_level_q;
+  logic                         walk_load_q;
   link_t                        walk_cur_q;
   logic                         walk_returning;
   link_t                        walk_candidate;
+  logic                         walk_end;
   logic                         start_want;
+  logic                         detach_want;
   logic                         detach_go;
   logic                         walk_go;
   logic                         walk_done;
@@ -294,6 +303,7 @@ module nr_tmr
   logic      [      LevelW-1:0] detach_level;
   head_idx_t                    start_head;
   head_idx_t                    detach_head;
+  link_t                        head_link;
   logic      [ExpiryCountW-1:0] expiry_count;
   logic      [             2:0] walks_in_flight;
   logic                         expiry_room;
@@ -301,7 +311,6 @@ module nr_tmr
   // Round robin between the kinds when both have a step due
   logic                         last_kind_q;
 
-  assign start_want = (!walk_active_q || walk_done) && (|step_pending);
   assign start_kind = (step_pending == 2'b11) ? !last_kind_q : step_pending[1];
 
   // Highest level whose buckets turn over at the next step
@@ -321,14 +330,27 @@ module nr_tmr
   assign detach_head = head_of(walk_kind_q, detach_level, digit(ref_q[walk_kind_q], detach_level));
 
   assign walks_in_flight = 3'((s1_valid_q && s1_q.op == OP_WALK)) +
-      3'((s2_valid_q && s2_q.op == OP_WALK));
+      3'((s2_valid_q && s2_q.op == OP_WALK)) + 3'((s3_valid_q && s3_q.op == OP_WALK));
   assign expiry_room = (32'(expiry_count) + 32'(walks_in_flight)) < ExpiryDepth;
 
-  // The next pointer of a walked entry is issued straight from the RAM output,
-  // so a bucket drains at one entry per cycle.
+  // A detached bucket's head arrives from the head RAM one cycle after the
+  // detach. After that, the next pointer of a walked entry is issued straight
+  // from the RAM output, so a bucket drains at one entry per cycle.
   assign walk_returning = s1_valid_q && s1_q.op == OP_WALK;
-  assign walk_candidate = walk_returning ? next_rdata : walk_cur_q;
-  assign walk_done = walk_active_q && !walk_candidate.valid && walk_level_q == '0;
+  always_comb begin
+    if (walk_load_q) begin
+      walk_candidate = head_link;
+    end else if (walk_returning) begin
+      walk_candidate = next_rdata;
+    end else begin
+      walk_candidate = walk_cur_q;
+    end
+  end
+
+  assign walk_end    = walk_active_q && !walk_candidate.valid;
+  assign walk_done   = walk_end && walk_level_q == '0;
+  assign detach_want = walk_end && walk_level_q != '0;
+  assign start_want  = (!walk_active_q || walk_done) && (|step_pending);
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -342,14 +364,20 @@ module nr_tmr
   entry_t replay_entry_q;
   time_t  replay_deadline_q;
   logic   replay_go;
+  logic   replay_coming;
   logic   spare_valid_q;
   entry_t spare_entry_q;
   time_t  spare_deadline_q;
   logic   pipe_empty;
   logic   issue_valid;
   op_t    issue_op;
+  logic   s2_replay;
 
-  assign pipe_empty = !s1_valid_q && !s2_valid_q;
+  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q;
+
+  // Requests stop once a relink is decided, so at most one arm behind it
+  // can need the spare register
+  assign replay_coming = (s2_valid_q && s2_replay) || (s3_valid_q && s3_replay_q);
 
   always_comb begin
     replay_go   = 1'b0;
@@ -362,7 +390,8 @@ module nr_tmr
 
     if (replay_valid_q) begin
       if (replay_arm_q) begin
-        replay_go = !entry_busy(replay_entry_q, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry);
+        replay_go = !entry_busy(replay_entry_q, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry,
+                                s3_valid_q, s3_q.entry);
       end else begin
         replay_go = pipe_empty;
       end
@@ -372,22 +401,25 @@ module nr_tmr
       issue_op.deadline = replay_deadline_q;
     end else if (start_want) begin
       // A step moves the wheel cursor. Stage 1 already places against the
-      // moved cursor, but a commit in stage 2 was placed against the old one.
-      start_go = !s2_valid_q;
+      // moved cursor, but later stages were placed against the old one.
+      start_go = !s2_valid_q && !s3_valid_q;
     end else if (walk_active_q && walk_candidate.valid) begin
-      walk_go = !entry_busy(walk_candidate.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry) &&
-          expiry_room;
+      walk_go = !entry_busy(walk_candidate.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry,
+                            s3_valid_q, s3_q.entry) && expiry_room;
       issue_valid = walk_go;
       issue_op.op = OP_WALK;
       issue_op.entry = walk_candidate.entry;
-    end else if (walk_active_q && walk_level_q != '0) begin
-      detach_go = 1'b1;
+    end else if (detach_want) begin
+      // Stage 2 owns the head read port while it is valid
+      detach_go = !s2_valid_q;
     end
 
-    if (!replay_valid_q && !start_want && !walk_go && !detach_go && in_valid_q) begin
-      in_go       = !entry_busy(in_q.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry);
+    if (!replay_valid_q && !replay_coming && !start_want && !walk_go && !detach_want &&
+        !walk_load_q && in_valid_q) begin
+      in_go = !entry_busy(in_q.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry, s3_valid_q,
+                          s3_q.entry);
       issue_valid = in_go;
-      issue_op    = in_q;
+      issue_op = in_q;
     end
   end
 
@@ -395,7 +427,7 @@ module nr_tmr
   always_comb begin
     next_re    = issue_valid && (issue_op.op == OP_WALK || issue_op.op == OP_UNLINK);
     prev_re    = issue_valid && issue_op.op == OP_UNLINK;
-    meta_re    = issue_valid && issue_op.op != OP_CANCEL;
+    meta_re    = issue_valid;
     next_raddr = issue_op.entry;
     prev_raddr = issue_op.entry;
     meta_raddr = issue_op.entry;
@@ -414,6 +446,7 @@ module nr_tmr
   assign s1_kind = s1_q.entry[EntryW-1];
   assign s1_ref = (start_go && start_kind == s1_kind) ? ref_plus_one_q[s1_kind] : ref_q[s1_kind];
   assign s1_deadline = (s1_q.op == OP_WALK) ? meta_rdata.deadline : s1_q.deadline;
+
   // A relink is made only for a bucket the cursor has not reached. An arm
   // that waited behind the walks can come in behind the cursor, and its
   // entry then sits in a bucket being walked, whose detached list an unlink
@@ -451,7 +484,7 @@ module nr_tmr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: placement
+  // Stage 2: placement and decision
   // ---------------------------------------------------------------------------
 
   logic                    s2_kind;
@@ -460,10 +493,18 @@ module nr_tmr
   logic      [BucketW-1:0] place_bucket;
   time_t                   place_drain;
   head_idx_t               place_head;
-  link_t                   place_old_head;
+  head_idx_t               unlink_head;
+  logic                    s2_insert;
+  logic                    s2_update;
+  logic                    s2_fire;
+  logic                    s2_drop;
+  logic                    s2_unlink;
+  logic                    head_read;
+  head_idx_t               head_read_idx;
 
-  assign s2_kind    = s2_q.entry[EntryW-1];
-  assign place_head = head_of(s2_kind, place_level, place_bucket);
+  assign s2_kind     = s2_q.entry[EntryW-1];
+  assign place_head  = head_of(s2_kind, place_level, place_bucket);
+  assign unlink_head = head_of(s2_kind, s2_meta_q.level, s2_meta_q.bucket);
 
   nr_tmr_place #(
       .TimeW  (TimeW),
@@ -481,148 +522,210 @@ module nr_tmr
       .drain         (place_drain)
   );
 
-  // ---------------------------------------------------------------------------
-  // Stage 2: commit
-  // ---------------------------------------------------------------------------
-
-  logic      do_insert;
-  logic      do_unlink;
-  logic      do_fire;
-  logic      do_drop;
-  logic      do_update;
-  logic      do_replay;
-  head_idx_t unlink_head;
-  logic      unlink_was_head;
-  logic      expiry_push;
-  logic      push_stale;
-  entry_t    req_entry;
-  logic      s2_linked;
-  logic      s2_armed;
-  link_t     unlink_old_head;
-  link_t     start_old_head;
-  link_t     detach_old_head;
-
-  assign unlink_head     = head_of(s2_kind, s2_meta_q.level, s2_meta_q.bucket);
-  assign unlink_was_head = unlink_old_head.valid && unlink_old_head.entry == s2_q.entry;
-
-
+  // A drained entry that is still armed and not yet due is linked again by
+  // its remaining time, like a new arm, because a re-arm may have moved its
+  // deadline far past the bucket it sat in.
   always_comb begin
-    do_insert = 1'b0;
-    do_unlink = 1'b0;
-    do_fire   = 1'b0;
-    do_drop   = 1'b0;
-    do_update = 1'b0;
-    do_replay = 1'b0;
-    if (s2_valid_q) begin
-      case (s2_q.op)
-        OP_ARM: begin
-          if (!s2_linked) begin
-            do_insert = 1'b1;
-          end else if (s2_early_q) begin
-            do_replay = 1'b1;
-          end else begin
-            do_update = 1'b1;
-          end
+    s2_insert = 1'b0;
+    s2_update = 1'b0;
+    s2_replay = 1'b0;
+    s2_fire   = 1'b0;
+    s2_drop   = 1'b0;
+    s2_unlink = 1'b0;
+    case (s2_q.op)
+      OP_ARM: begin
+        if (!s2_meta_q.linked) begin
+          s2_insert = 1'b1;
+        end else if (s2_early_q) begin
+          s2_replay = 1'b1;
+        end else begin
+          s2_update = 1'b1;
         end
-        OP_WALK: begin
-          if (!s2_armed) begin
-            do_drop = 1'b1;
-          end else if (!delta_positive) begin
-            do_fire = 1'b1;
-          end else begin
-            do_insert = 1'b1;
-          end
+      end
+      OP_WALK: begin
+        if (!s2_meta_q.armed) begin
+          s2_drop = 1'b1;
+        end else if (!delta_positive) begin
+          s2_fire = 1'b1;
+        end else begin
+          s2_insert = 1'b1;
         end
-        OP_UNLINK: do_unlink = 1'b1;
-        default:   ;
-      endcase
+      end
+      OP_UNLINK: s2_unlink = 1'b1;
+      default:   ;
+    endcase
+  end
+
+  // The head read port serves stage 2, or a detach while stage 2 is empty
+  always_comb begin
+    head_read     = 1'b0;
+    head_read_idx = place_head;
+    if (s2_valid_q && (s2_insert || s2_unlink)) begin
+      head_read     = 1'b1;
+      head_read_idx = s2_unlink ? unlink_head : place_head;
+    end else if (start_go) begin
+      head_read     = 1'b1;
+      head_read_idx = start_head;
+    end else if (detach_go) begin
+      head_read     = 1'b1;
+      head_read_idx = detach_head;
     end
   end
 
-  // RAM writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q  <= 1'b0;
+      s3_q        <= '0;
+      s3_meta_q   <= '0;
+      s3_next_q   <= '0;
+      s3_prev_q   <= '0;
+      s3_head_q   <= '0;
+      s3_level_q  <= '0;
+      s3_bucket_q <= '0;
+      s3_drain_q  <= '0;
+      s3_insert_q <= 1'b0;
+      s3_update_q <= 1'b0;
+      s3_replay_q <= 1'b0;
+      s3_fire_q   <= 1'b0;
+      s3_drop_q   <= 1'b0;
+      s3_unlink_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_q        <= s2_q;
+        s3_meta_q   <= s2_meta_q;
+        s3_next_q   <= s2_next_q;
+        s3_prev_q   <= s2_prev_q;
+        s3_head_q   <= s2_unlink ? unlink_head : place_head;
+        s3_level_q  <= place_level;
+        s3_bucket_q <= place_bucket;
+        s3_drain_q  <= place_drain;
+        s3_insert_q <= s2_insert;
+        s3_update_q <= s2_update;
+        s3_replay_q <= s2_replay;
+        s3_fire_q   <= s2_fire;
+        s3_drop_q   <= s2_drop;
+        s3_unlink_q <= s2_unlink;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: commit
+  // ---------------------------------------------------------------------------
+
+  logic  do_insert;
+  logic  do_update;
+  logic  do_replay;
+  logic  do_fire;
+  logic  do_drop;
+  logic  do_unlink;
+  logic  do_cancel;
+  logic  commit_valid;
+  link_t old_head;
+  logic  unlink_was_head;
+  logic  head_write;
+  link_t head_wdata;
+  logic  push_stale;
+
+  assign do_insert       = s3_valid_q && s3_insert_q;
+  assign do_update       = s3_valid_q && s3_update_q;
+  assign do_replay       = s3_valid_q && s3_replay_q;
+  assign do_fire         = s3_valid_q && s3_fire_q;
+  assign do_drop         = s3_valid_q && s3_drop_q;
+  assign do_unlink       = s3_valid_q && s3_unlink_q;
+  assign do_cancel       = s3_valid_q && s3_q.op == OP_CANCEL;
+
+  assign old_head.valid  = commit_valid;
+  assign old_head.entry  = head_link.entry;
+  assign unlink_was_head = commit_valid && head_link.entry == s3_q.entry;
+
+  // Head, pointer and entry word writes
   always_comb begin
-    next_we = 1'b0;
-    next_waddr = s2_q.entry;
-    next_wdata = place_old_head;
-    prev_we = 1'b0;
-    prev_waddr = place_old_head.entry;
-    prev_wdata = s2_q.entry;
-    meta_we = 1'b0;
-    meta_waddr = s2_q.entry;
-    meta_wdata = '{
-        deadline: s2_q.deadline,
-        drain: place_drain,
-        level: place_level,
-        bucket: place_bucket
-    };
+    head_write = 1'b0;
+    head_wdata = '{valid: 1'b1, entry: s3_q.entry};
+    next_we    = 1'b0;
+    next_waddr = s3_q.entry;
+    next_wdata = old_head;
+    prev_we    = 1'b0;
+    prev_waddr = old_head.entry;
+    prev_wdata = s3_q.entry;
+    meta_we    = s3_valid_q && !s3_replay_q;
+    meta_waddr = s3_q.entry;
+    meta_wdata = s3_meta_q;
 
     if (do_insert) begin
+      head_write = 1'b1;
       next_we = 1'b1;
-      prev_we = place_old_head.valid;
-      meta_we = 1'b1;
+      prev_we = old_head.valid;
+      meta_wdata = '{
+          deadline: s3_q.deadline,
+          drain: s3_drain_q,
+          level: s3_level_q,
+          bucket: s3_bucket_q,
+          armed: 1'b1,
+          linked: 1'b1
+      };
     end else if (do_update) begin
-      meta_we    = 1'b1;
-      meta_wdata = s2_meta_q;
-      meta_wdata.deadline = s2_q.deadline;
+      meta_wdata.deadline = s3_q.deadline;
+      meta_wdata.armed    = 1'b1;
     end else if (do_unlink) begin
-      next_we    = !unlink_was_head;
-      next_waddr = s2_prev_q;
-      next_wdata = s2_next_q;
-      prev_we    = s2_next_q.valid;
-      prev_waddr = s2_next_q.entry;
-      prev_wdata = s2_prev_q;
+      head_write        = unlink_was_head;
+      head_wdata        = s3_next_q;
+      next_we           = !unlink_was_head;
+      next_waddr        = s3_prev_q;
+      next_wdata        = s3_next_q;
+      prev_we           = s3_next_q.valid;
+      prev_waddr        = s3_next_q.entry;
+      prev_wdata        = s3_prev_q;
+      meta_wdata.armed  = 1'b0;
+      meta_wdata.linked = 1'b0;
+    end else if (do_fire || do_drop) begin
+      meta_wdata.armed  = 1'b0;
+      meta_wdata.linked = 1'b0;
+    end else if (do_cancel) begin
+      meta_wdata.armed = 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Bucket heads and entry flags
+  // Bucket heads and slot holds
   // ---------------------------------------------------------------------------
 
   nr_tmr_heads #(
       .NumHeads(NumHeads),
+      .entry_t (entry_t),
       .link_t  (link_t)
   ) u_heads (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .place_head (place_head),
-      .place_old  (place_old_head),
-      .insert     (do_insert),
-      .insert_link('{valid: 1'b1, entry: s2_q.entry}),
-      .unlink_head(unlink_head),
-      .unlink_old (unlink_old_head),
-      .unlink     (do_unlink && unlink_was_head),
-      .unlink_link(s2_next_q),
-      .start_head (start_head),
-      .start_old  (start_old_head),
-      .start      (start_go),
-      .detach_head(detach_head),
-      .detach_old (detach_old_head),
-      .detach     (detach_go)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read        (head_read),
+      .read_head   (head_read_idx),
+      .read_link   (head_link),
+      .commit_head (s3_head_q),
+      .commit_valid(commit_valid),
+      .write       (head_write),
+      .write_link  (head_wdata),
+      .detach      (start_go || detach_go),
+      .detach_head (start_go ? start_head : detach_head)
   );
 
-  nr_tmr_flags #(
+  // An expiry that a later request replaces leaves the hold to that request
+  nr_tmr_hold #(
       .NumSlots(NumSlots),
       .entry_t (entry_t)
-  ) u_flags (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .commit_valid (s2_valid_q),
-      .commit_entry (s2_q.entry),
-      .commit_arm   (s2_q.op == OP_ARM),
-      .commit_cancel(s2_q.op == OP_CANCEL),
-      .commit_fire  (do_fire),
-      .commit_insert(do_insert),
-      .commit_remove(do_fire || do_drop || do_unlink),
-      .armed        (s2_armed),
-      .linked       (s2_linked),
-      .pending      (arm_pending),
-      .pending_entry(arm_pending_entry),
-      .armed_bits   (armed_q),
-      .linked_bits  (linked_q),
-      .hold         (hold)
+  ) u_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (req_fire),
+      .request_cancel(tmr_req.cancel),
+      .request_entry (req_entry),
+      .fire          (do_fire && !push_stale),
+      .fire_entry    (s3_q.entry),
+      .hold          (hold)
   );
 
-  // Replay register
+  // Replay registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_valid_q    <= 1'b0;
@@ -633,17 +736,17 @@ module nr_tmr
       spare_entry_q     <= '0;
       spare_deadline_q  <= '0;
     end else begin
-      // The operation issued right behind a relink can need one too, and
-      // waits in the spare register.
+      // The arm issued right behind a relink can need one too, and waits in
+      // the spare register.
       if (do_replay && !replay_valid_q) begin
         replay_valid_q    <= 1'b1;
         replay_arm_q      <= 1'b0;
-        replay_entry_q    <= s2_q.entry;
-        replay_deadline_q <= s2_q.deadline;
+        replay_entry_q    <= s3_q.entry;
+        replay_deadline_q <= s3_q.deadline;
       end else if (do_replay) begin
         spare_valid_q    <= 1'b1;
-        spare_entry_q    <= s2_q.entry;
-        spare_deadline_q <= s2_q.deadline;
+        spare_entry_q    <= s3_q.entry;
+        spare_deadline_q <= s3_q.deadline;
       end else if (replay_go && !replay_arm_q) begin
         replay_arm_q <= 1'b1;
       end else if (replay_go) begin
@@ -662,18 +765,20 @@ module nr_tmr
       walk_active_q <= 1'b0;
       walk_kind_q   <= 1'b0;
       walk_level_q  <= '0;
+      walk_load_q   <= 1'b0;
       walk_cur_q    <= '0;
       last_kind_q   <= 1'b0;
     end else begin
+      walk_load_q <= start_go || detach_go;
       if (start_go) begin
         walk_active_q <= 1'b1;
         walk_kind_q   <= start_kind;
         walk_level_q  <= start_level;
-        walk_cur_q    <= start_old_head;
+        walk_cur_q    <= '0;
         last_kind_q   <= start_kind;
       end else if (detach_go) begin
         walk_level_q <= detach_level;
-        walk_cur_q   <= detach_old_head;
+        walk_cur_q   <= '0;
       end else if (walk_active_q) begin
         if (walk_go) begin
           walk_cur_q.valid <= 1'b0;
@@ -691,10 +796,8 @@ module nr_tmr
   // Expiries
   // ---------------------------------------------------------------------------
 
-  assign expiry_push = do_fire;
-  assign req_entry = entry_of(tmr_req.kind, tmr_req.slot);
-  assign push_stale  = (in_valid_q && in_q.entry == s2_q.entry) ||
-      (req_fire && req_entry == s2_q.entry);
+  assign push_stale = (in_valid_q && in_q.entry == s3_q.entry) ||
+      (req_fire && req_entry == s3_q.entry);
 
   nr_tmr_expiry #(
       .NumSlots    (NumSlots),
@@ -704,8 +807,8 @@ module nr_tmr
   ) u_expiry (
       .clk             (clk),
       .rst_n           (rst_n),
-      .push            (expiry_push),
-      .push_entry      (s2_q.entry),
+      .push            (do_fire),
+      .push_entry      (s3_q.entry),
       .push_stale      (push_stale),
       .req_fire        (req_fire),
       .req_entry       (req_entry),
@@ -716,46 +819,12 @@ module nr_tmr
   );
 
   // ---------------------------------------------------------------------------
-  // Hold
-  // ---------------------------------------------------------------------------
-
-  // An arm holds its slot from acceptance, before it reaches the armed bits
-  assign arm_pending = {
-    spare_valid_q,
-    replay_valid_q,
-    s2_valid_q && s2_q.op == OP_ARM,
-    s1_valid_q && s1_q.op == OP_ARM,
-    in_valid_q && in_q.op == OP_ARM
-  };
-  assign arm_pending_entry = {spare_entry_q, replay_entry_q, s2_q.entry, s1_q.entry, in_q.entry};
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   // The assertions sample rst_n, which the flops use as an asynchronous reset.
   // verilator lint_off SYNCASYNCNET
-  logic [NumEntries-1:0] replay_mask;
-
-
-  // The replayed arm is outside the wheel until its own commit
-  always_comb begin
-    replay_mask = '0;
-    if (replay_valid_q) begin
-      replay_mask[replay_entry_q] = 1'b1;
-    end
-    if (spare_valid_q) begin
-      replay_mask[spare_entry_q] = 1'b1;
-    end
-    if (s1_valid_q && s1_q.op == OP_ARM) begin
-      replay_mask[s1_q.entry] = 1'b1;
-    end
-    if (s2_valid_q && s2_q.op == OP_ARM) begin
-      replay_mask[s2_q.entry] = 1'b1;
-    end
-  end
-
   req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tmr_req_valid && !tmr_req_ready |=> tmr_req_valid && $stable(
@@ -768,9 +837,13 @@ module nr_tmr
       tmr_req_valid |-> 32'(tmr_req.slot) < NumSlots)
   else $error("nr_tmr slot %0d beyond the slot count", tmr_req.slot);
 
-  expiry_never_full :
+  not_ready_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expiry_push |-> 32'(expiry_count) < ExpiryDepth)
+      sweep_active |-> !tmr_req_ready && !s3_valid_q)
+  else $error("nr_tmr request or commit while the entry words are cleared");
+
+  expiry_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) do_fire |-> 32'(expiry_count) < ExpiryDepth)
   else $error("nr_tmr expiry FIFO overflow");
 
   one_spare :
@@ -778,15 +851,23 @@ module nr_tmr
   else $error("nr_tmr relink with both replay registers taken");
 
   armed_is_linked :
-  assert property (@(posedge clk) disable iff (!rst_n) ((armed_q & ~linked_q & ~replay_mask) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_meta_q.armed |-> s2_meta_q.linked)
   else $error("nr_tmr armed entry outside the wheel");
+
+  head_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start_go || detach_go) |-> !(s2_valid_q && (s2_insert || s2_unlink)))
+  else $error("nr_tmr detach and stage 2 on the head read port");
 
   walk_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid_q && s2_q.op == OP_ARM && s2_linked && s2_early_q |->
-      !(walk_active_q && s2_meta_q.drain == ref_q[s2_kind]))
+      s2_valid_q && s2_replay |-> !(walk_active_q && s2_meta_q.drain == ref_q[s2_kind]))
   else $error("nr_tmr relink of an entry in the bucket being drained");
 
+  unlink_in_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) do_unlink |-> commit_valid)
+  else $error("nr_tmr unlink from an empty bucket");
   // verilator lint_on SYNCASYNCNET
 `endif
 

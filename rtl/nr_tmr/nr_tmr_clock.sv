@@ -26,7 +26,7 @@ module nr_tmr_clock
     input logic step_go,
     input logic step_kind,
 
-    output logic [1:0][TimeW-1:0] now_q,
+    output logic [1:0][TimeW-1:0] now_plus_one_q,
     output logic [1:0][TimeW-1:0] ref_q,
     output logic [1:0][TimeW-1:0] ref_plus_one_q,
     output logic [1:0][TimeW-1:0] ref_plus_span_q,
@@ -61,8 +61,9 @@ module nr_tmr_clock
   // Ticks and cursors
   // ---------------------------------------------------------------------------
 
-  logic [1:0][31:0] tick_div_q;
-  logic [1:0]       tick_pulse;
+  logic [1:0][     31:0] tick_div_q;
+  logic [1:0]            tick_pulse;
+  logic [1:0][TimeW-1:0] now_q;
 
   for (genvar kind = 0; kind < 2; kind++) begin : g_tick
     logic [31:0] tick_len;
@@ -75,13 +76,15 @@ module nr_tmr_clock
       if (!rst_n) begin
         tick_div_q[kind]      <= '0;
         now_q[kind]           <= '0;
+        now_plus_one_q[kind]  <= TimeW'(1);
         ref_q[kind]           <= '0;
         ref_plus_one_q[kind]  <= TimeW'(1);
         ref_plus_span_q[kind] <= SpanLast;
       end else begin
         if (tick_pulse[kind]) begin
-          tick_div_q[kind] <= (tick_len == '0) ? '0 : tick_len - 1'b1;
-          now_q[kind]      <= now_q[kind] + 1'b1;
+          tick_div_q[kind]     <= (tick_len == '0) ? '0 : tick_len - 1'b1;
+          now_q[kind]          <= now_plus_one_q[kind];
+          now_plus_one_q[kind] <= now_plus_one_q[kind] + 1'b1;
         end else begin
           tick_div_q[kind] <= tick_div_q[kind] - 1'b1;
         end

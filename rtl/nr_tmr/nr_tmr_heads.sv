@@ -5,73 +5,89 @@
 
 module nr_tmr_heads #(
     parameter int unsigned NumHeads = 512,
+    parameter type         entry_t  = logic,
     parameter type         link_t   = logic
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Commit stage: insert at the placed bucket, unlink from the old one
-    input  logic  [$clog2(NumHeads)-1:0] place_head,
-    output link_t                        place_old,
-    input  logic                         insert,
-    input  link_t                        insert_link,
-    input  logic  [$clog2(NumHeads)-1:0] unlink_head,
-    output link_t                        unlink_old,
-    input  logic                         unlink,
-    input  link_t                        unlink_link,
+    // One read per cycle, returned in the next cycle with the write of the
+    // read cycle already applied
+    input  logic                         read,
+    input  logic  [$clog2(NumHeads)-1:0] read_head,
+    output link_t                        read_link,
 
-    // Walk: a bucket is read and emptied as it is detached
-    input  logic  [$clog2(NumHeads)-1:0] start_head,
-    output link_t                        start_old,
-    input  logic                         start,
-    input  logic  [$clog2(NumHeads)-1:0] detach_head,
-    output link_t                        detach_old,
-    input  logic                         detach
+    // Commit stage: valid bit of the bucket it links into or unlinks from
+    input  logic  [$clog2(NumHeads)-1:0] commit_head,
+    output logic                         commit_valid,
+    input  logic                         write,
+    input  link_t                        write_link,
+
+    // A bucket is emptied as it is detached for a walk
+    input logic                        detach,
+    input logic [$clog2(NumHeads)-1:0] detach_head
 );
 
-  localparam int unsigned HeadW = $clog2(NumHeads);
+  localparam int unsigned EntryW = $bits(entry_t);
 
-  link_t [NumHeads-1:0] head_q;
+  logic   [NumHeads-1:0] valid_q;
+  logic                  read_valid_q;
+  logic                  forward_q;
+  entry_t                forward_entry_q;
+  entry_t                ram_entry;
 
   // ---------------------------------------------------------------------------
-  // Reads
+  // Head entries
   // ---------------------------------------------------------------------------
 
-  // Each read port is a decoder and an AND-OR tree over the heads
-  always_comb begin
-    place_old  = '0;
-    unlink_old = '0;
-    start_old  = '0;
-    detach_old = '0;
-    for (int h = 0; h < NumHeads; h++) begin
-      place_old  = place_old | ((place_head == HeadW'(h)) ? head_q[h] : '0);
-      unlink_old = unlink_old | ((unlink_head == HeadW'(h)) ? head_q[h] : '0);
-      start_old  = start_old | ((start_head == HeadW'(h)) ? head_q[h] : '0);
-      detach_old = detach_old | ((detach_head == HeadW'(h)) ? head_q[h] : '0);
+  nr_ram_1r1w #(
+      .Depth(NumHeads),
+      .Width(EntryW)
+  ) u_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (write && write_link.valid),
+      .waddr(commit_head),
+      .wdata(write_link.entry),
+      .re   (read),
+      .raddr(read_head),
+      .rdata(ram_entry)
+  );
+
+  // A write in the read cycle is forwarded, because the RAM returns the old word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q    <= 1'b0;
+      forward_q       <= 1'b0;
+      forward_entry_q <= '0;
+    end else if (read) begin
+      read_valid_q    <= valid_q[read_head];
+      forward_q       <= write && commit_head == read_head;
+      forward_entry_q <= write_link.entry;
+      if (write && commit_head == read_head) begin
+        read_valid_q <= write_link.valid;
+      end
     end
   end
 
+  assign read_link.valid = read_valid_q;
+  assign read_link.entry = forward_q ? forward_entry_q : ram_entry;
+
   // ---------------------------------------------------------------------------
-  // Writes
+  // Valid bits
   // ---------------------------------------------------------------------------
 
-  // A detached bucket never takes an insert, because every insert lands
-  // after the current step, and an insert and an unlink never share a
-  // bucket. The checks below hold both.
+  assign commit_valid = valid_q[commit_head];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q <= '0;
+      valid_q <= '0;
     end else begin
-      for (int h = 0; h < NumHeads; h++) begin
-        if (unlink && unlink_head == HeadW'(h)) begin
-          head_q[h] <= unlink_link;
-        end
-        if (insert && place_head == HeadW'(h)) begin
-          head_q[h] <= insert_link;
-        end
-        if ((start && start_head == HeadW'(h)) || (detach && detach_head == HeadW'(h))) begin
-          head_q[h] <= '0;
-        end
+      if (write) begin
+        valid_q[commit_head] <= write_link.valid;
+      end
+      if (detach) begin
+        valid_q[detach_head] <= 1'b0;
       end
     end
   end
@@ -84,20 +100,14 @@ module nr_tmr_heads #(
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  detach_not_inserted :
+  detach_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (start || detach) && insert |-> place_head != (start ? start_head : detach_head))
-  else $error("nr_tmr_heads insert into the bucket being drained");
+      detach && write |-> commit_head != detach_head)
+  else $error("nr_tmr_heads link into the bucket being detached");
 
-  unlink_not_detached :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (start || detach) && unlink |-> unlink_head != (start ? start_head : detach_head))
-  else $error("nr_tmr_heads unlink from the bucket being drained");
-
-  one_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      insert && unlink |-> place_head != unlink_head)
-  else $error("nr_tmr_heads insert and unlink on one bucket");
+  head_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({read, write, detach}))
+  else $error("nr_tmr_heads unknown control");
   // verilator lint_on SYNCASYNCNET
 `endif
 

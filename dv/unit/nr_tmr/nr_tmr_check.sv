@@ -36,10 +36,10 @@ module nr_tmr_check
   localparam int unsigned Levels = Cfg.tmr_levels;
 
   // Lateness bound of the datasheet past one tick: every linked entry is
-  // walked at most once per level, a step costs at most 3 * Levels + 2
+  // walked at most once per level, a step costs at most 4 * Levels + 2
   // cycles of its own, and a tick of at least twice that keeps the backlog
   // of steps within a factor of two.
-  localparam longint DrainBound = 2 * (longint'(Levels) * NumEntries + 3 * Levels + 2);
+  localparam longint DrainBound = 2 * (longint'(Levels) * NumEntries + 4 * Levels + 2);
   localparam longint MaxTick = longint'(MaxTickCycles);
 
   // Duration of code 0 in the one-bucket phase, in ticks
@@ -283,41 +283,19 @@ module nr_tmr_check
 
 `ifdef NR_TMR_TRACE
   int trace_entry = -1;
-  int trace_from = -100;
   string trace_name;
   initial begin
     void'($value$plusargs("trace=%d", trace_entry));
-    void'($value$plusargs("trace_from=%d", trace_from));
     if (!$value$plusargs("trace_name=%s", trace_name)) trace_name = "";
   end
   always @(posedge clk) begin
-    if (trace_name == Name && cycle > trace_from && cycle < trace_from + 10)
+    if (trace_name == Name && u_dut.s3_valid_q && u_dut.s3_q.entry == trace_entry) begin
       $display(
-          "%s c%0d rv=%0d ra=%0d re=%0d s1=%0d/%0d/%0d s2=%0d/%0d go=%0d start=%0d/%0d ref=%0d s1ref=%0d",
-          Name,
-          cycle,
-          u_dut.replay_valid_q,
-          u_dut.replay_arm_q,
-          u_dut.replay_entry_q,
-          u_dut.s1_valid_q,
-          u_dut.s1_q.entry,
-          u_dut.s1_q.op,
-          u_dut.s2_valid_q,
-          u_dut.s2_q.entry,
-          u_dut.replay_go,
-          u_dut.start_go,
-          u_dut.start_kind,
-          u_dut.ref_q[0],
-          u_dut.s1_ref
-      );
-    if (trace_name == Name && u_dut.s2_valid_q && u_dut.s2_q.entry == trace_entry) begin
-      $display(
-          "%s c%0d S2 op=%0d dl=%0d delta=%0d early=%0d linked=%0d armed=%0d ins=%0d upd=%0d rep=%0d fire=%0d drop=%0d unl=%0d lvl=%0d bkt=%0d drain=%0d ref=%0d now=%0d",
-          Name, cycle, u_dut.s2_q.op, u_dut.s2_q.deadline, $signed(u_dut.s2_delta_q),
-          u_dut.s2_early_q, u_dut.linked_q[trace_entry], u_dut.armed_q[trace_entry],
-          u_dut.do_insert, u_dut.do_update, u_dut.do_replay, u_dut.do_fire, u_dut.do_drop,
-          u_dut.do_unlink, u_dut.place_level, u_dut.place_bucket, u_dut.place_drain,
-          u_dut.ref_q[u_dut.s2_kind], u_dut.now_q[u_dut.s2_kind]);
+          "%s c%0d S3 op=%0d dl=%0d armed=%0d linked=%0d ins=%0d upd=%0d rep=%0d fire=%0d drop=%0d unl=%0d lvl=%0d bkt=%0d drain=%0d ref=%0d",
+          Name, cycle, u_dut.s3_q.op, u_dut.s3_q.deadline, u_dut.s3_meta_q.armed,
+          u_dut.s3_meta_q.linked, u_dut.s3_insert_q, u_dut.s3_update_q, u_dut.s3_replay_q,
+          u_dut.s3_fire_q, u_dut.s3_drop_q, u_dut.s3_unlink_q, u_dut.s3_level_q, u_dut.s3_bucket_q,
+          u_dut.s3_drain_q, u_dut.ref_q[u_dut.s3_q.entry[$clog2(NumEntries)-1]]);
     end
     if (trace_name == Name && req_valid && req_ready && {req.kind, req.slot[$clog2(
             NumSlots
@@ -481,17 +459,17 @@ module nr_tmr_check
   // the span of the small one) when their buckets drain, and each must be
   // linked again by its remaining time and fire only at its last deadline.
   task automatic directed_moving_deadline();
-    int unsigned saved  [2] [32];
-    int unsigned entries[4];
-    int unsigned codes  [4];
+    int unsigned saved       [2] [32];
+    int unsigned entries     [4];
+    int unsigned codes       [4];
     int unsigned rounds;
     int unsigned fired_start;
     longint      late_before;
     longint      limit;
     bit          busy;
-    saved       = table_ticks;
-    late_before = worst_late;
-    worst_late  = 0;
+    saved             = table_ticks;
+    late_before       = worst_late;
+    worst_late        = 0;
     table_ticks[0][2] = MovingLongTicks;
     table_ticks[0][3] = MovingShortTicks;
     table_ticks[1][2] = MovingLongTicks;
@@ -501,7 +479,7 @@ module nr_tmr_check
 
     fired_start = fired;
     entries     = '{7, NumSlots + 9, 11, NumSlots + 13};
-    codes   = '{2, 2, 3, 3};
+    codes       = '{2, 2, 3, 3};
     foreach (entries[index]) request(entries[index], 1'b0, codes[index]);
 
     // Each entry is armed again with its own code at half its duration, so
@@ -510,7 +488,8 @@ module nr_tmr_check
       for (int unsigned gap = 0; gap < MovingShortTicks / 2 * MovingTick; gap++) idle_cycle();
       for (int unsigned index = 2; index < 4; index++) request(entries[index], 1'b0, codes[index]);
       if (rounds % (MovingLongTicks / MovingShortTicks) == 0) begin
-        for (int unsigned index = 0; index < 2; index++) request(entries[index], 1'b0, codes[index]);
+        for (int unsigned index = 0; index < 2; index++)
+        request(entries[index], 1'b0, codes[index]);
       end
     end
     if (fired != fired_start) fail("a timer fired while its deadline kept moving");
@@ -649,6 +628,9 @@ module nr_tmr_check
     if (req_ready) fail("request ready during reset");
     rst_n = 1'b1;
     load_tables();
+
+    // The entry words are cleared after reset before the first request
+    while (!req_ready) idle_cycle();
 
     directed_reuse();
     directed_stale();

@@ -2,10 +2,11 @@ rtl/nr_pkg.sv
 rtl/common/nr_fifo.sv
 rtl/common/nr_ram_1r1w.sv
 rtl/nr_tmr/nr_tmr_clock.sv
-rtl/nr_tmr/nr_tmr_flags.sv
+rtl/nr_tmr/nr_tmr_hold.sv
 rtl/nr_tmr/nr_tmr_heads.sv
 rtl/nr_tmr/nr_tmr_place.sv
 rtl/nr_tmr/nr_tmr_expiry.sv
+rtl/nr_tmr/nr_tmr_store.sv
 rtl/nr_tmr/nr_tmr.sv
 dv/unit/nr_tmr/nr_tmr_check.sv
 dv/unit/nr_tmr/nr_tmr_tb.sv
