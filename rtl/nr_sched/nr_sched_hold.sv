@@ -48,25 +48,8 @@ module nr_sched_hold
     nr_slot_t slot;
   } track_t;
 
-  localparam int unsigned LowW = SlotIdxW / 2;
-  localparam int unsigned HighW = SlotIdxW - LowW;
-
   function automatic logic [SlotIdxW-1:0] slot_index(nr_slot_t slot);
     return SlotIdxW'(slot);
-  endfunction
-
-  // Slot decoder from two small predecoders, so a 2,048-way select costs
-  // one AND gate per slot
-  function automatic logic [NumSlots-1:0] slot_select(nr_slot_t slot, logic enable);
-    logic [SlotIdxW-1:0] index;
-    logic [2**HighW-1:0] high;
-    logic [ 2**LowW-1:0] low;
-    index = slot_index(slot);
-    high  = enable ? (2 ** HighW)'(1) << index[SlotIdxW-1:LowW] : '0;
-    low   = (2 ** LowW)'(1) << index[LowW-1:0];
-    for (int s = 0; s < NumSlots; s++) begin
-      slot_select[s] = high[s>>LowW] && low[s%(2**LowW)];
-    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -74,32 +57,32 @@ module nr_sched_hold
   // ---------------------------------------------------------------------------
 
   nr_sched_phase_e [NumSlots-1:0] phase_q;
-  logic            [NumSlots-1:0] update_at;
-  logic            [NumSlots-1:0] popped_at;
-  logic            [NumSlots-1:0] settled_at;
+  logic            [NumSlots-1:0] busy_q;
   nr_sched_phase_e                settled_phase;
 
   assign update_phase  = phase_q[slot_index(update_slot)];
-  assign update_at     = slot_select(update_slot, update_we);
-  assign popped_at     = slot_select(popped_slot, popped_valid);
-  assign settled_at    = slot_select(settled_slot, settled_valid);
   assign settled_phase = settled_queued ? PHASE_QUEUED : PHASE_IDLE;
 
   // The update pipeline never writes a queued slot and the grant side only
   // writes slots it popped, so the writers never meet on one slot. The
-  // update pipeline still takes priority.
+  // update pipeline still takes priority. Each writer touches one slot, and
+  // a flop per slot keeps whether its phase is other than idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '{default: PHASE_IDLE};
+      busy_q  <= '0;
     end else begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (update_at[s]) begin
-          phase_q[s] <= update_new;
-        end else if (popped_at[s]) begin
-          phase_q[s] <= PHASE_GRANTED;
-        end else if (settled_at[s]) begin
-          phase_q[s] <= settled_phase;
-        end
+      if (settled_valid) begin
+        phase_q[slot_index(settled_slot)] <= settled_phase;
+        busy_q[slot_index(settled_slot)]  <= settled_queued;
+      end
+      if (popped_valid) begin
+        phase_q[slot_index(popped_slot)] <= PHASE_GRANTED;
+        busy_q[slot_index(popped_slot)]  <= 1'b1;
+      end
+      if (update_we) begin
+        phase_q[slot_index(update_slot)] <= update_new;
+        busy_q[slot_index(update_slot)]  <= update_new != PHASE_IDLE;
       end
     end
   end
@@ -155,11 +138,9 @@ module nr_sched_hold
   // Tracked slots are kept in one flop per slot rather than decoded from
   // every tracker entry each cycle, which cost nine 2,048-way decoders. A
   // bit is set by the handshake and cleared when its event leaves the update
-  // pipeline, unless another tracked event of the slot is still queued.
+  // pipeline, unless another tracked event of the slot is still queued. A
+  // set wins over a clear of the same slot.
   logic [NumSlots-1:0] tracked_q;
-  logic [NumSlots-1:0] lookup_in_at;
-  logic [NumSlots-1:0] op_in_at;
-  logic [NumSlots-1:0] update_done_at;
   logic                update_again;
 
   always_comb begin
@@ -174,23 +155,23 @@ module nr_sched_hold
     end
   end
 
-  assign lookup_in_at = slot_select(lookup_in_slot, lookup_in_valid && lookup_in_hit);
-  assign op_in_at = slot_select(op_in_slot, op_in_valid && op_in_fill);
-  assign update_done_at = slot_select(update_slot, update_valid && update_tracked && !update_again);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracked_q <= '0;
     end else begin
-      tracked_q <= lookup_in_at | op_in_at | (tracked_q & ~update_done_at);
+      if (update_valid && update_tracked && !update_again) begin
+        tracked_q[slot_index(update_slot)] <= 1'b0;
+      end
+      if (lookup_in_valid && lookup_in_hit) begin
+        tracked_q[slot_index(lookup_in_slot)] <= 1'b1;
+      end
+      if (op_in_valid && op_in_fill) begin
+        tracked_q[slot_index(op_in_slot)] <= 1'b1;
+      end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      hold[s] = (phase_q[s] != PHASE_IDLE) || tracked_q[s];
-    end
-  end
+  assign hold = busy_q | tracked_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -217,6 +198,11 @@ module nr_sched_hold
       settled_slot
   )] == PHASE_GRANTED)
   else $error("nr_sched_hold settled slot %0d that was not popped", settled_slot);
+
+  busy_matches_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q[slot_index(update_slot)] == (phase_q[slot_index(update_slot)] != PHASE_IDLE))
+  else $error("nr_sched_hold busy flag of slot %0d out of step with its phase", update_slot);
   // verilator lint_on SYNCASYNCNET
 `endif
 
