@@ -1040,11 +1040,14 @@ package nr_pkg;
   } nr_grant_reason_e;
 
   // The quantum left is two's complement and goes negative when the last
-  // message of the grant overran it
+  // message of the grant overran it. A return with park_only set ends no
+  // grant: it reports an RNR rewind of a QP that held none, with the fetch
+  // index moved back and the reason GRANT_RNR_WAIT.
   typedef struct packed {
     nr_slot_t         slot;
     nr_idx_t          fetch_index;
     nr_grant_reason_e reason;
+    logic             park_only;
     logic [31:0]      quantum_left;
   } nr_grant_ret_t;
 

@@ -142,6 +142,89 @@
     end
   endtask
 
+  // Fails the test when engine A sends the NAKed PSN, or any packet of the
+  // QP after the link latency and two frames, before the RNR timer of an
+  // RNR NAK has run. The NAK's wire cycle is the earliest it can arrive, and
+  // the driver loads RNR code c (c > 0) as c + 1 RNR ticks.
+  function automatic void check_rnr_quiet(nr_tb_qp qa, nr_tb_qp qb, string what);
+    longint unsigned backoff;
+    longint unsigned settle;
+    longint unsigned nak_cycle;
+    int unsigned nak_psn;
+    int unsigned code;
+    settle = 64'(link.latency) + 512;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != B_TO_A || wires.frames[i].dest_qpn != qa.qpn ||
+          wires.frames[i].opcode != OpAck || wires.frames[i].syndrome[6:5] != 2'b01)
+        continue;
+      code = wires.frames[i].syndrome[4:0];
+      backoff = 64'(code == 0 ? 64 : code + 1) * 64'(plusarg_int("rnr_tick", 64));
+      nak_cycle = wires.frames[i].cycle;
+      nak_psn = wires.frames[i].psn;
+      foreach (wires.frames[k]) begin
+        if (wires.frames[k].direction != A_TO_B || wires.frames[k].dest_qpn != qb.qpn ||
+            wires.frames[k].cycle <= nak_cycle || wires.frames[k].cycle >= nak_cycle + backoff)
+          continue;
+        if (wires.frames[k].psn == nak_psn || wires.frames[k].cycle >= nak_cycle + settle) begin
+          fail($sformatf("%s: PSN %06x sent at cycle %0d, %0d cycles after the RNR NAK at %06x with a backoff of %0d",
+                         what, wires.frames[k].psn, wires.frames[k].cycle,
+                         wires.frames[k].cycle - nak_cycle, nak_psn, backoff));
+        end
+      end
+    end
+  endfunction
+
+  // A QP in RNR backoff sends nothing until its RNR timer has run, whether
+  // a doorbell for a new WR arrives in the backoff (first part) or the QP is
+  // paced and its next message waits for its rate when the NAK arrives
+  // (second part). No receive is ever posted, so the Send is sent exactly
+  // rnr_retry + 1 times and completes with RNR_RETRY_EXC_ERR, and the WRs
+  // behind it are flushed.
+  task automatic test_dr28_rnr_park();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int unsigned mtu;
+    start_wires();
+    env.create_cqs(3, 4);
+
+    make_pair(qa, qb, int'(env.rng.range(1, 3)), env.rng.chance(500), 2, 1'b1, pick_psn(), 7,
+              int'(env.rng.range(2, 3)), 14, 8, 16, 31);
+    message(qa, qb, WqeSend, env.rng.range(1, qa.mtu_bytes()), 1, 1'b1, 0, 1'b0);
+    for (int r = 1; r <= qa.rnr_retry; r++) begin
+      wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, r, 200000, "RNR NAK");
+      engines[0].wait_cycles(int'(env.rng.range(1, 2000)));
+      message(qa, qb, WqeWrite, env.rng.range(1, 2 * qa.mtu_bytes()), 1, 1'b1);
+    end
+    env.finish("doorbells in RNR backoff");
+    check_rnr_quiet(qa, qb, "doorbell in backoff");
+    if (sends_of(qb, qa.sq_psn) != qa.rnr_retry + 1) begin
+      fail($sformatf("Send sent %0d times with rnr_retry %0d and doorbells in the backoff",
+                     sends_of(qb, qa.sq_psn), qa.rnr_retry));
+    end
+
+    // Rate code 30 is 60 cycles per 64 bytes, so after a 4 KB Send the next
+    // message waits about 3,840 cycles for its rate, within the backoff
+    qa = env.new_qp(0, int'(next_qpn), 2);
+    qb = env.new_qp(1, int'(next_qpn + 16'h1000), 2);
+    next_qpn++;
+    qa.pmtu = 3;
+    qa.static_rate = 30;
+    qa.rnr_retry = int'(env.rng.range(2, 3));
+    qa.min_rnr_timer = 31;
+    qb.min_rnr_timer = 31;
+    qa.sq_psn = pick_psn();
+    env.connect(qa, qb);
+    mtu = qa.mtu_bytes();
+    message(qa, qb, WqeSend, 4 * mtu, 2, 1'b1, 0, 1'b0, 1'b0);
+    for (int i = 0; i < 3; i++) message(qa, qb, WqeWrite, mtu, 1, 1'b1, 0, 1'b1, i == 2);
+    env.finish("paced QP in RNR backoff");
+    check_rnr_quiet(qa, qb, "paced QP in backoff");
+    if (sends_of(qb, qa.sq_psn) != qa.rnr_retry + 1) begin
+      fail($sformatf("paced Send sent %0d times with rnr_retry %0d", sends_of(qb, qa.sq_psn),
+                     qa.rnr_retry));
+    end
+  endtask
+
   // A Send whose PSNs wrap gets an RNR NAK and is sent again from its first
   // PSN once the receive is posted.
   task automatic test_rnr_psn_wrap();

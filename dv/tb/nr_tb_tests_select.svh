@@ -24,6 +24,7 @@
       "rnr_exhausted_in_flight":    test_rnr_exhausted_in_flight();
       "dr23_rnr_duplicate_nak":     test_dr23_rnr_duplicate_nak();
       "dr23_rnr_sequence_nak":      test_dr23_rnr_sequence_nak();
+      "dr28_rnr_park":              test_dr28_rnr_park();
       "rnr_psn_wrap":               test_rnr_psn_wrap();
       "rnr_record_starvation":      test_rnr_record_starvation();
       "sqd_drain":                  test_sqd_drain();

@@ -371,7 +371,12 @@ module nr_req_decide
               ret.reason    = GRANT_RNR_WAIT;
               clear_granted = 1'b1;
             end else begin
-              set_rnr_wait = rts || row_in.state == QPS_SQD;
+              // Without a grant the scheduler is told by a return that ends
+              // none, so it parks the QP until the RNR timer runs out
+              set_rnr_wait  = rts || row_in.state == QPS_SQD;
+              ret_push      = set_rnr_wait;
+              ret.reason    = GRANT_RNR_WAIT;
+              ret.park_only = 1'b1;
             end
           end else begin
             set_restarting = 1'b1;

@@ -233,7 +233,7 @@ module nr_req_pipe
   // A finished walk resumes its parked grant before the next restart is
   // taken. Taken the other way round, the resume would clear the new
   // restart's flag and start the grant while that walk still runs.
-  assign sel_restart = !sel_op && !sel_refuse && restart_in_valid && !restart_busy &&
+  assign sel_restart = !sel_op && !sel_refuse && restart_in_valid && room_ret && !restart_busy &&
       !restart_block && !resume_valid_q && !busy(
       restart_head.slot
   );
@@ -484,7 +484,7 @@ module nr_req_pipe
       .grant_slot         (grant_slot),
       .p1_valid           (p1_valid_q),
       .p1_slot            (p1_slot_q),
-      .return_p1          (ret_p1_push && p1_valid_q),
+      .return_p1          (ret_p1_push && p1_valid_q && !ret_p1.park_only),
       .clear_granted_p1   (clear_granted_p1),
       .set_active_p1      (set_active_p1),
       .issue_p1           (issue_p1),

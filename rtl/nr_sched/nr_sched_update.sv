@@ -56,6 +56,7 @@ module nr_sched_update
     output nr_idx_t              row_wr_pi,
     output nr_sched_mode_e       row_wr_mode,
     output logic           [5:0] row_wr_rate,
+    output logic           [3:0] row_wr_sl,
     output logic                 mode_wr_valid,
     output nr_sched_mode_e       mode_wr,
 
@@ -93,6 +94,7 @@ module nr_sched_update
     logic       credit_woken;
     logic       window_woken;
     logic       rnr_woken;
+    logic       rnr_parked;
     wait_e      wait_kind;
   } slice_t;
 
@@ -311,7 +313,8 @@ module nr_sched_update
               if (u1_op_q.set_state) begin
                 row_out.state = u1_op_q.state;
                 if (u1_op_q.state != QPS_RTS && u1_op_q.state != QPS_SQD) begin
-                  row_out.rnr_woken = 1'b0;
+                  row_out.rnr_woken  = 1'b0;
+                  row_out.rnr_parked = 1'b0;
                 end
                 if (u1_op_q.state == QPS_RESET) begin
                   row_out.pi       = '0;
@@ -328,7 +331,8 @@ module nr_sched_update
               if (phase == PHASE_IDLE) begin
                 queue_now = (u1_op_q.set_state && mode == SCHED_FLUSH) ||
                     (mode == SCHED_RUN && row_out.rnr_woken) ||
-                    (mode != SCHED_STOP && row_out.pi != row_out.returned);
+                    (mode != SCHED_STOP && row_out.pi != row_out.returned &&
+                     !row_out.rnr_parked);
               end else if (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD) begin
                 // A flush does not wait for credits, and a stopped QP
                 // waits only for the end of an RNR backoff
@@ -354,55 +358,68 @@ module nr_sched_update
         end
 
         EV_RET: begin
-          row_we               = 1'b1;
-          row_out.returned     = u1_ret_q.fetch_index;
-          row_out.credit_woken = 1'b0;
-          row_out.window_woken = 1'b0;
-          phase_we             = 1'b1;
-          phase_new            = PHASE_IDLE;
-          return_valid         = 1'b1;
-          if (u1_ret_q.reason == GRANT_RNR_WAIT) begin
-            row_out.rnr_woken = 1'b0;
-          end
-          if (mode == SCHED_FLUSH) begin
-            queue_now = row_in.pi != u1_ret_q.fetch_index;
-          end else if (mode == SCHED_STOP && u1_ret_q.reason == GRANT_RNR_WAIT) begin
-            // An RNR backoff outlasts SQD
-            queue_now = row_in.rnr_woken;
-            wait_now  = !row_in.rnr_woken;
-            wait_kind = WAIT_RNR;
-          end else if (mode == SCHED_RUN) begin
-            unique case (u1_ret_q.reason)
-              GRANT_RNR_WAIT: begin
-                queue_now = row_in.rnr_woken;
-                wait_now  = !row_in.rnr_woken;
-                wait_kind = WAIT_RNR;
-              end
-              GRANT_RD_LIMIT: begin
-                queue_now = row_in.credit_woken;
-                wait_now  = !row_in.credit_woken;
-                wait_kind = WAIT_CREDIT;
-              end
-              GRANT_PSN_WINDOW: begin
-                queue_now = row_in.window_woken;
-                wait_now  = !row_in.window_woken;
-                wait_kind = WAIT_WINDOW;
-              end
-              GRANT_NO_RECORD: begin
-                queue_now = record_recent_q != '0;
-                wait_now  = record_recent_q == '0;
-                wait_kind = WAIT_RECORD;
-              end
-              GRANT_STOPPED: begin
-                queue_now = 1'b0;
-              end
-              default: begin
-                // Re-queue whenever the producer index moved past what was
-                // fetched, so a doorbell during the grant is not lost
-                queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending ||
-                    row_in.rnr_woken;
-              end
-            endcase
+          row_we           = 1'b1;
+          row_out.returned = u1_ret_q.fetch_index;
+          if (u1_ret_q.park_only) begin
+            // RNR rewind of a QP without a grant. Its phase stays, and the
+            // park keeps the calendar, doorbells and wakes from queueing it.
+            // An expiry that overtook the rewind has already ended the wait.
+            row_out.rnr_parked = !row_in.rnr_woken && mode != SCHED_FLUSH;
+          end else begin
+            row_out.credit_woken = 1'b0;
+            row_out.window_woken = 1'b0;
+            phase_we             = 1'b1;
+            phase_new            = PHASE_IDLE;
+            return_valid         = 1'b1;
+            if (u1_ret_q.reason == GRANT_RNR_WAIT) begin
+              row_out.rnr_woken  = 1'b0;
+              row_out.rnr_parked = !row_in.rnr_woken && mode != SCHED_FLUSH;
+            end
+            if (mode == SCHED_FLUSH) begin
+              queue_now = row_in.pi != u1_ret_q.fetch_index;
+            end else if (mode == SCHED_STOP && u1_ret_q.reason == GRANT_RNR_WAIT) begin
+              // An RNR backoff outlasts SQD
+              queue_now = row_in.rnr_woken;
+              wait_now  = !row_in.rnr_woken;
+              wait_kind = WAIT_RNR;
+            end else if (mode == SCHED_RUN && row_in.rnr_parked &&
+                         u1_ret_q.reason != GRANT_RNR_WAIT) begin
+              // A return that trails the rewind of its QP, which leaves the
+              // QP idle until its RNR timer runs out
+              queue_now = 1'b0;
+            end else if (mode == SCHED_RUN) begin
+              unique case (u1_ret_q.reason)
+                GRANT_RNR_WAIT: begin
+                  queue_now = row_in.rnr_woken;
+                  wait_now  = !row_in.rnr_woken;
+                  wait_kind = WAIT_RNR;
+                end
+                GRANT_RD_LIMIT: begin
+                  queue_now = row_in.credit_woken;
+                  wait_now  = !row_in.credit_woken;
+                  wait_kind = WAIT_CREDIT;
+                end
+                GRANT_PSN_WINDOW: begin
+                  queue_now = row_in.window_woken;
+                  wait_now  = !row_in.window_woken;
+                  wait_kind = WAIT_WINDOW;
+                end
+                GRANT_NO_RECORD: begin
+                  queue_now = record_recent_q != '0;
+                  wait_now  = record_recent_q == '0;
+                  wait_kind = WAIT_RECORD;
+                end
+                GRANT_STOPPED: begin
+                  queue_now = 1'b0;
+                end
+                default: begin
+                  // Re-queue whenever the producer index moved past what was
+                  // fetched, so a doorbell during the grant is not lost
+                  queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending ||
+                      row_in.rnr_woken;
+                end
+              endcase
+            end
           end
         end
 
@@ -412,7 +429,8 @@ module nr_sched_update
               record_wake = 1'b1;
             end
             WAKE_CREDIT: begin
-              if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_CREDIT) begin
+              if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_CREDIT &&
+                  !row_in.rnr_parked) begin
                 queue_now = 1'b1;
               end else if (phase == PHASE_GRANTED) begin
                 row_we               = 1'b1;
@@ -420,7 +438,8 @@ module nr_sched_update
               end
             end
             WAKE_WINDOW: begin
-              if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_WINDOW) begin
+              if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_WINDOW &&
+                  !row_in.rnr_parked) begin
                 queue_now = 1'b1;
               end else if (phase == PHASE_GRANTED) begin
                 row_we               = 1'b1;
@@ -430,6 +449,8 @@ module nr_sched_update
             WAKE_RNR_EXPIRED: begin
               // The wake can pass the RNR-wait return, so it is kept until
               // that return arrives. An idle QP takes one grant to collect it.
+              row_we             = 1'b1;
+              row_out.rnr_parked = 1'b0;
               if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_RNR) begin
                 queue_now = 1'b1;
               end else begin
@@ -440,8 +461,8 @@ module nr_sched_update
               end
             end
             default: begin
-              if ((phase == PHASE_IDLE && mode != SCHED_STOP) ||
-                  (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD)) begin
+              if (!row_in.rnr_parked && ((phase == PHASE_IDLE && mode != SCHED_STOP) ||
+                  (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD))) begin
                 queue_now = 1'b1;
               end else if (phase != PHASE_QUEUED) begin
                 row_we                  = 1'b1;
@@ -459,21 +480,25 @@ module nr_sched_update
             row_we      = 1'b1;
             row_out.pi  = db_pi;
             pi_wr_valid = 1'b1;
-            queue_now   = phase == PHASE_IDLE && mode != SCHED_STOP && db_pi != row_in.returned;
+            queue_now   = phase == PHASE_IDLE && mode != SCHED_STOP && db_pi != row_in.returned &&
+                !row_in.rnr_parked;
           end
         end
 
         EV_RECWAKE: begin
           if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_RECORD) begin
-            queue_now = mode != SCHED_STOP;
-            phase_we  = mode == SCHED_STOP;
+            queue_now = mode != SCHED_STOP && !row_in.rnr_parked;
+            phase_we  = mode == SCHED_STOP || row_in.rnr_parked;
             phase_new = PHASE_IDLE;
           end
         end
 
         default: begin
-          // Pacing bucket came due: back to the ready list, still queued
-          append_valid = 1'b1;
+          // Pacing bucket came due: back to the ready list, still queued. A
+          // QP parked for an RNR backoff goes idle until the timer runs out.
+          append_valid = !row_in.rnr_parked;
+          phase_we     = row_in.rnr_parked;
+          phase_new    = PHASE_IDLE;
         end
       endcase
 
@@ -502,6 +527,7 @@ module nr_sched_update
   assign row_wr_pi    = row_out.pi;
   assign row_wr_mode  = mode_of(row_out.state);
   assign row_wr_rate  = row_out.rate;
+  assign row_wr_sl    = row_out.sl;
   assign return_run   = mode_of(row_in.state) == SCHED_RUN;
   assign return_sl    = row_in.sl;
   assign return_rate  = row_in.rate;
@@ -527,7 +553,7 @@ module nr_sched_update
   // verilator lint_off SYNCASYNCNET
   return_of_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u1_valid_q && u1_event_q == EV_RET |-> phase == PHASE_GRANTED)
+      u1_valid_q && u1_event_q == EV_RET && !u1_ret_q.park_only |-> phase == PHASE_GRANTED)
   else $error("nr_sched_update grant return for slot %0d that holds no grant", u1_slot_q);
 
   queued_not_touched :
