@@ -215,6 +215,7 @@ module nr_sched
   nr_idx_t                row_wr_pi;
   nr_sched_mode_e         row_wr_mode;
   logic            [ 5:0] row_wr_rate;
+  logic            [ 3:0] row_wr_sl;
   logic                   mode_wr_valid;
   nr_sched_mode_e         mode_wr;
   logic                   return_valid;
@@ -266,6 +267,7 @@ module nr_sched
       .row_wr_pi      (row_wr_pi),
       .row_wr_mode    (row_wr_mode),
       .row_wr_rate    (row_wr_rate),
+      .row_wr_sl      (row_wr_sl),
       .mode_wr_valid  (mode_wr_valid),
       .mode_wr        (mode_wr),
       .return_valid   (return_valid),
@@ -384,6 +386,7 @@ module nr_sched
       .row_wr_pi     (row_wr_pi),
       .row_wr_mode   (row_wr_mode),
       .row_wr_rate   (row_wr_rate),
+      .row_wr_sl     (row_wr_sl),
       .mode_wr_valid (mode_wr_valid),
       .mode_wr       (mode_wr),
       .charge_we     (charge_we),

@@ -24,12 +24,14 @@ module nr_sched_grant
     input logic     [4:0] append_list,
     input nr_slot_t       append_slot,
 
-    // Copy of the producer index, grant mode and rate code for the grant read
+    // Copy of the producer index, grant mode, rate code and SL for the grant
+    // read
     input logic                 row_wr_valid,
     input nr_slot_t             row_wr_slot,
     input nr_idx_t              row_wr_pi,
     input nr_sched_mode_e       row_wr_mode,
     input logic           [5:0] row_wr_rate,
+    input logic           [3:0] row_wr_sl,
     input logic                 mode_wr_valid,
     input nr_sched_mode_e       mode_wr,
 
@@ -79,6 +81,7 @@ module nr_sched_grant
     nr_idx_t        pi;
     nr_sched_mode_e mode;
     logic [5:0]     rate;
+    logic [3:0]     sl;
   } copy_t;
 
   // ---------------------------------------------------------------------------
@@ -355,7 +358,7 @@ module nr_sched_grant
       .rst_n(rst_n),
       .we   (row_wr_valid),
       .waddr(SlotIdxW'(row_wr_slot)),
-      .wdata({row_wr_pi, row_wr_mode, row_wr_rate}),
+      .wdata({row_wr_pi, row_wr_mode, row_wr_rate, row_wr_sl}),
       .re   (grant_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(copy_rdata)
@@ -402,11 +405,15 @@ module nr_sched_grant
   nr_idx_t                      g1_patch_pi_q;
   nr_sched_mode_e               g1_patch_mode_q;
   logic           [        5:0] g1_patch_rate_q;
+  logic           [        3:0] g1_patch_sl_q;
   nr_slot_t                     g1_slot_q;
   logic           [        3:0] g1_sl_q;
   nr_idx_t                      g1_pi;
   nr_sched_mode_e               g1_mode;
   logic           [        5:0] g1_rate;
+  logic           [        3:0] g1_copy_sl;
+  logic                         g2_moved_q;
+  logic                         g2_move;
   logic                         g2_paced_q;
   nr_idx_t                      g2_pi_q;
   nr_sched_mode_e               g2_mode_q;
@@ -423,10 +430,12 @@ module nr_sched_grant
     g1_pi   = g1_patch_q ? g1_patch_pi_q : copy_rdata.pi;
     g1_mode = g1_patch_q ? g1_patch_mode_q : copy_rdata.mode;
     g1_rate = g1_patch_q ? g1_patch_rate_q : copy_rdata.rate;
+    g1_copy_sl = g1_patch_q ? g1_patch_sl_q : copy_rdata.sl;
     if (row_wr_valid && row_wr_slot == g1_slot_q) begin
-      g1_pi   = row_wr_pi;
-      g1_mode = row_wr_mode;
-      g1_rate = row_wr_rate;
+      g1_pi      = row_wr_pi;
+      g1_mode    = row_wr_mode;
+      g1_rate    = row_wr_rate;
+      g1_copy_sl = row_wr_sl;
     end
   end
 
@@ -447,6 +456,7 @@ module nr_sched_grant
     g1_patch_pi_q   <= row_wr_pi;
     g1_patch_mode_q <= row_wr_mode;
     g1_patch_rate_q <= row_wr_rate;
+    g1_patch_sl_q   <= row_wr_sl;
 
     g2_slot_q       <= g1_slot_q;
     g2_pi_q         <= g1_pi;
@@ -456,6 +466,7 @@ module nr_sched_grant
     g2_paced_q      <= paced_code[g1_rate];
     g2_ahead_q      <= start_rdata + charge_rdata - now_q;
     g2_charge_q     <= charge_rdata;
+    g2_moved_q      <= g1_copy_sl != g1_sl_q;
   end
 
   assign g2_mode = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
@@ -464,7 +475,12 @@ module nr_sched_grant
   // larger than the charge means the start cycle wrapped around. A flush
   // is never paced.
   assign g2_wait = (g2_mode == SCHED_RUN) && (g2_ahead_q != '0) && (g2_ahead_q <= g2_charge_q);
-  assign g2_grant = g2_valid_q && (g2_mode != SCHED_STOP) && !g2_wait;
+
+  // A QP listed before a MODIFY moved it to another SL is not granted from
+  // the old list. It goes through the calendar, whose due event appends it
+  // to the list of its new SL.
+  assign g2_move = (g2_mode != SCHED_STOP) && g2_moved_q;
+  assign g2_grant = g2_valid_q && (g2_mode != SCHED_STOP) && !g2_wait && !g2_move;
   assign start_we = g2_grant;
   assign out_inc = g2_grant;
   assign out_inc_sl = g2_sl_q;
@@ -504,11 +520,11 @@ module nr_sched_grant
 
   always_comb begin
     logic [31:0] buckets;
-    buckets = (g2_ahead_q >> tick_shift_q) + 1;
+    buckets = g2_wait ? (g2_ahead_q >> tick_shift_q) + 1 : 32'd1;
     offset  = (buckets >= 32'(NumBuckets - 1)) ? BucketW'(NumBuckets - 1) : BucketW'(buckets);
   end
 
-  assign calendar_insert = g2_valid_q && g2_wait;
+  assign calendar_insert = g2_valid_q && (g2_wait || g2_move);
 
   nr_sched_pace #(
       .NumSlots  (NumSlots),
