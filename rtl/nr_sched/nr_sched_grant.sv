@@ -19,7 +19,7 @@ module nr_sched_grant
     input logic [63:0]       paced_code,
 
     // Appends: lists 0 to 15 are the SLs, list 16 holds QPs waiting for
-    // tracker records
+    // tracker records and list 17 QPs with a restart pending
     input logic           append_valid,
     input logic     [4:0] append_list,
     input nr_slot_t       append_slot,
@@ -71,6 +71,9 @@ module nr_sched_grant
 );
 
   localparam int unsigned NumSls = 16;
+  localparam int unsigned NumLists = 18;
+  localparam logic [4:0] RecordList = 5'd16;
+  localparam logic [4:0] RestartList = 5'd17;
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned CountW = $clog2(NumSlots + 1);
   localparam int unsigned BucketW = $clog2(NumBuckets);
@@ -111,12 +114,13 @@ module nr_sched_grant
   // Lists
   // ---------------------------------------------------------------------------
 
-  logic     [         16:0] nonempty;
+  logic     [NumLists-1:0]  nonempty;
   logic     [   CountW-1:0] waiting_count;
   logic                     pop_valid;
   logic     [          4:0] pop_list;
   nr_slot_t                 pop_slot;
   logic                     grant_pop;
+  logic                     restart_pop;
   logic                     drain_pop;
   logic                     drain_turn_q;
   logic     [   CountW-1:0] budget_q;
@@ -127,8 +131,9 @@ module nr_sched_grant
   logic     [OutCountW-1:0] out_count;
 
   nr_sched_list #(
-      .NumSlots(NumSlots),
-      .NumLists(17)
+      .NumSlots (NumSlots),
+      .NumLists (NumLists),
+      .CountList(32'(RecordList))
   ) u_lists (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -139,7 +144,7 @@ module nr_sched_grant
       .pop_list    (pop_list),
       .pop_slot    (pop_slot),
       .nonempty    (nonempty),
-      .last_count  (waiting_count)
+      .list_count  (waiting_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,8 +170,10 @@ module nr_sched_grant
   logic                              out_inc;
   logic     [       3:0]             out_inc_sl;
   logic                              out_dec_q;
+  logic                              out_dec;
   logic     [       3:0]             out_dec_sl;
   nr_slot_t                          g2_slot_q;
+  logic                              g2_priority_q;
   logic     [       3:0]             g2_sl_q;
   logic                              g2_grant;
 
@@ -192,12 +199,15 @@ module nr_sched_grant
       .grant_index(sl_index)
   );
 
-  // Record drains and grants share the list read port and take turns
-  assign drain_pop = (budget_q != '0) && nonempty[16] && recwake_room &&
-      (drain_turn_q || !room || eligible == '0);
-  assign grant_pop = !drain_pop && room && (eligible != '0);
-  assign pop_valid = drain_pop || grant_pop;
-  assign pop_list = drain_pop ? 5'd16 : 5'(sl_index);
+  // Record drains and grants share the list read port and take turns. A QP
+  // with a restart pending is granted ahead of the SL lists and outside the
+  // round robin.
+  assign drain_pop = (budget_q != '0) && nonempty[RecordList] && recwake_room &&
+      (drain_turn_q || !room || (eligible == '0 && !nonempty[RestartList]));
+  assign restart_pop = !drain_pop && room && nonempty[RestartList];
+  assign grant_pop = !drain_pop && !restart_pop && room && (eligible != '0);
+  assign pop_valid = drain_pop || restart_pop || grant_pop;
+  assign pop_list = drain_pop ? RecordList : (restart_pop ? RestartList : 5'(sl_index));
   assign popped_sl = grant_pop ? sl_grant : '0;
 
   // Debts are two's complement. The payment that clears a debt leaves the
@@ -243,7 +253,7 @@ module nr_sched_grant
   // because an SL that looked idle in between would let a round end.
   localparam int unsigned ReturnDelay = 4;
 
-  logic     [            3:0] out_sl_rdata;
+  logic     [            4:0] out_sl_rdata;
   logic     [ReturnDelay-1:0] ret_delay_valid_q;
   nr_slot_t [ReturnDelay-1:0] ret_delay_slot_q;
 
@@ -259,28 +269,30 @@ module nr_sched_grant
     ret_delay_slot_q <= {ret_delay_slot_q[ReturnDelay-2:0], return_slot};
   end
 
+  // A grant off the restart list is not counted, and its row says so
   nr_ram_1r1w #(
       .Depth(NumSlots),
-      .Width(4)
+      .Width(5)
   ) u_out_sl (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (out_inc),
       .waddr(SlotIdxW'(g2_slot_q)),
-      .wdata(out_inc_sl),
+      .wdata({!g2_priority_q, out_inc_sl}),
       .re   (ret_delay_valid_q[ReturnDelay-1]),
       .raddr(SlotIdxW'(ret_delay_slot_q[ReturnDelay-1])),
       .rdata(out_sl_rdata)
   );
 
-  assign out_dec_sl = out_sl_rdata;
+  assign out_dec_sl = out_sl_rdata[3:0];
+  assign out_dec    = out_dec_q && out_sl_rdata[4];
 
   // A pop counts at once, so the SL never looks idle on its way through the
   // grant pipeline. A pop that ends in the calendar or as a stopped QP is
   // taken back in stage 2, because no return will follow.
   logic settle_dec;
 
-  assign settle_dec = g2_valid_q && !g2_grant;
+  assign settle_dec = g2_valid_q && !g2_grant && !g2_priority_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,7 +304,7 @@ module nr_sched_grant
         logic inc;
         logic [1:0] dec;
         inc = grant_pop && sl_index == 4'(s);
-        dec = 2'(out_dec_q && out_dec_sl == 4'(s)) + 2'(settle_dec && g2_sl_q == 4'(s));
+        dec = 2'(out_dec && out_dec_sl == 4'(s)) + 2'(settle_dec && g2_sl_q == 4'(s));
         out_q[s] <= out_q[s] + CountW'(inc) - CountW'(dec);
       end
     end
@@ -338,7 +350,7 @@ module nr_sched_grant
       .count     (recwake_count_unused)
   );
 
-  assign popped_valid = grant_pop;
+  assign popped_valid = grant_pop || restart_pop;
   assign popped_slot  = pop_slot;
 
   // ---------------------------------------------------------------------------
@@ -359,7 +371,7 @@ module nr_sched_grant
       .we   (row_wr_valid),
       .waddr(SlotIdxW'(row_wr_slot)),
       .wdata({row_wr_pi, row_wr_mode, row_wr_rate, row_wr_sl}),
-      .re   (grant_pop),
+      .re   (grant_pop || restart_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(copy_rdata)
   );
@@ -374,7 +386,7 @@ module nr_sched_grant
       .we   (start_we),
       .waddr(SlotIdxW'(g2_slot_q)),
       .wdata(now_q),
-      .re   (grant_pop),
+      .re   (grant_pop || restart_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(start_rdata)
   );
@@ -389,7 +401,7 @@ module nr_sched_grant
       .we   (charge_we),
       .waddr(SlotIdxW'(charge_slot)),
       .wdata(charge_cycles),
-      .re   (grant_pop),
+      .re   (grant_pop || restart_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(charge_rdata)
   );
@@ -413,6 +425,8 @@ module nr_sched_grant
   logic           [        5:0] g1_rate;
   logic           [        3:0] g1_copy_sl;
   logic                         g2_moved_q;
+  logic                         g1_priority_q;
+  logic           [        3:0] g1_grant_sl;
   logic                         g2_move;
   logic                         g2_paced_q;
   nr_idx_t                      g2_pi_q;
@@ -444,7 +458,7 @@ module nr_sched_grant
       g1_valid_q <= 1'b0;
       g2_valid_q <= 1'b0;
     end else begin
-      g1_valid_q <= grant_pop;
+      g1_valid_q <= grant_pop || restart_pop;
       g2_valid_q <= g1_valid_q;
     end
   end
@@ -452,6 +466,7 @@ module nr_sched_grant
   always_ff @(posedge clk) begin
     g1_slot_q       <= pop_slot;
     g1_sl_q         <= sl_index;
+    g1_priority_q   <= restart_pop;
     g1_patch_q      <= row_wr_valid && row_wr_slot == pop_slot;
     g1_patch_pi_q   <= row_wr_pi;
     g1_patch_mode_q <= row_wr_mode;
@@ -461,13 +476,17 @@ module nr_sched_grant
     g2_slot_q       <= g1_slot_q;
     g2_pi_q         <= g1_pi;
     g2_mode_q       <= g1_mode;
-    g2_sl_q         <= g1_sl_q;
-    g2_quantum_q    <= quantum[g1_sl_q];
+    g2_sl_q         <= g1_grant_sl;
+    g2_priority_q   <= g1_priority_q;
+    g2_quantum_q    <= quantum[g1_grant_sl];
     g2_paced_q      <= paced_code[g1_rate];
     g2_ahead_q      <= start_rdata + charge_rdata - now_q;
     g2_charge_q     <= charge_rdata;
-    g2_moved_q      <= g1_copy_sl != g1_sl_q;
+    g2_moved_q      <= !g1_priority_q && g1_copy_sl != g1_sl_q;
   end
+
+  // A restart grant takes the quantum of the QP's own SL
+  assign g1_grant_sl = g1_priority_q ? g1_copy_sl : g1_sl_q;
 
   assign g2_mode = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
 
@@ -572,7 +591,7 @@ module nr_sched_grant
   else $error("nr_sched_grant SL %0d popped in debt", sl_index);
 
   out_count_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_dec_q |-> out_q[out_dec_sl] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_dec |-> out_q[out_dec_sl] != '0)
   else $error("nr_sched_grant return of SL %0d with no grant out", out_dec_sl);
 
   settle_count :

@@ -6,8 +6,9 @@
 module nr_sched_list
   import nr_pkg::*;
 #(
-    parameter int unsigned NumSlots = 2048,
-    parameter int unsigned NumLists = 17
+    parameter int unsigned NumSlots  = 2048,
+    parameter int unsigned NumLists  = 17,
+    parameter int unsigned CountList = NumLists - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module nr_sched_list
     output nr_slot_t                        pop_slot,
 
     output logic [          NumLists-1:0] nonempty,
-    output logic [$clog2(NumSlots+1)-1:0] last_count
+    output logic [$clog2(NumSlots+1)-1:0] list_count
 );
 
   localparam int unsigned ListW = $clog2(NumLists);
@@ -137,7 +138,7 @@ module nr_sched_list
     end
   end
 
-  assign last_count = count_q[NumLists-1];
+  assign list_count = count_q[CountList];
 
   // ---------------------------------------------------------------------------
   // Assertions

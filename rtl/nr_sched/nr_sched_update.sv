@@ -71,6 +71,7 @@ module nr_sched_update
 );
 
   localparam logic [4:0] RecordList = 5'd16;
+  localparam logic [4:0] RestartList = 5'd17;
 
   // A refusal for want of records can be reported after the wake that
   // freed them. A QP refused within this many cycles of a record wake is
@@ -417,6 +418,9 @@ module nr_sched_update
                   // fetched, so a doorbell during the grant is not lost
                   queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending ||
                       row_in.rnr_woken;
+                  if (row_in.restart_pending) begin
+                    append_list = RestartList;
+                  end
                 end
               endcase
             end
@@ -454,7 +458,6 @@ module nr_sched_update
               if (phase == PHASE_WAITING && row_in.wait_kind == WAIT_RNR) begin
                 queue_now = 1'b1;
               end else begin
-                row_we = 1'b1;
                 row_out.rnr_woken = 1'b1;
                 queue_now         = (phase == PHASE_IDLE && mode == SCHED_RUN) ||
                     (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD);
@@ -463,7 +466,8 @@ module nr_sched_update
             default: begin
               if (!row_in.rnr_parked && ((phase == PHASE_IDLE && mode != SCHED_STOP) ||
                   (phase == PHASE_WAITING && row_in.wait_kind != WAIT_RECORD))) begin
-                queue_now = 1'b1;
+                queue_now   = 1'b1;
+                append_list = RestartList;
               end else if (phase != PHASE_QUEUED) begin
                 row_we                  = 1'b1;
                 row_out.restart_pending = 1'b1;
