@@ -357,10 +357,24 @@ module nr_sched_grant
   // Slot copies
   // ---------------------------------------------------------------------------
 
-  copy_t        copy_rdata;
-  logic  [31:0] start_rdata;
-  logic  [31:0] charge_rdata;
-  logic         start_we;
+  copy_t                  copy_rdata;
+  logic  [          31:0] start_rdata;
+  logic  [          31:0] charge_rdata;
+  logic                   start_we;
+  logic                   time_read;
+  logic  [SlotIdxW-1:0]   time_raddr;
+  logic  [SlotIdxW-1:0]   sweep_index_q;
+  logic                   sweep_check_q;
+  logic  [SlotIdxW-1:0]   sweep_slot_q;
+  logic                   sweep_stale_q;
+  logic                   sweep_passed;
+  logic  [          31:0] sweep_ahead;
+  logic  [  NumSlots-1:0] passed_q;
+
+  // Cycles without a pop read the start and charge of the slot under the
+  // sweep pointer, so every slot is visited within a few thousand cycles
+  assign time_read  = grant_pop || restart_pop;
+  assign time_raddr = time_read ? SlotIdxW'(pop_slot) : sweep_index_q;
 
   nr_ram_1r1w #(
       .Depth(NumSlots),
@@ -386,8 +400,8 @@ module nr_sched_grant
       .we   (start_we),
       .waddr(SlotIdxW'(g2_slot_q)),
       .wdata(now_q),
-      .re   (grant_pop || restart_pop),
-      .raddr(SlotIdxW'(pop_slot)),
+      .re   (1'b1),
+      .raddr(time_raddr),
       .rdata(start_rdata)
   );
 
@@ -401,10 +415,42 @@ module nr_sched_grant
       .we   (charge_we),
       .waddr(SlotIdxW'(charge_slot)),
       .wdata(charge_cycles),
-      .re   (grant_pop || restart_pop),
-      .raddr(SlotIdxW'(pop_slot)),
+      .re   (1'b1),
+      .raddr(time_raddr),
       .rdata(charge_rdata)
   );
+
+  // A slot's passed bit is set once its next eligible cycle has gone by, and
+  // the time is compared at a pop only while the bit is clear. A QP that
+  // idles past half the counter period is therefore not held back by a
+  // compare that wrapped. A new charge clears the bit, and a zero charge
+  // (a FILL, or a QP that is not paced) sets it. The sweep drops its result
+  // when a charge of the slot was written while its read was under way.
+  assign sweep_ahead  = start_rdata + charge_rdata - now_q;
+  assign sweep_passed = (sweep_ahead == '0) || (sweep_ahead > charge_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q <= '0;
+      sweep_check_q <= 1'b0;
+      sweep_slot_q  <= '0;
+      sweep_stale_q <= 1'b0;
+      passed_q      <= '1;
+    end else begin
+      sweep_check_q <= !time_read;
+      sweep_slot_q  <= sweep_index_q;
+      sweep_stale_q <= charge_we && SlotIdxW'(charge_slot) == sweep_index_q;
+      if (!time_read) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+      end
+      if (sweep_check_q && !sweep_stale_q && sweep_passed) begin
+        passed_q[sweep_slot_q] <= 1'b1;
+      end
+      if (charge_we) begin
+        passed_q[SlotIdxW'(charge_slot)] <= charge_cycles == '0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Grant pipeline
@@ -435,6 +481,7 @@ module nr_sched_grant
   logic           [       31:0] g2_quantum_q;
   logic           [       31:0] g2_ahead_q;
   logic           [       31:0] g2_charge_q;
+  logic                         g2_passed_q;
   logic                         g2_wait;
   logic                         calendar_insert;
   logic           [BucketW-1:0] offset;
@@ -482,6 +529,7 @@ module nr_sched_grant
     g2_paced_q      <= paced_code[g1_rate];
     g2_ahead_q      <= start_rdata + charge_rdata - now_q;
     g2_charge_q     <= charge_rdata;
+    g2_passed_q     <= passed_q[SlotIdxW'(g1_slot_q)];
     g2_moved_q      <= !g1_priority_q && g1_copy_sl != g1_sl_q;
   end
 
@@ -493,7 +541,8 @@ module nr_sched_grant
   // A QP in RTS waits while its next eligible cycle is ahead. A distance
   // larger than the charge means the start cycle wrapped around. A flush
   // is never paced.
-  assign g2_wait = (g2_mode == SCHED_RUN) && (g2_ahead_q != '0) && (g2_ahead_q <= g2_charge_q);
+  assign g2_wait = (g2_mode == SCHED_RUN) && !g2_passed_q && (g2_ahead_q != '0) &&
+      (g2_ahead_q <= g2_charge_q);
 
   // A QP listed before a MODIFY moved it to another SL is not granted from
   // the old list. It goes through the calendar, whose due event appends it
