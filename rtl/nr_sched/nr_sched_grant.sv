@@ -325,7 +325,7 @@ module nr_sched_grant
         budget_q <= budget_q - 1'b1;
       end
       if (pop_valid) begin
-        drain_turn_q <= grant_pop;
+        drain_turn_q <= grant_pop || restart_pop;
       end
     end
   end
