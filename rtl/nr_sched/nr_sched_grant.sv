@@ -19,17 +19,19 @@ module nr_sched_grant
     input logic [63:0]       paced_code,
 
     // Appends: lists 0 to 15 are the SLs, list 16 holds QPs waiting for
-    // tracker records
+    // tracker records and list 17 QPs with a restart pending
     input logic           append_valid,
     input logic     [4:0] append_list,
     input nr_slot_t       append_slot,
 
-    // Copy of the producer index, grant mode and rate code for the grant read
+    // Copy of the producer index, grant mode, rate code and SL for the grant
+    // read
     input logic                 row_wr_valid,
     input nr_slot_t             row_wr_slot,
     input nr_idx_t              row_wr_pi,
     input nr_sched_mode_e       row_wr_mode,
     input logic           [5:0] row_wr_rate,
+    input logic           [3:0] row_wr_sl,
     input logic                 mode_wr_valid,
     input nr_sched_mode_e       mode_wr,
 
@@ -69,6 +71,9 @@ module nr_sched_grant
 );
 
   localparam int unsigned NumSls = 16;
+  localparam int unsigned NumLists = 18;
+  localparam logic [4:0] RecordList = 5'd16;
+  localparam logic [4:0] RestartList = 5'd17;
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned CountW = $clog2(NumSlots + 1);
   localparam int unsigned BucketW = $clog2(NumBuckets);
@@ -79,6 +84,7 @@ module nr_sched_grant
     nr_idx_t        pi;
     nr_sched_mode_e mode;
     logic [5:0]     rate;
+    logic [3:0]     sl;
   } copy_t;
 
   // ---------------------------------------------------------------------------
@@ -108,12 +114,13 @@ module nr_sched_grant
   // Lists
   // ---------------------------------------------------------------------------
 
-  logic     [         16:0] nonempty;
+  logic     [NumLists-1:0]  nonempty;
   logic     [   CountW-1:0] waiting_count;
   logic                     pop_valid;
   logic     [          4:0] pop_list;
   nr_slot_t                 pop_slot;
   logic                     grant_pop;
+  logic                     restart_pop;
   logic                     drain_pop;
   logic                     drain_turn_q;
   logic     [   CountW-1:0] budget_q;
@@ -124,8 +131,9 @@ module nr_sched_grant
   logic     [OutCountW-1:0] out_count;
 
   nr_sched_list #(
-      .NumSlots(NumSlots),
-      .NumLists(17)
+      .NumSlots (NumSlots),
+      .NumLists (NumLists),
+      .CountList(32'(RecordList))
   ) u_lists (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -136,7 +144,7 @@ module nr_sched_grant
       .pop_list    (pop_list),
       .pop_slot    (pop_slot),
       .nonempty    (nonempty),
-      .last_count  (waiting_count)
+      .list_count  (waiting_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,8 +170,10 @@ module nr_sched_grant
   logic                              out_inc;
   logic     [       3:0]             out_inc_sl;
   logic                              out_dec_q;
+  logic                              out_dec;
   logic     [       3:0]             out_dec_sl;
   nr_slot_t                          g2_slot_q;
+  logic                              g2_priority_q;
   logic     [       3:0]             g2_sl_q;
   logic                              g2_grant;
 
@@ -189,12 +199,15 @@ module nr_sched_grant
       .grant_index(sl_index)
   );
 
-  // Record drains and grants share the list read port and take turns
-  assign drain_pop = (budget_q != '0) && nonempty[16] && recwake_room &&
-      (drain_turn_q || !room || eligible == '0);
-  assign grant_pop = !drain_pop && room && (eligible != '0);
-  assign pop_valid = drain_pop || grant_pop;
-  assign pop_list = drain_pop ? 5'd16 : 5'(sl_index);
+  // Record drains and grants share the list read port and take turns. A QP
+  // with a restart pending is granted ahead of the SL lists and outside the
+  // round robin.
+  assign drain_pop = (budget_q != '0) && nonempty[RecordList] && recwake_room &&
+      (drain_turn_q || !room || (eligible == '0 && !nonempty[RestartList]));
+  assign restart_pop = !drain_pop && room && nonempty[RestartList];
+  assign grant_pop = !drain_pop && !restart_pop && room && (eligible != '0);
+  assign pop_valid = drain_pop || restart_pop || grant_pop;
+  assign pop_list = drain_pop ? RecordList : (restart_pop ? RestartList : 5'(sl_index));
   assign popped_sl = grant_pop ? sl_grant : '0;
 
   // Debts are two's complement. The payment that clears a debt leaves the
@@ -240,7 +253,7 @@ module nr_sched_grant
   // because an SL that looked idle in between would let a round end.
   localparam int unsigned ReturnDelay = 4;
 
-  logic     [            3:0] out_sl_rdata;
+  logic     [            4:0] out_sl_rdata;
   logic     [ReturnDelay-1:0] ret_delay_valid_q;
   nr_slot_t [ReturnDelay-1:0] ret_delay_slot_q;
 
@@ -256,28 +269,30 @@ module nr_sched_grant
     ret_delay_slot_q <= {ret_delay_slot_q[ReturnDelay-2:0], return_slot};
   end
 
+  // A grant off the restart list is not counted, and its row says so
   nr_ram_1r1w #(
       .Depth(NumSlots),
-      .Width(4)
+      .Width(5)
   ) u_out_sl (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (out_inc),
       .waddr(SlotIdxW'(g2_slot_q)),
-      .wdata(out_inc_sl),
+      .wdata({!g2_priority_q, out_inc_sl}),
       .re   (ret_delay_valid_q[ReturnDelay-1]),
       .raddr(SlotIdxW'(ret_delay_slot_q[ReturnDelay-1])),
       .rdata(out_sl_rdata)
   );
 
-  assign out_dec_sl = out_sl_rdata;
+  assign out_dec_sl = out_sl_rdata[3:0];
+  assign out_dec    = out_dec_q && out_sl_rdata[4];
 
   // A pop counts at once, so the SL never looks idle on its way through the
   // grant pipeline. A pop that ends in the calendar or as a stopped QP is
   // taken back in stage 2, because no return will follow.
   logic settle_dec;
 
-  assign settle_dec = g2_valid_q && !g2_grant;
+  assign settle_dec = g2_valid_q && !g2_grant && !g2_priority_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +304,7 @@ module nr_sched_grant
         logic inc;
         logic [1:0] dec;
         inc = grant_pop && sl_index == 4'(s);
-        dec = 2'(out_dec_q && out_dec_sl == 4'(s)) + 2'(settle_dec && g2_sl_q == 4'(s));
+        dec = 2'(out_dec && out_dec_sl == 4'(s)) + 2'(settle_dec && g2_sl_q == 4'(s));
         out_q[s] <= out_q[s] + CountW'(inc) - CountW'(dec);
       end
     end
@@ -310,7 +325,7 @@ module nr_sched_grant
         budget_q <= budget_q - 1'b1;
       end
       if (pop_valid) begin
-        drain_turn_q <= grant_pop;
+        drain_turn_q <= grant_pop || restart_pop;
       end
     end
   end
@@ -335,17 +350,31 @@ module nr_sched_grant
       .count     (recwake_count_unused)
   );
 
-  assign popped_valid = grant_pop;
+  assign popped_valid = grant_pop || restart_pop;
   assign popped_slot  = pop_slot;
 
   // ---------------------------------------------------------------------------
   // Slot copies
   // ---------------------------------------------------------------------------
 
-  copy_t        copy_rdata;
-  logic  [31:0] start_rdata;
-  logic  [31:0] charge_rdata;
-  logic         start_we;
+  copy_t                  copy_rdata;
+  logic  [          31:0] start_rdata;
+  logic  [          31:0] charge_rdata;
+  logic                   start_we;
+  logic                   time_read;
+  logic  [SlotIdxW-1:0]   time_raddr;
+  logic  [SlotIdxW-1:0]   sweep_index_q;
+  logic                   sweep_check_q;
+  logic  [SlotIdxW-1:0]   sweep_slot_q;
+  logic                   sweep_stale_q;
+  logic                   sweep_passed;
+  logic  [          31:0] sweep_ahead;
+  logic  [  NumSlots-1:0] passed_q;
+
+  // Cycles without a pop read the start and charge of the slot under the
+  // sweep pointer, so every slot is visited within a few thousand cycles
+  assign time_read  = grant_pop || restart_pop;
+  assign time_raddr = time_read ? SlotIdxW'(pop_slot) : sweep_index_q;
 
   nr_ram_1r1w #(
       .Depth(NumSlots),
@@ -355,8 +384,8 @@ module nr_sched_grant
       .rst_n(rst_n),
       .we   (row_wr_valid),
       .waddr(SlotIdxW'(row_wr_slot)),
-      .wdata({row_wr_pi, row_wr_mode, row_wr_rate}),
-      .re   (grant_pop),
+      .wdata({row_wr_pi, row_wr_mode, row_wr_rate, row_wr_sl}),
+      .re   (grant_pop || restart_pop),
       .raddr(SlotIdxW'(pop_slot)),
       .rdata(copy_rdata)
   );
@@ -371,8 +400,8 @@ module nr_sched_grant
       .we   (start_we),
       .waddr(SlotIdxW'(g2_slot_q)),
       .wdata(now_q),
-      .re   (grant_pop),
-      .raddr(SlotIdxW'(pop_slot)),
+      .re   (1'b1),
+      .raddr(time_raddr),
       .rdata(start_rdata)
   );
 
@@ -386,10 +415,42 @@ module nr_sched_grant
       .we   (charge_we),
       .waddr(SlotIdxW'(charge_slot)),
       .wdata(charge_cycles),
-      .re   (grant_pop),
-      .raddr(SlotIdxW'(pop_slot)),
+      .re   (1'b1),
+      .raddr(time_raddr),
       .rdata(charge_rdata)
   );
+
+  // A slot's passed bit is set once its next eligible cycle has gone by, and
+  // the time is compared at a pop only while the bit is clear. A QP that
+  // idles past half the counter period is therefore not held back by a
+  // compare that wrapped. A new charge clears the bit, and a zero charge
+  // (a FILL, or a QP that is not paced) sets it. The sweep drops its result
+  // when a charge of the slot was written while its read was under way.
+  assign sweep_ahead  = start_rdata + charge_rdata - now_q;
+  assign sweep_passed = (sweep_ahead == '0) || (sweep_ahead > charge_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q <= '0;
+      sweep_check_q <= 1'b0;
+      sweep_slot_q  <= '0;
+      sweep_stale_q <= 1'b0;
+      passed_q      <= '1;
+    end else begin
+      sweep_check_q <= !time_read;
+      sweep_slot_q  <= sweep_index_q;
+      sweep_stale_q <= charge_we && SlotIdxW'(charge_slot) == sweep_index_q;
+      if (!time_read) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+      end
+      if (sweep_check_q && !sweep_stale_q && sweep_passed) begin
+        passed_q[sweep_slot_q] <= 1'b1;
+      end
+      if (charge_we) begin
+        passed_q[SlotIdxW'(charge_slot)] <= charge_cycles == '0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Grant pipeline
@@ -402,11 +463,17 @@ module nr_sched_grant
   nr_idx_t                      g1_patch_pi_q;
   nr_sched_mode_e               g1_patch_mode_q;
   logic           [        5:0] g1_patch_rate_q;
+  logic           [        3:0] g1_patch_sl_q;
   nr_slot_t                     g1_slot_q;
   logic           [        3:0] g1_sl_q;
   nr_idx_t                      g1_pi;
   nr_sched_mode_e               g1_mode;
   logic           [        5:0] g1_rate;
+  logic           [        3:0] g1_copy_sl;
+  logic                         g2_moved_q;
+  logic                         g1_priority_q;
+  logic           [        3:0] g1_grant_sl;
+  logic                         g2_move;
   logic                         g2_paced_q;
   nr_idx_t                      g2_pi_q;
   nr_sched_mode_e               g2_mode_q;
@@ -414,6 +481,7 @@ module nr_sched_grant
   logic           [       31:0] g2_quantum_q;
   logic           [       31:0] g2_ahead_q;
   logic           [       31:0] g2_charge_q;
+  logic                         g2_passed_q;
   logic                         g2_wait;
   logic                         calendar_insert;
   logic           [BucketW-1:0] offset;
@@ -423,10 +491,12 @@ module nr_sched_grant
     g1_pi   = g1_patch_q ? g1_patch_pi_q : copy_rdata.pi;
     g1_mode = g1_patch_q ? g1_patch_mode_q : copy_rdata.mode;
     g1_rate = g1_patch_q ? g1_patch_rate_q : copy_rdata.rate;
+    g1_copy_sl = g1_patch_q ? g1_patch_sl_q : copy_rdata.sl;
     if (row_wr_valid && row_wr_slot == g1_slot_q) begin
-      g1_pi   = row_wr_pi;
-      g1_mode = row_wr_mode;
-      g1_rate = row_wr_rate;
+      g1_pi      = row_wr_pi;
+      g1_mode    = row_wr_mode;
+      g1_rate    = row_wr_rate;
+      g1_copy_sl = row_wr_sl;
     end
   end
 
@@ -435,7 +505,7 @@ module nr_sched_grant
       g1_valid_q <= 1'b0;
       g2_valid_q <= 1'b0;
     end else begin
-      g1_valid_q <= grant_pop;
+      g1_valid_q <= grant_pop || restart_pop;
       g2_valid_q <= g1_valid_q;
     end
   end
@@ -443,28 +513,42 @@ module nr_sched_grant
   always_ff @(posedge clk) begin
     g1_slot_q       <= pop_slot;
     g1_sl_q         <= sl_index;
+    g1_priority_q   <= restart_pop;
     g1_patch_q      <= row_wr_valid && row_wr_slot == pop_slot;
     g1_patch_pi_q   <= row_wr_pi;
     g1_patch_mode_q <= row_wr_mode;
     g1_patch_rate_q <= row_wr_rate;
+    g1_patch_sl_q   <= row_wr_sl;
 
     g2_slot_q       <= g1_slot_q;
     g2_pi_q         <= g1_pi;
     g2_mode_q       <= g1_mode;
-    g2_sl_q         <= g1_sl_q;
-    g2_quantum_q    <= quantum[g1_sl_q];
+    g2_sl_q         <= g1_grant_sl;
+    g2_priority_q   <= g1_priority_q;
+    g2_quantum_q    <= quantum[g1_grant_sl];
     g2_paced_q      <= paced_code[g1_rate];
     g2_ahead_q      <= start_rdata + charge_rdata - now_q;
     g2_charge_q     <= charge_rdata;
+    g2_passed_q     <= passed_q[SlotIdxW'(g1_slot_q)];
+    g2_moved_q      <= !g1_priority_q && g1_copy_sl != g1_sl_q;
   end
+
+  // A restart grant takes the quantum of the QP's own SL
+  assign g1_grant_sl = g1_priority_q ? g1_copy_sl : g1_sl_q;
 
   assign g2_mode = (mode_wr_valid && row_wr_slot == g2_slot_q) ? mode_wr : g2_mode_q;
 
   // A QP in RTS waits while its next eligible cycle is ahead. A distance
   // larger than the charge means the start cycle wrapped around. A flush
   // is never paced.
-  assign g2_wait = (g2_mode == SCHED_RUN) && (g2_ahead_q != '0) && (g2_ahead_q <= g2_charge_q);
-  assign g2_grant = g2_valid_q && (g2_mode != SCHED_STOP) && !g2_wait;
+  assign g2_wait = (g2_mode == SCHED_RUN) && !g2_passed_q && (g2_ahead_q != '0) &&
+      (g2_ahead_q <= g2_charge_q);
+
+  // A QP listed before a MODIFY moved it to another SL is not granted from
+  // the old list. It goes through the calendar, whose due event appends it
+  // to the list of its new SL.
+  assign g2_move = (g2_mode != SCHED_STOP) && g2_moved_q;
+  assign g2_grant = g2_valid_q && (g2_mode != SCHED_STOP) && !g2_wait && !g2_move;
   assign start_we = g2_grant;
   assign out_inc = g2_grant;
   assign out_inc_sl = g2_sl_q;
@@ -504,11 +588,11 @@ module nr_sched_grant
 
   always_comb begin
     logic [31:0] buckets;
-    buckets = (g2_ahead_q >> tick_shift_q) + 1;
+    buckets = g2_wait ? (g2_ahead_q >> tick_shift_q) + 1 : 32'd1;
     offset  = (buckets >= 32'(NumBuckets - 1)) ? BucketW'(NumBuckets - 1) : BucketW'(buckets);
   end
 
-  assign calendar_insert = g2_valid_q && g2_wait;
+  assign calendar_insert = g2_valid_q && (g2_wait || g2_move);
 
   nr_sched_pace #(
       .NumSlots  (NumSlots),
@@ -556,7 +640,7 @@ module nr_sched_grant
   else $error("nr_sched_grant SL %0d popped in debt", sl_index);
 
   out_count_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_dec_q |-> out_q[out_dec_sl] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_dec |-> out_q[out_dec_sl] != '0)
   else $error("nr_sched_grant return of SL %0d with no grant out", out_dec_sl);
 
   settle_count :
