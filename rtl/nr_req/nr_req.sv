@@ -150,6 +150,7 @@ module nr_req
     logic [4:0]        num_sge;
     nr_idx_t           index;
     logic [3:0]        count;
+    logic [2:0]        more;
     nr_idx_t           gpi;
     logic [31:0]       quantum;
     nr_addr_t          base;
@@ -169,7 +170,6 @@ module nr_req
     logic           multi;
     logic           refetch;
     logic           batch_last;
-    logic           end_grant;
     logic           rd_error;
   } wqe_t;
 
@@ -347,6 +347,7 @@ module nr_req
   nr_rec_status_e                           refuse_status;
   logic                                     restart_busy;
   logic                                     restart_finish;
+  logic                                     restart_finish_ready;
   nr_slot_t                                 restart_finish_slot;
   logic                                     start_valid;
   nr_slot_t                                 start_slot;
@@ -440,6 +441,7 @@ module nr_req
       .refuse_status      (refuse_status),
       .restart_busy       (restart_busy),
       .restart_finish     (restart_finish),
+      .restart_finish_ready(restart_finish_ready),
       .restart_finish_slot(restart_finish_slot),
       .start_valid        (start_valid),
       .start_slot         (start_slot),
@@ -683,6 +685,7 @@ module nr_req
       .start_epoch           (start_epoch),
       .restart_busy          (restart_busy),
       .restart_finish        (restart_finish),
+      .restart_finish_ready  (restart_finish_ready),
       .restart_finish_slot   (restart_finish_slot),
       .rec_rd_valid          (rec_rd_valid),
       .rec_rd_ready          (rec_rd_ready),

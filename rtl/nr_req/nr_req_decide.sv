@@ -90,6 +90,14 @@ module nr_req_decide
     nr_idx_t gpi;
     logic [31:0] quantum;
     logic report;
+    logic signed [32:0] quantum_after;
+    logic last_wqe;
+    logic ends_quantum;
+    nr_idx_t next_index;
+    nr_idx_t chain_from;
+    nr_idx_t ahead;
+    logic [2:0] chain_batches;
+    logic extend;
 
     row_out          = row_in;
     row_we           = 1'b0;
@@ -123,6 +131,14 @@ module nr_req_decide
     quantum          = grant.quantum;
     new_state        = row_in.state;
     report           = 1'b0;
+    quantum_after    = 33'(signed'(row_in.quantum_left));
+    last_wqe         = 1'b0;
+    ends_quantum     = 1'b0;
+    next_index       = wqe.batch.index + 1'b1;
+    chain_from       = next_index;
+    ahead            = '0;
+    chain_batches    = 3'(ChainStart);
+    extend           = 1'b0;
     rts              = sq_runs(row_in.state);
     flushing         = sq_flushes(row_in.state);
 
@@ -272,9 +288,22 @@ module nr_req_decide
             row_we          = 1'b1;
             row_out.gseq    = row_in.gseq + 1'b1;
           end else begin
+            // The quantum is charged at least one beat, so empty messages
+            // still count. Reads of the grant past the WQE that uses it up
+            // are dropped by the new grant sequence.
+            if (!wqe.batch.flush) begin
+              quantum_after = 33'(signed'(row_in.quantum_left)) -
+                  33'((wqe.length < 32'(DATA_W / 8)) ? 32'(DATA_W / 8) : wqe.length);
+            end
+            last_wqe = next_index == wqe.batch.gpi;
+            ends_quantum = !wqe.batch.flush && quantum_after <= 0 && !last_wqe;
+
             row_we = 1'b1;
             row_out.fetch_index = row_in.fetch_index + 1'b1;
-            row_out.quantum_left = wqe.batch.quantum;
+            row_out.quantum_left = 32'(quantum_after);
+            if (ends_quantum) begin
+              row_out.gseq = row_in.gseq + 1'b1;
+            end
             issue = 1'b1;
             issue_ordered = !wqe.batch.flush && is_ordered(wqe.ctrl.opcode, wqe.ctrl.flags);
 
@@ -313,10 +342,40 @@ module nr_req_decide
             pend_push = 1'b1;
             pend.kind = wqe.batch.flush ? PEND_FLUSH : PEND_NORMAL;
             pend.batch = wqe.batch;
+            pend.batch.quantum = 32'(quantum_after);
             pend.num_sge = hdr.num_sge;
             pend.to_gather = job.to_gather;
-            pend.batch_last = wqe.batch_last;
-            pend.end_grant = wqe.end_grant;
+            pend.batch_last = ends_quantum || last_wqe;
+            pend.end_grant = ends_quantum;
+
+            // Keep the chain of reads going from the end of each batch. After
+            // a tail read the batch was cut short, so a new chain starts
+            // behind the WQE. Reads run ahead only as far as the quantum
+            // could still reach at 64 bytes a WQE.
+            if (wqe.batch.tail) begin
+              chain_from = next_index;
+            end else begin
+              chain_from = row_in.read_index;
+            end
+            ahead = chain_from - next_index;
+            if (!wqe.batch.tail && 32'(ahead) + 2 * MaxBatch > ReadAhead) begin
+              chain_batches = 3'd1;
+            end
+            extend = wqe.batch_last && !ends_quantum && !last_wqe &&
+                chain_from != wqe.batch.gpi && 32'(ahead) < ReadAhead &&
+                (wqe.batch.flush || quantum_after[32:6] > 27'(ahead));
+            if (extend) begin
+              row_out.read_index = chain_from + chain_span(
+                  chain_from, wqe.batch.gpi, row_in.log_depth, row_in.log_stride, chain_batches);
+              batch_push = 1'b1;
+              batch = wqe.batch;
+              batch.tail = 1'b0;
+              batch.num_sge = '0;
+              batch.index = chain_from;
+              batch.count =
+                  batch_count(chain_from, wqe.batch.gpi, row_in.log_depth, row_in.log_stride);
+              batch.more = chain_batches - 1'b1;
+            end
             pend.msg.slot = slot;
             pend.msg.epoch = row_in.epoch;
             pend.msg.op = wqe.ctrl.opcode;
@@ -425,6 +484,8 @@ module nr_req_decide
           ret.reason    = GRANT_SQ_EMPTY;
           clear_granted = 1'b1;
         end else begin
+          row_out.read_index = row_in.fetch_index + chain_span(
+              row_in.fetch_index, gpi, row_in.log_depth, row_in.log_stride, 3'(ChainStart));
           batch_push = 1'b1;
           batch.slot = slot;
           batch.epoch = row_out.epoch;
@@ -432,6 +493,7 @@ module nr_req_decide
           batch.flush = flushing;
           batch.index = row_in.fetch_index;
           batch.count = batch_count(row_in.fetch_index, gpi, row_in.log_depth, row_in.log_stride);
+          batch.more = 3'(ChainStart - 1);
           batch.gpi = gpi;
           batch.quantum = quantum;
           batch.base = row_in.sq_base;

@@ -1,6 +1,6 @@
 // =============================================================================
 // nr_req_fetch.sv
-// WQE reads, parsing and quantum accounting
+// WQE read chains and parsing
 // =============================================================================
 
 module nr_req_fetch
@@ -50,6 +50,10 @@ module nr_req_fetch
   // stages at bit 32
   logic            tail_req_valid;
   batch_t          tail_req;
+  logic            next_valid_q;
+  batch_t          next_q;
+  batch_t          successor;
+  logic            from_chain;
   logic            issue_valid;
   batch_t          issue;
   logic            a0_valid_q;
@@ -64,9 +68,28 @@ module nr_req_fetch
   logic     [31:0] ring_offset;
   logic     [15:0] wrapped;
 
-  assign issue_valid = tail_req_valid || batch_valid;
-  assign issue       = tail_req_valid ? tail_req : batch;
-  assign batch_ready = a0_advance && !tail_req_valid;
+  // Tail reads first, then the rest of a chain, then new chains
+  assign issue_valid = tail_req_valid || next_valid_q || batch_valid;
+  assign from_chain  = !tail_req_valid && (next_valid_q || batch_valid);
+  assign batch_ready = a0_advance && !tail_req_valid && !next_valid_q;
+
+  always_comb begin
+    if (tail_req_valid) begin
+      issue = tail_req;
+    end else if (next_valid_q) begin
+      issue = next_q;
+    end else begin
+      issue = batch;
+    end
+  end
+
+  // Next batch of the chain, read without waiting for this one
+  always_comb begin
+    successor       = issue;
+    successor.index = issue.index + 16'(issue.count);
+    successor.count = batch_count(successor.index, issue.gpi, issue.log_depth, issue.log_stride);
+    successor.more  = issue.more - 1'b1;
+  end
 
   always_comb begin
     wrapped     = issue.index & ((16'd1 << issue.log_depth) - 1'b1);
@@ -81,8 +104,9 @@ module nr_req_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a0_valid_q <= 1'b0;
-      a1_valid_q <= 1'b0;
+      a0_valid_q   <= 1'b0;
+      a1_valid_q   <= 1'b0;
+      next_valid_q <= 1'b0;
     end else begin
       if (a0_advance) begin
         a0_valid_q <= issue_valid;
@@ -90,6 +114,15 @@ module nr_req_fetch
       if (a1_advance) begin
         a1_valid_q <= a0_valid_q;
       end
+      if (a0_advance && from_chain) begin
+        next_valid_q <= issue.more != '0 && successor.index != issue.gpi;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a0_advance && from_chain) begin
+      next_q <= successor;
     end
   end
 
@@ -146,9 +179,6 @@ module nr_req_fetch
   logic                         beat_fire;
   logic           [        3:0] beat_k_q;
   logic                         stopped_q;
-  logic signed    [       32:0] quantum_q;
-  logic signed    [       32:0] quantum_now;
-  logic signed    [       32:0] quantum_next;
   nr_wqe_ctrl_t                 ctrl;
   nr_wqe_remote_t               remote;
   nr_wqe_atomic_t               atomic;
@@ -174,7 +204,6 @@ module nr_req_fetch
   logic           [       31:0] mtu_mask;
   nr_psn_t                      num_psn;
   logic                         is_atomic;
-  logic                         more_after;
 
   assign ctrl = nr_wqe_ctrl_t'(rd_data.data[127:0]);
   assign remote = nr_wqe_remote_t'(rd_data.data[255:128]);
@@ -185,7 +214,6 @@ module nr_req_fetch
   assign is_multi = !infl.flush && !rd_data.error && (ctrl.num_sge > 8'd1) && !is_atomic;
   assign last_beat = infl.tail ? (tail_beat_q == tail_beats - 1'b1) :
       (32'(beat_k_q) == 32'(infl.count) - 1);
-  assign quantum_now = (beat_k_q == '0) ? 33'(infl.quantum) : quantum_q;
   assign out_free = !out_valid_q || wqe_ready;
 
   // Tail beats hold four SGEs each, after the one in the first beat
@@ -201,7 +229,7 @@ module nr_req_fetch
   assign infl_ready = beat_fire && last_beat;
   assign live = !(stopped_q && beat_k_q != '0);
 
-  // Message length, PSN count and quantum
+  // Message length and PSN count
   always_comb begin
     length   = (ctrl.num_sge == '0) ? '0 : sge0.length;
     mtu_mask = 32'(mtu_bytes(infl.pmtu)) - 1;
@@ -219,10 +247,6 @@ module nr_req_fetch
     end
   end
 
-  // The quantum is charged at least one beat, so empty messages still count
-  assign quantum_next = quantum_now - 33'((length < 32'(BeatBytes)) ? 32'(BeatBytes) : length);
-  assign more_after   = (infl.index + 16'(beat_k_q) + 1'b1) != infl.gpi;
-
   always_comb begin
     beat_sum = '0;
     for (int i = 0; i < 4; i++) begin
@@ -236,7 +260,6 @@ module nr_req_fetch
     if (!rst_n) begin
       beat_k_q       <= '0;
       stopped_q      <= 1'b0;
-      quantum_q      <= '0;
       out_valid_q    <= 1'b0;
       park_busy_q    <= 1'b0;
       tail_beat_q    <= '0;
@@ -267,7 +290,6 @@ module nr_req_fetch
           stopped_q <= 1'b0;
         end
         if (live) begin
-          quantum_q <= quantum_next;
           if (is_multi && !park_free) begin
             out_valid_q <= 1'b1;
             stopped_q   <= 1'b1;
@@ -279,7 +301,7 @@ module nr_req_fetch
             tail_sum_q     <= sge0.length;
           end else begin
             out_valid_q <= 1'b1;
-            if ((quantum_next <= 0 && !infl.flush) || rd_data.error) begin
+            if (rd_data.error) begin
               stopped_q <= 1'b1;
             end
           end
@@ -296,7 +318,7 @@ module nr_req_fetch
       tail_req.tail    <= 1'b1;
       tail_req.num_sge <= 5'(ctrl.num_sge);
       tail_req.count   <= 4'd1;
-      tail_req.quantum <= 32'(quantum_next);
+      tail_req.more    <= '0;
     end
   end
 
@@ -328,7 +350,6 @@ module nr_req_fetch
         out_q.multi      <= 1'b1;
         out_q.refetch    <= 1'b0;
         out_q.batch_last <= 1'b1;
-        out_q.end_grant  <= (infl.quantum <= 0) && ((infl.index + 1'b1) != infl.gpi);
         out_q.rd_error   <= tail_error_q || rd_data.error;
       end
     end else if (beat_fire && live && is_multi && !park_free) begin
@@ -338,20 +359,18 @@ module nr_req_fetch
       out_q.refetch     <= 1'b1;
       out_q.rd_error    <= 1'b0;
     end else if (beat_fire && live && !is_multi) begin
-      out_q.batch         <= infl;
-      out_q.batch.index   <= infl.index + 16'(beat_k_q);
-      out_q.batch.quantum <= 32'(quantum_next);
-      out_q.ctrl          <= ctrl;
-      out_q.remote        <= remote;
-      out_q.atomic        <= atomic;
-      out_q.sge0          <= sge0;
-      out_q.length        <= length;
-      out_q.num_psn       <= infl.flush ? '0 : num_psn;
-      out_q.multi         <= 1'b0;
-      out_q.refetch       <= 1'b0;
-      out_q.end_grant     <= !infl.flush && (quantum_next <= 0) && more_after && !rd_data.error;
-      out_q.batch_last    <= last_beat || (!infl.flush && quantum_next <= 0) || rd_data.error;
-      out_q.rd_error      <= rd_data.error;
+      out_q.batch       <= infl;
+      out_q.batch.index <= infl.index + 16'(beat_k_q);
+      out_q.ctrl        <= ctrl;
+      out_q.remote      <= remote;
+      out_q.atomic      <= atomic;
+      out_q.sge0        <= sge0;
+      out_q.length      <= length;
+      out_q.num_psn     <= infl.flush ? '0 : num_psn;
+      out_q.multi       <= 1'b0;
+      out_q.refetch     <= 1'b0;
+      out_q.batch_last  <= last_beat || rd_data.error;
+      out_q.rd_error    <= rd_data.error;
     end
   end
 

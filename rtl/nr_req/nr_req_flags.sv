@@ -51,6 +51,7 @@ module nr_req_flags
     output logic [NumSlots-1:0][   CountW-1:0] msg_count,
     output logic                               live_at_p1,
     output logic                               restarting_at_p1,
+    output logic [NumSlots-1:0]                restarting,
     output logic                               rnr_wait_at_p1,
     output logic [  CountW-1:0]                msg_count_at_p1,
 
@@ -80,6 +81,7 @@ module nr_req_flags
   assign msg_count        = msg_count_q;
   assign live_at_p1       = active_q[slot_index(p1_slot)];
   assign restarting_at_p1 = restarting_q[slot_index(p1_slot)];
+  assign restarting       = restarting_q;
   assign rnr_wait_at_p1   = rnr_wait_q[slot_index(p1_slot)];
   assign msg_count_at_p1  = msg_count_q[slot_index(p1_slot)];
 
@@ -116,7 +118,9 @@ module nr_req_flags
       run_q        <= '0;
       restarting_q <= '0;
       rnr_wait_q   <= '0;
-      msg_count_q  <= '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        msg_count_q[s] <= '0;
+      end
     end else begin
       // Grant, set over clear
       if (clear_granted_p1) begin

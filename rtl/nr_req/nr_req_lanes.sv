@@ -56,6 +56,7 @@ module nr_req_lanes
     input  logic     [EpochW-1:0] start_epoch,
     output logic                  restart_busy,
     output logic                  restart_finish,
+    input  logic                  restart_finish_ready,
     output nr_slot_t              restart_finish_slot,
 
     output logic         rec_rd_valid,
@@ -289,10 +290,7 @@ module nr_req_lanes
   logic           rtx_commit_ready;
   logic     [4:0] rtx_commit_count;
   logic           rtx_done;
-  // The restart engine serves one slot at a time
-  // verilator lint_off UNUSEDSIGNAL
   nr_slot_t       rtx_done_slot;
-  // verilator lint_on UNUSEDSIGNAL
   logic           rtx_sent_valid;
   logic           rtx_sent_ready;
   nr_sent_t       rtx_sent;
@@ -314,6 +312,7 @@ module nr_req_lanes
       .start_epoch     (start_epoch),
       .busy            (restart_busy),
       .finish_valid    (restart_finish),
+      .finish_ready    (restart_finish_ready),
       .finish_slot     (restart_finish_slot),
       .rec_rd_valid    (rec_rd_valid),
       .rec_rd_ready    (rec_rd_ready),
@@ -333,7 +332,8 @@ module nr_req_lanes
       .commit_valid    (rtx_commit_valid),
       .commit_ready    (rtx_commit_ready),
       .commit_count    (rtx_commit_count),
-      .lane_done       (rtx_done)
+      .lane_done       (rtx_done),
+      .lane_done_slot  (rtx_done_slot)
   );
 
   nr_req_gather #(

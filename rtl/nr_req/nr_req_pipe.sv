@@ -60,6 +60,7 @@ module nr_req_pipe
     // Restart engine
     input  logic                  restart_busy,
     input  logic                  restart_finish,
+    output logic                  restart_finish_ready,
     input  nr_slot_t              restart_finish_slot,
     output logic                  start_valid,
     output nr_slot_t              start_slot,
@@ -111,9 +112,9 @@ module nr_req_pipe
 
   localparam int unsigned NumSlots = Cfg.num_slots;
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
-  localparam int unsigned CountW = 4;
+  localparam int unsigned CountW = 8;
   localparam int unsigned ReqCountW = $clog2(ReqPerSlot + 1);
-  localparam int unsigned MsgLimit = 14;
+  localparam int unsigned MsgLimit = 240;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -128,6 +129,7 @@ module nr_req_pipe
     logic [3:0]        log_stride;
     logic [3:0]        log_depth;
     nr_idx_t           fetch_index;
+    nr_idx_t           read_index;
     nr_psn_t           next_psn;
     logic [2:0]        pmtu;
     logic [PD_W-1:0]   pd;
@@ -163,6 +165,7 @@ module nr_req_pipe
   logic           [           NumSlots-1:0]                req_ordered;
   logic           [           NumSlots-1:0]                req_refused;
   logic           [           NumSlots-1:0]                req_run;
+  logic           [           NumSlots-1:0]                restarting;
   logic                                                    live_at_p1;
   logic                                                    restarting_at_p1;
   logic                                                    rnr_wait_at_p1;
@@ -185,8 +188,6 @@ module nr_req_pipe
   nr_rec_status_e                                          p1_status_q;
   logic                                                    p1_run_q;
 
-  logic                                                    resume_valid_q;
-  nr_slot_t                                                resume_slot_q;
   logic                                                    prefer_wqe_q;
 
   logic           [$clog2(PendDepth+1)-1:0]                pend_used_q;
@@ -230,19 +231,23 @@ module nr_req_pipe
 
   assign sel_op = op_valid && room_ret && !(op_stops && busy(op_head.slot));
   assign sel_refuse = !sel_op && refuse_valid && room_ret;
-  // A finished walk resumes its parked grant before the next restart is
-  // taken. Taken the other way round, the resume would clear the new
-  // restart's flag and start the grant while that walk still runs.
+  // A slot's finished walk resumes its parked grant before the slot's next
+  // restart is taken. Taken the other way round, the resume would clear the
+  // new restart's flag and start the grant while that walk still runs.
+  // Walks of other slots run side by side.
   assign sel_restart = !sel_op && !sel_refuse && restart_in_valid && !restart_busy &&
-      !restart_block && !resume_valid_q && !busy(
+      !restart_block && !restarting[slot_index(
+      restart_head.slot
+  )] && !busy(
       restart_head.slot
   );
   assign sel_error = !sel_op && !sel_refuse && !sel_restart && error_in_valid && room_ret &&
       room_alloc && !busy(
       error_head.slot
   );
-  assign sel_resume = !sel_op && !sel_refuse && !sel_restart && !sel_error && resume_valid_q &&
+  assign sel_resume = !sel_op && !sel_refuse && !sel_restart && !sel_error && restart_finish &&
       room_ret && room_batch;
+  assign restart_finish_ready = sel_resume;
 
   // A WQE may join the record requests of its slot in flight up to the
   // limit. It waits for them to drain when it could end the grant (a refetch,
@@ -280,7 +285,7 @@ module nr_req_pipe
     logic wqe_ok;
     logic grant_ok;
     others = sel_op || sel_refuse || sel_restart || sel_error || sel_resume;
-    wqe_ok = wqe_valid && room_alloc && room_ret && wqe_room;
+    wqe_ok = wqe_valid && room_alloc && room_ret && room_batch && wqe_room;
     grant_ok = grant_in_valid && room_ret && room_batch && !busy(grant_head.slot);
     sel_wqe = !others && wqe_ok && (prefer_wqe_q || !grant_ok);
     sel_grant = !others && grant_ok && !sel_wqe;
@@ -315,7 +320,7 @@ module nr_req_pipe
       end
       sel_resume: begin
         p0_event = EV_RESUME;
-        p0_slot  = resume_slot_q;
+        p0_slot  = restart_finish_slot;
       end
       sel_wqe: begin
         p0_event = EV_WQE;
@@ -453,21 +458,6 @@ module nr_req_pipe
 
   assign epoch_we = row_we && (row_out.epoch != row_in.epoch);
 
-  // A finished walk waits here for its turn in the slice pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resume_valid_q <= 1'b0;
-      resume_slot_q  <= '0;
-    end else begin
-      if (sel_resume) begin
-        resume_valid_q <= 1'b0;
-      end
-      if (restart_finish) begin
-        resume_valid_q <= 1'b1;
-        resume_slot_q  <= restart_finish_slot;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Per-slot flags and holds
@@ -510,6 +500,7 @@ module nr_req_pipe
       .msg_count          (msg_count),
       .live_at_p1         (live_at_p1),
       .restarting_at_p1   (restarting_at_p1),
+      .restarting         (restarting),
       .rnr_wait_at_p1     (rnr_wait_at_p1),
       .msg_count_at_p1    (msg_count_at_p1),
       .hold               (hold)

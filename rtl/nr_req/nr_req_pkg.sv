@@ -49,19 +49,46 @@ package nr_req_pkg;
     logic [7:0]           opcode;
   } nr_req_fail_t;
 
-  // Up to MaxBatch WQEs per read when the stride is 64 bytes, never past
-  // the end of the ring or the granted producer index
+  // Batches a new read chain starts with, and WQEs a grant may have read
+  // ahead of its next WQE to allocate
+  localparam int unsigned ChainStart = 2;
+  localparam int unsigned ReadAhead = 192;
+
+  // Log2 of the batch size: MaxBatch WQEs with a 64-byte stride, one
+  // otherwise, never more than the ring
+  function automatic logic [1:0] batch_log(logic [3:0] log_depth, logic [3:0] log_stride);
+    logic [1:0] size;
+    size = (log_stride == '0) ? 2'($clog2(MaxBatch)) : 2'd0;
+    if (32'(log_depth) < 32'(size)) size = 2'(log_depth);
+    return size;
+  endfunction
+
+  // Batches end on multiples of the batch size, which divides the ring, so
+  // every batch but the first of a chain is whole and none crosses the ring
+  // end. A batch never passes the granted producer index.
   function automatic logic [3:0] batch_count(nr_idx_t index, nr_idx_t gpi, logic [3:0] log_depth,
                                              logic [3:0] log_stride);
     logic [16:0] avail;
-    logic [16:0] to_wrap;
-    logic [16:0] count;
+    logic [16:0] to_grid;
+    logic [16:0] size;
+    size    = 17'd1 << batch_log(log_depth, log_stride);
     avail   = 17'(nr_idx_t'(gpi - index));
-    to_wrap = (17'd1 << log_depth) - (17'(index) & ((17'd1 << log_depth) - 17'd1));
-    count   = (log_stride == '0) ? 17'(MaxBatch) : 17'd1;
-    if (avail < count) count = avail;
-    if (to_wrap < count) count = to_wrap;
-    return 4'(count);
+    to_grid = size - (17'(index) & (size - 17'd1));
+    return 4'((avail < to_grid) ? avail : to_grid);
+  endfunction
+
+  // WQEs covered by a chain of batches from index, never past gpi
+  function automatic nr_idx_t chain_span(nr_idx_t index, nr_idx_t gpi, logic [3:0] log_depth,
+                                         logic [3:0] log_stride, logic [2:0] batches);
+    logic [16:0] avail;
+    logic [16:0] span;
+    logic [16:0] size;
+    logic [ 1:0] size_log;
+    size_log = batch_log(log_depth, log_stride);
+    size     = 17'd1 << size_log;
+    avail    = 17'(nr_idx_t'(gpi - index));
+    span     = size - (17'(index) & (size - 17'd1)) + ((17'(batches) - 17'd1) << size_log);
+    return nr_idx_t'((avail < span) ? avail : span);
   endfunction
 
 endpackage

@@ -9,7 +9,8 @@ module nr_req_restart
     parameter type         msg_t        = logic,
     parameter type         rec_rd_req_t = nr_rec_rd_req_t,
     parameter type         rec_rd_rsp_t = nr_rec_rd_rsp_t,
-    parameter int unsigned EpochW       = 4
+    parameter int unsigned EpochW       = 4,
+    parameter int unsigned Walks        = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,7 @@ module nr_req_restart
     input  logic     [EpochW-1:0] start_epoch,
     output logic                  busy,
     output logic                  finish_valid,
+    input  logic                  finish_ready,
     output nr_slot_t              finish_slot,
 
     // Record reads in nr_rtx
@@ -51,8 +53,9 @@ module nr_req_restart
     input  logic          commit_ready,
     output logic    [4:0] commit_count,
 
-    // Messages of this restart retired by the lane
-    input logic lane_done
+    // Messages retired by the lane, with their slot
+    input logic     lane_done,
+    input nr_slot_t lane_done_slot
 );
 
   typedef enum logic [3:0] {
@@ -64,8 +67,7 @@ module nr_req_restart
     RS_ADJUST,
     RS_MESSAGE,
     RS_SEND_SGES,
-    RS_COMMIT,
-    RS_DRAIN
+    RS_COMMIT
   } rs_state_e;
 
   rs_state_e                             state_q;
@@ -91,13 +93,44 @@ module nr_req_restart
   logic        [ MLEN_W-1:0]             inner_q;
   logic        [       32:0]             low_q;
   logic        [        4:0]             emit_q;
-  logic        [        7:0]             pushed_q;
-  logic        [        7:0]             retired_q;
   logic                                  has_payload;
   logic        [ MLEN_W-1:0]             psn_offset;
   logic        [MAX_SGE-1:0]             past;
 
-  assign busy = state_q != RS_IDLE;
+  localparam int unsigned WalkW = $clog2(Walks);
+
+  // Walks whose messages are still in the lane
+  logic     [Walks-1:0]      walk_valid_q;
+  logic     [Walks-1:0]      walk_complete_q;
+  nr_slot_t [Walks-1:0]      walk_slot_q;
+  logic     [Walks-1:0][7:0] walk_pushed_q;
+  logic     [Walks-1:0][7:0] walk_retired_q;
+  logic     [WalkW-1:0]      walk_q;
+  logic     [WalkW-1:0]      walk_free;
+  logic                      walk_free_valid;
+  logic     [WalkW-1:0]      walk_done;
+  logic                      walk_done_valid;
+  logic                      pushed;
+
+  assign busy   = state_q != RS_IDLE || !walk_free_valid;
+  assign pushed = state_q == RS_MESSAGE && msg_ready;
+
+  always_comb begin
+    walk_free       = '0;
+    walk_free_valid = 1'b0;
+    walk_done       = '0;
+    walk_done_valid = 1'b0;
+    for (int w = Walks - 1; w >= 0; w--) begin
+      if (!walk_valid_q[w]) begin
+        walk_free       = WalkW'(w);
+        walk_free_valid = 1'b1;
+      end
+      if (walk_valid_q[w] && walk_complete_q[w] && walk_retired_q[w] == walk_pushed_q[w]) begin
+        walk_done       = WalkW'(w);
+        walk_done_valid = 1'b1;
+      end
+    end
+  end
   assign has_payload = (hdr_q.opcode != WQE_READ) && (hdr_q.opcode != WQE_CMP_SWAP) &&
       (hdr_q.opcode != WQE_FETCH_ADD);
 
@@ -188,26 +221,18 @@ module nr_req_restart
       inner_q      <= '0;
       low_q        <= '0;
       emit_q       <= '0;
-      pushed_q     <= '0;
-      retired_q    <= '0;
     end else begin
-      if (lane_done) begin
-        retired_q <= retired_q + 1'b1;
-      end
-
       unique case (state_q)
         RS_IDLE: begin
           if (start_valid) begin
-            state_q   <= RS_READ;
-            slot_q    <= start_slot;
-            rec_q     <= start_rec;
-            psn_q     <= start_psn;
-            pmtu_q    <= start_pmtu;
-            pd_q      <= start_pd;
-            epoch_q   <= start_epoch;
-            first_q   <= 1'b1;
-            pushed_q  <= '0;
-            retired_q <= '0;
+            state_q <= RS_READ;
+            slot_q  <= start_slot;
+            rec_q   <= start_rec;
+            psn_q   <= start_psn;
+            pmtu_q  <= start_pmtu;
+            pd_q    <= start_pd;
+            epoch_q <= start_epoch;
+            first_q <= 1'b1;
           end
         end
         RS_READ: begin
@@ -256,8 +281,7 @@ module nr_req_restart
         end
         RS_MESSAGE: begin
           if (msg_ready) begin
-            pushed_q <= pushed_q + 1'b1;
-            state_q  <= (has_payload && emit_q < sge_count_q) ? RS_SEND_SGES : RS_COMMIT;
+            state_q <= (has_payload && emit_q < sge_count_q) ? RS_SEND_SGES : RS_COMMIT;
           end
         end
         RS_SEND_SGES: begin
@@ -268,19 +292,58 @@ module nr_req_restart
             end
           end
         end
-        RS_COMMIT: begin
+        default: begin
           if (commit_ready || hdr_q.flush) begin
             first_q <= 1'b0;
             rec_q   <= next_q;
-            state_q <= next_valid_q ? RS_READ : RS_DRAIN;
-          end
-        end
-        default: begin
-          if (retired_q == pushed_q) begin
-            state_q <= RS_IDLE;
+            state_q <= next_valid_q ? RS_READ : RS_IDLE;
           end
         end
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walks in the lane
+  // ---------------------------------------------------------------------------
+
+  // The engine takes the next restart as soon as a walk has pushed its last
+  // message, and the walk's slot is resumed once the lane has retired all of
+  // them. A slot has at most one walk here, because the slice pipeline holds
+  // its next restart until the resume, so retirements are matched by slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_q    <= '0;
+      walk_complete_q <= '0;
+      walk_q          <= '0;
+      for (int w = 0; w < Walks; w++) begin
+        walk_slot_q[w]    <= '0;
+        walk_pushed_q[w]  <= '0;
+        walk_retired_q[w] <= '0;
+      end
+    end else begin
+      if (state_q == RS_IDLE && start_valid) begin
+        walk_q                     <= walk_free;
+        walk_valid_q[walk_free]    <= 1'b1;
+        walk_complete_q[walk_free] <= 1'b0;
+        walk_slot_q[walk_free]     <= start_slot;
+        walk_pushed_q[walk_free]   <= '0;
+        walk_retired_q[walk_free]  <= '0;
+      end
+      if (pushed) begin
+        walk_pushed_q[walk_q] <= walk_pushed_q[walk_q] + 1'b1;
+      end
+      if (state_q == RS_COMMIT && (commit_ready || hdr_q.flush) && !next_valid_q) begin
+        walk_complete_q[walk_q] <= 1'b1;
+      end
+      for (int w = 0; w < Walks; w++) begin
+        if (lane_done && walk_valid_q[w] && walk_slot_q[w] == lane_done_slot) begin
+          walk_retired_q[w] <= walk_retired_q[w] + 1'b1;
+        end
+      end
+      if (finish_valid && finish_ready) begin
+        walk_valid_q[walk_done] <= 1'b0;
+      end
     end
   end
 
@@ -294,8 +357,8 @@ module nr_req_restart
     end
   end
 
-  assign finish_valid = (state_q == RS_DRAIN) && (retired_q == pushed_q);
-  assign finish_slot  = slot_q;
+  assign finish_valid = walk_done_valid;
+  assign finish_slot  = walk_slot_q[walk_done];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -314,9 +377,28 @@ module nr_req_restart
       state_q == RS_SGES && rec_sge_valid |-> 32'(sge_count_q) < MAX_SGE)
   else $error("nr_req_restart record with more than %0d SGEs", MAX_SGE);
 
+  function automatic logic [Walks-1:0] walks_of(nr_slot_t slot);
+    logic [Walks-1:0] found;
+    for (int w = 0; w < Walks; w++) begin
+      found[w] = walk_valid_q[w] && walk_slot_q[w] == slot;
+    end
+    return found;
+  endfunction
+
+  logic [Walks-1:0] unretired;
+  for (genvar w = 0; w < Walks; w++) begin : g_unretired
+    assign unretired[w] = walk_retired_q[w] != walk_pushed_q[w];
+  end
+
   retired_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> retired_q != pushed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> (walks_of(
+      lane_done_slot
+  ) & unretired) != '0)
   else $error("nr_req_restart lane retired a message it was not given");
+
+  one_walk_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> walks_of(start_slot) == '0)
+  else $error("nr_req_restart second walk for slot %0d", start_slot);
   // verilator lint_on SYNCASYNCNET
 `endif
 
