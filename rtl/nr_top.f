@@ -12,6 +12,7 @@ rtl/nr_cmd/nr_cmd_decode.sv
 rtl/nr_cmd/nr_cmd_host.sv
 rtl/nr_cmd/nr_cmd_map.sv
 rtl/nr_cmd/nr_cmd_exec.sv
+rtl/nr_cmd/nr_cmd_flush.sv
 rtl/nr_cmd/nr_cmd_uevent.sv
 rtl/nr_cmd/nr_cmd_doorbell.sv
 rtl/nr_cmd/nr_cmd.sv

@@ -157,6 +157,9 @@ module nr_top
   logic              ev_msix_valid;
   logic              ev_msix_ready;
   nr_msix_t          ev_msix;
+  logic        [1:0] sq_done_valid;
+  nr_lqpn_t    [1:0] sq_done_qpn;
+  nr_idx_t     [1:0] sq_done_index;
   logic              db_lookup_valid;
   logic              db_lookup_ready;
   nr_db_lookup_req_t db_lookup;
@@ -392,6 +395,9 @@ module nr_top
       .uevent_valid     (uevent_valid),
       .uevent_ready     (uevent_ready),
       .uevent           (uevent),
+      .sq_done_valid    (sq_done_valid),
+      .sq_done_qpn      (sq_done_qpn),
+      .sq_done_index    (sq_done_index),
       .ev_msix_valid    (ev_msix_valid),
       .ev_msix_ready    (ev_msix_ready),
       .ev_msix          (ev_msix)
@@ -947,6 +953,9 @@ module nr_top
       .msix_valid       (msix_valid),
       .msix_ready       (msix_ready),
       .msix_vector      (msix_vector),
+      .sq_done_valid    (sq_done_valid),
+      .sq_done_qpn      (sq_done_qpn),
+      .sq_done_index    (sq_done_index),
       .counters         (cq_counters)
   );
 

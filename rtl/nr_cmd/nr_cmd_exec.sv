@@ -43,6 +43,13 @@ module nr_cmd_exec
 
     output nr_qpc_t query_data,
 
+    // Moves that flush the SQ, and moves that end a flush
+    output logic     flush_arm_valid,
+    output nr_lqpn_t flush_arm_qpn,
+    output nr_idx_t  flush_arm_last,
+    output logic     flush_drop_valid,
+    output nr_lqpn_t flush_drop_qpn,
+
     // Answers carry more than the executor needs (slot, CQN, key, tags)
     /* verilator lint_off UNUSEDSIGNAL */
 
@@ -265,6 +272,28 @@ module nr_cmd_exec
   assign mr_cmd_valid  = (state_q == ST_MR_REQ);
 
   // ---------------------------------------------------------------------------
+  // Flush watch
+  // ---------------------------------------------------------------------------
+
+  // A move to SQ Error or Error whose query found WQEs not yet fetched has
+  // its flush done held until the completion of the last WR below the
+  // producer index of that query. The watch is armed as the modify leaves,
+  // ahead of any flush done that the move can cause.
+  logic    state_move;
+  nr_idx_t sq_pi_q;
+  nr_idx_t sq_ci_q;
+
+  assign state_move = ctx_cmd_valid && ctx_cmd_ready && ctx_op_q == CTXCMD_MODIFY &&
+      modify_phase_q && mask[ATTR_STATE];
+  assign flush_arm_valid = state_move && (new_state_q == QPS_ERR || new_state_q == QPS_SQE) &&
+      sq_pi_q != sq_ci_q;
+  assign flush_arm_qpn = qpn;
+  assign flush_arm_last = sq_pi_q - 1'b1;
+  assign flush_drop_valid = (state_move && new_state_q == QPS_RESET) ||
+      (ctx_cmd_valid && ctx_cmd_ready && ctx_op_q == CTXCMD_DESTROY);
+  assign flush_drop_qpn = qpn;
+
+  // ---------------------------------------------------------------------------
   // Host image reads and writes
   // ---------------------------------------------------------------------------
 
@@ -350,6 +379,8 @@ module nr_cmd_exec
       modify_phase_q  <= 1'b0;
       migrate_q       <= 1'b0;
       cur_state_q     <= QPS_RESET;
+      sq_pi_q         <= '0;
+      sq_ci_q         <= '0;
       new_state_q     <= QPS_RESET;
       status_q        <= CMD_OK;
       result_owed_q   <= 1'b0;
@@ -522,6 +553,8 @@ module nr_cmd_exec
                   state_q      <= ST_MAP_WR;
                 end
                 default: begin
+                  sq_pi_q     <= ctx_cmd_rsp.qpc.dyn.sq_pi;
+                  sq_ci_q     <= ctx_cmd_rsp.qpc.dyn.sq_ci;
                   cur_state_q <= nr_qp_state_e'(ctx_cmd_rsp.qpc.attr.state[2:0]);
                   unit_stop_q <= (ctx_cmd_rsp.qpc.attr.state[2:0] == 3'(QPS_ERR)) && !map_error_q;
                   if (!internal_q && opcode_q == CMD_QUERY_QP) begin

@@ -24,6 +24,18 @@ module nr_cmd_uevent
     input  logic       requeue,
     input  nr_uevent_t requeue_data,
 
+    // Moves to SQ Error or Error, and to Reset, from the executor
+    input logic     flush_arm_valid,
+    input nr_lqpn_t flush_arm_qpn,
+    input nr_idx_t  flush_arm_last,
+    input logic     flush_drop_valid,
+    input nr_lqpn_t flush_drop_qpn,
+
+    // Send completions done in nr_cq
+    input logic     [1:0] sq_done_valid,
+    input nr_lqpn_t [1:0] sq_done_qpn,
+    input nr_idx_t  [1:0] sq_done_index,
+
     // Events that need no command go straight to the event FIFO
     output logic        direct_valid,
     input  logic        direct_ready,
@@ -62,14 +74,46 @@ module nr_cmd_uevent
   direct_t                                          direct_out;
   logic       [          $clog2(DirectDepth+1)-1:0] unused_direct_count;
 
+  logic     flush_watched;
+  logic     flush_done_valid;
+  logic     flush_done_push;
+  nr_lqpn_t flush_done_qpn;
+
   assign granted    = uevent[grant_index];
   assign granted_qp = (granted.kind == UEV_QP_ERROR) || (granted.kind == UEV_RETRY_EXC) ||
       (granted.kind == UEV_MIG_REQ);
 
   // A QP job is always taken, because its slot has a place in the ticket
-  // ring. A put-back takes the RAM write ports for its cycle.
-  assign accept = (uevent_valid != '0) && !requeue && (granted_qp || direct_space);
+  // ring. A put-back takes the RAM write ports for its cycle. A released
+  // flush done takes the direct queue ahead of unit events.
+  assign accept = (uevent_valid != '0) && !requeue &&
+      (granted_qp || (direct_space && !flush_done_valid));
   assign uevent_ready = accept ? grant : '0;
+
+  // ---------------------------------------------------------------------------
+  // Flush done
+  // ---------------------------------------------------------------------------
+
+  nr_cmd_flush u_flush (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arm_valid   (flush_arm_valid),
+      .arm_qpn     (flush_arm_qpn),
+      .arm_last    (flush_arm_last),
+      .drop_valid  (flush_drop_valid),
+      .drop_qpn    (flush_drop_qpn),
+      .held_valid  (accept && granted.kind == UEV_FLUSH_DONE),
+      .held_qpn    (granted.qpn[LQPN_W-1:0]),
+      .held_watched(flush_watched),
+      .cqe_valid   (sq_done_valid),
+      .cqe_qpn     (sq_done_qpn),
+      .cqe_index   (sq_done_index),
+      .done_valid  (flush_done_valid),
+      .done_ready  (flush_done_push),
+      .done_qpn    (flush_done_qpn)
+  );
+
+  assign flush_done_push = flush_done_valid && direct_space;
 
   nr_rr_arb #(
       .Width(Sources)
@@ -88,19 +132,26 @@ module nr_cmd_uevent
 
   always_comb begin
     direct_in.id = granted.qpn;
-    unique case (granted.kind)
-      UEV_SQ_DRAINED: direct_in.kind = EV_SQ_DRAINED;
-      UEV_FLUSH_DONE: direct_in.kind = EV_FLUSH_DONE;
-      UEV_CQ_OVERRUN, UEV_CQE_WR_ERR: begin
-        direct_in.kind = EV_CQ_ERROR;
-        direct_in.id   = 24'(granted.cqn);
-      end
-      UEV_CTX_WR_ERR: direct_in.kind = EV_DEV_FATAL;
-      default:        direct_in.kind = EV_QP_ERROR;
-    endcase
+    if (flush_done_valid) begin
+      direct_in.kind = EV_FLUSH_DONE;
+      direct_in.id   = 24'(flush_done_qpn);
+    end else begin
+      unique case (granted.kind)
+        UEV_SQ_DRAINED: direct_in.kind = EV_SQ_DRAINED;
+        UEV_FLUSH_DONE: direct_in.kind = EV_FLUSH_DONE;
+        UEV_CQ_OVERRUN, UEV_CQE_WR_ERR: begin
+          direct_in.kind = EV_CQ_ERROR;
+          direct_in.id   = 24'(granted.cqn);
+        end
+        UEV_CTX_WR_ERR: direct_in.kind = EV_DEV_FATAL;
+        default:        direct_in.kind = EV_QP_ERROR;
+      endcase
+    end
   end
 
-  assign direct_push = accept && !granted_qp;
+  // A flush done of a watched QP waits for its last flush completion
+  assign direct_push = flush_done_push ||
+      (accept && !granted_qp && !(granted.kind == UEV_FLUSH_DONE && flush_watched));
 
   nr_fifo #(
       .T    (direct_t),

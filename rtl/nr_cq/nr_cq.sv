@@ -51,6 +51,11 @@ module nr_cq
     input  logic             msix_ready,
     output logic [VEC_W-1:0] msix_vector,
 
+    // Send completions written, failed or dropped, for the flush done event
+    output logic     [1:0] sq_done_valid,
+    output nr_lqpn_t [1:0] sq_done_qpn,
+    output nr_idx_t  [1:0] sq_done_index,
+
     output logic [CNT_CQ_NUM-1:0][STAT_W-1:0] counters
 );
 
@@ -140,11 +145,14 @@ module nr_cq
   assign cq_cmd_ready = live_q && !stage_busy;
   assign cq_req_ready = start_cqe ? source_grant : '0;
 
+  logic stage_sq;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_op  <= OP_NONE;
       stage_cmd <= '0;
       stage_req <= '0;
+      stage_sq  <= 1'b0;
     end else begin
       if (start_cmd) begin
         stage_op  <= OP_CMD;
@@ -152,6 +160,7 @@ module nr_cq
       end else if (start_cqe) begin
         stage_op  <= OP_CQE;
         stage_req <= cq_req[source_index];
+        stage_sq  <= 32'(source_index) == CQ_SRC_RTX;
       end else begin
         stage_op <= OP_NONE;
       end
@@ -505,6 +514,49 @@ module nr_cq
 
   assign vector_push = cqe_wr_done_valid && event_pending[cqe_wr_done.tag];
   assign vector_in   = event_vector[cqe_wr_done.tag];
+
+  // ---------------------------------------------------------------------------
+  // Send completions done
+  // ---------------------------------------------------------------------------
+
+  // A send CQE is reported one cycle after its write response returns, or at
+  // once when it is dropped, so that a flush done event can follow it
+  logic [OutstandingMax-1:0] tag_sq_q;
+  logic                      done_sq_q;
+  logic [  LQPN_W+IDX_W-1:0] done_key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_sq_q  <= '0;
+      done_sq_q <= 1'b0;
+    end else begin
+      if (cqe_accept) begin
+        tag_sq_q[next_tag] <= stage_sq;
+      end
+      done_sq_q <= cqe_wr_done_valid && tag_sq_q[cqe_wr_done.tag];
+    end
+  end
+
+  nr_ram_1r1w #(
+      .Depth(OutstandingMax),
+      .Width(LQPN_W + IDX_W)
+  ) u_tag_wqe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (cqe_accept),
+      .waddr(next_tag),
+      .wdata({stage_req.cqe.qpn[LQPN_W-1:0], stage_req.cqe.wqe_index}),
+      .re   (cqe_wr_done_valid),
+      .raddr(cqe_wr_done.tag),
+      .rdata(done_key)
+  );
+
+  assign sq_done_valid[0] = done_sq_q;
+  assign sq_done_qpn[0]   = done_key[IDX_W+:LQPN_W];
+  assign sq_done_index[0] = done_key[IDX_W-1:0];
+  assign sq_done_valid[1] = stage_op == OP_CQE && stage_sq && !cqe_accept;
+  assign sq_done_qpn[1]   = stage_req.cqe.qpn[LQPN_W-1:0];
+  assign sq_done_index[1] = stage_req.cqe.wqe_index;
 
   nr_fifo #(
       .T    (logic [VEC_W-1:0]),

@@ -1,0 +1,154 @@
+// =============================================================================
+// nr_cmd_flush.sv
+// Flush done held for the last flushed WR
+// =============================================================================
+
+module nr_cmd_flush
+  import nr_pkg::*;
+#(
+    parameter int unsigned Entries = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Move to SQ Error or Error issued, with the last WR below the producer
+    // index seen by its query
+    input logic     arm_valid,
+    input nr_lqpn_t arm_qpn,
+    input nr_idx_t  arm_last,
+
+    // Move to Reset or destroy, which ends any wait of the QP
+    input logic     drop_valid,
+    input nr_lqpn_t drop_qpn,
+
+    // Flush done from nr_rtx, held here when the QP is watched
+    input  logic     held_valid,
+    input  nr_lqpn_t held_qpn,
+    output logic     held_watched,
+
+    // Send completions done in nr_cq
+    input logic     [1:0] cqe_valid,
+    input nr_lqpn_t [1:0] cqe_qpn,
+    input nr_idx_t  [1:0] cqe_index,
+
+    // Flush done events released
+    output logic     done_valid,
+    input  logic     done_ready,
+    output nr_lqpn_t done_qpn
+);
+
+  localparam int unsigned EntryW = $clog2(Entries);
+
+  logic     [Entries-1:0] valid_q;
+  logic     [Entries-1:0] held_q;
+  logic     [Entries-1:0] last_seen_q;
+  nr_lqpn_t [Entries-1:0] qpn_q;
+  nr_idx_t  [Entries-1:0] last_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------
+
+  logic     [Entries-1:0] arm_hit;
+  logic     [Entries-1:0] drop_hit;
+  logic     [Entries-1:0] held_hit;
+  logic     [Entries-1:0] cqe_hit;
+  logic     [Entries-1:0] ready_entries;
+  logic     [ EntryW-1:0] free_entry;
+  logic                   free_valid;
+  logic     [ EntryW-1:0] done_entry;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      arm_hit[e]  = valid_q[e] && qpn_q[e] == arm_qpn;
+      drop_hit[e] = valid_q[e] && qpn_q[e] == drop_qpn;
+      held_hit[e] = valid_q[e] && qpn_q[e] == held_qpn;
+      cqe_hit[e]  = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (cqe_valid[p] && valid_q[e] && qpn_q[e] == cqe_qpn[p] && last_q[e] == cqe_index[p]) begin
+          cqe_hit[e] = 1'b1;
+        end
+      end
+      ready_entries[e] = valid_q[e] && held_q[e] && last_seen_q[e];
+    end
+  end
+
+  always_comb begin
+    free_entry = '0;
+    free_valid = 1'b0;
+    done_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        free_entry = EntryW'(e);
+        free_valid = 1'b1;
+      end
+      if (ready_entries[e]) begin
+        done_entry = EntryW'(e);
+      end
+    end
+    // A second move of a watched QP starts its entry again
+    for (int e = 0; e < Entries; e++) begin
+      if (arm_hit[e]) begin
+        free_entry = EntryW'(e);
+        free_valid = 1'b1;
+      end
+    end
+  end
+
+  assign held_watched = held_hit != '0;
+  assign done_valid   = ready_entries != '0;
+  assign done_qpn     = qpn_q[done_entry];
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  // A move that finds the table full is not watched, so its flush done
+  // follows the records nr_rtx held at the move only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q     <= '0;
+      held_q      <= '0;
+      last_seen_q <= '0;
+    end else begin
+      if (held_valid) begin
+        held_q <= held_q | held_hit;
+      end
+      last_seen_q <= last_seen_q | cqe_hit;
+      if (done_valid && done_ready) begin
+        valid_q[done_entry] <= 1'b0;
+      end
+      if (drop_valid) begin
+        valid_q <= valid_q & ~drop_hit;
+      end
+      if (arm_valid && free_valid) begin
+        valid_q[free_entry]     <= 1'b1;
+        held_q[free_entry]      <= 1'b0;
+        last_seen_q[free_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm_valid && free_valid) begin
+      qpn_q[free_entry]  <= arm_qpn;
+      last_q[free_entry] <= arm_last;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Lint reports the reset sampled by these assertions as a synchronous use
+  // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
+  one_entry_per_qp :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_hit) && $onehot0(held_hit))
+  else $error("nr_cmd_flush QP %0h watched twice", arm_qpn);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
