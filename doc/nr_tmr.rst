@@ -261,12 +261,27 @@ the shipped build, 14 in the reduced build and 13 in the two-level wheel.
 These figures were measured by ``make test TEST=nr_tmr SEED=1`` (and seeds 2
 and 3 for the first two).
 
-6 Not built
-===========
+6 Timing and open work
+======================
 
-Timing at 400 MHz has not been checked. The placement stage holds a 34-bit
-compare, a level select and a 512-way head read in one cycle and is the likely
-critical path. Every indexed access to the head array and to the armed and
-linked bits is written as a decoder with an AND-OR read or a decoded write
-enable, so no variable shift over the flattened arrays reaches technology
-mapping. Synthesis of this structure has not been run.
+The shipped build was synthesized with ``make synth NR_SYNTH_TOPS=nr_tmr``
+(ASAP7 slow corner, 2,500 ps, before placement). The figures are given in the
+physical design document, section 7.1: 53,145 cells with 132 register-file
+macro tiles, and a worst setup slack of -3,400.8 ps over 1,799 failing
+endpoints. Every failing endpoint is a macro input or a flop on a net that
+drives the tiles. The logic in front of those nets takes 1,005 ps in the issue
+stage and 473 ps in the commit stage, and the rest is the unbuffered load of
+up to 128 tiles on one gate.
+
+The read address of the entry RAMs is the most exposed net, because a walk
+issues the next entry straight from the next-pointer RAM output. Registering
+that address in copies per group of tiles would cost the walk one cycle per
+entry, or a second walk interleaved with the first. This change has not been
+made, and the unit has not been timed after placement.
+
+The entry words are cleared for one cycle per entry after reset (8 cycles at
+the four slots of the formal harness), so every expiry comes that much later
+after reset. The cover task of ``dv/formal/nr_tmr.sby`` reaches neither cover
+statement at its depth of 20 with this structure. At depth 32 the first
+expiry is reached in step 21 and the expiry of a re-armed entry in step 22,
+so the harness needs a depth of at least 23.

@@ -125,7 +125,9 @@ ABC runs with the speed script of the flow and a 2,500 ps target. The slang
 unroll limit is raised to 1,000,000 because one loop in ``nr_sched`` passes
 the default at full size (section 8).
 
-The reports land in ``$(BUILD)/synth``: a netlist, an area report, a timing
+``NR_SYNTH_TOPS`` names the tops to synthesize (for example
+``make synth NR_SYNTH_TOPS=nr_tmr``), and all twelve units are taken when it
+is empty. The reports land in ``$(BUILD)/synth``: a netlist, an area report, a timing
 summary, the 20 worst paths and the failing endpoints of each top, and a
 summary of all tops in ``summary.rpt``. Before placement every net is ideal,
 so the slack figures are optimistic where fanout is high and the cells have
@@ -201,6 +203,7 @@ Unit        Cells      Area (um2)    WNS (ps)    Failing     Max slew nets
 ==========  =========  ============  ==========  ==========  ===============
 nr_cmd      39,269     13,277        +1,255.0    0           32
 nr_ctx      130,019    23,130        +739.6      0           105
+nr_tmr      53,145     43,505        -3,400.8    1,799       182
 ==========  =========  ============  ==========  ==========  ===============
 
 The worst path of ``nr_cmd`` runs from ``uevent_valid[0]`` to
@@ -209,9 +212,38 @@ The worst path of ``nr_cmd`` runs from ``uevent_valid[0]`` to
 The last column counts the pins over the slew limit of the library, all on
 unbuffered high-fanout nets.
 
-The other ten units (``nr_sched``, ``nr_req``, ``nr_rtx``, ``nr_tmr``,
-``nr_rsp``, ``nr_rdat``, ``nr_mpt``, ``nr_dma``, ``nr_cq`` and ``nr_pkt``)
-have not finished synthesis, so they have no figures. Reading and generic
+The ``nr_tmr`` figures were measured by ``make synth NR_SYNTH_TOPS=nr_tmr``
+on the tree whose timer unit holds its bucket heads in a RAM and its armed
+and linked bits in the entry words. Its cell count includes 132
+``fakeregfile_128x64`` macros (8.36 um by 33.6 um, 275.2 um2 each, 36,325
+um2 in all), used as follows.
+
+==================  ===============  ======  ================================
+RAM                 Size             Tiles   Arrangement
+==================  ===============  ======  ================================
+Next pointers       4,096 x 13 bits  32      32 rows of 128 words
+Previous pointers   4,096 x 12 bits  32      32 rows of 128 words
+Entry words         4,096 x 78 bits  64      32 rows, 2 columns
+Bucket heads        512 x 12 bits    4       4 rows of 128 words
+==================  ===============  ======  ================================
+
+The standard cells take 7,180 um2, of which 7,819 are flops (4,096 slot
+holds, the 2,048 bits of the duration tables, 512 head valid bits and the
+pipeline). Before technology mapping the unit had 54,708 cells.
+
+Every failing endpoint of ``nr_tmr`` is an input pin of a macro tile or a
+flop on the same net. The read address of the entry RAMs is chosen in the
+issue stage and drives 128 tiles, and its select leaves the issue logic
+after 1,005 ps. The unbuffered net then takes 4,069 ps, which gives the worst
+slack of -3,400.8 ps (endpoints ``raddr_in`` of the entry, next and previous
+pointer tiles, and ``s1_q``). The write address and data of the pointer RAMs
+leave the commit stage after 473 ps and drive 64 tiles in 2,040 ps, which
+fails by up to 112.9 ps. ABC does not buffer these nets, because the macro
+pins lie outside the logic it maps, so the slack shows the load of the tiles
+on one gate and not a path that placement would keep.
+
+This table holds only the runs described in this section. The units not in
+it have either no figure or one taken on an earlier tree. Reading and generic
 synthesis of ``nr_req`` alone took over 25 minutes on a loaded machine, so a
 run of all twelve units takes several hours.
 
@@ -250,7 +282,8 @@ pass on the RTL.
 ===================
 
 No path of ``nr_cmd`` or ``nr_ctx`` fails 2,500 ps at the slow corner before
-placement. The other units have not been timed, so this section is not
+placement. ``nr_tmr`` fails on the nets that fan out to its RAM tiles
+(section 7.1). The other units are not covered here, so this section is not
 complete. The following RTL structures affect the flow and are listed for
 the designers.
 
@@ -264,4 +297,7 @@ nr_req      Per-slot ``granted_q``, ``active_q``, ``alloc_busy_q``,     Over 25 
             and cleared through a compare with every slot index
 nr_ctx      The ``hold`` input carries one bit per slot from each       A bus of 2,048 bits per holder
             holder unit                                                 between units in the full build
+nr_tmr      Entry RAM read address chosen in the issue stage from the   One gate drives 128 tiles, 3.4 ns
+            next pointer just read, so a bucket drains at one entry     late before buffering. Not yet
+            per cycle                                                   changed in the RTL
 ==========  ==========================================================  ==================================
