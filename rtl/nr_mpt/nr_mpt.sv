@@ -88,12 +88,21 @@ module nr_mpt
     logic [GenWidth-1:0]   gen;
     logic [63:0]           pt_base;
     logic [63:0]           offset;
+    logic [51:0]           last_page;
   } item_t;
 
   typedef struct packed {
     logic [GenWidth-1:0] gen;
     nr_mr_entry_t        entry;
   } key_row_t;
+
+  function automatic logic [63:0] page_mask(nr_page_size_e size);
+    case (size)
+      PAGE_2M: return 64'h1f_ffff;
+      PAGE_1G: return 64'h3fff_ffff;
+      default: return 64'hfff;
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Client inputs
@@ -365,6 +374,7 @@ module nr_mpt
   logic                      stage2_key_ok_q;
   logic     [          64:0] stage2_end_q;
   logic     [          64:0] stage2_limit_q;
+  logic     [          64:0] stage2_span_q;
   item_t                     item;
   logic                      key_error;
 
@@ -397,23 +407,22 @@ module nr_mpt
           (key_rdata.entry.variant == stage1_request_q.key[7:0]);
       stage2_end_q <= 65'(stage1_request_q.va) + 65'(stage1_request_q.len);
       stage2_limit_q <= 65'(key_rdata.entry.base_va) + 65'(key_rdata.entry.length);
+      stage2_span_q <= 65'(key_rdata.entry.base_va & page_mask(
+          key_rdata.entry.page_size
+      )) + 65'(key_rdata.entry.length);
     end
   end
 
   // Stage 2 compares the range and finds the offset from the region's first
-  // page boundary
+  // page boundary and the region's last page
   always_comb begin
     // Valid, variant and length were used in stage 1
     // verilator lint_off UNUSEDSIGNAL
     nr_mr_entry_t entry;
+    logic [64:0] span_end;
     // verilator lint_on UNUSEDSIGNAL
-    logic [63:0] page_mask;
-    entry = stage2_row_q.entry;
-    case (entry.page_size)
-      PAGE_2M: page_mask = 64'h1f_ffff;
-      PAGE_1G: page_mask = 64'h3fff_ffff;
-      default: page_mask = 64'hfff;
-    endcase
+    entry          = stage2_row_q.entry;
+    span_end       = stage2_span_q - 65'd1;
     item           = '0;
     item.request   = stage2_request_q;
     item.entry     = stage2_entry_q;
@@ -421,7 +430,12 @@ module nr_mpt
     item.page_size = entry.page_size;
     item.gen       = stage2_row_q.gen;
     item.pt_base   = entry.pt_base;
-    item.offset    = stage2_request_q.va - (entry.base_va & ~page_mask);
+    item.offset    = stage2_request_q.va - (entry.base_va & ~page_mask(entry.page_size));
+    case (entry.page_size)
+      PAGE_2M: item.last_page = 52'(span_end >> 21);
+      PAGE_1G: item.last_page = 52'(span_end >> 30);
+      default: item.last_page = 52'(span_end >> 12);
+    endcase
     if (!stage2_key_ok_q) begin
       item.status = XLAT_BAD_KEY;
     end else if (entry.pd != stage2_request_q.pd) begin

@@ -17,6 +17,7 @@ module nr_mpt_walk
     input  logic                       walk_push,
     input  logic [$clog2(Entries)-1:0] walk_entry,
     input  logic [               63:0] walk_addr,
+    input  logic [                2:0] walk_last,
     output logic                       walk_push_ready,
 
     // Entry whose line returns next, and whether it was dropped
@@ -54,12 +55,14 @@ module nr_mpt_walk
   typedef struct packed {
     entry_t      entry;
     logic [63:0] addr;
+    logic [2:0]  last;
   } walk_t;
 
   walk_t walk_in;
 
   assign walk_in.entry = walk_entry;
   assign walk_in.addr  = walk_addr;
+  assign walk_in.last  = walk_last;
 
   // ---------------------------------------------------------------------------
   // Walk queue and returns
@@ -72,7 +75,9 @@ module nr_mpt_walk
   logic fill_start;
   logic fill_active_q;
   logic [2:0] fill_index_q;
+  logic [2:0] fill_last_q;
   entry_t fill_entry_q;
+  logic [2:0] return_last;
   logic [DATA_W-1:0] fill_line_q;
 
   nr_fifo #(
@@ -92,17 +97,17 @@ module nr_mpt_walk
 
   // The return queue bounds the walks in flight
   nr_fifo #(
-      .T    (entry_t),
+      .T    (logic [$bits(entry_t)+2:0]),
       .Depth(Misses)
   ) u_returns (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(pt_rd_req_valid && pt_rd_req_ready),
       .push_ready(return_room),
-      .push_data (walk_head.entry),
+      .push_data ({walk_head.entry, walk_head.last}),
       .pop_valid (return_valid),
       .pop_ready (pt_rd_data_valid && pt_rd_data_ready),
-      .pop_data  (return_entry),
+      .pop_data  ({return_entry, return_last}),
       .count     ()
   );
 
@@ -110,10 +115,12 @@ module nr_mpt_walk
     pt_rd_req_valid = walk_head_valid && return_room;
     pt_rd_req       = '0;
     pt_rd_req.addr  = walk_head.addr;
-    pt_rd_req.len   = PLEN_W'(64);
+    pt_rd_req.len   = PLEN_W'({walk_head.last, 3'b000}) + PLEN_W'(8);
     pt_rd_req.tag   = nr_tag_t'(walk_head.entry);
   end
 
+  // Only the entries of the region's own pages are read and installed, so
+  // the entries past its end in the line never displace other keys.
   // A dropped or failed walk installs nothing
   logic open_q;
 
@@ -129,21 +136,23 @@ module nr_mpt_walk
   assign fill_start = pt_rd_data_valid && pt_rd_data_ready && !pt_rd_data.error && !return_dropped;
   assign walk_failed = pt_rd_data_valid && pt_rd_data_ready && pt_rd_data.error && !return_dropped;
   assign walk_done = (pt_rd_data_valid && pt_rd_data_ready && !fill_start) ||
-      (fill_active_q && fill_index_q == 3'(LinePages - 1));
+      (fill_active_q && fill_index_q == fill_last_q);
   assign walk_done_entry = fill_active_q ? fill_entry_q : return_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_active_q <= 1'b0;
       fill_index_q  <= '0;
+      fill_last_q   <= '0;
       fill_entry_q  <= '0;
     end else if (fill_start) begin
       fill_active_q <= 1'b1;
       fill_index_q  <= '0;
+      fill_last_q   <= return_last;
       fill_entry_q  <= return_entry;
     end else if (fill_active_q) begin
       fill_index_q <= fill_index_q + 1'b1;
-      if (fill_index_q == 3'(LinePages - 1)) begin
+      if (fill_index_q == fill_last_q) begin
         fill_active_q <= 1'b0;
       end
     end
@@ -171,6 +180,10 @@ module nr_mpt_walk
   walk_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> walk_push_ready)
   else $error("nr_mpt_walk walk queue overflow");
+
+  walk_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> 32'(walk_last) < LinePages)
+  else $error("nr_mpt_walk walk past the end of its line");
 
   walk_return_owned :
   assert property (@(posedge clk) disable iff (!rst_n) pt_rd_data_valid |-> return_valid)

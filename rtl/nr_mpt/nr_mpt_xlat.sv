@@ -79,9 +79,12 @@ module nr_mpt_xlat
   localparam int unsigned OutDepth = 4;
   localparam int unsigned ClientReserve = Entries / (2 * NUM_XLAT);
 
-  // Only the responder placement client matches answers to requests by tag.
-  // The other clients take answers in request order, so their requests stay
-  // in order across slots as well.
+  // Answer order per client. The Read client matches every answer to its
+  // request by tag, so its requests are independent. Placement needs order
+  // only per slot. The gather lanes and the read-response placement take
+  // their answers in request order, because they pack or place bytes in that
+  // order.
+  localparam logic [NUM_XLAT-1:0] Unordered = NUM_XLAT'(1) << XLAT_RDAT;
   localparam logic [NUM_XLAT-1:0] SlotOrdered = NUM_XLAT'(1) << XLAT_PLACE;
 
   typedef logic [EntryWidth-1:0] entry_t;
@@ -133,41 +136,39 @@ module nr_mpt_xlat
   // Every request in the unit owns an entry from acceptance to its last
   // piece. A parked entry holds back later requests of its client and slot
   // through the dependency masks.
-  logic     [Entries-1:0]                    busy_q;
-  logic     [Entries-1:0]                    held_q;
-  logic     [Entries-1:0]                    parked_q;
-  logic     [Entries-1:0]                    walk_pending_q;
-  logic     [Entries-1:0]                    walk_error_q;
-  logic     [Entries-1:0]                    dropped_q;
-  logic     [Entries-1:0]                    passed_q;
-  logic     [Entries-1:0]                    replaying_q;
-  logic     [Entries-1:0][      Entries-1:0] depends_q;
-  logic     [Entries-1:0][  ClientWidth-1:0] client_q;
-  nr_slot_t [Entries-1:0]                    slot_q;
-  logic     [Entries-1:0][KeyIndexWidth-1:0] key_index_q;
-  logic     [Entries-1:0][     GenWidth-1:0] gen_q;
-  page_t    [Entries-1:0]                    line_page_q;
-  logic     [Entries-1:0]                    runnable;
+  logic     [ Entries-1:0]                    busy_q;
+  logic     [ Entries-1:0]                    held_q;
+  logic     [ Entries-1:0]                    parked_q;
+  logic     [ Entries-1:0]                    walk_pending_q;
+  logic     [ Entries-1:0]                    walk_error_q;
+  logic     [ Entries-1:0]                    dropped_q;
+  logic     [ Entries-1:0]                    passed_q;
+  logic     [ Entries-1:0]                    replaying_q;
+  logic     [ Entries-1:0][      Entries-1:0] depends_q;
+  logic     [ Entries-1:0][  ClientWidth-1:0] client_q;
+  nr_slot_t [ Entries-1:0]                    slot_q;
+  logic     [ Entries-1:0][KeyIndexWidth-1:0] key_index_q;
+  logic     [ Entries-1:0][     GenWidth-1:0] gen_q;
+  page_t    [ Entries-1:0]                    line_page_q;
+  logic     [ Entries-1:0]                    runnable;
   // Arbiter indexes are used, their one-hot grants are not
   // verilator lint_off UNUSEDSIGNAL
-  logic     [Entries-1:0]                    free_grant;
+  logic     [ Entries-1:0]                    free_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [Entries-1:0]                    key_match;
-  logic     [Entries-1:0]                    key_walk_match;
-  logic     [Entries-1:0]                    same_line;
-  logic                                      walk_done;
-  entry_t                                    walk_done_entry;
-  logic                                      walk_failed;
-  logic     [Entries-1:0]                    done_line;
-  logic     [NUM_XLAT-1:0]                   client_credit;
-  logic     [NUM_XLAT-1:0][   EntryWidth:0] client_count_q;
-  logic                                      complete;
-  entry_t                                    complete_entry;
+  logic     [ Entries-1:0]                    key_match;
+  logic     [ Entries-1:0]                    key_walk_match;
+  logic     [ Entries-1:0]                    same_line;
+  logic                                       walk_done;
+  entry_t                                     walk_done_entry;
+  logic                                       walk_failed;
+  logic     [ Entries-1:0]                    done_line;
+  logic     [NUM_XLAT-1:0]                    client_credit;
+  logic     [NUM_XLAT-1:0][     EntryWidth:0] client_count_q;
+  logic                                       complete;
+  entry_t                                     complete_entry;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      runnable[entry] = busy_q[entry] && parked_q[entry] && !walk_pending_q[entry] &&
-          !replaying_q[entry] && (depends_q[entry] == '0) && client_credit[client_q[entry]];
       key_match[entry] = busy_q[entry] && (key_index_q[entry] == dereg_key_index);
       key_walk_match[entry] = key_match[entry] && walk_pending_q[entry];
     end
@@ -195,7 +196,7 @@ module nr_mpt_xlat
   // entries. Each client therefore keeps a reserve of free entries that the
   // others cannot take, so stalled clients never starve the rest.
   logic [NUM_XLAT-1:0][EntryWidth:0] client_need;
-  logic [  EntryWidth:0]             free_count;
+  logic [EntryWidth:0]               free_count;
 
   for (genvar client = 0; client < NUM_XLAT; client++) begin : g_count
     logic take;
@@ -261,6 +262,8 @@ module nr_mpt_xlat
   logic                      park_credit;
   logic                      park;
   logic                      emit;
+  logic                      probe;
+  logic  [         2:0]      cut_line_last;
   page_t                     cut_page;
   logic  [SetWidth-1:0]      cut_set;
   logic  [NUM_XLAT-1:0][2:0] credit_q;
@@ -293,7 +296,7 @@ module nr_mpt_xlat
     cut_set       = set_of(cut_page, KeyIndexWidth'(head.request.key[31:8]));
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       depends_on[entry] = busy_q[entry] && held_q[entry] && (entry != 32'(head.entry)) &&
-          (client_q[entry] == head.request.client) &&
+          !Unordered[head.request.client] && (client_q[entry] == head.request.client) &&
           (!SlotOrdered[head.request.client] || (slot_q[entry] == head.request.slot));
     end
     cut_depends = !head.replay && !started_q && (depends_on != '0);
@@ -301,6 +304,9 @@ module nr_mpt_xlat
     park_credit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] == '0);
     park = park_dependent || park_credit;
     emit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] != '0);
+    probe = park_dependent && !cut_single;
+    cut_line_last = (head.last_page[PageWidth-1:3] == cut_page[PageWidth-1:3]) ?
+        head.last_page[2:0] : 3'd7;
   end
 
   // ---------------------------------------------------------------------------
@@ -308,6 +314,10 @@ module nr_mpt_xlat
   // ---------------------------------------------------------------------------
 
   logic                                  look_valid_q;
+  logic                                  look_probe_q;
+  logic                                  look_probe;
+  logic                                  probe_miss;
+  logic     [         2:0]               look_line_last_q;
   // The key check results and offsets of a looked-up item are not all used
   // verilator lint_off UNUSEDSIGNAL
   item_t                                 look_item_q;
@@ -346,7 +356,7 @@ module nr_mpt_xlat
         .we   (fill_write && fill_way == WayWidth'(way)),
         .waddr(fill_set),
         .wdata(fill_row),
-        .re   (emit && !cut_single),
+        .re   ((emit || probe) && !cut_single),
         .raddr(cut_set),
         .rdata(way_rdata[way])
     );
@@ -355,14 +365,17 @@ module nr_mpt_xlat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_valid_q <= 1'b0;
+      look_probe_q <= 1'b0;
     end else begin
-      look_valid_q <= emit;
+      look_valid_q <= emit || probe;
+      look_probe_q <= probe;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit) begin
+    if (emit || probe) begin
       look_item_q       <= head;
+      look_line_last_q  <= cut_line_last;
       look_va_q         <= cut_va;
       look_offset_q     <= cut_offset;
       look_remaining_q  <= cut_remaining;
@@ -385,10 +398,21 @@ module nr_mpt_xlat
         hit_frame = way_rdata[way].frame;
       end
     end
-    hit      = (way_hit != '0);
-    miss     = look_valid_q && !look_single_q && !hit;
-    answer   = look_valid_q && (look_single_q || hit);
-    suppress = miss;
+    hit        = (way_hit != '0);
+    look_probe = look_valid_q && look_probe_q;
+    miss       = look_valid_q && !look_probe_q && !look_single_q && !hit;
+    probe_miss = look_probe && !hit;
+    answer     = look_valid_q && !look_probe_q && (look_single_q || hit);
+    suppress   = miss;
+  end
+
+  // An entry whose probe is in the lookup stage waits for its result
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      runnable[entry] = busy_q[entry] && parked_q[entry] && !walk_pending_q[entry] &&
+          !replaying_q[entry] && (depends_q[entry] == '0) && client_credit[client_q[entry]] &&
+          !(look_probe && look_item_q.entry == entry_t'(entry));
+    end
   end
 
   // A miss stops the cutter for one cycle. If the missed piece was not the
@@ -541,7 +565,7 @@ module nr_mpt_xlat
       context_data.va  = look_va_q;
       context_data.len = look_remaining_q;
     end
-    walk_push     = miss && !miss_revoked && (same_line == '0);
+    walk_push     = (miss || probe_miss) && !miss_revoked && (same_line == '0);
     walk_in.entry = look_item_q.entry;
     walk_in.addr  = look_item_q.pt_base + 64'({miss_line[PageWidth-1:3], 6'h00});
   end
@@ -651,6 +675,7 @@ module nr_mpt_xlat
       .walk_push       (walk_push),
       .walk_entry      (walk_in.entry),
       .walk_addr       (walk_in.addr),
+      .walk_last       (look_line_last_q),
       .walk_push_ready (),
       .return_entry    (return_entry),
       .return_dropped  (dropped_q[return_entry]),
@@ -695,9 +720,9 @@ module nr_mpt_xlat
   // Entry state
   // ---------------------------------------------------------------------------
 
-  logic   [Entries-1:0] pending_next;
-  logic   [Entries-1:0] error_next;
-  logic   [Entries-1:0] dropped_next;
+  logic [Entries-1:0] pending_next;
+  logic [Entries-1:0] error_next;
+  logic [Entries-1:0] dropped_next;
 
   // Walk flags change from several sources in one cycle
   always_comb begin
@@ -714,7 +739,7 @@ module nr_mpt_xlat
     if (alloc_valid) begin
       error_next[free_entry] = 1'b0;
     end
-    if (miss) begin
+    if (miss || probe_miss) begin
       pending_next[look_item_q.entry] = !miss_revoked;
       dropped_next[look_item_q.entry] = 1'b0;
     end
@@ -757,9 +782,11 @@ module nr_mpt_xlat
         depends_q[head.entry] <= cut_depends ? depends_on : '0;
       end
       if (miss) begin
-        passed_q[look_item_q.entry]    <= 1'b0;
-        held_q[look_item_q.entry]      <= 1'b1;
-        parked_q[look_item_q.entry]    <= 1'b1;
+        passed_q[look_item_q.entry] <= 1'b0;
+        held_q[look_item_q.entry]   <= 1'b1;
+        parked_q[look_item_q.entry] <= 1'b1;
+      end
+      if (miss || probe_miss) begin
         gen_q[look_item_q.entry]       <= look_item_q.gen;
         line_page_q[look_item_q.entry] <= miss_line;
       end
@@ -808,8 +835,9 @@ module nr_mpt_xlat
   else $error("nr_mpt_xlat client took an entry reserved for another");
 
   count_matches_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_count) == Entries - $countones(busy_q))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == Entries - $countones(
+      busy_q
+  ))
   else $error("nr_mpt_xlat entry counts differ from the busy entries");
 
   // The drain looks only at entry flags, which is safe because nothing can
