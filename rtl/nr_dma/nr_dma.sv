@@ -115,6 +115,8 @@ module nr_dma
   // ---------------------------------------------------------------------------
 
   logic    [ NUM_DMA_RD-1:0][CountWidth-1:0] room;
+  logic    [ NUM_DMA_RD-1:0]                 need_valid;
+  logic    [ NUM_DMA_RD-1:0][           6:0] need_beats;
   logic    [ NUM_DMA_RD-1:0]                 desc_room;
   logic    [    ReadIds-1:0]                 id_room;
   logic                                      alloc_valid;
@@ -140,6 +142,8 @@ module nr_dma
       .rd_req_ready    (rd_req_ready),
       .rd_req          (rd_req),
       .room            (room),
+      .need_valid      (need_valid),
+      .need_beats      (need_beats),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),
@@ -204,6 +208,8 @@ module nr_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .room            (room),
+      .need_valid      (need_valid),
+      .need_beats      (need_beats),
       .desc_room       (desc_room),
       .id_room         (id_room),
       .alloc_valid     (alloc_valid),

@@ -20,10 +20,13 @@ module nr_dma_rd
     output logic    [NUM_DMA_RD-1:0] rd_req_ready,
     input  rd_req_t [NUM_DMA_RD-1:0] rd_req,
 
-    // Room in the reorder buffer and its queues
-    input logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
-    input logic [NUM_DMA_RD-1:0]                 desc_room,
-    input logic [   ReadIds-1:0]                 id_room,
+    // Room in the reorder buffer and its queues, and the beats each client
+    // waits to place
+    input  logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
+    output logic [NUM_DMA_RD-1:0]                 need_valid,
+    output logic [NUM_DMA_RD-1:0][           6:0] need_beats,
+    input  logic [NUM_DMA_RD-1:0]                 desc_room,
+    input  logic [   ReadIds-1:0]                 id_room,
 
     // Allocation of one read
     output logic                      alloc_valid,
@@ -178,6 +181,8 @@ module nr_dma_rd
 
   always_comb begin
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      need_valid[client] = job_valid[client];
+      need_beats[client] = job[client].host_beats;
       client_id[client] = AXI_ID_W'(id_base(client)) + AXI_ID_W'(id_pointer_q[client]);
       eligible[client] = job_valid[client] && desc_room[client] && id_room[client_id[client]] &&
           (CountWidth'(job[client].host_beats) <= room[client]) && ar_push_ready;

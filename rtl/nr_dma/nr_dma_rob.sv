@@ -15,8 +15,10 @@ module nr_dma_rob
     input logic clk,
     input logic rst_n,
 
-    // Room for new reads
+    // Room for new reads, and the beats of each client's waiting read
     output logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
+    input  logic [NUM_DMA_RD-1:0]                 need_valid,
+    input  logic [NUM_DMA_RD-1:0][           6:0] need_beats,
     output logic [NUM_DMA_RD-1:0]                 desc_room,
     output logic [   ReadIds-1:0]                 id_room,
 
@@ -139,6 +141,8 @@ module nr_dma_rob
       .clk             (clk),
       .rst_n           (rst_n),
       .room            (room),
+      .need_valid      (need_valid),
+      .need_beats      (need_beats),
       .alloc_valid     (alloc_valid),
       .alloc_client    (alloc_client),
       .alloc_host_beats(alloc_host_beats),

@@ -15,8 +15,10 @@ module nr_dma_rob_space
     input logic clk,
     input logic rst_n,
 
-    // Room for the next read of each client
+    // Room for the next read of each client, and the beats of its head read
     output logic [NUM_DMA_RD-1:0][CountWidth-1:0] room,
+    input  logic [NUM_DMA_RD-1:0]                 need_valid,
+    input  logic [NUM_DMA_RD-1:0][           6:0] need_beats,
 
     // Allocation of one read
     input  logic                    alloc_valid,
@@ -76,27 +78,43 @@ module nr_dma_rob_space
     endcase
   endfunction
 
+  // GATHER and RDAT share one reserve. Both reserve their own buffer space
+  // downstream before they issue a read, so the room they hold always comes
+  // back.
+  function automatic bit shares_reserve(int unsigned client);
+    return client == DMA_RD_GATHER || client == DMA_RD_RDAT;
+  endfunction
+
   function automatic int unsigned ceil_div(int unsigned value, int unsigned step);
     return (value + step - 1) / step;
   endfunction
 
-  // A client whose ring is empty can start a read anywhere in a block, so
-  // its reserve covers its largest read plus one block less one beat.
+  // A ring that empties goes back to a block boundary, so a reserve only
+  // needs to cover the client's largest read
   function automatic int unsigned reserve_for(int unsigned client, int unsigned block);
-    return ceil_div(block - 1 + max_beats(client), block);
+    return ceil_div(max_beats(client), block);
+  endfunction
+
+  function automatic int unsigned shared_reserve_for(int unsigned block);
+    int unsigned blocks = 0;
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      if (shares_reserve(client) && reserve_for(client, block) > blocks) begin
+        blocks = reserve_for(client, block);
+      end
+    end
+    return blocks;
   endfunction
 
   function automatic int unsigned reserve_total(int unsigned block);
-    int unsigned total = 0;
+    int unsigned total = shared_reserve_for(block);
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
-      total += reserve_for(client, block);
+      if (!shares_reserve(client)) total += reserve_for(client, block);
     end
     return total;
   endfunction
 
-  // Eight-beat blocks where every reserve fits, smaller blocks otherwise
+  // Four-beat blocks where every reserve fits, two-beat blocks otherwise
   function automatic int unsigned pick_block();
-    if (reserve_total(8) <= RobBeats / 8) return 8;
     if (reserve_total(4) <= RobBeats / 4) return 4;
     return 2;
   endfunction
@@ -105,6 +123,7 @@ module nr_dma_rob_space
   localparam int unsigned BlockShift = $clog2(BlockBeats);
   localparam int unsigned Blocks = RobBeats / BlockBeats;
   localparam int unsigned BlockWidth = $clog2(Blocks);
+  localparam int unsigned SharedReserve = shared_reserve_for(BlockBeats);
 
   function automatic int unsigned reserve(int unsigned client);
     return reserve_for(client, BlockBeats);
@@ -164,17 +183,74 @@ module nr_dma_rob_space
     end
   end
 
-  // Blocks still owed to the reserves of clients below them
+  // Blocks still owed to reserves. The shared reserve is owed to one sharer,
+  // the leader, and only the leader draws on it, so the two sharers never
+  // each hold part of a read while the pool is down to the reserves.
+  logic [ NUM_DMA_RD-1:0] demand;
+  logic [ NUM_DMA_RD-1:0] own_ok;
+  logic [ NUM_DMA_RD-1:0] spare_ok;
+  logic                   rdat_leads_q;
+  logic                   turn_done_q;
+  logic [ClientWidth-1:0] leader;
+  logic [ClientWidth-1:0] follower;
+  logic [ CountWidth-1:0] shared_deficit;
+  logic                   hand_over;
+
+  assign leader = rdat_leads_q ? ClientWidth'(DMA_RD_RDAT) : ClientWidth'(DMA_RD_GATHER);
+  assign follower = rdat_leads_q ? ClientWidth'(DMA_RD_GATHER) : ClientWidth'(DMA_RD_RDAT);
+
+  // The reserve passes to a waiting follower once the leader is idle or has
+  // had a read admitted while the follower waited. The leader then takes no
+  // block until it holds no more than the follower, so the pass never owes
+  // more than the pool holds, and the follower cannot starve.
+  assign hand_over = demand[follower] && (turn_done_q || !demand[leader]) &&
+      (held[leader] <= held[follower]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdat_leads_q <= 1'b0;
+      turn_done_q  <= 1'b0;
+    end else if (hand_over) begin
+      rdat_leads_q <= !rdat_leads_q;
+      turn_done_q  <= 1'b0;
+    end else if (!demand[follower]) begin
+      turn_done_q <= 1'b0;
+    end else if (alloc_valid && (alloc_client == leader)) begin
+      turn_done_q <= 1'b1;
+    end
+  end
+
   always_comb begin
-    deficit_total = '0;
+    shared_deficit = (32'(held[leader]) < SharedReserve) ?
+        CountWidth'(SharedReserve) - held[leader] : '0;
+
+    deficit_total = shared_deficit;
     for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
-      deficit[client] = (32'(held[client]) < reserve(client)) ?
-          CountWidth'(reserve(client)) - held[client] : '0;
+      deficit[client] = '0;
+      if (!shares_reserve(client) && 32'(held[client]) < reserve(client)) begin
+        deficit[client] = CountWidth'(reserve(client)) - held[client];
+      end
       deficit_total = deficit_total + deficit[client];
     end
   end
 
   assign shared_ok = free_count_q > deficit_total;
+
+  always_comb begin
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      if (!shares_reserve(client)) begin
+        own_ok[client]   = deficit[client] != '0;
+        spare_ok[client] = shared_ok;
+      end else if (leader == ClientWidth'(client)) begin
+        own_ok[client]   = (shared_deficit != '0) && !turn_done_q;
+        spare_ok[client] = shared_ok && !turn_done_q;
+      end else begin
+        own_ok[client]   = 1'b0;
+        spare_ok[client] = shared_ok;
+      end
+    end
+  end
+
 
   // ---------------------------------------------------------------------------
   // Growth
@@ -258,6 +334,10 @@ module nr_dma_rob_space
       return {table_q[index], BlockShift'(beat)};
     endfunction
 
+    logic                    block_end;
+    logic                    empties;
+    logic [VirtualWidth-1:0] next_block;
+
     assign taken = alloc_valid && (alloc_client == ClientWidth'(client));
     assign tail_index = IndexWidth'(tail_q >> BlockShift);
     assign map_index = tail_index + IndexWidth'(held_q);
@@ -267,15 +347,22 @@ module nr_dma_rob_space
     assign room[client] = CountWidth'(held_q << BlockShift) - used_q -
         CountWidth'(tail_q[BlockShift-1:0]);
 
-    assign wants[client] = (32'(held_q) < RingBlocks) && (32'(room[client]) < max_beats(
+    // Blocks are taken for the waiting read only. The restart ring is also
+    // kept at its reserve, so a restart read waits for no block.
+    assign demand[client] = need_valid[client] && (CountWidth'(need_beats[client]) > room[client]);
+    assign wants[client] = (demand[client] || ((client == DMA_RD_RESTART) && (32'(held_q) < reserve(
         client
-    )) && ((32'(held_q) < reserve(
-        client
-    )) || shared_ok);
+    )))) && (32'(held_q) < RingBlocks) && (own_ok[client] || spare_ok[client]);
+
+    // A ring whose last beat is freed moves on to the next block boundary
+    // and gives back its part-used block.
+    assign block_end = &tail_q[BlockShift-1:0];
+    assign empties = tail_free[client] && (used_q == CountWidth'(1)) && !taken;
+    assign next_block = {tail_q[VirtualWidth-1:BlockShift] + 1'b1, {BlockShift{1'b0}}};
 
     assign tail_slot[client] = lookup(tail_q);
     assign tail_free[client] = (used_q != '0) && tail_done[client];
-    assign release_block[client] = tail_free[client] && (&tail_q[BlockShift-1:0]);
+    assign release_block[client] = tail_free[client] && (block_end || empties);
     assign released[client] = table_q[tail_index];
     assign read_slot[client] = lookup(read_virtual[client]);
     assign write_lookup[client] = lookup(write_virtual);
@@ -296,9 +383,11 @@ module nr_dma_rob_space
             CountWidth'(tail_free[client]);
         if (taken) begin
           alloc_q <= alloc_q + VirtualWidth'(alloc_host_beats);
+        end else if (empties) begin
+          alloc_q <= next_block;
         end
         if (tail_free[client]) begin
-          tail_q <= tail_q + 1'b1;
+          tail_q <= release_block[client] ? next_block : tail_q + 1'b1;
         end
         if (grow[client]) begin
           table_q[map_index] <= pick_block_index;
@@ -331,6 +420,11 @@ module nr_dma_rob_space
         32'(held_q) <= RingBlocks && 32'(used_q) + 32'(tail_q[BlockShift-1:0]) <=
         32'(held_q) * BlockBeats)
     else $error("nr_dma_rob_space client %0d ring overfilled", client);
+
+    empty_on_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        used_q == '0 |-> tail_q[BlockShift-1:0] == '0 && alloc_q == tail_q)
+    else $error("nr_dma_rob_space client %0d empty ring inside a block", client);
     // verilator lint_on SYNCASYNCNET
 `endif
   end
