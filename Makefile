@@ -53,22 +53,26 @@ elab:
 UNIT_DIRS   := $(wildcard dv/unit/*/tb.f)
 UNIT_NAMES  := $(patsubst dv/unit/%/tb.f,%,$(UNIT_DIRS))
 
-# The top module is named on a "// top:" line of tb.f, or is <name>_tb
-$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(shell find dv/unit -name '*.sv' 2>/dev/null)
+# The top module is named on a "// top:" line of tb.f, or is <name>_tb.
+# dv/unit/nr_unit_build.mk compiles the test sequences at -O0.
+UNIT_MK     := dv/unit/nr_unit_build.mk
+
+$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(UNIT_MK) $(shell find dv/unit -name '*.sv' 2>/dev/null)
 	@mkdir -p $(@D)
 	top=$$(sed -n 's|^// top: *||p' $< | head -1); \
 	$(VERILATOR) --binary $(VFLAGS) -j $(UNIT_JOBS) -f $< --top-module $${top:-$*_tb} -Mdir $(@D) -o Vtb \
-	  >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	  -MAKEFLAGS "-f $(CURDIR)/$(UNIT_MK)" >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Top-level testbench: both engines, link, host models, driver and reference model.
 # Verilator would otherwise join its output into JOBS files, which puts the
 # test sequences in one file with design code and compiles them at -O2.
 TOP_BIN     := $(BUILD)/top/Vnr_tb_top
+TOP_OPT     ?= -O2
 
 $(TOP_BIN): dv/tb/tb.f $(RTL_SRCS) $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --output-groups 0 -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
-	  -MAKEFLAGS "OPT_FAST=-O2 -f $(CURDIR)/dv/tb/nr_tb_build.mk" \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) -f $(CURDIR)/dv/tb/nr_tb_build.mk" \
 	  -Mdir $(@D) -o Vnr_tb_top >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 unit: $(foreach u,$(UNIT_NAMES),$(BUILD)/unit/$(u)/Vtb)

@@ -80,7 +80,8 @@ build() {
 for tb in dv/unit/*/tb.f; do
   unit=$(basename "$(dirname "$tb")")
   top=$(sed -n 's|^// top: *||p' "$tb" | head -1)
-  build "$unit" "$cov/unit/$unit" Vtb -f "$tb" --top-module "${top:-${unit}_tb}"
+  build "$unit" "$cov/unit/$unit" Vtb -f "$tb" --top-module "${top:-${unit}_tb}" \
+    -MAKEFLAGS "-f $PWD/dv/unit/nr_unit_build.mk"
 done
 
 mapfile -t rtl_srcs < <(sed -e 's/#.*//' rtl/nr_top.f | tr -s ' \t' '\n' | sed '/^$/d')
