@@ -217,7 +217,12 @@ Test                           What it checks
 ``dr02_credit_wake_race``      Reads and atomics with max_rd_atomic 1 (DR-02)
 ``backpressure``               Sweep traffic with stalls on the MAC, every AXI channel, MSI-X
                                and AXI4-Lite. Each armed CQ that receives a CQE raises exactly
-                               one MSI-X request with its own vector
+                               one MSI-X request with its own vector. Seed 2 adds Reads and
+                               atomics, and holds each consumer of each engine in turn for 4,000
+                               to 8,000 cycles (MAC ready, AW and W ready, AR ready, R and B
+                               responses, ten times the host latency, MSI-X ready) while more
+                               sweep traffic, ``QUERY_QP``, ``REG_MR`` and ``DEREG_MR`` run,
+                               until every hold has run on both engines
 ``reset_first_cycle``          A reset of A alone: ``s_axis_rx_tready`` high and AXI4-Lite read
                                and write accepted in the first cycle after reset, ID correct,
                                then traffic in both directions
@@ -293,11 +298,26 @@ Test                           What it checks
 ``destroy_reuse``              ``DESTROY_QP`` with traffic returns ``BUSY``. The QPN is then
                                destroyed, created again and used
 ``evict_timer_read``           Both cache sets filled while a Read is outstanding
-``packet_filters``             IPv6 header fields, then P_Key mismatch and unknown DGID dropped
-                               and counted, ``RETRY_EXC_ERR``
+``packet_filters``             An IPv6 and an IPv4 pair with drawn SGID entries of the whole
+                               GID table, traffic class, flow label, hop limit, VLAN tag and
+                               matching P_Keys at drawn entries run every opcode both ways.
+                               Every frame of both directions must carry its sender's path.
+                               Then a P_Key mismatch (other low bits, or both limited members)
+                               and a DGID that no valid entry holds (a foreign address, or one
+                               in an entry whose valid flag is clear): every frame is dropped
+                               and counted once in ``COUNTERS[26]`` or ``COUNTERS[10]``, and
+                               the requester ends in ``RETRY_EXC_ERR``
 ``path_migration``             Retries run out with the path Armed: the alternate path carries
                                the message, path migrated on both QPs, and a second run-out
                                ends in Error after exactly the retry count
+``mig_request``                B's QP Armed with a drawn alternate path. Requests without
+                               MigReq change nothing. A is then set to Migrated, so that every
+                               request carries MigReq: B raises path migrated, its answers
+                               switch once to the alternate path's fields and stay there, and
+                               ``QUERY_QP`` shows Migrated and the alternate path line (SL,
+                               static rate, timeout and P_Key index included). A second pair
+                               whose responder is in Rearm sees the same requests and keeps
+                               its state, path and event queue
 ``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
 ``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
                                0.85)
@@ -344,12 +364,18 @@ Test                           What it checks
                                responses have all arrived in PSN order
 ``ack_timer_long_read``        A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
                                ACK timeout (32,768 cycles as 512 to 8,192 ticks of a drawn
-                               ACK tick) must be requested once. Two Reads whose responses are dropped
-                               from a drawn PSN on: every resend starts at that PSN with the
-                               remaining length, the first no sooner than the timeout after
-                               the last response. A cut that ends leaves at most retry count
-                               resends and the Read completes, an endless cut gives exactly
-                               retry count resends and ``RETRY_EXC_ERR``
+                               ACK tick) must be requested once
+``read_cut_timeout``           Two Reads of 2 to 24 responses, each with a fenced Write behind
+                               it, whose responses are dropped from a drawn PSN on, under a
+                               drawn ACK tick. Every restart asks for the first missing PSN
+                               with the address and length moved past the responses received,
+                               the first no sooner than the ACK timeout after the last response
+                               and each later one no sooner than the timeout after the one
+                               before. When every answer is lost, the Read is restarted
+                               exactly retry count times and fails with ``RETRY_EXC_ERR``,
+                               and the fenced Write never leaves and is flushed. When the link
+                               passes the answers to a drawn restart within the count, the
+                               Read is restarted exactly that many times and both WRs complete
 ``flush_done_order``           WRs posted and rung while every request is dropped, MODIFY to
                                Error with the event FIFO read as the command runs, then more
                                WRs. Every flush CQE below the producer index of the move must
@@ -386,7 +412,6 @@ Test                               Fixed values                    Reason
 ``read_depths``                    Depths 1, 16 and one between    The depths under test
 ``write_unaligned_pages``          16 SGEs                         The case under test
 ``rnr_psn_wrap``                   PMTU 256, start PSN             The PSNs must wrap in the Send
-``packet_filters``                 IPv6                            The IPv6 header fields
 ``retry_exhausted``                PMTU 1024, IPv4, one SGE        A resend must be gathered within
                                                                    the test's ACK timeout of 512
                                                                    cycles
@@ -583,8 +608,9 @@ The following items are not covered by any test yet:
 - A sequence-error NAK that the responder itself sends during an RNR
   backoff: the specification's responder suppresses it, so
   ``dr23_rnr_sequence_nak`` forges it.
-- SL and static rate of the alternate path after migration, which the wire
-  does not show.
+- SL and static rate of the alternate path after a migration on retry
+  exhaustion, which the wire does not show. ``mig_request`` reads them back
+  through ``QUERY_QP`` after a migration request only.
 - The first cycle after reset on the AXI4 master's B and R channels, because
   no transaction is outstanding then. ``reset_first_cycle`` checks the
   register port and the receive stream only.

@@ -718,8 +718,7 @@ module nr_tb_test;
       foreach (env.drivers[e].cqs[cqn])
       env.drivers[e].poll_cq(env.drivers[e].cqs[cqn], found, 1'b1);
     end
-    traffic_sweep(2, 1'b0, 1'b0);
-    env.finish("backpressure");
+    backpressure_traffic();
     for (int e = 0; e < 2; e++) begin
       counts.delete();
       while (engines[e].msix_pop(
@@ -1362,6 +1361,7 @@ module nr_tb_test;
   `include "nr_tb_tests_path.svh"
   `include "nr_tb_tests_load.svh"
   `include "nr_tb_tests_order.svh"
+  `include "nr_tb_tests_checks.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

@@ -53,6 +53,8 @@
       "ack_timer_long_read":        test_ack_timer_long_read();
       "flush_done_order":           test_flush_done_order();
       "modify_near_internal_error": test_modify_near_internal_error();
+      "mig_request":                test_mig_request();
+      "read_cut_timeout":           test_read_cut_timeout();
       default:                      found = 1'b0;
     endcase
   endtask
