@@ -30,6 +30,23 @@ Test                        Reason for its place in the list
 ``retry_exhausted``         ACK timeout, go-back-N and retry exhaustion
 ``remote_access_error``     Remote access NAK, Error state and flushes
 ``cq_arm_msix``             CQ arming and MSI-X requests
+``read_basic``              A 70,000-byte Read with middle read responses
+``send_write_sweep``        Every PMTU with IPv4 and IPv6, 1 to 16 SGEs
+``recv_sges``               Receive WQEs of 1 to 16 SGEs
+``recv_too_small``          Invalid-request NAK and ``LOC_LEN_ERR``
+``rnr_retry``               RNR NAKs and ``RNR_RETRY_EXC_ERR``
+``lkey_error``              ``LOC_PROT_ERR`` on a send WR
+``wqe_read_error``          Host error response on a WQE read
+``rsp_write_error``         Remote operational NAK, ``REM_OP_ERR``
+``cq_overrun``              CQ overrun and its event
+``sqd_drain``               SQD and the SQ drained event
+``qp_transitions``          Refused commands with every status
+``destroy_reuse``           ``DESTROY_QP``, ``BUSY`` and QPN reuse
+``dereg_in_flight``         ``DEREG_MR`` with accesses in flight
+``packet_filters``          Drawn GID entries, SLs and P_Keys, receive drops
+``mig_request``             Migration on a peer's request, ``QUERY_QP``
+``backpressure`` seed 2     Each consumer held in turn, commands beside
+                            traffic
 ==========================  ===================================================
 
 Only sources under ``rtl/`` are counted. A point reached in any testbench
@@ -99,6 +116,13 @@ nr_top      1 of 1           100.0%       0 of 0           100.0%         0
 Total       1395 of 1605     86.9%        2640 of 2868     92.1%          70
 ==========  ===============  ===========  ===============  =============  ========
 
+The list of section 1 was extended from ``read_basic`` on after this run, to
+reach the paths and bins named below. The extended list has not been run:
+a run of ``make coverage JOBS=2`` on this tree was started beside seven
+other builds (load average about 40 on eight cores) and was stopped during
+the unit testbench builds, so the figures above are still those of the
+seven tests.
+
 The total leaves out ``nr_rtx_queues`` and ``nr_rdat_read``, which have no
 data from any run, although both are instantiated in each engine of the
 top-level testbench. Why Verilator records no points for them was not
@@ -107,8 +131,8 @@ figure is under the target of 90%, and the branch figure meets it. The
 lowest units are those that the short top-level list reaches only in their
 common paths: ``nr_cmd`` (no QUERY_QP, DESTROY_QP, DESTROY_CQ or DEREG_MR and
 no refused command), ``nr_sched`` (no pacing, SQD or second SL), ``nr_dma``
-and ``nr_cq``. Adding the tests that exercise those paths to the coverage
-list has not been tried.
+and ``nr_cq``. The tests that exercise those paths are now in the coverage
+list, unmeasured.
 
 3 Cover points
 ==============

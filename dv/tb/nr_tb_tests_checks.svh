@@ -799,6 +799,10 @@
     endfunction
   endclass
 
+  // An early first restart is reported after both rounds, so that the
+  // retry counts are checked first
+  string early_restart;
+
   // ACK timeout of a code in cycles, as the driver loads the table
   function automatic longint unsigned ack_timeout_cycles(int code, int unsigned ack_tick);
     longint unsigned ticks;
@@ -910,9 +914,14 @@
                        frame.dma_length, frame.va, original_length - 32'(cut_index) * mtu,
                        original_va + 64'(cut_index) * 64'(mtu)));
       end
-      if (previous == 0 && (last_response == 0 || frame.cycle - last_response < timeout)) begin
-        fail($sformatf("first restart at cycle %0d, last response before the cut sent at %0d, ACK timeout %0d cycles",
-                       frame.cycle, last_response, timeout));
+      if (previous == 0) begin
+        $display("[test] first restart %0d cycles after the last response before the cut was sent",
+                 frame.cycle - last_response);
+        if ((last_response == 0 || frame.cycle - last_response < timeout) && early_restart == "") begin
+          early_restart = $sformatf(
+              "first restart at cycle %0d, last response before the cut sent at %0d, ACK timeout %0d cycles",
+              frame.cycle, last_response, timeout);
+        end
       end
       if (previous != 0 && frame.cycle - previous < timeout) begin
         fail($sformatf("restart %0d left %0d cycles after the one before, ACK timeout %0d cycles",
@@ -939,8 +948,10 @@
     env.create_cqs(3, 4);
     ack_tick = 4 << env.rng.below(5);
     env.drivers[0].write_reg(RegAckTick, 32'(ack_tick));
+    early_restart = "";
     read_cut_round(1'b0, ack_tick);
     read_cut_round(1'b1, ack_tick);
+    if (early_restart != "") fail(early_restart);
   endtask
 
   // ---------------------------------------------------------------------------
