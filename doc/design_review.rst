@@ -271,7 +271,8 @@ planned test and every case that is still open.
      - The paced return carries a message-in-progress bit. The scheduler
        puts the QP back through the calendar while the bit is set, and SQD
        stops grants only at a return with the bit clear.
-     - ``static_rate_pacing`` (fails, per-packet pacing not built)
+     - ``static_rate_pacing`` (fails, per-packet pacing not built in
+       ``nr_req``, so no return carries the message-in-progress bit)
    * - DR-28
      - A paced QP waits in the calendar without a grant when an RNR NAK
        releases its records. Its bucket comes due and it resends at once,
@@ -283,8 +284,9 @@ planned test and every case that is still open.
        ordered wake path. Calendar, doorbells and wakes are ignored until
        the RNR timer expires, and released Reads and Atomics leave the
        outstanding count.
-     - *planned* (RNR NAK during pacing, doorbell during backoff, fence
-       behind a released Read)
+     - ``dr28_rnr_park`` (doorbell during the backoff, paced QP waiting
+       for its rate at the NAK). The fence behind a released Read is
+       *planned*.
    * - DR-29
      - A 67 ms ACK timer sits at level 2 while Read responses keep moving
        its deadline. At the bucket's drain the entry falls to lower levels
@@ -304,7 +306,8 @@ planned test and every case that is still open.
      - Retransmissions are exempt from grant order and use the
        retransmission lane, and a retransmit-pending QP is granted ahead of
        the DRR lists.
-     - *planned* (``perf_nak_restart`` with a competing multi-packet grant)
+     - ``perf_nak_restart`` (one QP alone). The case with a competing
+       multi-packet grant is *planned*.
    * - DR-31
      - A paced QP idles for longer than half its time counter's period. The
        modulo compare reads its old next eligible time as far in the future,
@@ -313,7 +316,9 @@ planned test and every case that is still open.
      - An eligible bit in the slice, kept through writeback and fill, and
        the time compared only while the bit is clear.
      - *planned* (formal proof of the pacing block at a reduced counter
-       width)
+       width). The passed bit is built, with a sweep whose period is
+       reasoned in the ``nr_sched`` datasheet. It is not written back, so a
+       refilled QP starts eligible.
    * - DR-32
      - Path migration writes the alternate path into ``nr_pkt`` only, so
        the QP keeps the failed path's static rate and SL in the scheduler.
@@ -321,7 +326,9 @@ planned test and every case that is still open.
      - Migration also writes the rate and SL into the ``nr_sched`` slice and
        moves the slot to the new SL's list.
      - *planned* (``path_migration`` with a different SL and rate on the
-       alternate path)
+       alternate path, checked in the scheduler). The migration MODIFY
+       already carries the AV mask to the ``nr_sched`` slice, and the move
+       of a listed QP is built.
 
 3. Faults found in the build
 ============================
