@@ -63,7 +63,8 @@ Every change to a slot's scheduler slice passes through one two-stage
 pipeline, with the write of stage 1 forwarded to the next event on the same
 slot. The slice holds the producer index, the last returned fetch index, SL,
 static rate code, state, the restart-pending flag, the credit, window and RNR
-wake flags and the wait kind. The events, in priority order, are the following.
+wake flags, the RNR park flag and the wait kind. The events, in priority
+order, are the following.
 
 ============ =====================================================================
 Event        Work
@@ -76,9 +77,10 @@ Return       Grant return from ``nr_req`` (see 1.3)
 Wake         Wake from ``nr_rtx`` (see 1.4)
 Doorbell     Keep the newer producer index (counted from the last fetch
              index, since lookups of one QP can return out of order). Queue an
-             idle QP with work.
+             idle QP with work unless it is parked.
 Record drain QP taken from the record wait list after a record wake
-Pace due     QP whose calendar bucket came due goes back to its ready list
+Pace due     QP whose calendar bucket came due goes back to its ready list,
+             or goes idle when it is parked
 ============ =====================================================================
 
 A QP is queued only from the idle, granted or waiting phase, and the update
@@ -89,7 +91,7 @@ slot's producer index and grant mode (run, flush or stop) into a copy that
 the grant pipeline reads.
 
 An append leaves the update pipeline four cycles after its event, in the
-cycle that the charge of the same event is written (section 1.6), so a pop
+cycle that the charge of the same event is written (section 1.7), so a pop
 always reads the charge of the grant that returned.
 
 1.3 Grant returns
@@ -97,7 +99,8 @@ always reads the charge of the grant that returned.
 
 A return records the fetch index and clears the credit and window wake flags.
 The RNR wake flag is cleared only by a ``GRANT_RNR_WAIT`` return. In RTS the
-QP is queued again as follows (DR-01, DR-02 and DR-22).
+QP is queued again as follows (DR-01, DR-02 and DR-22). A QP queued from a
+return with restart-pending set goes to the restart list (section 1.6).
 
 ==================== ===========================================================
 Reason               Outcome
@@ -125,16 +128,46 @@ goes idle.
 
 A MODIFY into SQ Error or Error queues an idle QP even when its producer
 index equals the last returned fetch index, and so does a MODIFY into RTS of
-an idle QP whose RNR wake flag is set. An RNR rewind that found no live
-grant moves the fetch index of ``nr_req`` back without a return, so only a
-grant in flush mode can tell whether WQEs remain.
+an idle QP whose RNR wake flag is set.
 
 Every return carries ``quantum_left``, the grant's quantum less the bytes of
 the messages it accepted (each charged at least 64 bytes). It is negative
 when the last message overran the quantum. The return sends it to the charge
 block with the slot's SL and rate code.
 
-1.4 Wakes
+1.4 RNR park
+------------
+
+The RNR park flag keeps a QP in RNR backoff from being made ready (DR-28).
+It is set by the RNR rewind, whether or not the QP holds a grant at that
+moment. A rewind of a QP with a live grant in ``nr_req`` ends the grant with
+a ``GRANT_RNR_WAIT`` return. A rewind of a QP without one is reported by a
+return with ``park_only`` set, which carries the rewound fetch index, ends no
+grant and leaves the phase as it is. Both set the flag unless the RNR wake
+flag shows that the expiry has already arrived, because the rewind travels
+through ``nr_req`` and the expiry comes straight from ``nr_rtx``.
+
+While the flag is set, the following events leave the QP where it is.
+
+==================== ===========================================================
+Event                Outcome for a parked QP
+==================== ===========================================================
+Doorbell             Index recorded, QP not queued
+Pace due             QP goes idle instead of back to its list
+Credit, window and   QP not queued
+restart wakes
+Record drain         QP goes idle
+Other grant returns  QP goes idle (a return that trails the rewind)
+==================== ===========================================================
+
+``WAKE_RNR_EXPIRED`` clears the flag and then acts as in section 1.5. A
+MODIFY into any state other than RTS and SQD clears it as well, because
+``nr_rtx`` cancels the RNR timer on a move to SQ Error or Error. A QP that
+was already on an SL list when it was parked can still be popped. Its grant
+finds the RNR-wait flag of ``nr_req`` and is returned at once with
+``GRANT_RNR_WAIT``, so nothing is sent, and the return parks it as above.
+
+1.5 Wakes
 ---------
 
 ``WAKE_CREDIT`` and ``WAKE_WINDOW`` queue a QP waiting for them and set the
@@ -143,13 +176,13 @@ before the return is kept. ``WAKE_RNR_EXPIRED`` queues a QP parked for its
 RNR backoff. In any other phase it sets the RNR wake flag, and it also queues
 an idle QP in RTS and a QP waiting for credits or the window, because the
 ``GRANT_RNR_WAIT`` return it ends may still be ahead of it in ``nr_req``.
-``WAKE_RESTART`` queues an idle or waiting QP and sets restart-pending on a
-granted one. ``WAKE_RECORD`` is global. It drains as many QPs from the record
-wait list as the list held at that moment, one per cycle, and each is queued
-again. A refusal can be reported after the record wake that follows it, so a
+``WAKE_RESTART`` queues an idle or waiting QP on the restart list and sets
+restart-pending on a granted one. ``WAKE_RECORD`` is global. It drains as
+many QPs from the record wait list as the list held at that moment, one per
+cycle, and each is queued again. A refusal can be reported after the record wake that follows it, so a
 record refusal within 1,023 cycles of a record wake queues the QP at once.
 
-1.5 Deficit round robin and grants
+1.6 Deficit round robin and grants
 ----------------------------------
 
 A round-robin arbiter pops the head of one SL list per cycle among the SLs
@@ -188,6 +221,18 @@ each extra grant out at once can take up to one more quantum. An SL with a
 quantum of 0 has its debt cleared at the next round end, and each of its
 grants carries one message.
 
+A QP with a restart pending is queued on an eighteenth list, the restart
+list, which is popped ahead of the SL lists and outside the round robin
+(DR-30). Such a grant carries the quantum of the QP's SL, its overrun is
+charged to that SL as a debt, and it is not counted among the SL's grants
+out. A QP that a MODIFY moved to another SL while it was on a list is not
+granted from the old list. Stage 2 of the grant pipeline compares the SL
+copy with the list it was popped from and puts the QP in the calendar at
+the next bucket instead, and the due event appends it to the list of its
+new SL (DR-32). The path change itself, from a MODIFY or a path migration,
+reaches the slice as a MODIFY with the AV mask bit, which writes the SL and
+rate code of the slice and of its copy.
+
 The grant pipeline has two stages after the pop and never stalls. A pop is
 made only while the 4-entry grant output queue has room for every grant in
 flight, counted from registered occupancy, so ``grant_ready`` reaches nothing
@@ -197,7 +242,7 @@ until the slot is eligible. Stage 2 grants the QP and records the current
 cycle as its start, puts it in the calendar, or drops a stopped QP to idle. A
 copy written while its slot is in the pipeline is patched into the stage.
 
-1.6 Pacing
+1.7 Pacing
 ----------
 
 A QP whose rate code selects a nonzero ``RATE_TABLE`` entry (cycles per 64
@@ -211,7 +256,17 @@ once the start cycle of its last grant plus the charge has passed. A QP popped
 before that is put in the calendar at ``(ahead >> ceil(log2(PACE_TICK))) + 1``
 buckets, at most 63, and checked again when it comes due. A distance larger
 than the charge means that the start cycle wrapped around after a long idle
-time, and the QP is granted. The calendar has ``Cfg.pace_buckets`` buckets of
+time, and the QP is granted.
+
+Each slot also has a passed bit, set once its next eligible cycle has gone
+by, and the time is compared at a pop only while the bit is clear (DR-31).
+A charge written at a return clears the bit, and a charge of 0 (a FILL, or a
+QP that is not paced) sets it. A sweep reads the start and charge of one
+slot in every cycle without a pop and sets the bit of a slot whose time has
+passed. With a grant at most every second cycle on average (section 2) the
+sweep visits every slot within about 4,096 cycles, far inside half the
+counter period of 2^31 cycles, so a compare never wraps (reasoned). The bit
+is not written back, so a refilled QP starts eligible. The calendar has ``Cfg.pace_buckets`` buckets of
 ``PACE_TICK`` cycles. Each bucket is a linked list, and a due bucket is
 detached and walked one slot per cycle. Ticks that pass during a walk are
 served afterwards in order.
@@ -236,13 +291,14 @@ The RAMs of the unit and their accesses per cycle are listed below.
 =================== ============= ======= ==========================================
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
-Slice               2,048 x 51    1r1w    1 read, 1 write per update event
-Index, mode and     2,048 x 24    1r1w    1 write per update, 1 read per pop
-rate copy
-Grant SL            2,048 x 4     1r1w    1 write per grant, 1 read per return
-Grant start         2,048 x 32    1r1w    1 write per grant, 1 read per pop
+Slice               2,048 x 52    1r1w    1 read, 1 write per update event
+Index, mode, rate   2,048 x 28    1r1w    1 write per update, 1 read per pop
+and SL copy
+Grant SL            2,048 x 5     1r1w    1 write per grant, 1 read per return
+Grant start         2,048 x 32    1r1w    1 write per grant, 1 read per pop or
+                                          sweep step
 Grant charge        2,048 x 32    1r1w    1 write per return or FILL, 1 read
-                                          per pop
+                                          per pop or sweep step
 List links          2,048 x 11    1r1w    1 write per append, 1 read per pop
 Calendar links      2,048 x 11    1r1w    1 write per insert, 1 read per due slot
 =================== ============= ======= ==========================================
@@ -270,24 +326,28 @@ pipeline. At a round end every SL debt takes a 34-bit subtract followed by a
 34-bit add in one cycle, and the round end itself is a 16-input AND of
 registered flags.
 
-The hold bits come from two flops per slot for the phase and one flop per
-slot for a doorbell hit or FILL still between its handshake and the end of
-the update pipeline. That flop is set by the handshake and cleared when the
-event leaves stage 2, unless another tracked event of the slot is still in
-the input queues, which costs four slot compares per queue. Every per-slot
-write is selected by a decoder built from two small predecoders, so a select
-costs one AND gate per slot. Synthesis of this structure has not finished.
+The hold bits come from two flops per slot for the phase, one flop per slot
+that is set while the phase is not idle, and one flop per slot for a
+doorbell hit or FILL still between its handshake and the end of the update
+pipeline. That flop is set by the handshake and cleared when the event
+leaves stage 2, unless another tracked event of the slot is still in the
+input queues, which costs four slot compares per queue. Each writer of these
+flops addresses one slot by its index, so no logic runs over all 2,048 slots
+in a cycle and ``hold`` is the OR of two flop vectors. The passed bits of
+section 1.7 are one more flop per slot, read by index in stage 1 of the
+grant pipeline. Synthesis of this structure has not finished.
 
 4 Measured
 ==========
 
 The unit was run alone in a testbench that is not part of the repository, at
-the reduced build (64 slots). Its requester model takes every grant, returns
-it 500 cycles later (20 for the paced case) with the fetch index and
+the reduced build (64 slots), before the RNR park, the restart list and the
+passed bit were added. Its requester model takes every grant, returns it 500
+cycles later (20 for the paced case) with the fetch index and
 ``quantum_left`` of whole messages, and holds returns while more than 128 KB
 of accepted messages wait for a port that drains 19 bytes per cycle. The
-share is that of the bytes accepted while both SLs still had work. The results
-are listed below.
+share is that of the bytes accepted while both SLs still had work. The
+results are listed below.
 
 =================================== ==========================================
 Case                                Result
@@ -301,26 +361,36 @@ Rate code 13 (26 cycles per 64 B),  One message per grant. Shortest time
 =================================== ==========================================
 
 The top-level tests below were run on this version of the unit with
-``make test TEST=name SEED=1``.
+``make test TEST=name SEED=1`` (``send_write_sweep`` also with seed 2), with
+the arguments of their line in the suite.
 
 ============================== ============================================
 Test                           Result
 ============================== ============================================
-``static_rate_pacing``         Fails: 3.242 bytes per cycle over 40,944
+``static_rate_pacing``         Fails: 3.245 bytes per cycle over 40,896
                                cycles against 2.462 for rate code 13 with
-                               four 32 KB Writes. The rule of section 1.6
-                               allows about 3.27 for this window, and the
-                               test allows 5 percent over the rate.
-``drr_sl_shares``              Fails: share 0.531. The first 62 packets on
-                               the wire follow the grants (16 of SL 1, then
-                               46 of SL 2), after which the requester
-                               interleaves the two QPs packet by packet.
+                               four 32 KB Writes. Pacing still acts per
+                               message (section 5).
+``drr_sl_shares``              Fails: share 0.531. The frames follow the
+                               grants until an ACK timeout of one QP moves
+                               its remaining messages to the retransmission
+                               lane (see the known issues).
+``dr28_rnr_park``              Passes (doorbells in three backoffs, and a
+                               paced QP whose next message waits in the
+                               calendar at the NAK)
+``perf_nak_restart``           Passes: 629 cycles against 680
+``rnr_retry``                  Passes
+``rnr_infinite_modify_error``  Passes
+``dr23_rnr_duplicate_nak``     Passes
+``dr23_rnr_sequence_nak``      Passes
+``sqd_drain``                  Passes
+``path_migration``             Passes
 ``dr01_doorbell_during_grant`` Passes
 ``dr02_credit_wake_race``      Passes
-``sqd_drain``                  Passes
+``write_basic``                Passes
 ``send_write_sweep``           Passes
-``rnr_retry``                  Passes
-``perf_nak_restart``           Passes
+``loss_random``                Passes
+``fence_after_read``           Passes
 ============================== ============================================
 
 5 Open points
@@ -336,8 +406,15 @@ Test                           Result
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
 * Pacing acts per message. A paced QP that posts messages of many packets
   sends each one at port rate, and the static rate holds only over windows of
-  several messages. Pacing per packet would need ``nr_req`` to end a grant
-  inside a message.
+  several messages. Pacing per packet (DR-27) needs ``nr_req`` to end a paced
+  grant after one packet, keep the message's record and next PSN, resume the
+  message from the record at the next grant, and return the grant with a
+  message-in-progress bit, on which this unit would put the QP back through
+  the calendar and hold SQD. None of this is built.
+* A QP already queued on an SL list when it is parked is still granted once,
+  and ``nr_req`` returns that grant at once because of its own RNR-wait flag.
+* A restart wake for a QP that is queued on an SL list leaves it there, so
+  only idle, waiting and granted QPs reach the restart list.
 * A round waits for the return of every grant of an SL that is out of debt.
   When such an SL has one QP with a long grant turnaround, an SL in debt pays
   one quantum per turnaround even while the port has room.
