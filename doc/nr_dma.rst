@@ -73,43 +73,102 @@ whenever it is eligible. The other clients share round robin. One read is
 granted per cycle.
 
 The reorder buffer holds ``Cfg.rob_bytes`` / 64 beats (768 in the shipped
-build), lent out in blocks of 8 beats (96 blocks). Each client fills its own
+build), lent out in blocks of 4 beats (192 blocks). Each client fills its own
 ring of blocks. Space in a ring is allocated contiguously in the client's
-grant order and freed in the same order as its beats are delivered, and a
-block goes back to the shared pool when its last beat is freed. A client
-whose consumer stops taking data therefore holds only its own blocks, and
-the other clients keep allocating and freeing around it. Blocks are added to
-a ring, one per cycle for the whole buffer, while the ring has less room than
-the client's largest read. Restart reads take blocks first and the others
-take them in round robin.
+grant order and freed in the same order as its beats are delivered. A block
+goes back to the shared pool when its last beat is freed. When every read of
+a ring has been delivered, the ring also gives back its part-used block and
+starts again at a block boundary, so an idle ring holds no blocks.
 
-Every client has a reserve that covers its largest read started at any beat
-of a block. A client below its reserve may always take a block. A client at
-or above it takes one only while the pool holds more blocks than the
-reserves still owed to the other clients. Once a client's earlier reads have
-been delivered, it can therefore always allocate its largest read, whatever
-the other clients hold. The shipped sizes are as follows.
+Blocks are taken on demand. A ring grows only while the read waiting at the
+head of its client's skid buffer needs more room than the ring has, so a ring
+holds the beats of its admitted reads and the blocks gathered for its waiting
+read, and nothing for reads that have not been asked for. The whole buffer
+hands out one block per cycle. Restart reads take blocks first and the
+other clients take them in round robin. The restart ring is the one
+exception to growth on demand: it is kept filled to its reserve while idle,
+so the first read of a restart is admitted without waiting for blocks.
 
-================== ============= ======== ==========
-Client             Largest read  Reserve  Ring limit
-================== ============= ======== ==========
-``DMA_RD_CTX``     5 beats       2        8
-``DMA_RD_CMD``     2 beats       2        2
-``DMA_RD_MPT``     2 beats       2        2
-``DMA_RD_WQE``     9 beats       2        32
-``DMA_RD_GATHER``  65 beats      9        96
-``DMA_RD_RESTART`` 65 beats      9        32
-``DMA_RD_RWQE``    9 beats       2        8
-``DMA_RD_RDAT``    65 beats      9        96
-``DMA_RD_RING``    5 beats       2        2
-================== ============= ======== ==========
+Every client has a reserve that covers its largest read. The pool never
+hands out a block that would leave it with fewer free blocks than the
+reserves still owed to clients below them. A client below its reserve may
+always take a block. A client at or above it takes one only while the pool
+holds more blocks than the reserves owed. The shipped sizes are given in the
+following table.
 
-Reserves and limits are in blocks. The reserves take 39 of the 96 blocks.
-A larger read than listed is caught by an assertion, because the reserve
-would no longer guarantee progress. A build with a smaller buffer uses
-blocks of 4 or 2 beats, the largest size at which every reserve fits.
+================== ============= =========== ==========
+Client             Largest read  Reserve     Ring limit
+================== ============= =========== ==========
+``DMA_RD_CTX``     5 beats       2           16
+``DMA_RD_CMD``     2 beats       1           2
+``DMA_RD_MPT``     2 beats       1           4
+``DMA_RD_WQE``     9 beats       3           64
+``DMA_RD_GATHER``  65 beats      17 (shared) 192
+``DMA_RD_RESTART`` 65 beats      17          64
+``DMA_RD_RWQE``    9 beats       3           16
+``DMA_RD_RDAT``    65 beats      17 (shared) 192
+``DMA_RD_RING``    5 beats       2           2
+================== ============= =========== ==========
 
-2.3 Reorder buffer and delivery
+Reserves and limits are in blocks. The reserves take 46 of the 192 blocks,
+with the shared one counted once, so ``GATHER`` can hold up to 163 blocks
+(652 beats) while ``RDAT`` is idle. A larger read than listed is caught by an
+assertion, because the reserve would no longer guarantee progress. A build
+whose reserves do not fit 4-beat blocks uses 2-beat blocks.
+
+2.3 Progress rule
+-----------------
+
+A client whose consumer stops taking data keeps the blocks of its admitted
+reads. The rule is therefore that no client ever waits for room that such a
+client holds:
+
+* A reserve is never lent to another client. A client that stops holds its
+  own reserve and whatever it took above the reserves while the pool had
+  blocks to spare, which its ring limit bounds. Every other client can still
+  reach its own reserve, which covers its largest read once its earlier reads
+  have been delivered.
+* ``GATHER`` and ``RDAT`` share one reserve. Each of them reserves its own
+  space downstream before it issues a read (the TX payload buffer of
+  ``nr_req`` and the response payload buffer of ``nr_rdat``), so its data is
+  always taken once the MAC accepts frames, and the blocks it holds always
+  come back. The shared reserve is owed to one sharer at a time, the leader,
+  and only the leader may draw on it, so the two never each hold part of a
+  read while the pool is down to the reserves. The other sharer takes only
+  blocks above the reserves. When the other sharer waits and the leader is
+  idle or has had a read admitted meanwhile, the leader takes no more blocks
+  until it holds no more than the other sharer, and the reserve then passes
+  to the other sharer. The pass therefore never owes more blocks than the
+  pool holds, and the two sharers take turns on the reserve.
+* Write clients (context writeback, placement, CQE and ring writes) take no
+  reorder-buffer space, so CQE writes never wait on a read client.
+
+The cases that were worked through are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``nr_req`` stops taking WQE data while it waits for tracker records,
+       which need ACKs, which need gather reads
+     - ``WQE`` holds at most 64 blocks. ``GATHER`` still reaches the shared
+       reserve, so packets keep leaving and records are freed
+   * - ``GATHER`` and ``RDAT`` each gather blocks for a read while the pool
+       is down to the reserves
+     - Only the leader draws on the shared reserve, so its read is admitted
+       and its blocks later come back to the other sharer
+   * - ``RDAT`` starts while ``GATHER`` holds every block above the reserves
+       and another client holds the rest (``WQE`` stopped at its ring limit)
+     - ``GATHER`` takes no more blocks after its next admitted read. Its
+       reads drain, the reserve passes to ``RDAT`` and ``RDAT`` is admitted
+   * - A restart while ``GATHER`` holds every block above the reserves
+     - The restart ring holds its reserve, so the read is admitted at once
+   * - A context miss, page walk or ring read while every other client has
+       stopped taking data
+     - The client reaches its own reserve, which covers its largest read
+
+2.4 Reorder buffer and delivery
 -------------------------------
 
 The buffer is two beats wide, as two one-port ``nr_ram_sp`` banks of 512
@@ -134,7 +193,7 @@ entries for ``GATHER``, ``RESTART`` and ``RDAT`` and three for the others,
 which covers the five-cycle credit loop. The path from a grant to the client
 is four cycles (bank read, shifter word stage, shifter byte stage, queue).
 
-2.4 Bank conflicts
+2.5 Bank conflicts
 ------------------
 
 The bus writer and the reader each need one bank access per beat. A burst
@@ -260,8 +319,8 @@ WQE, GATHER order   256x44  1 write + 1 read (1r1w)      1 per read each
 RDAT order          64x44   1 write + 1 read (1r1w)      1 per read
 =================== ======= ============================ ==========================
 
-Other state is in flops: 768 x 3 slot flags, a 96-bit free-block map, block
-tables of 342 entries of 7 bits, 63 ID queues of 12 entries of 16 bits, 9
+Other state is in flops: 768 x 3 slot flags, a 192-bit free-block map, block
+tables of 680 entries of 8 bits, 63 ID queues of 12 entries of 16 bits, 9
 previous-beat registers of 512 bits and the client output queues (33 entries
 of 530 bits).
 
@@ -310,7 +369,8 @@ The bench is not part of the repository, no make target reproduces these
 figures, and they were not repeated for this revision.
 
 A second bench, also outside the repository, drove the nine read clients of
-the present revision with random lengths up to each client's largest read and
+the previous revision (a full reserve per client and rings grown ahead of
+requests) with random lengths up to each client's largest read and
 random alignment, against a slave with 480 to 519 cycles of latency that
 interleaves bursts of different IDs. Client readies were random, and the
 ``WQE`` client's ready was then held low for 20,000 cycles. Every beat, tag and
@@ -327,7 +387,37 @@ Same bench on the previous single-ring buffer   0 ``GATHER`` reads while ``WQE``
                                                 slot that had arrived
 =============================================== ===================================
 
-8.1 Rates against the targets
+8.1 Read path testbench
+-----------------------
+
+The testbench in ``dv/unit/nr_dma`` (``make test TEST=nr_dma SEED=n``) drives
+the nine read clients of this revision at the shipped size and at the reduced
+size (16 KB, 16 IDs) against an AXI slave with 480 to 520 cycles of read
+latency that interleaves the beats of different IDs. Each client starts reads
+of random length up to its largest read at random alignment, and each
+client's ready is random. From cycle 20,000 to 40,000 the ``WQE`` client's
+ready is held low while it keeps asking. Every beat, tag and ``last`` and the
+AR counter are checked against the memory pattern, and every read must
+finish by the end of the run. Every other client must finish reads while
+``WQE`` is stopped: at least 10 for ``GATHER`` and ``RDAT``, 20 for the small
+clients and 1 for ``RESTART``. The write side, atomics and error responses
+are not driven by this bench. The results are given in the following table.
+
+=============================================== ===================================
+Run                                             Result
+=============================================== ===================================
+Seeds 1, 2 and 3, 90,000 cycles, assertions on  Pass at both sizes
+Reads of each sharer while ``WQE`` is stopped   42 to 54 (shipped), 17 or 18
+                                                (reduced), seeds 1 to 3
+=============================================== ===================================
+
+At the reduced size the two sharers take turns on the shared reserve, one
+turn per host read or so. An earlier form of the rule, in which the sharer
+holding more blocks kept the reserve, let ``GATHER`` keep it there and
+``RDAT`` finished no read while ``WQE`` was stopped. That run is the reason
+for the turns.
+
+8.2 Rates against the targets
 -----------------------------
 
 The stated targets need the following read rates from this unit. The
@@ -347,56 +437,120 @@ figures above are compared with them.
      - 0.93 beats per cycle with an ideal slave, 0.88 with 6% R gaps
 
 The 64-byte case has a margin of about 18%. The PMTU 4096 case has about 1%
-with an ideal slave, and with gaps on R it falls short by about 4%. At the
-top level the PMTU 4096 case reaches 65.27 % (section 8.2).
+with an ideal slave, and with gaps on R it falls short by about 4%. The
+top-level figures are in section 8.3.
 
-8.2 Gather admission at the top level
+8.3 Gather admission at the top level
 -------------------------------------
 
 The test ``perf_write_4k`` seed 1 (``make test TEST=perf_write_4k SEED=1``)
-was run on a copy of this revision with observing counters added to
-``nr_dma_rd`` and ``nr_dma_rob_space``. It reported 65.27 % of bus capacity
-against the target of 92 %. The counts of engine A from cycle 32,768 to
-cycle 79,872 after reset are given in the following table.
+measures the egress payload of RDMA Writes at PMTU 4096 over 64 QPs against
+the target of 92 % of bus capacity. The flow probe of the testbench prints
+handshake and occupancy counts for the measured window. The counts of engine
+A for the previous revision (a full reserve per client, rings grown ahead of
+requests, 8-beat blocks) and for this revision are given in the following
+table. Percentages are of the cycles in the window.
 
-=================================================== ==================
-Figure                                              Value
-=================================================== ==================
-``GATHER`` requests refused at the port             28.1 % of cycles
-``GATHER`` read waiting to be granted               51.0 % of cycles
-Of those, its ring has too little room              51.0 % of cycles
-Of those, order queue, ID, AR queue or arbitration  0
-``GATHER`` ring with room for less than 65 beats    78.0 % of cycles
-Of those, pool down to the reserves owed            69.8 % of cycles
-Of those, pool empty                                0
-Blocks held by ``GATHER``, average                  62.0 of 96
-Blocks held by the other clients, average           27.8
-Free blocks, average                                6.3
-Reserves owed to clients below them, average        3.8
-``GATHER`` reads granted                            481
-=================================================== ==================
+.. list-table::
+   :header-rows: 1
 
-Every refused gather read waits for room in its own ring, and no ID, order
-queue or AR limit is reached. The ring cannot grow because the free pool is
-down to the reserves still owed. The other clients hold about 28 blocks
-although they read almost nothing in the window. An idle ring grows until it
-has room for its client's largest read (9 blocks each for ``RESTART`` and
-``RDAT``), and ``WQE`` keeps prefetched WQEs that its client has not yet
-taken (its data port is blocked in 87 % of the window). The gather client is
-then left about 66 blocks (528 beats). That covers the reads in flight that
-line rate needs (about 440 beats, reasoned as 0.92 beats per cycle over 480
-cycles), but not also the beats that have arrived and wait for delivery (82
-on average in the whole buffer) and the room for the next read. The space kept for idle clients, not the ID or queue sizes, is
-therefore what limits this target.
+   * - Figure
+     - Previous revision
+     - This revision
+   * - Egress payload, % of bus capacity
+     - 66.47
+     - 70.50
+   * - Probe window, cycles
+     - 19,730 to 66,578
+     - 19,986 to 64,018
+   * - ``dma_rd_req gather`` transfer, blocked, idle
+     - 1.04, 28.24, 70.72
+     - 1.09, 6.98, 91.93
+   * - ``m_axi_ar`` transfer, idle (never held)
+     - 1.17, 98.83
+     - 1.23, 98.77
+   * - ``m_axi_r`` transfer
+     - 66.58
+     - 70.05
+   * - ``dma_rd_data gather`` transfer (never held)
+     - 66.47
+     - 70.38
+   * - ``dma_rd_data wqe`` blocked
+     - 85.99
+     - 84.66
+   * - ``xlat_rsp gather`` blocked (answer waiting for ``nr_req``)
+     - 30.93
+     - 39.37
+   * - ``tx_req_desc`` blocked
+     - 4.78
+     - 12.55
+   * - ``tx_req_data`` transfer
+     - 66.47
+     - 70.42
+   * - ``m_axis_tx`` transfer
+     - 67.57
+     - 71.62
+   * - Host read beats in flight (AR to R), average and peak
+     - 390.81, 522
+     - 425.06, 611
+   * - Beats in the reorder buffer waiting for delivery, average and peak
+     - 79.01, 399
+     - 116.96, 400
+   * - Beats in the ``nr_req`` payload buffer, average and peak
+     - 50.11, 86
+     - 57.86, 117
+
+In the previous revision the gather read at the head waited for room in its
+ring in about half of the cycles while ``m_axi_ar`` idled, because idle rings
+held blocks up to their clients' largest reads and the gather ring was left
+about 66 of 96 blocks. In this revision the gather read waits for admission
+in 7.0 % of the cycles, which is mostly the 17 cycles in which the blocks of
+each read are taken.
+
+The figure rose by 4 points only, because the stage in front of ``nr_dma``
+now limits. ``nr_req`` presents a gather read in only 8.1 % of the cycles,
+while the gather answers of ``nr_mpt`` wait to be taken in 39.4 % of them.
+The stage whose input is blocked while its output idles is therefore the read
+cutter of ``nr_req_gather`` in ``nr_req``. It takes an answer only while its
+read-info queue has room and, for the first read of a packet, while its 48 KB
+TX payload buffer has room for the whole packet. No counters were added
+inside ``nr_req``, so which of the two conditions holds it is inferred, not
+measured. A packet's rows stay reserved for the host read, the wait in the
+reorder buffer and the wait in the TX buffer, about 425 + 117 + 58 = 600
+beats on average at 70.5 %, or about 850 cycles per beat. Of those, about 607
+cycles are from AR to R and about 167 are spent in the reorder buffer waiting
+for earlier gather reads, because the host model returns due bursts of
+different IDs in random order and a client's data is delivered in request
+order (22 gather IDs). At the same hold times, 92 % needs about 780 beats
+reserved in the TX buffer and about 710 beats of reorder space for gather
+reads (reasoned), against 768 and 652. Shortening the reorder wait, for
+example by spreading gather reads over fewer IDs, would relieve both buffers.
+That was not built or measured.
 
 9 Limits
 ========
 
-* The reduced configuration (16,384 bytes) uses blocks of 2 beats, so its
-  block tables are four times as deep per byte as the shipped ones.
+* The reduced configuration (16,384 bytes) also uses blocks of 4 beats, and
+  its reserves take 46 of its 64 blocks.
 * A client that holds ``rd_data_ready`` low keeps its own blocks. It can
-  still take blocks beyond its reserve from the pool before it stops, which
-  lowers what the other clients get above their reserves.
+  still take blocks beyond its reserve from the pool before it stops, up to
+  its ring limit, which lowers what the other clients get above their
+  reserves.
+* The shared reserve of ``GATHER`` and ``RDAT`` relies on both clients
+  taking their data (section 2.3). A sharer that held ``rd_data_ready`` low
+  for good while the other waits would stop the other.
+* A ring grows by one block per cycle and only for a waiting read, so a
+  65-beat read waits in the skid buffer for 17 cycles while its blocks are
+  taken, even when the pool has room. ``perf_read_64k`` seed 1
+  (``make test TEST=perf_read_64k SEED=1``, no target of its own) fell from
+  77.90 % to 73.83 % of bus capacity with this revision. Its probe of engine
+  B shows ``RDAT`` requests held at the port in 1.40 % of the cycles (none
+  before) and 68.8 beats waiting for delivery in the reorder buffer on
+  average (45.6 before). ``nr_rdat`` reserves response-buffer space before it
+  asks for a read, so the admission wait lengthens each reservation. Growing
+  a ring ahead by one largest read while its client has reads in flight
+  would remove that wait, which was not built. Why the reorder wait grew was
+  not analysed.
 * The bus writer looks up the block table of the beat's client in the cycle
   the beat is accepted, behind the ID queue mux and a 10-bit add. This path
   has not been timed.
