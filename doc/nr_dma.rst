@@ -527,6 +527,14 @@ reads (reasoned), against 768 and 652. Shortening the reorder wait, for
 example by spreading gather reads over fewer IDs, would relieve both buffers.
 That was not built or measured.
 
+With this revision the following top-level tests were run at seed 1 and
+pass: ``write_basic``, ``send_write_sweep`` (seeds 1 and 2),
+``write_unaligned_pages``, ``read_basic``, ``read_sweep``, ``perf_read_64k``,
+``perf_nak_restart`` (629 cycles, unchanged), ``gather_read_error``,
+``cqe_write_error``, ``dereg_queued_writes``, ``dereg_in_flight``,
+``backpressure`` and ``loss_random``. ``make lint`` is clean and ``make elab``
+reports no problem. The rest of the suite was not run.
+
 9 Limits
 ========
 
