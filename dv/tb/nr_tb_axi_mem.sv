@@ -211,24 +211,70 @@ module nr_tb_axi_mem #(
     lines[addr/LineBytes][9'(addr%LineBytes)*8+:8] = value;
   endfunction
 
+  // Backdoor accesses touch each line once
   function automatic void write_bytes(longint unsigned addr, nr_tb_bytes_t data);
-    foreach (data[i]) poke(addr + longint'(i), data[i]);
+    longint unsigned line;
+    logic    [511:0] value;
+    int unsigned     lane;
+    int unsigned     index;
+    index = 0;
+    while (index < data.size()) begin
+      line  = (addr + 64'(index)) / LineBytes;
+      lane  = int'((addr + 64'(index)) % LineBytes);
+      value = lines.exists(line) ? lines[line] : '0;
+      while (lane < LineBytes && index < data.size()) begin
+        value[lane*8+:8] = data[index];
+        lane++;
+        index++;
+      end
+      lines[line] = value;
+    end
   endfunction
 
   function automatic nr_tb_bytes_t read_bytes(longint unsigned addr, int unsigned length);
-    nr_tb_bytes_t data;
-    for (int unsigned i = 0; i < length; i++) data.push_back(peek(addr + longint'(i)));
+    nr_tb_bytes_t    data;
+    longint unsigned line;
+    logic    [511:0] value;
+    int unsigned     lane;
+    while (data.size() < length) begin
+      line  = (addr + 64'(data.size())) / LineBytes;
+      lane  = int'((addr + 64'(data.size())) % LineBytes);
+      value = lines.exists(line) ? lines[line] : '0;
+      while (lane < LineBytes && data.size() < length) begin
+        data.push_back(value[lane*8+:8]);
+        lane++;
+      end
+    end
     return data;
   endfunction
 
   function automatic void write64(longint unsigned addr, longint unsigned value);
-    for (int i = 0; i < 8; i++) poke(addr + longint'(i), value[i*8+:8]);
+    longint unsigned line;
+    logic    [511:0] current;
+    int unsigned     lane;
+    if (addr % 8 != 0) begin
+      for (int i = 0; i < 8; i++) poke(addr + longint'(i), value[i*8+:8]);
+      return;
+    end
+    line = addr / LineBytes;
+    lane = int'(addr % LineBytes);
+    current = lines.exists(line) ? lines[line] : '0;
+    current[lane*8+:64] = value;
+    lines[line] = current;
   endfunction
 
   function automatic longint unsigned read64(longint unsigned addr);
     longint unsigned value;
-    for (int i = 0; i < 8; i++) value[i*8+:8] = peek(addr + longint'(i));
-    return value;
+    longint unsigned line;
+    logic    [511:0] current;
+    if (addr % 8 != 0) begin
+      for (int i = 0; i < 8; i++) value[i*8+:8] = peek(addr + longint'(i));
+      return value;
+    end
+    line = addr / LineBytes;
+    if (!lines.exists(line)) return 64'h0;
+    current = lines[line];
+    return current[int'(addr%LineBytes)*8+:64];
   endfunction
 
   function automatic void clear();

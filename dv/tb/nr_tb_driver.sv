@@ -29,6 +29,17 @@ package nr_tb_drv_pkg;
     longint addr,
     longint length
   );
+  import "DPI-C" function void nr_tb_ref_mem_set64(
+    int engine,
+    longint addr,
+    longint value
+  );
+  import "DPI-C" function int nr_tb_ref_mem_diff64(
+    int engine,
+    longint addr,
+    longint value,
+    int count
+  );
   import "DPI-C" function int nr_ref_region_count(int engine);
   import "DPI-C" function int nr_ref_regions_dropped(int engine);
   import "DPI-C" function void nr_ref_region_get(
@@ -495,14 +506,12 @@ package nr_tb_drv_pkg;
     // Random page contents, mirrored in the reference model and compared at
     // the end of the test
     function void fill_page(longint unsigned pa);
-      nr_tb_bytes_t data;
       longint unsigned word;
-      for (int i = 0; i < int'(PageBytes); i++) begin
-        if (i % 8 == 0) word = rng.next();
-        data.push_back(byte'(word >> (8 * (i % 8))));
-        nr_ref_mem_set(index, longint'(pa) + i, int'(data[i]));
+      for (int i = 0; i < int'(PageBytes); i += 8) begin
+        word = rng.next();
+        nr_tb_ref_mem_set64(index, longint'(pa) + i, longint'(word));
+        engine.mem_write64(pa + 64'(i), word);
       end
-      engine.mem_write(pa, data);
       nr_ref_region(index, longint'(pa), longint'(PageBytes));
     endfunction
 
@@ -1148,6 +1157,17 @@ package nr_tb_drv_pkg;
       join
     endtask
 
+    // Host writes are answered after a few cycles while a test connects
+    // many QPs, because every CREATE_QP waits for the write that clears the
+    // QP's Read/Atomic ring. Traffic afterwards sees the plusarg latencies.
+    function void quick_host_writes(bit on);
+      int unsigned read_cycles;
+      int unsigned write_cycles;
+      read_cycles  = int'(plusarg_int("mem_read_latency", 480));
+      write_cycles = on ? 4 : int'(plusarg_int("mem_write_latency", 100));
+      for (int e = 0; e < 2; e++) drivers[e].engine.mem_set_latency(read_cycles, write_cycles);
+    endfunction
+
     // Commands of both engines are posted between these two calls
     task start_posting();
       fork
@@ -1278,26 +1298,36 @@ package nr_tb_drv_pkg;
 
     // Compares every tracked page of both engines with the model. Bytes the
     // model marks as either value are skipped.
+    // Regions are compared eight bytes at a time from an aligned address.
     function int compare_memory(int engine);
       longint addr;
       longint length;
-      nr_tb_bytes_t data;
+      longint word_addr;
+      longint unsigned word;
+      int first;
+      int count;
+      int differ;
       int expected;
       int errors;
       errors = 0;
       for (int r = 0; r < nr_ref_region_count(engine); r++) begin
         nr_ref_region_get(engine, r, addr, length);
-        data = drivers[engine].engine.mem_read(longint'(addr), int'(length));
-        for (int i = 0; i < int'(length); i++) begin
-          expected = nr_ref_mem_get(engine, addr + i);
-          if (expected < 0) continue;
-          if (int'(data[i]) != expected) begin
+        word_addr = addr & ~64'd7;
+        while (word_addr < addr + length) begin
+          first  = word_addr < addr ? int'(addr - word_addr) : 0;
+          count  = word_addr + 8 > addr + length ? int'(addr + length - word_addr) : 8;
+          word   = drivers[engine].engine.mem_read64(longint'(word_addr));
+          differ = nr_tb_ref_mem_diff64(engine, word_addr, longint'(word), count);
+          for (int i = first; i < count; i++) begin
+            if (!differ[i]) continue;
             if (errors < 8) begin
+              expected = nr_ref_mem_get(engine, word_addr + i);
               $display("[env] engine %s memory %h holds %02x, model %02x", drivers[engine].name(),
-                       addr + i, data[i], expected);
+                       word_addr + i, word[8*i+:8], expected);
             end
             errors++;
           end
+          word_addr += 8;
         end
       end
       return errors;

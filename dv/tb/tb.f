@@ -14,4 +14,5 @@ dv/tb/nr_tb_check.sv
 dv/tb/nr_tb_test.sv
 dv/tb/nr_tb_top.sv
 dv/tb/nr_tb_dpi.cpp
+dv/tb/nr_tb_ref_dpi.cpp
 dv/refmodel/nr_refmodel.c
