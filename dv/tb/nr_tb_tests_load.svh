@@ -130,10 +130,12 @@
     nr_tb_qp to;
     int side;
     int sets;
+    int messages;
     int unsigned qpn;
     start_env();
     pairs = int'(plusarg_int("churn_pairs", 4096));
     sets = int'(plusarg_int("churn_sets", 256));
+    messages = int'(plusarg_int("churn_messages", 2));
     slot = 512;
     env.create_cqs(3, 4, 14);
     for (int e = 0; e < 2; e++) begin
@@ -144,6 +146,7 @@
 
     // QPNs 0x1000 up on A and 0x4000 up on B. With +churn_sets=N the QPs fill
     // the first N sets only, 16 to a set when N is pairs / 16.
+    env.quick_host_writes(1'b1);
     env.start_posting();
     for (int i = 0; i < pairs; i++) begin
       qpn = 32'(i / sets) * 256 + 32'(i % sets);
@@ -154,6 +157,7 @@
       max_sge.push_back(sges);
     end
     env.stop_posting();
+    env.quick_host_writes(1'b0);
     $display("[test] %0d pairs connected at cycle %0d", pairs, engines[0].cycle());
 
     // Traffic both ways in a random order, doorbells rung afterwards
@@ -163,7 +167,7 @@
         from = side == 0 ? qa[order[k]] : qb[order[k]];
         to = side == 0 ? qb[order[k]] : qa[order[k]];
         offset = 64'(slot) * 64'(order[k]);
-        count = int'(env.rng.range(1, 2));
+        count = int'(env.rng.range(1, messages));
         for (int m = 0; m < count; m++) begin
           op = ops[env.rng.below(4)];
           length = env.rng.range(1, slot);
@@ -236,6 +240,7 @@
     rounds = int'(plusarg_int("xlat_rounds", 2));
     quarter = 2048;
     env.create_cqs(3, 4, 14);
+    env.quick_host_writes(1'b1);
     env.start_posting();
     for (int i = 0; i < pairs; i++) begin
       random_pair(a, b, sges, 16'h0800 + i, 16'h0c00 + i, int'(env.rng.range(15, 17)));
@@ -248,6 +253,7 @@
       end
     end
     env.stop_posting();
+    env.quick_host_writes(1'b0);
     $display("[test] %0d pairs and %0d regions set up at cycle %0d", pairs, 2 * pairs,
              engines[0].cycle());
 
