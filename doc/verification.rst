@@ -537,22 +537,114 @@ that needs more runs a shorter form in the suite, with the same shapes and
 fewer rounds or QPs, and its full form is a line of the soak list, run by
 ``make soak`` outside CI. The table below gives the two forms.
 
-=================  ==================================  ==========================
-Test               Suite form                          Full form (``make soak``)
-=================  ==================================  ==========================
-``xlat_thrash``    First round only                    Both rounds
-                   (``+xlat_rounds=1``)
-``cache_churn``    2,560 pairs in 160 sets, 16 QPs     4,096 pairs in 256 sets
-                   to a set (``+churn_pairs=2560``
-                   ``+churn_sets=160``)
-=================  ==================================  ==========================
+=================  ===================================  ===============================
+Test               Suite form                           Full form (``make soak``)
+=================  ===================================  ===============================
+``xlat_thrash``    512 pairs, first round only          1,024 pairs, both rounds
+                   (``+xlat_pairs=512``
+                   ``+xlat_rounds=1``)
+``cache_churn``    2,176 pairs in all 256 sets, 8 or 9  4,096 pairs in 256 sets, 16 QPs
+                   QPs to a set, one message each way   to a set, one or two messages
+                   (``+churn_pairs=2176``               each way
+                   ``+churn_sets=256``
+                   ``+churn_messages=1``)
+=================  ===================================  ===============================
 
-The setup of these tests is bound by the engine, not by the driver, because
-the commands are posted (section 2). In seed 1 of the suite form of
-``cache_churn`` the 2,560 pairs are connected at cycle 674,362, about 263
-cycles a pair. Each engine spends about 129 cycles on a ``CREATE_QP``, which
-waits for the write that clears the QP's Read/Atomic ring, and about 25
-cycles on each ``MODIFY_QP``.
+The suite form of ``xlat_thrash`` still registers a region of 8 KB for each
+of its 512 QPs on each engine, about 1,500 pages of 4 KB against the 1,024
+entries of the translation cache. In seed 1 the engines read 1,393 and 1,397
+page-table lines. The suite form of ``cache_churn`` still has more QPs than
+the 2,048 slots of each engine, and half of the sets hold one QP more than
+their ways. It must count at least 128 context fetches and writebacks on
+each engine.
+
+Both tests connect their QPs with host writes answered after 4 cycles and
+restore the latency of the plusargs before any traffic is posted, because
+each ``CREATE_QP`` waits for the write that clears the QP's Read/Atomic ring.
+The commands are posted (section 2), so the setup is bound by the engine.
+In seed 1 of the suite form of ``cache_churn`` a pair then takes about 102
+cycles, where it took 204 cycles with the default latency of 100 cycles, and
+the 2,176 pairs are connected at cycle 240,103. The traffic that follows
+completes about one CQE every 150 cycles, so this form still needs about
+1,500,000 cycles and does not fit the CPU limit (see the known issues).
+``xlat_thrash`` in its suite form passes at seed 1 after 556,000 cycles.
+
+4.4 Build and run time
+----------------------
+
+The figures below were measured on a shared eight-core host under a load
+average of about 30, so CPU seconds are higher than on an idle machine and
+only figures taken side by side compare directly.
+
+The following build settings were compared.
+
+====================================  ==================  ======================================
+Build step                            CPU time            Command
+====================================  ==================  ======================================
+``nr_rtx`` unit testbench, sequence   661 s               ``make build/unit/nr_rtx/Vtb``
+files at ``-Os``                                          ``UNIT_JOBS=1``
+``nr_rtx`` unit testbench, sequence   93 s                the same with
+files at ``-O0``                                          ``dv/unit/nr_unit_build.mk``, no
+                                                          compiler cache
+Top testbench, full compile at        about 1,800 s       ``make top JOBS=2``
+``-O2``, sequences at ``-O0``
+One design file of the top            16 s, 29 s, 51 s    compiled alone
+(``nr_top__1.cpp``) at ``-O1``,
+``-Os``, ``-O2``
+All design and testbench files of     820 s               compiled alone
+the top at ``-O1``
+====================================  ==================  ======================================
+
+The test sequence of the ``nr_rtx`` unit testbench becomes two coroutines of
+about 104,000 and 41,000 lines, and its run at seed 1 takes 1 s of CPU time
+at ``-O0``. The top
+testbench keeps ``-O2`` for the design. A build at ``-O1`` costs about a
+third of the compile time per design file, but ``write_basic`` ran about
+18 % slower on it (40.3 s of CPU time against 34.2 s, run side by side), and
+the slower simulation weighs more than the shorter build in a suite whose
+longest tests are bound by the CPU limit. ``.ci/run`` builds the top, the
+unit testbenches, lint and elab in one ``make`` call, so the serial tail of
+the ``nr_rtx`` build is gone.
+
+The simulation speed of the two-engine testbench was measured as follows.
+
+==================================  ===================  ===================  ===============
+Test and seed                       Before               After                Cycles
+==================================  ===================  ===================  ===============
+``write_basic`` 1, side by side     32.5 s (1,479 c/s)   29.7 s (1,614 c/s)   48,000
+``perf_write_4k`` 1, side by side   79.2 s (1,523 c/s)           73.7 s (1,635 c/s)            120,585
+``loss_random`` 1                                        23.2 s (1,672 c/s)   38,800
+==================================  ===================  ===================  ===============
+
+A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on the
+``-O2`` binary) puts nearly all of the time in the evaluation of the two
+``nr_top`` instances. The testbench models stay below 1 %, and the sampling
+of concurrent assertions takes about 6 %, with another 2.4 % in the
+simulator's assertion enables. Recompiling the hottest third of the design
+with line information attributes, among those samples, the largest shares to
+the per-slot loops of ``nr_sched_hold`` (about 6 % of all samples), the
+``nr_tmr`` flags, the ``nr_dma`` write path and reorder buffer, the
+``nr_sched`` grant and lookups, the ``nr_mpt`` translation cache and the
+``nr_ctx`` decision and miss stages (each 1.5 % to 2.5 %). The testbench
+changes that followed the profile fill and compare host pages by 64-bit
+words instead of bytes, and touch each 64-byte line of the host memory model
+once per backdoor access.
+
+The two-core time of ``.ci/run`` is estimated from these figures, and it
+has not been measured. The builds take about 2,650 s of CPU time (about
+1,800 s for the top, about 600 s for the unit testbenches and about 240 s for
+lint and elab), or about 22 minutes on two cores, because no build is left
+running alone at the end. The compile of the top's test sequences at ``-O0``
+is the longest single job (several minutes), and it becomes a tail if it
+starts last. The last full suite took 4,783 s of CPU time, 1,200 s of it in
+``cache_churn`` and ``xlat_thrash`` at the CPU limit. ``xlat_thrash`` now
+passes in 394 s, and ``cache_churn`` still needs more than the limit on this
+host (section 4.3 and the known issues), so the suite takes about 4,580 s of
+CPU time, or about 38 minutes on two cores. The whole run is therefore
+estimated at about 60 minutes, and it drops below that target only when
+``cache_churn`` and the three other tests that stop at the CPU limit
+(``ack_timer_long_read``, ``perf_small_writes`` and
+``rnr_record_starvation``) decide sooner.
 
 5. Cover points
 ===============
