@@ -565,8 +565,9 @@ The commands are posted (section 2), so the setup is bound by the engine.
 In seed 1 of the suite form of ``cache_churn`` a pair then takes about 102
 cycles, where it took 204 cycles with the default latency of 100 cycles, and
 the 2,176 pairs are connected at cycle 240,103. The traffic that follows
-completes about one CQE every 150 cycles, so this form still needs about
-1,500,000 cycles and does not fit the CPU limit (see the known issues).
+completes one CQE every 150 to 300 cycles, and the test passes at cycle
+2,086,400. This form therefore still does not fit the CPU limit (see the
+known issues).
 ``xlat_thrash`` in its suite form passes at seed 1 after 556,000 cycles.
 
 4.4 Build and run time
@@ -638,8 +639,8 @@ running alone at the end. The compile of the top's test sequences at ``-O0``
 is the longest single job (several minutes), and it becomes a tail if it
 starts last. The last full suite took 4,783 s of CPU time, 1,200 s of it in
 ``cache_churn`` and ``xlat_thrash`` at the CPU limit. ``xlat_thrash`` now
-passes in 394 s, and ``cache_churn`` still needs more than the limit on this
-host (section 4.3 and the known issues), so the suite takes about 4,580 s of
+passes in 394 s, and ``cache_churn`` still needs 1,217 s on this host
+(section 4.3 and the known issues), so the suite takes about 4,580 s of
 CPU time, or about 38 minutes on two cores. The whole run is therefore
 estimated at about 60 minutes, and it drops below that target only when
 ``cache_churn`` and the three other tests that stop at the CPU limit
