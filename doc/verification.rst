@@ -17,30 +17,30 @@ recomputes with zlib and with scapy's RoCE layer.
 The models have the following behaviour by default. Each value can be changed
 by a plusarg of the same name.
 
-=========================  ==============  ==========================================================
-Plusarg                    Default         Effect
-=========================  ==============  ==========================================================
-``mem_read_latency``       480             Host read latency in cycles
-``mem_write_latency``      100             Cycles from write data to B response
-``mem_pass_per_mille``     250             Chance that a read passes writes whose B is outstanding
-``mem_stall_per_mille``    0               Chance of a ready gap on each AXI channel
-``mac_tx_stall_per_mille`` 0               Chance of ``tready`` low on the transmit stream
-``msix_stall_per_mille``   200             Chance of ``msix_ready`` low
-``axil_delay_max``         3               Largest random delay of an AXI4-Lite channel
-``link_*_per_mille``       0               Random drop, duplicate, delay and ICRC damage per frame
-``link_*_list``            empty           Frames to drop, duplicate, delay or damage, by number
-``link_quiet``             0               Leaves out the log line of each link fault
-``watchdog``               1,000,000       Cycle limit of the run
-``completion_limit``       400,000         Cycles allowed for the predicted CQEs to appear
-``settle_cycles``          4,000           Quiet time before the final checks
-``ack_tick``, ``rnr_tick`` 64              Cycles per tick of the two timer wheels
-``ackreq_period``          0               ``ACKREQ_PERIOD`` register value
-``probe_cycle``            0               First cycle of a context probe while CQEs are awaited
-``probe_period``           0               Cycles between probes (0 for one probe)
-``probe_engine``           0               Engine of the probed QP (0 for A)
-``probe_qpn``              0               Probed QPN, in decimal
-``flow_period``            256             Cycles between snapshots of the flow probe
-=========================  ==============  ==========================================================
+============================  ==============  ==========================================================
+Plusarg                       Default         Effect
+============================  ==============  ==========================================================
+``mem_read_latency``          480             Host read latency in cycles
+``mem_write_latency``         100             Cycles from write data to B response
+``mem_pass_per_mille``        250             Chance that a read passes writes whose B is outstanding
+``mem_stall_per_mille``       0               Chance of a ready gap on each AXI channel
+``mac_tx_stall_per_mille``    0               Chance of ``tready`` low on the transmit stream
+``msix_stall_per_mille``      200             Chance of ``msix_ready`` low
+``axil_delay_max``            3               Largest random delay of an AXI4-Lite channel
+``link_*_per_mille``          0               Random drop, duplicate, delay and ICRC damage per frame
+``link_*_list``               empty           Frames to drop, duplicate, delay or damage, by number
+``link_quiet``                0               Leaves out the log line of each link fault
+``watchdog``                  1,000,000       Cycle limit of the run
+``completion_limit``          400,000         Cycles allowed for the predicted CQEs to appear
+``settle_cycles``             4,000           Quiet time before the final checks
+``ack_tick``, ``rnr_tick``    64              Cycles per tick of the two timer wheels
+``ackreq_period``             0               ``ACKREQ_PERIOD`` register value
+``probe_cycle``               0               First cycle of a context probe while CQEs are awaited
+``probe_period``              0               Cycles between probes (0 for one probe)
+``probe_engine``              0               Engine of the probed QP (0 for A)
+``probe_qpn``                 0               Probed QPN, in decimal
+``flow_period``               256             Cycles between snapshots of the flow probe
+============================  ==============  ==========================================================
 
 A context probe prints the non-zero ``COUNTERS`` of both engines. It then
 issues ``QUERY_QP`` for the probed QP and for its peer on the other engine and
@@ -579,22 +579,19 @@ only figures taken side by side compare directly.
 
 The following build settings were compared.
 
-====================================  ==================  ======================================
-Build step                            CPU time            Command
-====================================  ==================  ======================================
-``nr_rtx`` unit testbench, sequence   661 s               ``make build/unit/nr_rtx/Vtb``
-files at ``-Os``                                          ``UNIT_JOBS=1``
-``nr_rtx`` unit testbench, sequence   93 s                the same with
-files at ``-O0``                                          ``dv/unit/nr_unit_build.mk``, no
-                                                          compiler cache
-Top testbench, full compile at        about 1,800 s       ``make top JOBS=2``
-``-O2``, sequences at ``-O0``
-One design file of the top            16 s, 29 s, 51 s    compiled alone
-(``nr_top__1.cpp``) at ``-O1``,
-``-Os``, ``-O2``
-All design and testbench files of     820 s               compiled alone
-the top at ``-O1``
-====================================  ==================  ======================================
+=============================  ================  ==================================================
+Build step                     CPU time          Settings and command
+=============================  ================  ==================================================
+``nr_rtx`` unit testbench      661 s             Sequences at ``-Os``,
+                                                 ``make build/unit/nr_rtx/Vtb UNIT_JOBS=1``
+``nr_rtx`` unit testbench      93 s              Sequences at ``-O0`` by
+                                                 ``dv/unit/nr_unit_build.mk``, no compiler cache
+Top testbench                  about 1,800 s     Design at ``-O2``, sequences at ``-O0``,
+                                                 ``make top JOBS=2``
+``nr_top__1.cpp`` of the top   16, 29 and 51 s   ``-O1``, ``-Os`` and ``-O2``, compiled alone
+Top testbench                  820 s             Design and testbench files at ``-O1``, compiled
+                                                 alone
+=============================  ================  ==================================================
 
 The test sequence of the ``nr_rtx`` unit testbench becomes two coroutines of
 about 104,000 and 41,000 lines, and its run at seed 1 takes 1 s of CPU time
@@ -608,14 +605,18 @@ unit testbenches, lint and elab in one ``make`` call, so the serial tail of
 the ``nr_rtx`` build is gone.
 
 The simulation speed of the two-engine testbench was measured as follows.
+Before is the tree without the testbench changes of this section, and each
+pair of runs was taken side by side.
 
-==================================  ===================  ===================  ===============
-Test and seed                       Before               After                Cycles
-==================================  ===================  ===================  ===============
-``write_basic`` 1, side by side     32.5 s (1,479 c/s)   29.7 s (1,614 c/s)   48,000
-``perf_write_4k`` 1, side by side   79.2 s (1,523 c/s)           73.7 s (1,635 c/s)            120,585
-``loss_random`` 1                                        23.2 s (1,672 c/s)   38,800
-==================================  ===================  ===================  ===============
+=====================  ===================  ===================  =========
+Test and seed          Before               After                Cycles
+=====================  ===================  ===================  =========
+``write_basic`` 1      32.5 s (1,479 c/s)   29.7 s (1,614 c/s)   48,000
+``perf_write_4k`` 1    79.2 s (1,523 c/s)   73.7 s (1,635 c/s)   120,585
+``loss_random`` 1                           23.2 s (1,672 c/s)   38,800
+``xlat_thrash`` 1                           394 s (1,411 c/s)    556,000
+``cache_churn`` 1                           1,217 s (1,714 c/s)  2,086,400
+=====================  ===================  ===================  =========
 
 A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on the
 ``-O2`` binary) puts nearly all of the time in the evaluation of the two
