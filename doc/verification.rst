@@ -567,8 +567,8 @@ cycles, where it took 204 cycles with the default latency of 100 cycles, and
 the 2,176 pairs are connected at cycle 240,103. The traffic that follows
 completes one CQE every 150 to 300 cycles, and the test passes at cycle
 2,086,400. This form therefore still does not fit the CPU limit (see the
-known issues).
-``xlat_thrash`` in its suite form passes at seed 1 after 556,000 cycles.
+known issues). ``xlat_thrash`` in its suite form passes at seed 1 after
+556,000 cycles.
 
 4.4 Build and run time
 ----------------------
@@ -595,8 +595,7 @@ Top testbench                  820 s             Design and testbench files at `
 
 The test sequence of the ``nr_rtx`` unit testbench becomes two coroutines of
 about 104,000 and 41,000 lines, and its run at seed 1 takes 1 s of CPU time
-at ``-O0``. The top
-testbench keeps ``-O2`` for the design. A build at ``-O1`` costs about a
+at ``-O0``. The top testbench keeps ``-O2`` for the design. A build at ``-O1`` costs about a
 third of the compile time per design file, but ``write_basic`` ran about
 18 % slower on it (40.3 s of CPU time against 34.2 s, run side by side), and
 the slower simulation weighs more than the shorter build in a suite whose
@@ -634,8 +633,9 @@ once per backdoor access.
 
 The two-core time of ``.ci/run`` is estimated from these figures, and it
 has not been measured. The builds take about 2,650 s of CPU time (about
-1,800 s for the top, about 600 s for the unit testbenches and about 240 s for
-lint and elab), or about 22 minutes on two cores, because no build is left
+1,800 s for the top, about 600 s for the unit testbenches, measured with the
+shared compiler cache, and about 240 s for lint and elab, reasoned from the
+two minutes they took on eight cores), or about 22 minutes on two cores, because no build is left
 running alone at the end. The compile of the top's test sequences at ``-O0``
 is the longest single job (several minutes), and it becomes a tail if it
 starts last. The last full suite took 4,783 s of CPU time, 1,200 s of it in
