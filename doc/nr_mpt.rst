@@ -11,8 +11,8 @@ takes the client requests and the ``REG_MR`` and ``DEREG_MR`` commands, reads
 the key table and checks the key. ``nr_mpt_xlat`` cuts checked requests into
 pieces, looks each piece up in the translation cache, parks requests that
 miss and replays them when their walk returns. ``nr_mpt_walk`` reads the
-page-table lines through ``DMA_RD_MPT`` and feeds a returned line into the
-cache one entry per cycle.
+page-table lines through ``DMA_RD_MPT`` and feeds the entries of a returned
+line into the cache one per cycle.
 
 A piece never crosses a 4 KB boundary, and therefore never a page, since
 pages are 4 KB, 2 MB or 1 GB. A 70,000-byte request yields 18 or 19 pieces.
@@ -79,6 +79,13 @@ A hit answers the piece one cycle after the lookup. A miss stops the cutter
 for one cycle, parks the request from the missed piece and lets the next
 request start. Pieces already answered stay answered.
 
+A walk reads the 64-byte line of the page table that holds the missed page,
+but only the entries of pages that belong to the region. A line that holds
+the region's last page is read up to that page's entry (8 to 64 bytes), and
+only the entries read are installed. The entries after a region's end belong
+to no translation of its key, and installing them would evict the
+translations of other keys from their sets.
+
 3.3 Output
 ----------
 
@@ -109,16 +116,30 @@ every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
 returned line is installed in eight cycles, one page per cycle, and the
 waiting entries then become ready.
 
-Order is kept per client, and for ``XLAT_PLACE`` only per client and slot,
-because that client matches answers to its requests by tag. A new request
-that must follow a parked entry parks behind it with a dependency mask and
-no walk. An entry is replayed, oldest ready first, when its walk is done and
-every entry in its mask has finished. A replay goes through the key check
-again, so a request parked across a ``DEREG_MR`` of its key ends with
-``BAD_KEY``. Requests of other clients, and placement requests of other
-slots, pass parked ones. The gather, restart, read-response placement and
-Read clients take answers in request order, so a gather request that misses
-holds back the gathers of every QP until its walk returns.
+Each client sees its answers in the order given in the following table.
+The pieces of one request always return in address order.
+
+================ ========================== ===========================================
+Client           Answer order               Reason
+================ ========================== ===========================================
+``GATHER``       Request order              The lane packs payload in packet order
+``RESTART``      Request order              As ``GATHER``
+``PLACE``        Request order per slot     Answers are matched to requests by tag
+``RPLACE``       Request order              One placement walk takes the answers
+``RDAT``         None across requests       Pieces are kept per tag (8-tag window)
+================ ========================== ===========================================
+
+A new request that must follow a parked entry parks behind it with a
+dependency mask. Its first piece still reads the cache in the cycle it
+parks. If that piece misses, the walk for its line starts at once, so the
+misses of an in-order client overlap and up to ``Cfg.mpt_misses`` walks are
+in flight for one client. An entry is replayed, oldest ready first, when its
+walk is done and every entry in its mask has finished. A replay goes through
+the key check again, so a request parked across a ``DEREG_MR`` of its key
+ends with ``BAD_KEY``. Requests of other clients, placement requests of
+other slots and every other Read request pass parked ones. A miss of a
+gather request still holds back the later gather answers of every QP until
+its walk returns, but the walks of those later requests run meanwhile.
 
 A page-table read that returns an error completes the walk with no install,
 and the waiting requests replay and answer ``BAD_PTE``.
@@ -196,8 +217,10 @@ Parked contexts    32 x 186    1 read (replay), 1 write     On misses only
                                (park)
 ================== =========== ============================ =====================
 
-A lookup in the same cycle as a fill of the same set sees the old contents
-and may miss, which costs a second walk of a line that is being installed.
+The cache read port serves one lookup per cycle, for a piece that is cut or
+for the first piece of a request that parks behind another. A lookup in the
+same cycle as a fill of the same set sees the old contents and may miss,
+which costs a second walk of a line that is being installed.
 
 7 Counters
 ==========
@@ -216,29 +239,51 @@ Index   Counts
 8 Measured results
 ==================
 
-A unit bench registered 48 keys with 4 KB, 2 MB and 1 GB pages and random
-bases and lengths, and answered page-table reads after 480 to 520 cycles.
-Five clients sent random requests over four slots each, with wrong variants,
-PDs, bounds and rights mixed in and one key whose page table returns errors.
-Every response was checked, per client and slot in order, against a model of
-the key table and the page tables. A directed case deregisters a key while a
-walk under it is in flight, checks that ``mr_done`` follows the walk's return
-and that the parked request ends with ``BAD_KEY``, and then checks that
-translations after re-registration use the new page table.
+The unit testbench (``dv/unit/nr_mpt``, run by ``make test TEST=nr_mpt``)
+drives the shipped configuration against a model of the key table and the
+page tables. Page-table reads return in request order after 480 to 520
+cycles. The model cuts every request into its pieces independently of the
+RTL and checks each answer's slot, tag, status, address, length and last
+flag in the order of the table in section 4 (request order for
+``GATHER``, ``RESTART`` and ``RPLACE``, per slot for ``PLACE`` and per tag
+for ``RDAT``). It runs three phases.
 
-============================================== ================================
-Run                                            Result
-============================================== ================================
-Random, seeds 1 to 6, 60,000 cycles            Pass
-Deregistration during a walk                   Pass
-Hits, 5 clients over random slots              0.97 pieces per cycle
-Hits, 5 clients over 4 slots each, saturated   0.52 pieces per cycle
-============================================== ================================
+* Resident keys: 1,024 keys of one 64-byte region each, key indices in
+  order, one gather request per key per pass, four passes with answers
+  always taken. No page-table read may follow the first pass.
+* Cold misses: 16 new keys, one gather request each, back to back. At least
+  8 page-table reads must be in flight at once.
+* Random: 48 keys with 4 KB, 2 MB and 1 GB pages and random bases and
+  lengths (one of them with a page table that returns errors), 6,000
+  requests spread over the five clients and four slots, one in eight
+  broken in its key variant, PD, bounds or rights, with random stalls of
+  answers and page-table requests.
 
-The bench is not part of the repository, and its runs were not repeated
-with the present deregistration wait. The formal harness of the unit
-(``make formal``, run alone for this unit) was run on the present RTL with the
-results below. A marked request names the key of a ``DEREG_MR`` taken two or
+The bench does not run ``DEREG_MR`` or a reset in mid-traffic, which the
+formal harness below and the top-level tests cover. Its results on this RTL,
+and on the RTL before the walk was limited to the region's pages and before
+dependent requests started their walks, are as follows.
+
+=========================================== ================== ==================
+Figure, seed 1                              Before             This RTL
+=========================================== ================== ==================
+Page-table reads after the first pass       3,072 of 3,072     0
+(resident keys, three passes)
+Cycles per translation, resident passes     523.2              1.01
+Page-table reads in flight at most (cold)   1                  16
+Cycles to answer the 16 cold misses         8,407              626
+Random phase                                Pass               Pass
+Result                                      FAIL (2 errors)    PASS
+=========================================== ================== ==================
+
+Seeds 2 to 6 also pass on this RTL, with the same resident and cold figures
+to within 13 cycles. A copy of the RTL in which every client was left
+without order (not kept) fails the random phase at its first answer out of
+request order, so the order checks are live.
+
+The formal harness of the unit (``make formal``, its ``nr_mpt`` tasks and
+harness run alone) reads only the ports of ``nr_mpt``, which did not change,
+and was run on the present RTL with the results below. A marked request names the key of a ``DEREG_MR`` taken two or
 more cycles before it, and must not be answered with ``XLAT_OK``. A successful
 ``DEREG_MR`` must follow an epoch flip and a cycle with no access left under
 the old value, with ``dma_epoch_busy`` free at every cycle. Its Verilator run
@@ -254,8 +299,9 @@ Cover, 14 cycles                               Answer to a marked request at
 Harness in Verilator, 200,000 cycles           Pass
 ============================================== ================================
 
-Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
-combinational loop at the shipped size.
+Lint (Verilator ``-Wall``, slang) is clean, and ``make elab`` (the reduced
+configuration) finds no latch, combinational loop, undriven or multiply
+driven net.
 
 The top-level tests below were run on the present RTL, one test and seed at
 a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``).
