@@ -304,18 +304,23 @@ configuration) finds no latch, combinational loop, undriven or multiply
 driven net.
 
 The top-level tests below were run on the present RTL, one test and seed at
-a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``).
-Their results are as follows.
+a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``),
+with the arguments of their suite lines. Their results are as follows.
 
-============================================== ================================
-Test                                           Result
-============================================== ================================
-``dereg_queued_writes``                        Pass
-``dereg_during_walk``, ``dereg_in_flight``     Pass
-``dereg_reuse_va``, ``key_checks``             Pass
-``write_basic``, ``read_basic``                Pass
-``send_basic``, ``loss_random`` seed 2         Pass
-============================================== ================================
+=================================================== ==========================
+Test, seed 1 unless named                           Result
+=================================================== ==========================
+``write_basic``, ``write_unaligned_pages``          Pass
+``send_write_sweep`` seeds 1 and 2                  Pass
+``read_basic``                                      Pass
+``key_checks``, ``lkey_error``                      Pass
+``remote_access_error``, ``page_table_error``       Pass
+``dereg_in_flight``, ``dereg_during_walk``          Pass
+``dereg_queued_writes``, ``dereg_reuse_va``         Pass
+=================================================== ==========================
+
+``send_basic`` and ``loss_random`` were not run on this revision. The
+following paragraph was measured on the revision before it.
 
 In ``dereg_queued_writes`` the write address channel of engine B is held
 closed, so B's placement answers wait in the answer queue and in the
@@ -338,59 +343,78 @@ its side (a gather lkey at the requester, a placement rkey at the
 responder), so about 1,024 translations are live at once against the 1,024
 entries of the cache. The set is the low page bits XOR the key index. With
 key indices given out in order and one page per region, the 1,024 keys fall
-four to a set, and after the first pass every translation hits. The hit rate
-then is 100% and the unit's rate of 0.97 pieces per cycle (section 8) is
-about three times the 0.33 needed. With key indices or pages placed at random,
+four to a set, and after the first pass every translation hits. The resident
+phase of the unit testbench measures exactly this case (section 8): no
+page-table read after the first pass and 1.01 cycles a translation, about
+three times the rate needed. With key indices or pages placed at random,
 four ways hold a set's keys only where no more than four fall into it, and
 the expected miss rate under the round-robin access of the target is about
-one half. Each miss costs a 480-cycle page-table read, and 16 misses in flight
-give at most one translation per 30 cycles, well under the target. These
-figures are calculated, not measured. The target therefore rests on the
-driver handing out key indices in order.
+one half. Each miss costs a 480-cycle page-table read, and 16 misses in
+flight give at most one translation per 30 cycles, well under the target.
+These last figures are reasoned, not measured. The target therefore rests on
+the driver handing out key indices in order.
 
-8.2 Gather port under small Writes
-----------------------------------
+Before the walk was limited to the region's own entries, a walk for a
+one-page region installed all eight entries of its line, pages 0 to 7 of the
+key, into the sets of the key index XOR 0 to 7. The eight keys of an aligned
+group of eight indices then wrote 64 entries into the same eight sets of
+four ways and evicted each other, so translations that the warm-up had
+loaded missed again in the measured rounds. That was the cause of the
+misses after warm-up in ``perf_small_writes``, on both engines.
 
-The gather port was measured in ``perf_small_writes`` with
-``+perf_qps=64 +perf_messages=100`` (seed 1), with counters added to an
-uncommitted copy of this unit and printed every 20,000 cycles. In each cycle
-that the gather request is offered and not taken, the first refusing
-condition is counted, in the order client share full, no free entry, key
-table used by a command, front queue full, replay first, and arbitration
-lost. The counts of engine A in one steady window are as follows.
+8.2 Small Writes at the top level
+---------------------------------
 
-===================================== ========================
-Count                                 Cycles 80,000 to 100,000
-===================================== ========================
-Cycles with a gather request offered  20,000
-Gather requests taken                 288
-Refused, client share of entries      19,712
-Refused, any other condition          0
-Misses of gather pieces               36
-Requests parked behind a gather entry 288
-Gather replays taken                  324
-Gather entries held, mean             19.99
-===================================== ========================
+``perf_small_writes`` was run with ``+perf_qps=64 +perf_messages=100``
+(seed 1) on the top-level testbench built by ``make top``, with the other
+plusargs of its suite line, before and after the changes of this revision.
+The flow probe of the test gives the figures below for its steady window,
+for engine A unless engine B is named. A refused interface has its valid
+high and its ready low.
 
-The next window (cycles 100,000 to 120,000) took 280 requests and refused
-19,720 cycles on the client share. The port is held by the entry pool.
-Every gather request parks behind an earlier gather entry that waits on a
-walk, because the gather client takes its answers in request order, so the
-client holds all 20 entries of its share and takes a new request only when
-a parked one completes. With one miss in eight pieces and a walk of about
-500 cycles, that gives the measured one translation every 69 cycles
-(reasoned from the counts). The answer credits, the front queue and the
-arbiter never refuse the port. Why one gather piece in eight still misses
-after the warm-up round over 64 regions was not found. The run was stopped
-before its end, so it gives no cycles-per-packet figure. The last figure
-measured for this test is 71.30 cycles per packet, on an earlier tree.
+=============================================== ============ ============
+Figure                                          Before       After
+=============================================== ============ ============
+Cycles per packet (6,400 packets, target 3)     71.43        7.00
+Window of the figure, cycles                    342,811      33,603
+``XLAT_GATHER`` requests refused                97.20 %      0.00 %
+Gather translations taken and unanswered, mean  21.99        0.86
+Page-table reads in the window, A and B         610, 610     0, 0
+Page-table reads in flight, mean and peak       0.87, 1      0.00, 0
+Record allocations refused by ``nr_rtx``        0.00 %       85.72 %
+SGE writes refused by ``nr_rtx``                4.19 %       85.72 %
+Sent reports refused by ``nr_rtx``              0.00 %       85.72 %
+ACKs from ``nr_ctx`` refused by ``nr_rtx``      0.02 %       85.72 %
+WQE read data waiting for ``nr_req``            98.60 %      85.72 %
+WQE read requests refused by ``nr_dma``         62.83 %      58.97 %
+``m_axis_tx`` beats                             4.19 %       42.85 %
+=============================================== ============ ============
+
+Every gather now hits and the gather port is never refused, so ``nr_mpt``
+no longer limits the test. The next limiting stage is ``nr_rtx``. Its four
+inputs in this test (record allocation and SGE write from ``nr_req``, the
+sent report, and the ACK from ``nr_ctx``) are each refused in 85.72 % of the
+cycles and each pass one operation every 7 cycles, 0.57 operations a cycle
+in all. The WQE data already returned waits for ``nr_req``, whose intake is
+held by the refused record allocations, so the WQE fetch of ``nr_req`` is
+not the limit in this run (inferred from the counts, ``nr_rtx`` itself was
+not probed). The target needs about 1.33 such operations a cycle (reasoned).
 
 9 Limits
 ========
 
 * A slot that keeps sending while it has a parked request parks every new
   request behind it, and each of those passes the key check twice, so that
-  slot runs at about half rate until its queue drains (the 0.52 above).
+  slot runs at about half rate until its queue drains.
+* The gather, restart and read-response placement clients take answers in
+  request order, so a miss of one QP holds the later answers of every QP of
+  that client for one walk. The walks of the later requests run meanwhile,
+  but only for the first piece of each parked request. Later pieces of a
+  parked request start their walks on its replay.
+* A walk reads 8 to 64 bytes, the entries of the region's pages in one line.
+  A line is still read whole when the region goes on past it, and a page
+  that is walked again while its line is being installed takes a second way
+  of its set.
 * The range check does a 65-bit add in the first check stage and 64-bit
   compares and a subtract in the second, one 64-bit operation per stage
   rather than the two stages the clock budget allows for them.
