@@ -109,11 +109,11 @@ cannot take the entries that the other clients need.
 
 There are 2 x ``Cfg.mpt_misses`` entries (32). A request that misses writes
 its context (client, slot, tag, key, PD, access, remaining VA and length)
-into a 32-entry ``nr_ram_1r1w`` and waits for a walk of the 64-byte line of
-eight page entries at ``pt_base + (page & ~7) * 8``. A miss on a line that
-another entry is already walking waits for that walk, so one walk serves
-every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
-returned line is installed in eight cycles, one page per cycle, and the
+into a 32-entry ``nr_ram_1r1w`` and waits for a walk of the line of page
+entries at ``pt_base + (page & ~7) * 8`` (section 3.2). A miss on a line
+that another entry is already walking waits for that walk, so one walk
+serves every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
+returned line is installed one entry per cycle, at most eight, and the
 waiting entries then become ready.
 
 Each client sees its answers in the order given in the following table.
@@ -158,8 +158,8 @@ and no request slips between the check and the invalidation.
 
 Walks in flight under the key index are marked dropped while the command
 waits. A dropped walk installs nothing, and its waiting requests replay and
-end with ``BAD_KEY``. A miss under the key index during the wait starts no
-walk. The request parks, replays at once and ends with ``BAD_KEY``. Hits of
+end with ``BAD_KEY``. A miss under the key index during the wait, also the
+first-piece lookup of a request that parks behind another, starts no walk. The request parks, replays at once and ends with ``BAD_KEY``. Hits of
 requests that passed the check before the deregistration are still answered
 with the old registration, before ``mr_done``.
 
