@@ -304,6 +304,8 @@ module nr_mpt_xlat
     park_credit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] == '0);
     park = park_dependent || park_credit;
     emit = head_valid && !suppress && !cut_depends && (credit_q[head.request.client] != '0);
+    // A request that parks behind another still looks up its first piece,
+    // so that its walk runs while the earlier entry waits on its own.
     probe = park_dependent && !cut_single;
     cut_line_last = (head.last_page[PageWidth-1:3] == cut_page[PageWidth-1:3]) ?
         head.last_page[2:0] : 3'd7;
