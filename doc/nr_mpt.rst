@@ -390,6 +390,13 @@ WQE read requests refused by ``nr_dma``         62.83 %      58.97 %
 ``m_axis_tx`` beats                             4.19 %       42.85 %
 =============================================== ============ ============
 
+The suite line of the test (``make test TEST=perf_small_writes``, 1,024 QPs
+and 12 rounds) reached the 600-second CPU limit without a figure before, and
+now completes with 7.03 cycles per packet (12,288 packets over 64,776
+cycles). Its probe shows no page-table read in the window on either engine,
+the gather port never refused, and record allocation, SGE write and sent
+report refused by ``nr_rtx`` in 85.76 % of the cycles.
+
 Every gather now hits and the gather port is never refused, so ``nr_mpt``
 no longer limits the test. The next limiting stage is ``nr_rtx``. Its four
 inputs in this test (record allocation and SGE write from ``nr_req``, the
