@@ -123,6 +123,7 @@ module nr_mpt_tb;
     longint unsigned    base_va;
     longint unsigned    length;
     longint unsigned    pt_base;
+    longint unsigned    pt_end;
   } key_t;
 
   key_t keys[int unsigned];
@@ -160,6 +161,7 @@ module nr_mpt_tb;
     pages           = (entry.base_va + length + page_bytes - 1 - first) >> shift_of(size);
     entry.pt_base   = TableBase + table_cursor;
     table_cursor += (8 * pages + 63) & ~64'd63;
+    entry.pt_end = TableBase + table_cursor;
     for (longint unsigned page = 0; page < pages; page++) begin
       frame_cursor += 2 * page_bytes;
       pte[entry.pt_base+8*page] = (FrameBase + frame_cursor) & ~(page_bytes - 1);
@@ -349,8 +351,7 @@ module nr_mpt_tb;
     data      = '0;
     data.last = 1'b1;
     if (keys.exists(ErrorIndex)) begin
-      data.error = (walk.addr >= keys[ErrorIndex].pt_base) &&
-          (walk.addr < keys[ErrorIndex].pt_base + 4096);
+      data.error = (walk.addr >= keys[ErrorIndex].pt_base) && (walk.addr < keys[ErrorIndex].pt_end);
     end
     for (int word = 0; word < 8; word++) begin
       longint unsigned addr;
