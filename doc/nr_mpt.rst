@@ -418,6 +418,10 @@ not probed). The target needs about 1.33 such operations a cycle (reasoned).
   that client for one walk. The walks of the later requests run meanwhile,
   but only for the first piece of each parked request. Later pieces of a
   parked request start their walks on its replay.
+* ``xlat_thrash`` (suite form) makes about 70 CQEs per 50,000 cycles on
+  this RTL against about 190 on the RTL before, in runs of both on the same
+  host, although the unit testbench with a thrashing set of 2,048 regions
+  answers about six times faster than before. The cause was not found.
 * A walk reads 8 to 64 bytes, the entries of the region's pages in one line.
   A line is still read whole when the region goes on past it, and a page
   that is walked again while its line is being installed takes a second way
