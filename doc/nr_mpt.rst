@@ -11,8 +11,8 @@ takes the client requests and the ``REG_MR`` and ``DEREG_MR`` commands, reads
 the key table and checks the key. ``nr_mpt_xlat`` cuts checked requests into
 pieces, looks each piece up in the translation cache, parks requests that
 miss and replays them when their walk returns. ``nr_mpt_walk`` reads the
-page-table lines through ``DMA_RD_MPT`` and feeds a returned line into the
-cache one entry per cycle.
+page-table lines through ``DMA_RD_MPT`` and feeds the entries of a returned
+line into the cache one per cycle.
 
 A piece never crosses a 4 KB boundary, and therefore never a page, since
 pages are 4 KB, 2 MB or 1 GB. A 70,000-byte request yields 18 or 19 pieces.
@@ -79,6 +79,13 @@ A hit answers the piece one cycle after the lookup. A miss stops the cutter
 for one cycle, parks the request from the missed piece and lets the next
 request start. Pieces already answered stay answered.
 
+A walk reads the 64-byte line of the page table that holds the missed page,
+but only the entries of pages that belong to the region. A line that holds
+the region's last page is read up to that page's entry (8 to 64 bytes), and
+only the entries read are installed. The entries after a region's end belong
+to no translation of its key, and installing them would evict the
+translations of other keys from their sets.
+
 3.3 Output
 ----------
 
@@ -102,23 +109,37 @@ cannot take the entries that the other clients need.
 
 There are 2 x ``Cfg.mpt_misses`` entries (32). A request that misses writes
 its context (client, slot, tag, key, PD, access, remaining VA and length)
-into a 32-entry ``nr_ram_1r1w`` and waits for a walk of the 64-byte line of
-eight page entries at ``pt_base + (page & ~7) * 8``. A miss on a line that
-another entry is already walking waits for that walk, so one walk serves
-every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
-returned line is installed in eight cycles, one page per cycle, and the
+into a 32-entry ``nr_ram_1r1w`` and waits for a walk of the line of page
+entries at ``pt_base + (page & ~7) * 8`` (section 3.2). A miss on a line
+that another entry is already walking waits for that walk, so one walk
+serves every waiter. At most ``Cfg.mpt_misses`` (16) walks are in flight. A
+returned line is installed one entry per cycle, at most eight, and the
 waiting entries then become ready.
 
-Order is kept per client, and for ``XLAT_PLACE`` only per client and slot,
-because that client matches answers to its requests by tag. A new request
-that must follow a parked entry parks behind it with a dependency mask and
-no walk. An entry is replayed, oldest ready first, when its walk is done and
-every entry in its mask has finished. A replay goes through the key check
-again, so a request parked across a ``DEREG_MR`` of its key ends with
-``BAD_KEY``. Requests of other clients, and placement requests of other
-slots, pass parked ones. The gather, restart, read-response placement and
-Read clients take answers in request order, so a gather request that misses
-holds back the gathers of every QP until its walk returns.
+Each client sees its answers in the order given in the following table.
+The pieces of one request always return in address order.
+
+================ ========================== ===========================================
+Client           Answer order               Reason
+================ ========================== ===========================================
+``GATHER``       Request order              The lane packs payload in packet order
+``RESTART``      Request order              As ``GATHER``
+``PLACE``        Request order per slot     Answers are matched to requests by tag
+``RPLACE``       Request order              One placement walk takes the answers
+``RDAT``         None across requests       Pieces are kept per tag (8-tag window)
+================ ========================== ===========================================
+
+A new request that must follow a parked entry parks behind it with a
+dependency mask. Its first piece still reads the cache in the cycle it
+parks. If that piece misses, the walk for its line starts at once, so the
+misses of an in-order client overlap and up to ``Cfg.mpt_misses`` walks are
+in flight for one client. An entry is replayed, oldest ready first, when its
+walk is done and every entry in its mask has finished. A replay goes through
+the key check again, so a request parked across a ``DEREG_MR`` of its key
+ends with ``BAD_KEY``. Requests of other clients, placement requests of
+other slots and every other Read request pass parked ones. A miss of a
+gather request still holds back the later gather answers of every QP until
+its walk returns, but the walks of those later requests run meanwhile.
 
 A page-table read that returns an error completes the walk with no install,
 and the waiting requests replay and answer ``BAD_PTE``.
@@ -137,8 +158,8 @@ and no request slips between the check and the invalidation.
 
 Walks in flight under the key index are marked dropped while the command
 waits. A dropped walk installs nothing, and its waiting requests replay and
-end with ``BAD_KEY``. A miss under the key index during the wait starts no
-walk. The request parks, replays at once and ends with ``BAD_KEY``. Hits of
+end with ``BAD_KEY``. A miss under the key index during the wait, also the
+first-piece lookup of a request that parks behind another, starts no walk. The request parks, replays at once and ends with ``BAD_KEY``. Hits of
 requests that passed the check before the deregistration are still answered
 with the old registration, before ``mr_done``.
 
@@ -196,8 +217,10 @@ Parked contexts    32 x 186    1 read (replay), 1 write     On misses only
                                (park)
 ================== =========== ============================ =====================
 
-A lookup in the same cycle as a fill of the same set sees the old contents
-and may miss, which costs a second walk of a line that is being installed.
+The cache read port serves one lookup per cycle, for a piece that is cut or
+for the first piece of a request that parks behind another. A lookup in the
+same cycle as a fill of the same set sees the old contents and may miss,
+which costs a second walk of a line that is being installed.
 
 7 Counters
 ==========
@@ -216,29 +239,51 @@ Index   Counts
 8 Measured results
 ==================
 
-A unit bench registered 48 keys with 4 KB, 2 MB and 1 GB pages and random
-bases and lengths, and answered page-table reads after 480 to 520 cycles.
-Five clients sent random requests over four slots each, with wrong variants,
-PDs, bounds and rights mixed in and one key whose page table returns errors.
-Every response was checked, per client and slot in order, against a model of
-the key table and the page tables. A directed case deregisters a key while a
-walk under it is in flight, checks that ``mr_done`` follows the walk's return
-and that the parked request ends with ``BAD_KEY``, and then checks that
-translations after re-registration use the new page table.
+The unit testbench (``dv/unit/nr_mpt``, run by ``make test TEST=nr_mpt``)
+drives the shipped configuration against a model of the key table and the
+page tables. Page-table reads return in request order after 480 to 520
+cycles. The model cuts every request into its pieces independently of the
+RTL and checks each answer's slot, tag, status, address, length and last
+flag in the order of the table in section 4 (request order for
+``GATHER``, ``RESTART`` and ``RPLACE``, per slot for ``PLACE`` and per tag
+for ``RDAT``). It runs three phases.
 
-============================================== ================================
-Run                                            Result
-============================================== ================================
-Random, seeds 1 to 6, 60,000 cycles            Pass
-Deregistration during a walk                   Pass
-Hits, 5 clients over random slots              0.97 pieces per cycle
-Hits, 5 clients over 4 slots each, saturated   0.52 pieces per cycle
-============================================== ================================
+* Resident keys: 1,024 keys of one 64-byte region each, key indices in
+  order, one gather request per key per pass, four passes with answers
+  always taken. No page-table read may follow the first pass.
+* Cold misses: 16 new keys, one gather request each, back to back. At least
+  8 page-table reads must be in flight at once.
+* Random: 48 keys with 4 KB, 2 MB and 1 GB pages and random bases and
+  lengths (one of them with a page table that returns errors), 6,000
+  requests spread over the five clients and four slots, one in eight
+  broken in its key variant, PD, bounds or rights, with random stalls of
+  answers and page-table requests.
 
-The bench is not part of the repository, and its runs were not repeated
-with the present deregistration wait. The formal harness of the unit
-(``make formal``, run alone for this unit) was run on the present RTL with the
-results below. A marked request names the key of a ``DEREG_MR`` taken two or
+The bench does not run ``DEREG_MR`` or a reset in mid-traffic, which the
+formal harness below and the top-level tests cover. Its results on this RTL,
+and on the RTL before the walk was limited to the region's pages and before
+dependent requests started their walks, are as follows.
+
+=========================================== ================== ==================
+Figure, seed 1                              Before             This RTL
+=========================================== ================== ==================
+Page-table reads after the first pass       3,072 of 3,072     0
+(resident keys, three passes)
+Cycles per translation, resident passes     523.2              1.01
+Page-table reads in flight at most (cold)   1                  16
+Cycles to answer the 16 cold misses         8,407              626
+Random phase                                Pass               Pass
+Result                                      FAIL (2 errors)    PASS
+=========================================== ================== ==================
+
+Seeds 2 to 6 also pass on this RTL, with the same resident and cold figures
+to within 13 cycles. A copy of the RTL in which every client was left
+without order (not kept) fails the random phase at its first answer out of
+request order, so the order checks are live.
+
+The formal harness of the unit (``make formal``, its ``nr_mpt`` tasks and
+harness run alone) reads only the ports of ``nr_mpt``, which did not change,
+and was run on the present RTL with the results below. A marked request names the key of a ``DEREG_MR`` taken two or
 more cycles before it, and must not be answered with ``XLAT_OK``. A successful
 ``DEREG_MR`` must follow an epoch flip and a cycle with no access left under
 the old value, with ``dma_epoch_busy`` free at every cycle. Its Verilator run
@@ -254,22 +299,28 @@ Cover, 14 cycles                               Answer to a marked request at
 Harness in Verilator, 200,000 cycles           Pass
 ============================================== ================================
 
-Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
-combinational loop at the shipped size.
+Lint (Verilator ``-Wall``, slang) is clean, and ``make elab`` (the reduced
+configuration) finds no latch, combinational loop, undriven or multiply
+driven net.
 
 The top-level tests below were run on the present RTL, one test and seed at
-a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``).
-Their results are as follows.
+a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``),
+with the arguments of their suite lines. Their results are as follows.
 
-============================================== ================================
-Test                                           Result
-============================================== ================================
-``dereg_queued_writes``                        Pass
-``dereg_during_walk``, ``dereg_in_flight``     Pass
-``dereg_reuse_va``, ``key_checks``             Pass
-``write_basic``, ``read_basic``                Pass
-``send_basic``, ``loss_random`` seed 2         Pass
-============================================== ================================
+=================================================== ==========================
+Test, seed 1 unless named                           Result
+=================================================== ==========================
+``write_basic``, ``write_unaligned_pages``          Pass
+``send_write_sweep`` seeds 1 and 2                  Pass
+``read_basic``                                      Pass
+``key_checks``, ``lkey_error``                      Pass
+``remote_access_error``, ``page_table_error``       Pass
+``dereg_in_flight``, ``dereg_during_walk``          Pass
+``dereg_queued_writes``, ``dereg_reuse_va``         Pass
+=================================================== ==========================
+
+``send_basic`` and ``loss_random`` were not run on this revision. The
+following paragraph was measured on the revision before it.
 
 In ``dereg_queued_writes`` the write address channel of engine B is held
 closed, so B's placement answers wait in the answer queue and in the
@@ -292,59 +343,89 @@ its side (a gather lkey at the requester, a placement rkey at the
 responder), so about 1,024 translations are live at once against the 1,024
 entries of the cache. The set is the low page bits XOR the key index. With
 key indices given out in order and one page per region, the 1,024 keys fall
-four to a set, and after the first pass every translation hits. The hit rate
-then is 100% and the unit's rate of 0.97 pieces per cycle (section 8) is
-about three times the 0.33 needed. With key indices or pages placed at random,
+four to a set, and after the first pass every translation hits. The resident
+phase of the unit testbench measures exactly this case (section 8): no
+page-table read after the first pass and 1.01 cycles a translation, about
+three times the rate needed. With key indices or pages placed at random,
 four ways hold a set's keys only where no more than four fall into it, and
 the expected miss rate under the round-robin access of the target is about
-one half. Each miss costs a 480-cycle page-table read, and 16 misses in flight
-give at most one translation per 30 cycles, well under the target. These
-figures are calculated, not measured. The target therefore rests on the
-driver handing out key indices in order.
+one half. Each miss costs a 480-cycle page-table read, and 16 misses in
+flight give at most one translation per 30 cycles, well under the target.
+These last figures are reasoned, not measured. The target therefore rests on
+the driver handing out key indices in order.
 
-8.2 Gather port under small Writes
-----------------------------------
+Before the walk was limited to the region's own entries, a walk for a
+one-page region installed all eight entries of its line, pages 0 to 7 of the
+key, into the sets of the key index XOR 0 to 7. The eight keys of an aligned
+group of eight indices then wrote 64 entries into the same eight sets of
+four ways and evicted each other, so translations that the warm-up had
+loaded missed again in the measured rounds. That was the cause of the
+misses after warm-up in ``perf_small_writes``, on both engines.
 
-The gather port was measured in ``perf_small_writes`` with
-``+perf_qps=64 +perf_messages=100`` (seed 1), with counters added to an
-uncommitted copy of this unit and printed every 20,000 cycles. In each cycle
-that the gather request is offered and not taken, the first refusing
-condition is counted, in the order client share full, no free entry, key
-table used by a command, front queue full, replay first, and arbitration
-lost. The counts of engine A in one steady window are as follows.
+8.2 Small Writes at the top level
+---------------------------------
 
-===================================== ========================
-Count                                 Cycles 80,000 to 100,000
-===================================== ========================
-Cycles with a gather request offered  20,000
-Gather requests taken                 288
-Refused, client share of entries      19,712
-Refused, any other condition          0
-Misses of gather pieces               36
-Requests parked behind a gather entry 288
-Gather replays taken                  324
-Gather entries held, mean             19.99
-===================================== ========================
+``perf_small_writes`` was run with ``+perf_qps=64 +perf_messages=100``
+(seed 1) on the top-level testbench built by ``make top``, with the other
+plusargs of its suite line, before and after the changes of this revision.
+The flow probe of the test gives the figures below for its steady window,
+for engine A unless engine B is named. A refused interface has its valid
+high and its ready low.
 
-The next window (cycles 100,000 to 120,000) took 280 requests and refused
-19,720 cycles on the client share. The port is held by the entry pool.
-Every gather request parks behind an earlier gather entry that waits on a
-walk, because the gather client takes its answers in request order, so the
-client holds all 20 entries of its share and takes a new request only when
-a parked one completes. With one miss in eight pieces and a walk of about
-500 cycles, that gives the measured one translation every 69 cycles
-(reasoned from the counts). The answer credits, the front queue and the
-arbiter never refuse the port. Why one gather piece in eight still misses
-after the warm-up round over 64 regions was not found. The run was stopped
-before its end, so it gives no cycles-per-packet figure. The last figure
-measured for this test is 71.30 cycles per packet, on an earlier tree.
+=============================================== ============ ============
+Figure                                          Before       After
+=============================================== ============ ============
+Cycles per packet (6,400 packets, target 3)     71.43        7.00
+Window of the figure, cycles                    342,811      33,603
+``XLAT_GATHER`` requests refused                97.20 %      0.00 %
+Gather translations taken and unanswered, mean  21.99        0.86
+Page-table reads in the window, A and B         610, 610     0, 0
+Page-table reads in flight, mean and peak       0.87, 1      0.00, 0
+Record allocations refused by ``nr_rtx``        0.00 %       85.72 %
+SGE writes refused by ``nr_rtx``                4.19 %       85.72 %
+Sent reports refused by ``nr_rtx``              0.00 %       85.72 %
+ACKs from ``nr_ctx`` refused by ``nr_rtx``      0.02 %       85.72 %
+WQE read data waiting for ``nr_req``            98.60 %      85.72 %
+WQE read requests refused by ``nr_dma``         62.83 %      58.97 %
+``m_axis_tx`` beats                             4.19 %       42.85 %
+=============================================== ============ ============
+
+The suite line of the test (``make test TEST=perf_small_writes``, 1,024 QPs
+and 12 rounds) reached the 600-second CPU limit without a figure before, and
+now completes with 7.03 cycles per packet (12,288 packets over 64,776
+cycles). Its probe shows no page-table read in the window on either engine,
+the gather port never refused, and record allocation, SGE write and sent
+report refused by ``nr_rtx`` in 85.76 % of the cycles.
+
+Every gather now hits and the gather port is never refused, so ``nr_mpt``
+no longer limits the test. The next limiting stage is ``nr_rtx``. Its four
+inputs in this test (record allocation and SGE write from ``nr_req``, the
+sent report, and the ACK from ``nr_ctx``) are each refused in 85.72 % of the
+cycles and each pass one operation every 7 cycles, 0.57 operations a cycle
+in all. The WQE data already returned waits for ``nr_req``, whose intake is
+held by the refused record allocations, so the WQE fetch of ``nr_req`` is
+not the limit in this run (inferred from the counts, ``nr_rtx`` itself was
+not probed). The target needs about 1.33 such operations a cycle (reasoned).
 
 9 Limits
 ========
 
 * A slot that keeps sending while it has a parked request parks every new
   request behind it, and each of those passes the key check twice, so that
-  slot runs at about half rate until its queue drains (the 0.52 above).
+  slot runs at about half rate until its queue drains.
+* The gather, restart and read-response placement clients take answers in
+  request order, so a miss of one QP holds the later answers of every QP of
+  that client for one walk. The walks of the later requests run meanwhile,
+  but only for the first piece of each parked request. Later pieces of a
+  parked request start their walks on its replay.
+* ``xlat_thrash`` (suite form) makes about 70 CQEs per 50,000 cycles on
+  this RTL against about 190 on the RTL before, in runs of both on the same
+  host, although the unit testbench with a thrashing set of 2,048 regions
+  answers about six times faster than before. The cause was not found.
+* A walk reads 8 to 64 bytes, the entries of the region's pages in one line.
+  A line is still read whole when the region goes on past it, and a page
+  that is walked again while its line is being installed takes a second way
+  of its set.
 * The range check does a 65-bit add in the first check stage and 64-bit
   compares and a subtract in the second, one 64-bit operation per stage
   rather than the two stages the clock budget allows for them.
