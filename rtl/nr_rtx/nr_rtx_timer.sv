@@ -44,11 +44,11 @@ module nr_rtx_timer
   function automatic logic same_timer(tmr_req_t request, tmr_expiry_t fired);
     return request.slot == fired.slot && request.kind == fired.kind;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic same_entry(tmr_req_t first, tmr_req_t second);
     return first.slot == second.slot && first.kind == second.kind;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Staged request and merge
