@@ -617,8 +617,9 @@ event FIFO share ``msix_*``, and each request is held until ``msix_ready``.
 The event word holds the QPN for the QP events and device fatal, the CQN for CQ error, and
 bits 23:0 of the command result for command done. CQ error is raised for a
 CQ overrun and for every CQE write that gets an error response. Flush done
-is raised when a unit reports that the flush of a QP after its move to SQ
-Error or Error has completed the WRs it found. A QP error is raised for
+is raised once after a move of a QP to SQ Error or Error, when the completion
+of every send WR below the producer index seen by the move has been written
+(its write response has returned) or dropped. A QP error is raised for
 every move of a QP to Error, whether by ``MODIFY_QP`` or after a unit reports
 an error, and once only, so a ``MODIFY_QP`` to Error of a QP already moved
 there and any later unit error of it raise no second event. Errors reported by units are executed as internal commands ahead of

@@ -59,6 +59,8 @@ Port                  Dir    Use
 ``dma_rd_*``          out    Read of the alternate path line (client ``DMA_RD_CMD``)
 ``dma_wr_*``          out    Ring clear and alternate path writes (client ``DMA_WR_CMD``)
 ``uevent``            in     Unit events from ``nr_rtx``, ``nr_rsp``, ``nr_cq`` and ``nr_ctx``
+``sq_done``           in     Send CQEs written or dropped in ``nr_cq`` (QPN, SQ index), up
+                             to two a cycle
 ``ev_msix``           out    MSI-X request for the async event FIFO, toward ``nr_cq``
 ====================  =====  ==============================================================
 
@@ -80,6 +82,7 @@ Module                 Function
 ``nr_cmd_doorbell``    SQ, RQ and CQ doorbell queues and the shared CQ command port
 ``nr_cmd_exec``        Job selection and the sequencer of each command and unit event
 ``nr_cmd_uevent``      Unit event intake, pending bits per slot and the ticket ring
+``nr_cmd_flush``       Flush done events held until the last flushed WR has completed
 ``nr_cmd_decode``      Argument ranges, transition table, mask and attribute checks, and
                        the images sent to ``nr_ctx``, ``nr_cq`` and ``nr_mpt``
 ``nr_cmd_map``         QP map RAM, its sweep after reset and its read-modify-write
@@ -236,6 +239,30 @@ The rules are the following.
   ``nr_req`` began. The unit event job that follows ends after its query,
   because the map bit is set or the QP is in Reset. The event is raised
   before a move to Reset too, because the QP had reached Error.
+
+3.6 Flush done
+--------------
+
+The query of a ``MODIFY_QP`` or of a unit event job returns the SQ producer
+index (from ``nr_sched``) and the fetch index (from ``nr_req``). When the job
+sends a modify to SQ Error or Error and the two differ, the QP is entered in
+a 16-entry table of ``nr_cmd_flush`` with its last WR below that producer
+index, in the cycle the modify leaves. The entry therefore exists before any
+unit has seen the move. ``UEV_FLUSH_DONE`` from ``nr_rtx`` for a QP in the
+table is held in its entry, and so is the report from ``nr_cq`` that the CQE
+of the last WR has its write response or was dropped. An entry that holds
+both releases the flush done event into the direct queue, ahead of unit
+events, and is freed. The event thus follows the flush completion of every
+WR below the producer index seen at the move, including the WRs that
+``nr_req`` fetches in flush mode after the move.
+
+A move that finds the two indices equal is not entered, because every WR
+below the producer index then has a tracker record or has completed, and its
+event follows ``UEV_FLUSH_DONE`` directly. A move to Reset and a
+``DESTROY_QP`` remove the QP's entry without an event. A second move of a QP
+in the table starts its entry again. A move that finds the table full is not
+entered either, and its event then covers only the records ``nr_rtx`` held at
+the move.
 
 4 RAMs and rates
 ================

@@ -39,6 +39,7 @@ Port                   Dir    Use
 ``uevent``             out    CQ overrun and CQE write error toward ``nr_cmd``
 ``ev_msix``            in     Async event vector from ``nr_cmd``
 ``msix_*``             out    MSI-X requests of the block
+``sq_done``            out    Send CQE done (QPN, SQ index) toward ``nr_cmd``, two ports
 ``counters``           out    Counter words 40 to 43
 =====================  =====  ==========================================================
 
@@ -100,6 +101,13 @@ overrun can arise behind it and the event at the port never changes before
 ``nr_cmd`` takes it. The error bit and the tag are released when the event
 is taken. An armed CQ's vector is still requested after an error response,
 because the response has returned.
+
+A CQE from ``nr_rtx`` also writes its QPN and SQ index into a 256 x 32
+``nr_ram_1r1w`` on its tag. One cycle after the write response of such a tag,
+whatever its status, port 0 of ``sq_done`` reports them, and port 1 reports a
+send CQE in the cycle it is dropped. ``nr_cmd`` uses the reports to hold the
+flush done event of a QP until its last flushed WR has completed. The ports
+have no ready.
 
 4 Rates and conflict stalls
 ===========================

@@ -26,11 +26,12 @@ Module                Role
                       message flags, holds
 ``nr_req_rec``        Record headers and SGEs to ``nr_rtx``, record responses,
                       refusals, grant continuations and grant returns
-``nr_req_fetch``      WQE address generation, WQE reads in flight, parsing,
-                      quantum accounting, the multi-SGE park
+``nr_req_fetch``      WQE address generation, read chains, WQE reads in
+                      flight, parsing, the multi-SGE park
 ``nr_req_lanes``      Request and retransmission lanes, epoch copies, error
                       queues, restart engine
-``nr_req_restart``    Record walk of a restart, SGE search, resend setup
+``nr_req_restart``    Record walk of a restart, SGE search, resend setup,
+                      walks in the lane
 ``nr_req_gather``     SGE walk, translation, piece cutting, payload reads,
                       packing
 ``nr_req_txbuf``      TX payload buffer, packet issue and payload out of one
@@ -76,25 +77,44 @@ slice ops other than a state change never wait.
 1.2 Grants and WQE reads
 ------------------------
 
-A grant starts a read batch at the fetch index. With a 64-byte stride a batch
-holds up to 8 consecutive WQEs, never past the ring end or the granted
-producer index. With a larger stride a batch is one WQE, and only its first
-64 bytes are read. The WQE address is ``sq_base + (index mod depth) * (64 <<
-sq_log_stride)``, formed over two stages with the 64-bit add split at bit 32.
-The read reaches ``nr_dma`` on ``DMA_RD_WQE``, and up to 176 batches are in
-flight in the order FIFO of ``nr_req_fetch``.
+WQEs are read in batches. With a 64-byte stride a batch holds up to 8
+consecutive WQEs, and with a larger stride it holds one WQE, of which only
+the first 64 bytes are read. Batches end on multiples of the batch size, so
+only the first batch of a chain can be short, no batch crosses the ring end,
+and no batch passes the granted producer index. The WQE address is
+``sq_base + (index mod depth) * (64 << sq_log_stride)``, formed over two
+stages with the 64-bit add split at bit 32. The read reaches ``nr_dma`` on
+``DMA_RD_WQE``, and up to 176 batches are in flight in the order FIFO of
+``nr_req_fetch``.
 
-Each returned beat is parsed (control, remote, atomic and first SGE) and
-charged against the grant's quantum, at least 64 bytes per WQE. A WQE that
-uses up the quantum ends the grant and the rest of its batch is dropped. The
-last WQE of a batch with quantum left continues the grant with the next
-batch, which reads WQEs again only from the first one not yet allocated.
+A grant starts a chain of two batches at the fetch index. ``nr_req_fetch``
+issues the second batch of a chain right behind the first, without waiting
+for data. The slice keeps the index where the reads of the live grant end
+(``read_index``). Whenever the slice pipeline allocates the last WQE of a
+batch and the grant goes on, it starts the next chain at ``read_index``. That
+chain has two batches while fewer than 192 WQEs minus two batches are read
+ahead of the fetch index, and one batch otherwise. No chain starts when
+``read_index`` has reached the granted producer index, when 192 WQEs are
+already read ahead, or when the quantum left, at 64 bytes a WQE, could not
+reach the WQEs already read. The window of reads of a grant therefore grows
+by one batch for every batch allocated until it holds 192 WQEs, and a QP with
+many queued WQEs keeps about 24 batch reads in flight.
 
-A WQE with more than one SGE parks its first beat and reads the remaining
+A WQE is allocated only when its epoch, grant sequence and index match the
+slice and the grant is live. Reads of an older epoch (restart, RNR rewind,
+state change), of an ended grant, or past a refusal are dropped as they
+arrive, so every read fetched past a rewind or a stop is discarded, and
+the WQEs are read again by the next grant.
+
+Each returned beat is parsed (control, remote, atomic and first SGE). A WQE
+with more than one SGE parks its first beat and reads the remaining
 ``16 * (num_sge - 1)`` bytes at WQE address + 64. The length is summed as the
-tail beats arrive. The park holds one WQE. A multi-SGE WQE that finds it
-taken ends its grant with ``GRANT_QUANTUM`` at that WQE and is read again on
-the next grant, because waiting could deadlock behind its own tail read.
+tail beats arrive, and the rest of its batch is dropped. When the slice
+pipeline allocates the WQE from the tail, it starts a new chain right behind
+it, and the reads of the old chain are dropped on arrival because their
+indices no longer match. The park holds one WQE. A multi-SGE WQE that finds
+it taken ends its grant with ``GRANT_QUANTUM`` at that WQE and is read again
+on the next grant, because waiting could deadlock behind its own tail read.
 
 1.3 Records
 -----------
@@ -142,10 +162,14 @@ Response            Grant return          Action
 ``REC_STOPPED``     ``GRANT_STOPPED``     Roll back, WQE read again later
 =================== ===================== ====================================
 
-The grant is returned with ``GRANT_SQ_EMPTY`` when the granted producer index
-is reached, with ``GRANT_QUANTUM`` when the quantum is used, and with
-``GRANT_STOPPED`` when the slice leaves RTS. The fetch index returned is the
-first WQE without a record.
+The quantum is charged in the slice pipeline when a WQE is allocated, at
+least 64 bytes per WQE (``quantum_left`` in the slice). The WQE that uses it
+up ends the grant and bumps the grant sequence, so the reads of the grant
+that are still in flight are dropped. The grant is returned with
+``GRANT_SQ_EMPTY`` when the granted producer index is reached, with
+``GRANT_QUANTUM`` when the quantum is used, and with ``GRANT_STOPPED`` when
+the slice leaves RTS. The fetch index returned is the first WQE without a
+record. Record responses only return grants and never start reads.
 
 1.4 Segmentation and payload
 ----------------------------
@@ -219,16 +243,24 @@ found by comparing the offset with all SGE end offsets at once, and the first
 SGE sent starts inside it. A Read is reissued from the restart PSN with its
 address advanced and its length reduced by the offset. The engine follows
 ``next`` through every later record, sends them whole on the retransmission
-lane (``XLAT_RESTART``, ``DMA_RD_RESTART``), waits for the lane to retire
-them and then resumes the parked grant.
+lane (``XLAT_RESTART``, ``DMA_RD_RESTART``). Once the walk has pushed its last
+message, the engine is free for the next restart, and the walk waits in a
+table of eight entries until the lane has retired all of its messages. The
+lane reports each retired message with its slot, and a slot has at most one
+walk in the table, so the count is kept per entry. A finished walk resumes
+the parked grant of its slot in the slice pipeline. Restarts of different
+QPs therefore have their host reads in flight side by side. The engine takes
+a restart when it is idle and a table entry is free.
 
 A walk can outlast the restart that follows it, for example when an ACK
-timeout expires during a long resend. The resume of a
-finished walk is therefore taken before the next restart, so the parked
-grant is returned or started first and the next restart parks any grant
-that arrives during its own walk. A grant that is returned by the event that
-accepted it (empty queue or stopped QP) does not count as live, so a later
-restart parks and returns only a grant that ``nr_sched`` has outstanding.
+timeout expires during a long resend. A restart or rewind of a slot whose
+walk has not yet been resumed therefore waits, so the parked grant is
+returned or started first and the next restart parks any grant that arrives
+during its own walk. A restart that waits this way holds the restart queue,
+so restarts of other QPs queue behind it. A grant that is returned by the
+event that accepted it (empty queue or stopped QP) does not count as live, so
+a later restart parks and returns only a grant that ``nr_sched`` has
+outstanding.
 
 1.7 RNR rewind
 --------------
@@ -256,9 +288,11 @@ flag, and the flush then reads from the saved index.
 A MODIFY to SQ Error or Error bumps the epoch and returns a live grant with
 ``GRANT_STOPPED``. ``nr_sched`` then grants the QP while WQEs remain, and a
 grant on a stopped slice reads WQEs from the fetch index to the granted
-producer index in flush mode. Each becomes a record with ``flush`` set, no
-SGEs, no PSNs and ``status`` set to ``WC_WR_FLUSH_ERR``, so every posted WQE
-completes in order through ``nr_rtx``.
+producer index in flush mode, with the read chains of 1.2 and no quantum.
+Each becomes a record with ``flush`` set, no SGEs, no PSNs and ``status`` set
+to ``WC_WR_FLUSH_ERR``, so every posted WQE completes in order through
+``nr_rtx``. The flush done event is held in ``nr_cmd`` until the last of
+these completions below the producer index of the move has been written.
 
 A gather can fail in three ways: the lkey check or the translation fails
 (``nr_mpt`` answers with an error, which covers a failed page-table read),
@@ -306,8 +340,8 @@ one. The rest of the read batch is dropped.
 
 A slot is held while it has a grant (accepted or parked), a record request
 outstanding, a refusal not yet rolled back, a restart in progress, the
-RNR-wait flag, or messages in the request lane. The message count is four
-bits per slot. A WQE that finds 14 messages of its QP in flight ends the
+RNR-wait flag, or messages in the request lane. The message count is eight
+bits per slot. A WQE that finds 240 messages of its QP in flight ends the
 grant with ``GRANT_QUANTUM`` and is read again later. Record requests
 outstanding count toward that limit.
 
@@ -320,10 +354,10 @@ over 4,096 bits is behind ``nr_ram_1r1w`` or ``nr_ram_sp``.
 ====================== ================ ======= =====================================
 RAM                    Size             Ports   Accesses
 ====================== ================ ======= =====================================
-Slice                  2,048 x 255      1r1w    1 read, 1 write per event
+Slice                  2,048 x 271      1r1w    1 read, 1 write per event
 Epoch (two copies)     2,048 x 4        1r1w    1 write per epoch change, 1 read
                                                 per cycle for each lane
-WQE batches in flight  176 x 169        1r1w    1 write per read, 1 read per batch
+WQE batches in flight  176 x 172        1r1w    1 write per read, 1 read per batch
 Record requests        16 x 582         1r1w    1 write per WQE, 1 read per response
 Staged SGEs            128 x 128        1r1w    1 write, 1 read per SGE
 Packets                256 x 478        1r1w    1 write, 1 read per packet
@@ -352,8 +386,10 @@ The conflict stalls are the following.
   record request outstanding.
 * Sixteen record requests can be outstanding across all slots. A WQE waits
   while fewer than three entries are free.
-* A restart waits for the restart engine, which serves one restart at a time,
-  and for the resume of the walk that has just finished.
+* A restart waits for the restart engine, which walks one restart at a time,
+  for a free walk entry, and for the resume of an earlier walk of its slot.
+* A WQE that ends a batch waits while the batch queue to ``nr_req_fetch`` has
+  fewer than two free entries.
 * A row write waits one cycle when a row read takes the port.
 
 3 Rates
@@ -367,40 +403,76 @@ Case                                                    Target               Rat
 ======================================================= ==================== ======================
 64-byte Writes over many QPs, one WQE per grant         1 packet / 3 cycles  1 packet / 2 cycles
                                                                              (slice pipeline)
-One QP with many queued 64-byte Writes (64-byte stride) 1 packet / 3 cycles  about 1 packet / 62
-                                                                             cycles
+One QP with many queued 64-byte Writes (64-byte stride) 1 packet / 3 cycles  about 1 packet / 7
+                                                                             cycles (8 KB quantum)
 ======================================================= ==================== ======================
 
-One QP reads its WQEs in batches of eight. The next batch is read only when
-the record response of the last WQE of the batch returns, so each batch
-costs one host read (480 cycles) and about 20 cycles of record requests, and
-about 62 cycles per Write follow for a QP alone.
+Within a grant one QP has up to 192 WQEs read ahead, about 2.7 cycles per
+WQE at a host read of 480 cycles plus about 40 cycles of issue and parse. A
+grant that ends by its quantum drops the reads it still has in flight, and
+the next grant starts a new window of two batches. With the default quantum
+of 8 KB a QP alone sends 128 Writes per grant and waits one host read between
+grants, about 7 cycles per Write (reasoned). Many QPs hide that wait behind
+each other. The lane limit of 240 messages per QP and the eight record
+requests per slot are not the limit for a QP alone (reasoned).
 
-The measured rates are listed below. Both tests run on the top-level
-testbench built by ``make top``. The small-Write rate is held by the
-translation port of ``nr_mpt`` (``XLAT_GATHER``), which takes one gather
-translation about every 69 cycles in that test, so the request lane of
-``nr_req`` backs up to the WQE intake.
+The measured rates are listed below. All runs use the top-level testbench
+built by ``make top`` and seed 1. The figures before the read chains are those
+of the same tests on the tree before this change.
 
-========================================= ================================== =========================
-Test and arguments                        Target                             Measured
-========================================= ================================== =========================
-``make test TEST=perf_write_4k``          92 % of bus capacity               66.49 %
-``perf_small_writes`` with                1 packet / 3 cycles                71.30 cycles per packet
-``+perf_qps=64 +perf_messages=100``
-``make test TEST=perf_small_writes``      1 packet / 3 cycles                not finished
-========================================= ================================== =========================
+=========================================== ==================== ================= =================
+Test and arguments                          Target               Before            After
+=========================================== ==================== ================= =================
+``perf_small_writes`` with                  1 packet / 3 cycles  71.43 cycles per  see below
+``+perf_qps=64 +perf_messages=100``                              packet
+``perf_small_writes`` with                  1 packet / 3 cycles  about 62 cycles   16.0 cycles per
+``+perf_qps=1 +perf_messages=250``                               per packet        packet
+                                                                 (reasoned)
+``make test TEST=perf_small_writes``        1 packet / 3 cycles  not finished      not run
+=========================================== ==================== ================= =================
+
+The one-QP form sends 250 Writes, so its window of 2,989 cycles for the middle
+187 packets is shorter than the 20,000 cycles the test asks for, and the test
+stops at that check before it prints its figure. The figure above is the
+window divided by its packets. Its flow probe (cycles 6,418 to 9,234) places
+the limit in ``nr_rtx``: ``rec_alloc`` is refused in 37.7 % and ``sge_wr`` in
+43.0 % of the cycles, and WQE data waits for ``nr_req`` in 31.9 %. The
+pipeline of ``nr_rtx`` keeps two operations of one slot three cycles apart,
+and every Write of the QP needs an allocation, a sent report and an ACK of
+that slot.
+
+Restarts of many QPs are measured by ``rnr_record_starvation`` (seed 1,
+suite line), in which 1,024 QPs resume after RNR backoff. Before the walk
+table, ``nr_req`` took one restart per 511 cycles, the completion phase
+(cycles 412,946 to 809,746) had not finished, and the test failed at its
+limit. With eight walks in the lane the test passes. Its 1,024 CQEs are
+written from cycle 404,107 to 517,886, about 111 cycles each, and the Write
+beside the QPs in backoff completes after 2,693 cycles (8,037 before, bound
+20,000). The flow probe of the completion phase (cycles 404,242 to 517,906)
+shows the restart port from ``nr_rtx`` still blocked in 90.8 % of the cycles,
+now because ``nr_dma`` refuses ``DMA_RD_RESTART`` reads in 83.3 % of the
+cycles, so the reads of the retransmission lane are the limit. The NAK budget
+holds: ``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
+
+Flush mode is measured by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs
+below the producer index at the move, fourteen posted after). Before the read
+chains, the flush CQEs of WQEs 2 to 9 were written from cycle 6,725 on, one
+every 516 cycles, after the flush done event had been read at cycle 6,199.
+With the chains and the flush watch in ``nr_cmd`` the test passes. The move
+is submitted at cycle 6,151, the ten flush CQEs below the producer index are
+written before the event is read at cycle 7,801, and the fourteen later WRs
+complete by cycle 9,228.
 
 4 Not built and open points
 ===========================
 
-* The next WQE batch of a grant is read only when the response to the last
-  WQE of the batch returns, so one QP has one WQE read in flight.
+* Reads still in flight when a grant ends by its quantum are dropped, so a QP
+  alone starts its window of reads again at every grant.
 * A ``num_sge`` above 16 is not rejected.
 * An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
   ``nr_sched``. A flush already under way from the old index can then
   complete later WRs before the rewound ones.
-* Restarts are served one at a time, and a second restart of the same QP
-  waits for the first walk to end.
+* A second restart or rewind of a QP waits for the resume of its first walk
+  and holds the restart queue meanwhile, so restarts of other QPs wait too.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an
   epoch change can still leave.
