@@ -98,6 +98,7 @@ module nr_req_decide
     nr_idx_t ahead;
     logic [2:0] chain_batches;
     logic extend;
+    logic [32:0] quantum_wqes;
 
     row_out          = row_in;
     row_we           = 1'b0;
@@ -139,6 +140,7 @@ module nr_req_decide
     ahead            = '0;
     chain_batches    = 3'(ChainStart);
     extend           = 1'b0;
+    quantum_wqes     = '0;
     rts              = sq_runs(row_in.state);
     flushing         = sq_flushes(row_in.state);
 
@@ -295,6 +297,8 @@ module nr_req_decide
               quantum_after = 33'(signed'(row_in.quantum_left)) -
                   33'((wqe.length < 32'(DATA_W / 8)) ? 32'(DATA_W / 8) : wqe.length);
             end
+            // WQEs the quantum can still take, rounded up
+            quantum_wqes = 33'(quantum_after + 33'sd63) >> 6;
             last_wqe = next_index == wqe.batch.gpi;
             ends_quantum = !wqe.batch.flush && quantum_after <= 0 && !last_wqe;
 
@@ -350,12 +354,13 @@ module nr_req_decide
 
             // Keep the chain of reads going from the end of each batch. After
             // a tail read the batch was cut short, so a new chain starts
-            // behind the WQE. Reads run ahead only as far as the quantum
-            // could still reach at 64 bytes a WQE.
-            if (wqe.batch.tail) begin
+            // behind the WQE, and so it does from a read index left behind
+            // the WQE. Reads run ahead only as far as the quantum could
+            // still reach at 64 bytes a WQE, rounded up, so that a grant
+            // with quantum left always has a read that can end it.
+            chain_from = row_in.read_index;
+            if (wqe.batch.tail || row_in.read_index - next_index > nr_idx_t'(2 * ReadAhead)) begin
               chain_from = next_index;
-            end else begin
-              chain_from = row_in.read_index;
             end
             ahead = chain_from - next_index;
             if (!wqe.batch.tail && 32'(ahead) + 2 * MaxBatch > ReadAhead) begin
@@ -363,7 +368,7 @@ module nr_req_decide
             end
             extend = wqe.batch_last && !ends_quantum && !last_wqe &&
                 chain_from != wqe.batch.gpi && 32'(ahead) < ReadAhead &&
-                (wqe.batch.flush || quantum_after[32:6] > 27'(ahead));
+                (wqe.batch.flush || quantum_wqes > 33'(ahead));
             if (extend) begin
               row_out.read_index = chain_from + chain_span(
                   chain_from, wqe.batch.gpi, row_in.log_depth, row_in.log_stride, chain_batches);
