@@ -95,8 +95,10 @@ batch and the grant goes on, it starts the next chain at ``read_index``. That
 chain has two batches while fewer than 192 WQEs minus two batches are read
 ahead of the fetch index, and one batch otherwise. No chain starts when
 ``read_index`` has reached the granted producer index, when 192 WQEs are
-already read ahead, or when the quantum left, at 64 bytes a WQE, could not
-reach the WQEs already read. The window of reads of a grant therefore grows
+already read ahead, or when the quantum left, counted in 64-byte WQEs and
+rounded up, is no more than the WQEs already read ahead. Rounded down, a grant
+with less than 64 bytes of quantum left and nothing in flight would neither
+end nor read further. The window of reads of a grant therefore grows
 by one batch for every batch allocated until it holds 192 WQEs, and a QP with
 many queued WQEs keeps about 24 batch reads in flight.
 
@@ -463,11 +465,25 @@ is submitted at cycle 6,151, the ten flush CQEs below the producer index are
 written before the event is read at cycle 7,801, and the fourteen later WRs
 complete by cycle 9,228.
 
+The figures of this section and the regression runs of the tests that touch
+this unit (``write_basic``, ``send_write_sweep`` seeds 1 and 2, ``rnr_retry``,
+``rnr_flush_in_flight``, ``rnr_exhausted_in_flight``,
+``dr23_rnr_sequence_nak``, ``rnr_psn_wrap``, ``fence_after_read``,
+``sqd_drain``, ``wqe_read_error``, ``retry_exhausted``, ``loss_random`` seed 1,
+``perf_nak_restart``, ``flush_done_order`` and ``rnr_record_starvation``, all
+passing) were taken on the build before the quantum left was rounded up in
+the read decision of 1.2. ``send_basic`` stalled on that build, and it
+has not been run since the change (see the known issues). The change does not
+alter runs whose messages are all multiples of 64 bytes.
+
 4 Not built and open points
 ===========================
 
 * Reads still in flight when a grant ends by its quantum are dropped, so a QP
   alone starts its window of reads again at every grant.
+* A multi-SGE WQE costs two host reads in a row, its tail and the WQEs behind
+  it, because the reads of those WQEs that were in flight are dropped and read
+  again after the tail.
 * A ``num_sge`` above 16 is not rejected.
 * An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
   ``nr_sched``. A flush already under way from the old index can then
