@@ -414,8 +414,8 @@ WQE at a host read of 480 cycles plus about 40 cycles of issue and parse. A
 grant that ends by its quantum drops the reads it still has in flight, and
 the next grant starts a new window of two batches. With the default quantum
 of 8 KB a QP alone sends 128 Writes per grant and waits one host read between
-grants, about 7 cycles per Write (reasoned). Many QPs hide that wait behind
-each other. The lane limit of 240 messages per QP and the eight record
+grants, about 7 cycles per Write as far as ``nr_req`` sets the pace
+(reasoned). Many QPs hide that wait behind each other. The lane limit of 240 messages per QP and the eight record
 requests per slot are not the limit for a QP alone (reasoned).
 
 The measured rates are listed below. All runs use the top-level testbench
