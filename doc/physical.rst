@@ -243,7 +243,26 @@ pins lie outside the logic it maps, so the slack shows the load of the tiles
 on one gate and not a path that placement would keep.
 
 This table holds only the runs described in this section. The units not in
-it have either no figure or one taken on an earlier tree. Reading and generic
+it have either no figure or one taken on an earlier tree.
+
+``nr_req`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_req`` from
+commit ``31420fe5df3cb82111f04c964132e931996437de`` of ``main`` and has no
+figure. Generic synthesis handed 427,574 cells to ABC, among them 49,209
+flops without reset, 33,428 with an asynchronous reset, 1,031 with a
+synchronous clear, 247,703 two-input multiplexers and the macros below. ABC
+had not finished when the run was stopped after 60 minutes of run time
+(about 45 of them in ABC, not counting 30 minutes in which the process was
+suspended while ``nr_tmr`` was synthesized), on a host with a load average of
+24 to 30.
+
+==========================  ======
+Macro                       Count
+==========================  ======
+``fakeregfile_128x64``      136
+``fakeram7_128x64``         48
+``fakeram7_64x28``          37
+``fakeregfile_32x46``       26
+==========================  ====== Reading and generic
 synthesis of ``nr_req`` alone took over 25 minutes on a loaded machine, so a
 run of all twelve units takes several hours.
 
