@@ -261,6 +261,14 @@ the shipped build, 14 in the reduced build and 13 in the two-level wheel.
 These figures were measured by ``make test TEST=nr_tmr SEED=1`` (and seeds 2
 and 3 for the first two).
 
+The top-level tests that arm and fire timers or reset the block pass at seed
+1 with this structure: ``retry_exhausted``, ``rnr_retry``,
+``rnr_infinite_modify_error``, ``loss_random`` (its suite line),
+``evict_timer_read``, ``perf_nak_restart`` (629 cycles, unchanged),
+``reset_idle``, ``reset_first_cycle`` and ``reset_mid_traffic``, each run by
+``make test TEST=<name> SEED=1``. The other tests of the suite were not run
+on it.
+
 6 Timing and open work
 ======================
 
