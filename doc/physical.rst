@@ -213,10 +213,10 @@ The last column counts the pins over the slew limit of the library, all on
 unbuffered high-fanout nets.
 
 The ``nr_tmr`` figures were measured by ``make synth NR_SYNTH_TOPS=nr_tmr``
-on the tree whose timer unit holds its bucket heads in a RAM and its armed
-and linked bits in the entry words. Its cell count includes 132
-``fakeregfile_128x64`` macros (8.36 um by 33.6 um, 275.2 um2 each, 36,325
-um2 in all), used as follows.
+from commit ``481ed30cfc8e78631dedf9a82f19c35fc78c3e91``, whose timer unit
+holds its bucket heads in a RAM and its armed and linked bits in the entry
+words. Its cell count includes 132 ``fakeregfile_128x64`` macros (8.36 um by
+33.6 um, 275.2 um2 each, 36,325 um2 in all), used as follows.
 
 ==================  ===============  ======  ================================
 RAM                 Size             Tiles   Arrangement
@@ -262,9 +262,9 @@ Macro                       Count
 ``fakeram7_128x64``         48
 ``fakeram7_64x28``          37
 ``fakeregfile_32x46``       26
-==========================  ====== Reading and generic
-synthesis of ``nr_req`` alone took over 25 minutes on a loaded machine, so a
-run of all twelve units takes several hours.
+==========================  ======
+
+A run of all twelve units takes several hours on a loaded machine.
 
 7.2 Layout of the reduced build
 -------------------------------
