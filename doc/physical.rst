@@ -213,10 +213,10 @@ The last column counts the pins over the slew limit of the library, all on
 unbuffered high-fanout nets.
 
 The ``nr_tmr`` figures were measured by ``make synth NR_SYNTH_TOPS=nr_tmr``
-on the tree whose timer unit holds its bucket heads in a RAM and its armed
-and linked bits in the entry words. Its cell count includes 132
-``fakeregfile_128x64`` macros (8.36 um by 33.6 um, 275.2 um2 each, 36,325
-um2 in all), used as follows.
+from commit ``481ed30cfc8e78631dedf9a82f19c35fc78c3e91``, whose timer unit
+holds its bucket heads in a RAM and its armed and linked bits in the entry
+words. Its cell count includes 132 ``fakeregfile_128x64`` macros (8.36 um by
+33.6 um, 275.2 um2 each, 36,325 um2 in all), used as follows.
 
 ==================  ===============  ======  ================================
 RAM                 Size             Tiles   Arrangement
@@ -243,9 +243,28 @@ pins lie outside the logic it maps, so the slack shows the load of the tiles
 on one gate and not a path that placement would keep.
 
 This table holds only the runs described in this section. The units not in
-it have either no figure or one taken on an earlier tree. Reading and generic
-synthesis of ``nr_req`` alone took over 25 minutes on a loaded machine, so a
-run of all twelve units takes several hours.
+it have either no figure or one taken on an earlier tree.
+
+``nr_req`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_req`` from
+commit ``31420fe5df3cb82111f04c964132e931996437de`` of ``main`` and has no
+figure. Generic synthesis handed 427,574 cells to ABC, among them 49,209
+flops without reset, 33,428 with an asynchronous reset, 1,031 with a
+synchronous clear, 247,703 two-input multiplexers and the macros below. ABC
+had not finished when the run was stopped after 60 minutes of run time
+(about 45 of them in ABC, not counting 30 minutes in which the process was
+suspended while ``nr_tmr`` was synthesized), on a host with a load average of
+24 to 30.
+
+==========================  ======
+Macro                       Count
+==========================  ======
+``fakeregfile_128x64``      136
+``fakeram7_128x64``         48
+``fakeram7_64x28``          37
+``fakeregfile_32x46``       26
+==========================  ======
+
+A run of all twelve units takes several hours on a loaded machine.
 
 7.2 Layout of the reduced build
 -------------------------------
