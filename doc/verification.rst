@@ -311,13 +311,14 @@ Test                           What it checks
                                the message, path migrated on both QPs, and a second run-out
                                ends in Error after exactly the retry count
 ``mig_request``                B's QP Armed with a drawn alternate path. Requests without
-                               MigReq change nothing. A is then set to Migrated, so that every
-                               request carries MigReq: B raises path migrated, its answers
-                               switch once to the alternate path's fields and stay there, and
-                               ``QUERY_QP`` shows Migrated and the alternate path line (SL,
-                               static rate, timeout and P_Key index included). A second pair
-                               whose responder is in Rearm sees the same requests and keeps
-                               its state, path and event queue
+                               MigReq change nothing. A then moves through SQD onto the mirror
+                               of B's alternate path and to Migrated, so that every request
+                               carries MigReq from the new path: B raises path migrated, its
+                               answers switch once to the alternate path's fields and stay
+                               there, and ``QUERY_QP`` shows Migrated and the alternate path
+                               line (SL, static rate, timeout and P_Key index included). A
+                               second pair whose responder is in Rearm sees requests with
+                               MigReq from the old path and keeps its state, path and events
 ``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
 ``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
                                0.85)

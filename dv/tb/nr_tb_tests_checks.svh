@@ -655,16 +655,19 @@
 
   // B's QP is Armed with a drawn alternate path (other SGID entry, IP
   // version, header fields, VLAN, SL, P_Key entry and timeout). Requests
-  // from A without MigReq change nothing. A is then set to Migrated, so its
-  // requests carry MigReq, and B moves to Migrated, raises path migrated and
-  // answers on the alternate path from then on. A second pair whose
-  // responder is in Rearm sees the same requests and changes nothing.
+  // from A without MigReq change nothing. A then moves, through SQD, onto
+  // the path that mirrors B's alternate and to Migrated, as a requester that
+  // has migrated does, so its requests carry MigReq from the new path. B
+  // moves to Migrated, raises path migrated and answers on the alternate
+  // path from then on. A second pair whose responder is in Rearm sees
+  // requests with MigReq from the old path and changes nothing.
   task automatic test_mig_request();
     nr_tb_qp qa[2];
     nr_tb_qp qb[2];
     path_line pa[2];
     path_line pb[2];
     path_line alt_b[2];
+    path_line moved_a;
     int entry_a;
     int entry_b;
     int alt_entry_a;
@@ -692,6 +695,7 @@
       draw_gid_entry(0, ipv6, alt_entry_a);
       draw_gid_entry(1, ipv6, alt_entry_b);
       alt_b[k] = drawn_path(1, alt_entry_b, alt_entry_a, int'(env.rng.range(12, 16)));
+      if (k == 0) moved_a = drawn_path(0, alt_entry_a, alt_entry_b);
       alt_b[k].static_rate = env.rng.chance(500) ? 0 : env.rng.range(1, 4);
       pkey = int'(env.rng.range(0, 15));
       load_pkey(1, pkey, 16'hffff);
@@ -722,13 +726,18 @@
         fail($sformatf("QP %h migrated without a request", qb[k].qpn));
     end
 
-    // A to Migrated, so that every request carries MigReq
+    // A to Migrated, so that every request carries MigReq. The first A moves
+    // onto the mirror of B's alternate path, because after the migration B
+    // answers only requests from that path.
     first = headers.frames.size();
-    for (int k = 0; k < 2; k++) begin
-      qa[k].mig_state = MigMigrated;
-      modify_paths_ok(qa[k], AttrPathMigState, QpsRts, pa[k], null, "Migrated");
-      mixed_messages(qa[k], qb[k], 4, sges[k], 1'b0);
-    end
+    qa[0].mig_state = MigMigrated;
+    env.drivers[0].modify_ok(qa[0], AttrState, QpsSqd, "SQD");
+    modify_paths_ok(qa[0], AttrState | AttrAv | AttrPathMigState, QpsSqd, moved_a, null,
+                    "new path and Migrated");
+    env.drivers[0].modify_ok(qa[0], AttrState, QpsRts, "RTS from SQD");
+    qa[1].mig_state = MigMigrated;
+    modify_paths_ok(qa[1], AttrPathMigState, QpsRts, pa[1], null, "Migrated");
+    for (int k = 0; k < 2; k++) mixed_messages(qa[k], qb[k], 4, sges[k], 1'b0);
     env.finish("migration request");
     second = headers.frames.size();
     for (int k = 0; k < 2; k++) begin
@@ -745,6 +754,8 @@
     end
 
     // Armed responder
+    if (check_path_frames(A_TO_B, qb[0].qpn, moved_a, first) == 0)
+      fail($sformatf("no request toward QP %h on the new path", qb[0].qpn));
     switch_index = path_switch(qa[0].qpn, pb[0], alt_b[0], first);
     if (switch_index < 0) fail("no answer left on the alternate path");
     if (!event_seen(1, EventPathMigrated, qb[0].qpn)) fail("no path migrated event");
