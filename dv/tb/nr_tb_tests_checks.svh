@@ -497,8 +497,10 @@
       draw_gid_entry(1, ip == 1, entry_b);
       pa[ip] = drawn_path(0, entry_a, entry_b);
       pb[ip] = drawn_path(1, entry_b, entry_a);
-      key_a = int'(env.rng.range(1, 15));
-      key_b = int'(env.rng.range(1, 15));
+      // An entry in use by a QP is never written again, because a QP's
+      // packets take their P_Key from the table as they are built
+      do key_a = int'(env.rng.range(1, 15)); while (key_a inside {pkey_used});
+      do key_b = int'(env.rng.range(1, 15)); while (key_b inside {pkey_used});
       pkey_used = {pkey_used, key_a, key_b};
       low = env.rng.range(1, 16'h7fff);
       case (env.rng.below(3))
