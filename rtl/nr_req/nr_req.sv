@@ -136,6 +136,7 @@ module nr_req
   localparam int unsigned EpochW = ReqEpochW;
   localparam int unsigned PendDepth = 16;
   localparam int unsigned FifoDepth = 4;
+  localparam int unsigned BatchDepth = 256;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -361,7 +362,7 @@ module nr_req
   logic           [             EpochW-1:0] epoch_wr_value;
   logic                                     batch_p1_push;
   batch_t                                   batch_p1;
-  logic           [$clog2(FifoDepth+1)-1:0] batch_p1_count;
+  logic           [$clog2(BatchDepth+1)-1:0] batch_p1_count;
   logic                                     hdr_push;
   rec_hdr_t                                 hdr;
   logic           [$clog2(FifoDepth+1)-1:0] hdr_count;
@@ -410,6 +411,7 @@ module nr_req
       .op_t       (op_t),
       .EpochW     (EpochW),
       .FifoDepth  (FifoDepth),
+      .BatchDepth (BatchDepth),
       .PendDepth  (PendDepth)
   ) u_pipe (
       .clk                (clk),
@@ -506,9 +508,9 @@ module nr_req
   logic                  batch_p1_ready_unused;
   // verilator lint_on UNUSEDSIGNAL
 
-  nr_fifo #(
+  nr_req_ram_fifo #(
       .T    (batch_t),
-      .Depth(FifoDepth)
+      .Depth(BatchDepth)
   ) u_batch_p1 (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -517,9 +519,17 @@ module nr_req
       .push_data (batch_p1),
       .pop_valid (batch_p1_valid),
       .pop_ready (batch_p1_pop),
-      .pop_data  (batch_p1_head),
-      .count     (batch_p1_count)
+      .pop_data  (batch_p1_head)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_p1_count <= '0;
+    end else begin
+      batch_p1_count <= batch_p1_count + $bits(batch_p1_count)'(batch_p1_push) -
+          $bits(batch_p1_count)'(batch_p1_valid && batch_p1_pop);
+    end
+  end
 
   // Occupancy not needed
   // verilator lint_off UNUSEDSIGNAL

@@ -21,6 +21,7 @@ module nr_req_pipe
     parameter type         op_t        = logic,
     parameter int unsigned EpochW      = 4,
     parameter int unsigned FifoDepth   = 4,
+    parameter int unsigned BatchDepth  = 256,
     parameter int unsigned PendDepth   = 16
 ) (
     input logic clk,
@@ -76,22 +77,22 @@ module nr_req_pipe
     output logic     [EpochW-1:0] epoch_wr_value,
 
     // Pushes, with the room they need
-    output logic                                 batch_p1_push,
-    output batch_t                               batch_p1,
-    input  logic       [$clog2(FifoDepth+1)-1:0] batch_p1_count,
-    output logic                                 hdr_push,
-    output rec_hdr_t                             hdr,
-    input  logic       [$clog2(FifoDepth+1)-1:0] hdr_count,
-    output logic                                 job_push,
-    output sge_job_t                             job,
-    input  logic       [$clog2(FifoDepth+1)-1:0] job_count,
-    output logic                                 pend_push,
-    output pend_t                                pend,
-    input  logic                                 pend_pop,
-    output logic                                 ret_p1_push,
-    output grant_ret_t                           ret_p1,
-    input  logic       [$clog2(FifoDepth+1)-1:0] ret_p1_count,
-    output logic                                 park_drop,
+    output logic                                  batch_p1_push,
+    output batch_t                                batch_p1,
+    input  logic       [$clog2(BatchDepth+1)-1:0] batch_p1_count,
+    output logic                                  hdr_push,
+    output rec_hdr_t                              hdr,
+    input  logic       [ $clog2(FifoDepth+1)-1:0] hdr_count,
+    output logic                                  job_push,
+    output sge_job_t                              job,
+    input  logic       [ $clog2(FifoDepth+1)-1:0] job_count,
+    output logic                                  pend_push,
+    output pend_t                                 pend,
+    input  logic                                  pend_pop,
+    output logic                                  ret_p1_push,
+    output grant_ret_t                            ret_p1,
+    input  logic       [ $clog2(FifoDepth+1)-1:0] ret_p1_count,
+    output logic                                  park_drop,
 
     // Flag changes from the record responses and the request lane
     input logic     clear_granted_h,
@@ -115,6 +116,7 @@ module nr_req_pipe
   localparam int unsigned CountW = 8;
   localparam int unsigned ReqCountW = $clog2(ReqPerSlot + 1);
   localparam int unsigned MsgLimit = 240;
+  localparam int unsigned GrantBatches = 32;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -194,6 +196,7 @@ module nr_req_pipe
 
   logic                                                    room_ret;
   logic                                                    room_batch;
+  logic                                                    room_chain;
   logic                                                    room_alloc;
   logic                                                    op_stops;
   logic                                                    sel_op;
@@ -220,7 +223,12 @@ module nr_req_pipe
 
   // Room is checked against the push still in the second stage
   assign room_ret = 32'(ret_p1_count) + 2 <= FifoDepth;
-  assign room_batch = 32'(batch_p1_count) + 2 <= FifoDepth;
+  // Grants and resumes leave most of the batch queue to the chains of WQE
+  // events. A WQE is taken only with room for its chain, and the data that
+  // the fetch has in flight cannot start more chains than that room, so WQE
+  // data always drains even while the fetch waits for its reads to be taken.
+  assign room_batch = 32'(batch_p1_count) + 2 <= GrantBatches;
+  assign room_chain = 32'(batch_p1_count) + 2 <= BatchDepth;
   assign room_alloc = (32'(hdr_count) + 2 <= FifoDepth) && (32'(job_count) + 2 <= FifoDepth) &&
       (32'(pend_used_q) + 2 < PendDepth);
 
@@ -285,7 +293,7 @@ module nr_req_pipe
     logic wqe_ok;
     logic grant_ok;
     others = sel_op || sel_refuse || sel_restart || sel_error || sel_resume;
-    wqe_ok = wqe_valid && room_alloc && room_ret && room_batch && wqe_room;
+    wqe_ok = wqe_valid && room_alloc && room_ret && room_chain && wqe_room;
     grant_ok = grant_in_valid && room_ret && room_batch && !busy(grant_head.slot);
     sel_wqe = !others && wqe_ok && (prefer_wqe_q || !grant_ok);
     sel_grant = !others && grant_ok && !sel_wqe;
