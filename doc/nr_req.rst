@@ -360,6 +360,7 @@ Slice                  2,048 x 271      1r1w    1 read, 1 write per event
 Epoch (two copies)     2,048 x 4        1r1w    1 write per epoch change, 1 read
                                                 per cycle for each lane
 WQE batches in flight  176 x 172        1r1w    1 write per read, 1 read per batch
+Batch queue            256 x 172        1r1w    1 write per chain, 1 read per chain
 Record requests        16 x 582         1r1w    1 write per WQE, 1 read per response
 Staged SGEs            128 x 128        1r1w    1 write, 1 read per SGE
 Packets                256 x 478        1r1w    1 write, 1 read per packet
@@ -390,8 +391,11 @@ The conflict stalls are the following.
   while fewer than three entries are free.
 * A restart waits for the restart engine, which walks one restart at a time,
   for a free walk entry, and for the resume of an earlier walk of its slot.
-* A WQE that ends a batch waits while the batch queue to ``nr_req_fetch`` has
-  fewer than two free entries.
+* A grant or resume waits while the batch queue to ``nr_req_fetch`` holds 31
+  chains or more, and a WQE waits while it holds 255 or more. The data of
+  the 176 batches that can be in flight starts at most 176 chains, so WQE
+  events never wait for the queue while the fetch waits for ``nr_dma`` to
+  take reads, and the WQE data in ``nr_dma`` always drains (reasoned).
 * A row write waits one cycle when a row read takes the port.
 
 3 Rates
@@ -472,9 +476,10 @@ this unit (``write_basic``, ``send_write_sweep`` seeds 1 and 2, ``rnr_retry``,
 ``sqd_drain``, ``wqe_read_error``, ``retry_exhausted``, ``loss_random`` seed 1,
 ``perf_nak_restart``, ``flush_done_order`` and ``rnr_record_starvation``, all
 passing) were taken on the build before the quantum left was rounded up in
-the read decision of 1.2. ``send_basic`` stalled on that build, and it
-has not been run since the change (see the known issues). The change does not
-alter runs whose messages are all multiples of 64 bytes.
+the read decision of 1.2 and before the batch queue was made 256 entries
+deep. ``send_basic`` and ``perf_small_writes`` with ``+perf_qps=64
++perf_messages=8`` stalled on that build, and neither has been run since the
+changes (see the known issues).
 
 4 Not built and open points
 ===========================
