@@ -477,9 +477,12 @@ this unit (``write_basic``, ``send_write_sweep`` seeds 1 and 2, ``rnr_retry``,
 ``perf_nak_restart``, ``flush_done_order`` and ``rnr_record_starvation``, all
 passing) were taken on the build before the quantum left was rounded up in
 the read decision of 1.2 and before the batch queue was made 256 entries
-deep. ``send_basic`` and ``perf_small_writes`` with ``+perf_qps=64
-+perf_messages=8`` stalled on that build, and neither has been run since the
-changes (see the known issues).
+deep. ``send_basic`` stalled on that build, because a grant with less than 64
+bytes of quantum left and nothing in flight neither ended nor read further.
+With the rounding, ``send_basic``, ``write_basic`` and ``send_write_sweep``
+(seed 1) pass. ``perf_small_writes`` with ``+perf_qps=64 +perf_messages=8``
+stalled on both of those builds (see the known issues), and no test has been
+run with the 256-entry batch queue.
 
 4 Not built and open points
 ===========================
