@@ -481,7 +481,7 @@ deep. ``send_basic`` stalled on that build, because a grant with less than 64
 bytes of quantum left and nothing in flight neither ended nor read further.
 With the rounding, ``send_basic``, ``write_basic`` and ``send_write_sweep``
 (seed 1) pass. ``perf_small_writes`` with ``+perf_qps=64 +perf_messages=8``
-stalled on both of those builds (see the known issues), and no test has been
+stalled on the first of those builds (see the known issues), and no test has been
 run with the 256-entry batch queue.
 
 4 Not built and open points
