@@ -264,6 +264,13 @@ Macro                       Count
 ``fakeregfile_32x46``       26
 ==========================  ======
 
+``nr_rdat`` was synthesized the same way from the same commit of ``main`` and
+has no figure either. Generic synthesis took 5 minutes and handed 201,131
+cells to ABC, among them 90,140 two-input multiplexers, 47,450 flops and 134
+macros (86 ``fakeregfile_128x64`` and 48 ``fakeram7_128x64``). ABC had not
+finished after 41 minutes when the run was stopped at 48 minutes, because no
+more time was left for it.
+
 A run of all twelve units takes several hours on a loaded machine.
 
 7.2 Layout of the reduced build
