@@ -297,7 +297,7 @@ planned test and every case that is still open.
      - A drained entry whose deadline lies past its bucket is linked again
        by its remaining time. The timer runs only while a sent PSN is
        unacknowledged.
-     - ``ack_timer_long_read``, ``ack_timer_read_cut``, ``nr_rtx`` unit
+     - ``ack_timer_long_read``, ``read_cut_timeout``, ``nr_rtx`` unit
        test (ACK timer, stale expiry), ``nr_tmr`` unit test (moving
        deadlines)
    * - DR-30

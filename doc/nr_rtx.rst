@@ -758,7 +758,7 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
   the 100-cycle write latency of the top-level testbench that allows about
   one response every 13 cycles or fewer, against one every 5 cycles at line
   rate and PMTU 256, and long back-to-back Reads lose responses at the top
-  level (``ack_timer_long_read``, ``ack_timer_read_cut``). The link between
+  level (``ack_timer_long_read``, ``read_cut_timeout``). The link between
   the two is reasoned, not probed.
 * A slice evicted and filled again in SQD loses ``drain_wait`` and
   ``end_psn``. Eviction needs an empty record list, so the event has already

@@ -11,7 +11,8 @@ cover
 bmc: mode bmc
 cover: mode cover
 cover: vcd_sim on
-depth 20
+bmc: depth 28
+cover: depth 28
 
 [engines]
 smtbmc bitwuzla

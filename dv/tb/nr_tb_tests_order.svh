@@ -252,21 +252,6 @@
     end
   endtask
 
-  // The two cut Reads alone, without the long Read ahead of them
-  task automatic test_ack_timer_read_cut();
-    nr_tb_port_log log;
-    int ack_tick;
-    start_env();
-    env.create_cqs(3, 4);
-    ack_tick = 4 << env.rng.below(5);
-    env.drivers[0].write_reg(RegAckTick, 32'(ack_tick));
-    log = new(0);
-    add_port_observer(log);
-    $display("[test] cut Reads: ACK tick %0d cycles", ack_tick);
-    cut_read(log, ack_tick, 1'b0);
-    cut_read(log, ack_tick, 1'b1);
-  endtask
-
   // ---------------------------------------------------------------------------
   // Commands with event and CQE times
   // ---------------------------------------------------------------------------

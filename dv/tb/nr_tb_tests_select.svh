@@ -52,7 +52,6 @@
       "tx_gapless_lanes":           test_tx_gapless_lanes();
       "fence_after_read":           test_fence_after_read();
       "ack_timer_long_read":        test_ack_timer_long_read();
-      "ack_timer_read_cut":         test_ack_timer_read_cut();
       "flush_done_order":           test_flush_done_order();
       "modify_near_internal_error": test_modify_near_internal_error();
       "mig_request":                test_mig_request();
