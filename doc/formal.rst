@@ -266,17 +266,23 @@ nr_rr_arb, Width 3    abc pdr            unbounded           Pass      5
 nr_rr_arb, Width 4    abc pdr            unbounded           Pass      5
 nr_rr_arb, Width 5    abc pdr            unbounded           Pass      6
 nr_skid               abc pdr            unbounded           Pass      4
-nr_tmr, bmc           smtbmc bitwuzla    bmc, 20 cycles      Pass      345
-nr_tmr, cover         smtbmc bitwuzla    cover, 20 cycles    Pass      112
+nr_tmr, bmc           smtbmc bitwuzla    bmc, 28 cycles      Pass      123
+nr_tmr, cover         smtbmc bitwuzla    cover, 28 cycles    Pass       54
 ====================  =================  ==================  ========  ========
+
+The two ``nr_tmr`` rows come from a later run of those tasks alone, on a
+less loaded machine, after the timer wheel was restructured. The wheel now
+clears its entry words one per cycle after reset, 8 cycles at the proof's
+size, so the depth was raised from 20 to 28 and the cover events moved to
+later cycles.
 
 The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
 and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
 the RTL. The cover tasks reach their events at the following cycles:
 ``nr_cq`` token request and beat 7, overrun 9, owner bit clear 11, MSI-X and
 write error event 12, ``nr_mpt`` answer to a marked request 11 and
-completed ``DEREG_MR`` 13, ``nr_tmr`` expiry 12 and expiry after a re-arm
-13. The answer to a marked request at cycle 11 shows that
+completed ``DEREG_MR`` 13, ``nr_tmr`` expiry 21 and expiry after a re-arm
+22. The answer to a marked request at cycle 11 shows that
 ``no_translation_after_dereg`` is exercised within the depth of the
 ``nr_mpt`` proof.
 
