@@ -707,6 +707,16 @@ progress acknowledges that PSN. When a limit is reached the QP migrates to
 its alternate path if its migration state is Armed, and enters Error
 otherwise.
 
+The ACK timer of a QP runs only while a sent PSN is unacknowledged. It is
+armed by the first packet sent while it is idle, armed again with its whole
+timeout by every progress, and cancelled when progress leaves no sent PSN
+unacknowledged, even while WRs still wait to be sent. A read response at the
+next expected PSN of the oldest Read in progress counts as progress, so a
+Read whose transfer outlasts the timeout is not restarted while its
+responses keep arriving. A re-arm can be merged with one still queued for
+the timer, so the timeout is never shorter than the rule gives and ends at
+most one ACK tick later.
+
 An RNR NAK is not a go-back-N restart. The requester drops every packet of
 the NAKed message and of later messages that it has not yet sent, waits for
 the RNR timer of the NAK's code, and then reads the NAKed WQE and every later
