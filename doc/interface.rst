@@ -714,8 +714,8 @@ unacknowledged, even while WRs still wait to be sent. A read response at the
 next expected PSN of the oldest Read in progress counts as progress, so a
 Read whose transfer outlasts the timeout is not restarted while its
 responses keep arriving. A re-arm can be merged with one still queued for
-the timer, so the timeout is never shorter than the rule gives and ends at
-most one ACK tick later.
+the timer, so the timeout is never shorter than the rule gives, and can be
+longer by the time that request waited in the queue.
 
 An RNR NAK is not a go-back-N restart. The requester drops every packet of
 the NAKed message and of later messages that it has not yet sent, waits for
