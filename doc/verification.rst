@@ -591,9 +591,11 @@ The commands are posted (section 2), so the setup is bound by the engine.
 In seed 1 of the suite form of ``cache_churn`` a pair then takes about 102
 cycles, where it took 204 cycles with the default latency of 100 cycles, and
 the 2,176 pairs are connected at cycle 240,103. The traffic that follows
-completes one CQE every 150 to 300 cycles, and the test passes at cycle
-2,086,400. This form therefore still does not fit the CPU limit (see the
-known issues). ``xlat_thrash`` in its suite form passes at seed 1 after
+completed one CQE every 150 to 300 cycles on the RTL of that run, and the
+test passed at cycle 2,086,400, past the CPU limit. On the merged RTL, with
+the requester's WQE read chains, the ACK timer re-arm and the other changes
+of the same build, seed 1 passes with its 7,652 CQEs by about cycle
+1,120,000 in 331 s of CPU time (``make test``). ``xlat_thrash`` in its suite form passes at seed 1 after
 556,000 cycles.
 
 4.4 Build and run time
