@@ -48,25 +48,35 @@ retransmission on hardware timers.
   Compare and Swap and Fetch and Add.
 - 2,048-slot, 8-way context cache backed by host memory, with pinning, an RX
   park queue and deferred doorbells for fully pinned sets.
-- SL-weighted deficit round robin charged by the bytes each grant used,
-  static-rate pacing, and up to 16 Read and Atomic requests outstanding per QP
-  each way (the top-level tests of pacing and SL shares fail today, see Known
-  issues).
+- SL-weighted deficit round robin charged by the bytes each grant used, with
+  QPs that have a restart pending granted ahead of the SL lists, static-rate
+  pacing per message (per-packet pacing is not built, see Known issues), and
+  up to 16 Read and Atomic requests outstanding per QP each way.
 - WQE fence: a fenced WR starts only once every earlier Read and Atomic of its
   QP has retired.
 - Automatic path migration on retry exhaustion and on a peer's migration
   request.
 - Go-back-N retransmission from any PSN inside a message, with ACK timeout and
-  RNR backoff timer wheels for every QP. An RNR NAK releases the QP's tracker
-  records and the WQEs are fetched again after the backoff.
+  RNR backoff timer wheels for every QP. The ACK timer runs only while a sent
+  PSN is unacknowledged and is re-armed by every ACK or read response that
+  makes progress, so a long Read is not restarted while its responses arrive.
+  An RNR NAK releases the QP's tracker records, parks the QP in the scheduler
+  until the RNR timer expires, and the WQEs are fetched again after the
+  backoff.
+- WQE batch reads kept in flight in chains per grant, and restart walks of
+  different QPs served side by side.
+- The flush done event follows the completion of every send WR below the
+  producer index seen by the move to SQ Error or Error.
 - Read responses streamed packet by packet through a 40 KB response buffer,
   for Reads of any length up to 2^31 bytes.
 - 4,096-entry memory key table and a 1,024-entry non-blocking translation cache
-  for 4 KB, 2 MB and 1 GB pages. `DEREG_MR` completes only after every host
+  for 4 KB, 2 MB and 1 GB pages, with page walks of several requests in
+  flight. `DEREG_MR` completes only after every host
   access translated under the key has completed, counted per translation
   epoch from the answer on.
 - AXI4 512-bit host master with 64 IDs, 48 KB of reads in flight and a reorder
-  buffer.
+  buffer whose room is taken per admitted read, with a reserve for each
+  client.
 
 The register map, host memory formats and every error outcome are specified
 in `doc/interface.rst`. The register header is `sw/nr_regs.h`.
@@ -78,7 +88,7 @@ in `doc/interface.rst`. The register header is `sw/nr_regs.h`.
 | `rtl/` | Package, common blocks, the twelve units and `nr_top`, file list `rtl/nr_top.f` |
 | `dv/tb/` | Top-level testbench: two engines, link, host memory, MAC, MSI-X and driver models |
 | `dv/refmodel/` | C reference model called over DPI |
-| `dv/unit/` | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, common blocks) |
+| `dv/unit/` | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_dma`, `nr_mpt`, common blocks) |
 | `dv/murphi/` | rumur models of the retry protocol and the responder pipeline |
 | `dv/formal/` | SymbiYosys property harnesses |
 | `dv/tests/cases/` | Test list and known-issue list |
@@ -100,13 +110,15 @@ make lint elab test
 models, `make formal` the proofs, `make soak` a long run of 50,000 messages
 under link faults, and `make synth` and `make pnr` the physical flow. These
 last five run outside CI. `make soak` also runs the full forms of the two
-suite tests that CI runs shortened: `xlat_thrash` (both rounds, CI runs the
-first) and `cache_churn` (4,096 pairs in 256 sets, CI runs 2,560 pairs in 160
-sets, which keeps 16 QPs to a set). The test sequences of the top-level
-testbench are compiled at -O0 (`dv/tb/nr_tb_build.mk`), because Verilator
-inlines them into one function that GCC takes most of an hour to optimize.
-The top rule passes `--output-groups 0` so that this split holds for any
-`JOBS`. Every test runs under a 600-second CPU limit and a 900-second
+suite tests that CI runs shortened: `xlat_thrash` (1,024 pairs and both
+rounds, CI runs 512 pairs and the first round) and `cache_churn` (4,096 pairs
+in 256 sets, CI runs 2,176 pairs in 256 sets with one message each way). The
+test sequences of the top-level testbench and the longest unit testbench
+sequence are compiled at -O0 (`dv/tb/nr_tb_build.mk`,
+`dv/unit/nr_unit_build.mk`), because Verilator inlines them into one function
+that GCC takes most of an hour to optimize. The top rule passes
+`--output-groups 0` so that this split holds for any `JOBS`. `.ci/run` builds
+the top, the unit testbenches, lint and elab in one `make` call. Every test runs under a 600-second CPU limit and a 900-second
 wall-clock limit, and its result line gives both times. A line of
 `dv/tests/cases/suite.txt` may carry `limit=seconds` to raise the
 wall-clock limit of one test. `.ci/run` sizes its jobs from `nproc`.
