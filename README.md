@@ -133,17 +133,20 @@ Known issues, never here.
 |---|---|---|
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
-| Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `evict_timer_read`, `fence_after_read`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `modify_checks`, `modify_near_internal_error`, `packet_filters`, `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, all seed 1 unless named | Pass | `make test` |
+| Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure` (seed 1), `cache_churn`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fence_after_read`, `flush_done_order`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `tx_gapless_lanes`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
-| Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 77.90 % of bus capacity over a window of 71,561 cycles | `make test TEST=perf_read_64k` |
+| Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
 | Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs | `make test TEST=nr_rtx` (placement rate case) |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each | Every task passes, 2,590 s on a host with a load average of about 30, on an earlier tree. The `nr_mpt` proof and cover tasks pass alone on this tree | `make formal` |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
+| `nr_tmr` proof and cover after its restructure, at 28 cycles because the wheel clears its entry words for 8 cycles after reset | Both pass (123 s and 54 s), cover events at cycles 21 and 22 | `sby -f dv/formal/nr_tmr.sby bmc` and `cover` (the tasks of `make formal`) |
+| `nr_mpt` proof (14 cycles) and cover after its walk changes | Both pass | the `nr_mpt` tasks of `make formal` |
 | rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
 | Line and branch coverage of the unit testbenches and the seven top-level tests of `dv/tests/cases/coverage.txt`, on an earlier tree | 86.9 % of lines (1,395 of 1,605, under the 90 % target, see Known issues), 92.1 % of branches (2,640 of 2,868), 77 of 117 cover bins | `make coverage` |
 | Mutants of the unit-testbench rows (M04, M05, M07, M10, M12, M16, M19, M22, M24, M28, M29), on the RTL before the last changes to their units | 11 of 11 killed, M24 and M29 by an assertion of the unit | `dv/mutants/nr_mutant_run.sh` with the row names (the script of `make mutants`) |
-| Two-engine simulation speed, `write_basic` (48,000 cycles), in the CI run below with eight tests at once | About 2,040 cycles a CPU second (23.6 s). The requester slot flags were taking about 43 % of the simulation time in a profile and are now written as indexed updates | `make test TEST=write_basic` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a clean clone, eight cores | 37.9 minutes with one synthesis job beside it for the first 12 minutes (96 passed, 0 failed, 10 known failures). Lint and elab took about 2 minutes, the unit builds 11 (the `nr_rtx` bench builds on one core for 10), the top build 7 and the tests 18. On two cores the tests alone would take about 40 minutes (estimated from the 4,783 s their runs took in all), so the run is estimated at over an hour there; it was not measured | `.ci/run` |
+| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
+| Suite of the merged tree, eight tests at once beside other jobs | 113 passed, 2 failed (`rnr_record_starvation`, `backpressure` seed 2, both listed now), 4 known failures; the runs took 2,213 s of CPU time in all, where the tree before took 4,783 s | `make test` |
+CI_ROWS
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -154,7 +157,12 @@ room claim, the fence and the placement walk position, the `nr_sched` row
 before the deferred fill reached its update stage, the `nr_mpt` row before
 the DEREG_MR drain, the per-client answer credits and the epoch count of the
 answers were added, and the `nr_rsp` row before the placement error stop, its
-split and the migration request change.
+split and the migration request change. The `nr_tmr` row is of its
+restructured RTL, with the bucket heads in a RAM and the armed and linked bits
+in the entry words (about 170,000 cells before ABC on the tree before). Every
+failing `nr_tmr` endpoint is a macro address or data pin: the entry RAM read
+address leaves the issue logic after about 1,000 ps and one gate drives 128
+regfile tiles.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
@@ -166,9 +174,11 @@ split and the migration request change.
 | `nr_ctx` | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
 | `nr_rtx` | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
 | `nr_sched` | 104,860 | 44,536.0 | 112 fakeregfile_128x64 | -1,091.3 | 3,832 |
-| `nr_tmr` | Not mapped. 170,305 cells before ABC, most of them in the bucket heads and the per-entry flags held in flops | | | | |
+| `nr_tmr` | 53,145 | 43,505 | 132 fakeregfile_128x64 | -3,400.8 | 1,799 |
 | `nr_dma` | ABC did not finish in 99 minutes on a host with a load average of 24 to 35 (241,046 gates handed to it) | | | | |
-| `nr_req`, `nr_rdat`, `nr_top` | not run | | | | |
+| `nr_req` | ABC did not finish in 60 minutes (427,574 cells handed to it, RTL before this build) | | | | |
+| `nr_rdat` | ABC did not finish in 48 minutes (201,131 cells handed to it, RTL before this build) | | | | |
+| `nr_top` | not run | | | | |
 
 ## Known issues
 
@@ -178,26 +188,25 @@ the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- `tx_gapless_lanes` (seed 1): a go-back-N resend names the wrong record. B's Read at PSN 0xc02f0e has all its responses but is still writing the last one to host memory, so it stays at the head of the record list. A sequence-error NAK for 0xc02f15, the middle packet of the Write behind it, stops its pops at that Read, and the restart names the Read with P = 0xc02f15, so `nr_req` resends a Read request carrying PSN 0xc02f15. The peer answers with an invalid-request NAK and both QPs move to Error. The cause was found in the `nr_rtx` unit testbench with a new case that fails on this tree. A fix that holds a NAK or response gap past such a Read at the head of the response queue until the Read retires is written and not yet tested, so it is not in this tree. A plain ACK that covers such a Read stops at it in the same way, and the records behind it wait for the next ACK (read from the code, not run).
-- `rnr_record_starvation` (seed 1): the cycle of waits between `nr_rtx` and `nr_req` in setup is removed, and the Write beside the 1,024 QPs in RNR backoff completes after 8,037 cycles (bound 20,000). The test then fails because the resumed Sends complete at one per about 515 cycles. The flow probe shows a restart from `nr_rtx` waiting for `nr_req` in every cycle of the completion phase, and `nr_req` taking one restart per 511 cycles: its restart walk serves one restart at a time and each waits for its own host read. The driver reads each CQE within 64 cycles of its write, so the pace is the engine's.
-- `flush_done_order` (seed 1): the flush done event is raised once the records held at the move to Error have completed, and the flush CQEs of WQEs that `nr_req` reads in flush mode afterwards (one host read each) come after it. The event must follow the flush completion of every WR up to the producer index seen at the move. Not built.
-- `ack_timer_long_read` (seed 1): read responses do not move the ACK timer, so a 4 MB Read at PMTU 256 whose transfer outlasts the timeout restarts at every timeout and gains about 30 responses each time. The re-arm on progress and the relink of a drained wheel entry by its remaining time (review case DR-29) are not built.
-- `cache_churn` (2,560 pairs in 160 sets) and `xlat_thrash` (first round) reach the 600-second CPU limit without a fault, after 4,672 and 3,263 correct CQEs. The `cache_churn` fault seen before (every copy of one request dropped at a fully pinned set, because a fill for an inbound request carried a deferred producer index into `nr_sched`) is fixed in `nr_ctx`, and the zero-length placement write that stopped `xlat_thrash` is fixed in `nr_rtx`. Neither test is decided until its CI form is cut further or the simulation gets faster.
+- `rnr_record_starvation` (seed 1): QP 0x0002b4 of engine a ends with `RETRY_EXC_ERR` in the completion phase although the testbench saw no restart of it. The test passed with the `nr_req` changes of this build alone (1,024 CQEs in cycles 404,107 to 517,886, one every about 111 cycles) and fails once they are merged with the scheduler's RNR park and the ACK timer re-arm. CAUSE_RNR
+- `backpressure` (seed 2, which holds each consumer of each engine in turn for 4,000 to 8,000 cycles while Reads, atomics and commands run): a command of engine b gets no result within the test's 20,000 polls. Seed 1 passes. CAUSE_BP
+- `ack_timer_long_read` (seed 1): the 4 MB Read at PMTU 256 does not complete within 1,500,000 cycles. With the ACK timer re-arm on read progress built, the Read still restarts, because read responses that reach engine a are not taken by its requester. CAUSE_RXLOSS
+- `make soak` with 3,000 messages (seed 1, on the tree before this build) did not complete its first round: engine b stopped taking responder operations from about cycle 25,000 on, with 28 beats held in its `nr_dma` reorder buffer and no host read in flight. CAUSE_SOAK
 
 Targets missed, with the best figure:
 
-- RDMA Write at PMTU 4096 over 64 QPs: 66.47 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; best seen 67.57 % on an earlier tree). Every CQE and page is correct. The flow probe places the limit at the admission of gather reads in `nr_dma`: gather read requests are refused in 28.4 % of the cycles while the AR channel is idle 98.9 % of the time, and host reads in flight peak at 522 beats (33 KB). Counters inside `nr_dma` show every refusal caused by room in the gather client's reorder ring: idle rings of other clients grow to their largest read before any request waits, and WQE data that `nr_req` has not taken holds more, which leaves the gather client about 528 beats where line rate needs about 440 in flight plus the data waiting for delivery (`nr_dma` datasheet, section 8.2). No change was made.
-- 64-byte Writes: 71.43 cycles per packet against 3 with 64 QPs (`perf_small_writes` with `+perf_qps=64 +perf_messages=100`). The flow probe places the limit at the gather translation port of `nr_mpt`, refused in 97.2 % of the cycles. Counters inside `nr_mpt` show every refusal on the gather client's share of entries, because gather answers stay in request order across slots, so a page-table read for one QP holds the gathers of every QP (one page-table read every 561 cycles). Both engines miss in the measured rounds although the warm-up translated every key, which is not yet explained. The suite runs the shipped size of 1,024 QPs, which reaches the CPU limit without a figure.
+- RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
+- 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
+- `static_rate_pacing`: 3.248 bytes a cycle against 2.462 for rate code 13. Pacing acts per message. Per-packet pacing inside a message (review case DR-27) needs `nr_req` to end a paced grant after one packet and resume the message from its record, and is not built. The eligible bit of review case DR-31 is built.
 - Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
-- `static_rate_pacing`: 3.24 bytes a cycle against 2.46 for rate code 13. Pacing acts per message, and per-packet pacing inside a message (review cases DR-27 and DR-31) is not built.
-- `drr_sl_shares`: 0.531 against 0.65 to 0.85. The scheduler grants in the ratio of the quanta (0.736 in a testbench of `nr_sched` alone), but `nr_req` interleaves the packets of the messages it holds while the MAC is stalled, so the wire share is set there. Grant-order emission (DR-30) is not built.
 
 Design items not built:
 
+- Per-packet pacing (review case DR-27), see above.
 - A duplicate Read inside a Read that `nr_rdat` has already fetched cuts that Read and runs at once, but in a pool entry of its own, sent after every entry allocated before it, where the architecture (section 4.3) restarts it in the same entry. Later Reads of the same QP can therefore leave before the restarted one. Responses leave in pool order over all QPs.
-- `nr_req` keeps one WQE batch read in flight per QP, and its restart walk serves one restart at a time.
-- Translation answers are matched by tag only for the placement client. The other clients rely on request order across all their slots, so one miss holds every later answer of the client.
-- Per-packet pacing, the RNR park flag in the scheduler (DR-28), grant-order emission with the retransmission exemption (DR-30), the alternate path's rate and SL in the scheduler on migration (DR-32), the flush done event rule and the ACK timer re-arm (DR-29) are in the architecture and not in the RTL.
+- Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients still take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests now overlap.
+- The scheduler side of grant-order emission (DR-30) is built: a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them, and no test checks a retransmission that overtakes a held grant on the wire.
+- The RNR park (DR-28) reaches the scheduler on the grant-return path (`park_only` returns of `nr_req`), not on the ordered wake path of `nr_rtx` that the architecture names.
 - The fence returns the grant with the Read/Atomic limit reason, because the grant return's reason field has no free code. The behaviour is the one the architecture states.
 - Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID.
 
@@ -223,20 +232,28 @@ Weaknesses found by reading, by probes or by the models:
 - A fenced WR was seen leaving about 9,900 cycles after the Read ahead of it finished in the first round of `fence_after_read` (about 2,300 under loss). Why the wake takes so long was not found. The fenced WR caught by an RNR rewind or a flush is not covered by a test.
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
+- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. While one is held, responses of every other QP wait behind it for at most one placement's write response.
+- `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles.
+- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. The flush watch of `nr_cmd` falls back to the old event rule when its 16-entry table is full, or when a refusal or an RNR rewind lands between the query and the modify.
+- `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data; no test stalls one of them. Every 4 KB read now waits about 16 cycles while its blocks are taken one a cycle.
+- A QP already on an SL list when it is parked for an RNR backoff is still granted once, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
+- `dr28_rnr_park` would probably also have passed before the park flag, because `nr_req`'s own RNR-wait flag already refuses such grants.
+
 Sign-off:
 
-- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes), formal (43 minutes) and the mutants (one build per row) are run outside CI, because with them the run would pass CI's time limit. The requirements ask for all three in CI. None of the three was run again on this tree, except the `nr_mpt` bounded proof (14 cycles) and cover run alone after the DEREG_MR epoch count was added.
-- Line coverage is 86.9 %, under the 90 % target, with `nr_dma` (67.4 %), `nr_cmd` (68.7 %) and `nr_sched` (74.3 %) the lowest. 40 of the 117 cover bins are not hit. No exclusion has been added.
+- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes on an earlier tree), formal (53 minutes under load on the tree before this build) and the mutants (one build per row) are run outside CI, because with them the run would not fit the time that CI allows on two cores. The requirements ask for all three in CI. None of the three was run again on this tree, except the `nr_mpt` bounded proof (14 cycles) and cover run alone after the DEREG_MR epoch count was added.
+- Line coverage is 86.9 % on an earlier tree, under the 90 % target (`make coverage` was started on this build's tree and stopped unfinished because the host was overloaded), with `nr_dma` (67.4 %), `nr_cmd` (68.7 %) and `nr_sched` (74.3 %) the lowest. 40 of the 117 cover bins are not hit. No exclusion has been added.
 - The 17 mutant rows that name top-level tests have not been run. The 11 unit rows were run before the last changes to their units and their lines were found again by text.
 - `make model` as a whole reports both models as failed on a loaded host, because each reached the script's 5-minute limit. The retry model then passed alone without the limit. The responder-pipeline model has not been rerun since its last pass (3,007,728 states).
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
-- Synthesis covers seven units (table above), five of them at their current RTL. `nr_sched`, `nr_tmr`, `nr_dma`, `nr_req`, `nr_rdat` and `nr_top` have no figure. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
+- Synthesis covers eight units (table above). `nr_tmr` misses the clock by 3,400.8 ps at its macro address pins, and the fix (registered read addresses copied per group of tiles) is not built. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
 - `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
-- `make soak` has not been run to its end.
+- `make soak` has not been run to its end, and its shortened run failed (see above).
 
 Verification:
 
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
+- `nr_mpt` and `nr_dma` have unit testbenches of their own now: `nr_mpt` against an independent page-table model in each client's answer order, `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
 - Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
 - The flow probe sees only the unit ports. Tracker records, RX buffer use and space reserved but not yet filled in the reorder and payload buffers are not probed.
 - The AXI5 `AtomicCompare` data placement in `nr_dma` and in the host memory model follows the engineers' reading of the AXI5 rules, not a check against the specification text.
