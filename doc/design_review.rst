@@ -13,9 +13,9 @@ review of the revised plan found the cases DR-16 to DR-21, a review of the
 changes made after the first build found DR-22 to DR-26, and a review of the
 per-packet pacing, fence, grant order and ACK timer changes found DR-27 to
 DR-32. Every finding was fixed in the plan before the RTL was written or
-changed, except where the table says otherwise. The RTL does not yet follow
-the fixes of DR-27 to DR-32, and their tests are planned or fail (see the
-known issues in the README).
+changed, except where the table says otherwise. Of DR-27 to DR-32, the RTL
+follows DR-28 to DR-32, with the deviations the table gives, and does not yet
+follow DR-27 (see the known issues in the README).
 
 2. Findings
 ===========
@@ -283,7 +283,8 @@ planned test and every case that is still open.
      - The rewind sets an RNR-park flag in the scheduler slice on the
        ordered wake path. Calendar, doorbells and wakes are ignored until
        the RNR timer expires, and released Reads and Atomics leave the
-       outstanding count.
+       outstanding count. The RTL carries the park on the grant-return
+       path (a return that ends no grant) instead of the ordered wake path.
      - ``dr28_rnr_park`` (doorbell during the backoff, paced QP waiting
        for its rate at the NAK). The fence behind a released Read is
        *planned*.
