@@ -754,12 +754,17 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 * Placement assumes write completions of ``DMA_WR_RPLACE`` return in issue
   order.
-* Placement keeps at most eight jobs waiting for their write responses. With
-  the 100-cycle write latency of the top-level testbench that allows about
-  one response every 13 cycles or fewer, against one every 5 cycles at line
-  rate and PMTU 256, and long back-to-back Reads lose responses at the top
-  level (``ack_timer_long_read``, ``read_cut_timeout``). The link between
-  the two is reasoned, not probed.
+* Placement keeps at most eight jobs waiting for their write responses and
+  eight waiting for translations. With the 100-cycle write latency of the
+  top-level testbench the tracker takes about one response every 11 cycles
+  at PMTU 256, against one every 5 at line rate, and it takes none for about
+  400 cycles while a translation of the Read buffer misses in ``nr_mpt``.
+  About 25 responses fit in the queues between ``nr_pkt`` and placement, so
+  a long back-to-back Read loses the rest in ``nr_pkt`` for a full
+  descriptor queue (``ack_timer_long_read``).
+* Restart-pending of a Read at the head lasts until the Read retires,
+  because the oldest unacknowledged PSN does not move inside a Read. A loss
+  later in a long Read is therefore recovered by the ACK timer only.
 * A slice evicted and filled again in SQD loses ``drain_wait`` and
   ``end_psn``. Eviction needs an empty record list, so the event has already
   been raised unless an RNR wait was in progress.
