@@ -192,7 +192,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - `rnr_record_starvation` (seed 1): QP 0x0002b4 of engine a ends with `RETRY_EXC_ERR` in the completion phase although the testbench saw no restart of it. The test passed with the `nr_req` changes of this build alone (1,024 CQEs in cycles 404,107 to 517,886, one every about 111 cycles) and fails on the merged tree. Engine a drops 3,338 of 11,546 received frames in `nr_pkt` because its four-entry receive descriptor queue is full, the same overflow as in `ack_timer_long_read`, and eight responses of this QP are lost that way. Each loss lets the ACK timer expire and costs a counted retry, and the RNR NAKs in between acknowledge nothing and refill no count, so retry count 7 runs out during the endless RNR loop. The output of `nr_ctx` is held for long stretches at a receive rate of one frame every 43 cycles; which receive-side condition of `nr_rtx` holds it is not probed.
 - `backpressure` (seed 2, which holds each consumer of each engine in turn for 4,000 to 8,000 cycles while Reads, atomics and commands run): a QUERY_QP of engine b gets no result, because `nr_rsp` stopped taking work at about cycle 42,700 and never answers the context cache's slice read. It is the `nr_rdat` and `nr_rsp` deadlock of the soak below. A build of this tree with the redundant wait removed passes seed 2 (its own checks, without the packet check), and the fix is not in this tree. Seed 1 passes.
 - `ack_timer_long_read` (seed 1): the 4 MB Read at PMTU 256 does not complete within 1,500,000 cycles. The ACK timer re-arm on read progress works (`read_cut_timeout` passes), but read responses are dropped at engine a by `nr_pkt` because its four-entry receive descriptor queue is full, while the 64 KB RX buffer is nearly empty. The `nr_rtx` placement stops for about 405 cycles every 128 responses (taken to be the page-table miss of the Read buffer, not probed in `nr_mpt`) and between stalls takes one response every 11 cycles, so `nr_rtx` and then `nr_ctx` hold their queues and the descriptor queue fills. A frame that cannot be stored may be dropped and counted, but here routine stalls drop whole bursts. After the first gap, restart-pending lasts until the whole Read retires, because the oldest unacknowledged PSN stays at the Read's first PSN, so every later burst of drops waits for a full ACK timeout. In a scratch build with 128 descriptors and 16 placement jobs the test passed with no drop. The fix to build is a RAM-backed descriptor queue sized to the RX buffer, deeper placement and translations of the Read buffer fetched ahead.
-- `make soak` (seed 1, 1,024 or 3,000 messages) does not complete its first round, on this tree and the one before: engine b hangs in a deadlock between `nr_rdat` and `nr_rsp`. The execution stage of `nr_rdat` holds a Read in its wait state until the placement-busy bit of the Read's slot is low, but `nr_rsp_place` sets that bit for every placed Write or Send of the slot, including those after the Read. Those entries cannot finish, because `nr_rsp_place` retires entries in order and the next one, an ACK of the same slot, waits for room in the full response queue of `nr_rdat` behind the Read. The wait is redundant, because `nr_rsp_place` passes a Read on only after every earlier entry has its write responses, so the fix is to remove it. A build of this tree with the wait removed ran past the point of the hang (4,431 completions by cycle 940,000, where the round had stopped near cycle 80,000), but its round had not completed when it was stopped, with completions arriving up to 100,000 cycles apart; that pace was not analysed. The fix is not in this tree.
+- `make soak` (seed 1, 1,024 or 3,000 messages) does not complete its first round, on this tree and the one before: engine b hangs in a deadlock between `nr_rdat` and `nr_rsp`. The execution stage of `nr_rdat` holds a Read in its wait state until the placement-busy bit of the Read's slot is low, but `nr_rsp_place` sets that bit for every placed Write or Send of the slot, including those after the Read. Those entries cannot finish, because `nr_rsp_place` retires entries in order and the next one, an ACK of the same slot, waits for room in the full response queue of `nr_rdat` behind the Read. The wait is redundant, because `nr_rsp_place` passes a Read on only after every earlier entry has its write responses, so the fix is to remove it. A build of this tree with the wait removed ran past the point of the hang (4,431 completions by cycle 940,000, where the round had stopped near cycle 80,000) but still failed at 2,000,000 cycles with 272 CQEs of engine a owed, the first of them the same Send of QP 0x000200. That second failure is not analysed, so the soak is not known to pass with the fix, and the fix is not in this tree.
 
 Targets missed, with the best figure:
 
