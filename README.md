@@ -147,7 +147,7 @@ Known issues, never here.
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
 | Suite of the merged tree, eight tests at once beside other jobs | 113 passed, 2 failed (`rnr_record_starvation`, `backpressure` seed 2, both listed now), 4 known failures; the runs took 2,213 s of CPU time in all, where the tree before took 4,783 s | `make test` |
 | Whole CI run (`lint`, `elab`, unit and top builds, every test) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 2-7 .ci/run`), with other jobs on the machine | 40.2 minutes: 113 passed, 0 failed, 6 known failures. The builds took 27 minutes and the tests 13, whose runs took 2,468 s of CPU time in all (4,783 s on the tree before) | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`), started beside the six-core run | CI2_RESULT | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`), started beside the six-core run | 64.7 minutes, 113 passed, 0 failed, 6 known failures, over the 60-minute aim. The builds took 39 minutes and the tests 26. The machine was shared with the six-core run and other builds for most of it, so the figure is higher than on an idle two-core machine, and it was not measured alone. `ack_timer_long_read` (374 s) started last and ran alone at the end | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
