@@ -4,17 +4,29 @@
 # Applies each table mutant to a copy and runs its test
 # =============================================================================
 # Usage: dv/mutants/nr_mutant_run.sh <out-dir> [id ...]   (from the repository root)
+# NR_MUTANT_JOBS rows run at once (default: the number of cores).
 set -u
 
 out=${1:?usage: nr_mutant_run.sh <out-dir> [id ...]}
 shift
 only=" $* "
 table=dv/mutants/mutants.tsv
+jobs=${NR_MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 results=$out/results.tsv
 
 [ -f "$table" ] || { echo "FAIL  mutant table $table missing"; exit 1; }
+command -v ccache >/dev/null || { echo "FAIL  ccache missing"; exit 1; }
+
+# A mutant changes one unit, so with a compiler cache shared by every copy
+# only the objects that hold that unit are compiled again
+export OBJCACHE=ccache
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$out}
+export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
 
 # -----------------------------------------------------------------------------
 # Snapshot of the repository
@@ -40,20 +52,21 @@ target_of() {
 
 # Build one test in a tree: tree, build dir, test
 build_test() {
-  make -C "$1" BUILD="$2" "$(target_of "$3" "$2")" >"$2.make.log" 2>&1
+  make -C "$1" BUILD="$2" JOBS=1 UNIT_JOBS=1 "$(target_of "$3" "$2")" >"$2.make.log" 2>&1
 }
 
-# Run one test and classify its log: tree, build dir, test, seed, wall-clock limit
+# Run one test and classify its log: tree, build dir, test, seed, wall-clock
+# limit, simulator arguments
 run_test() {
-  local tree=$1 build=$2 test=$3 seed=$4 limit=$5
+  local tree=$1 build=$2 test=$3 seed=$4 limit=$5 sim_args=${6:-}
   local log=$build/logs/$test.$seed.log
-  (cd "$tree" && NR_TEST_TIMEOUT=$limit dv/scripts/nr_run_suite.sh "$build" "$test" "$seed") \
-    >"$build.run.log" 2>&1
+  (cd "$tree" && NR_TEST_JOBS=1 NR_TEST_TIMEOUT=$limit NR_TEST_CPU_LIMIT=$limit NR_SIM_ARGS=$sim_args \
+    dv/scripts/nr_run_suite.sh "$build" "$test" "$seed") >"$build.run.log" 2>&1
   local status=$?
   if [ ! -f "$log" ]; then
     echo "no-result	no log written"
-  elif grep -q 'wall-clock limit' "$log"; then
-    echo "time-out	wall-clock limit of ${limit}s"
+  elif grep -qE '^RESULT: FAIL (wall-clock|CPU) limit' "$log"; then
+    echo "time-out	$(grep -m1 -E '^RESULT: FAIL (wall-clock|CPU) limit' "$log" | cut -c15-)"
   elif [ $status -eq 0 ]; then
     echo "pass	$(grep -m1 '^RESULT:' "$log")"
   elif grep -qE '^RESULT: FAIL|Assertion failed|^%Error: .*\.sv:[0-9]+' "$log"; then
@@ -63,63 +76,88 @@ run_test() {
   fi
 }
 
+# Starts a command in the background, at most $jobs at once
+launch() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  "$@" &
+}
+
 # -----------------------------------------------------------------------------
 # Rows
 # -----------------------------------------------------------------------------
 
-# Rows judged by a unit testbench go first, because they build fastest
 ids=()
-later=()
 declare -A unit file line old new test status
 while IFS=$'\t' read -r id u f n o w _kind _operator t s; do
   case "$id" in '' | \#* | id) continue ;; esac
   [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
   unit[$id]=$u file[$id]=$f line[$id]=$n old[$id]=$o new[$id]=$w test[$id]=$t status[$id]=$s
-  if [ -f "$out/src/dv/unit/${t%%:*}/tb.f" ]; then ids+=("$id"); else later+=("$id"); fi
+  ids+=("$id")
 done <"$table"
-ids+=(${later[@]+"${later[@]}"})
 
 # -----------------------------------------------------------------------------
 # Baseline
 # -----------------------------------------------------------------------------
 
-# Each named test runs once on the unmodified copy before its first mutant.
-# A mutant is judged only against a test that passes there, and gets four
-# times the test's own run time.
-declare -A base_result base_limit
+# Each named test runs once on the unmodified copy. A mutant is judged only
+# against a test that passes there. A top-level run gets a cycle watchdog of
+# four times the test's own cycles, so that a hang ends as a kill by the
+# testbench. The wall-clock limit of ten times the test's own run time plus
+# five minutes only stops a run that the watchdog cannot, and is no kill.
+keys=$(for id in "${ids[@]}"; do echo "${test[$id]}"; done | sort -u)
+targets=$(for key in $keys; do target_of "${key%%:*}" "$out/base"; done | sort -u)
+mkdir -p "$out/base"
+# shellcheck disable=SC2086
+if ! make -C "$out/src" BUILD="$out/base" -j "$jobs" JOBS="$jobs" UNIT_JOBS=1 $targets \
+  >"$out/base.make.log" 2>&1; then
+  echo "BASE build error (log $out/base.make.log), rows are judged against the targets that built"
+fi
+
 baseline() {
   local key=$1 name=${1%%:*} seed=${1##*:} start took result
-  [ -n "${base_result[$key]:-}" ] && return
-  if ! build_test "$out/src" "$out/base" "$name"; then
-    base_result[$key]="build-error"
-    echo "BASE $key build error (log $out/base.make.log)"
-    return
-  fi
+  local build=$out/base-runs/${key/:/.}
+  mkdir -p "$build"
+  ln -sfn "$out/base/top" "$build/top"
+  ln -sfn "$out/base/unit" "$build/unit"
   start=$(date +%s)
-  result=$(run_test "$out/src" "$out/base" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
+  result=$(run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
   took=$(($(date +%s) - start))
-  base_result[$key]=${result%%$'\t'*}
-  base_limit[$key]=$((4 * took + 60))
-  echo "BASE $key ${result/$'\t'/ } (${took}s)"
+  # Simulated time of the end, in cycles of 2,500 ps
+  cycles=$(sed -n 's/.*\$finish at \([0-9.]*\)\([munp]*s\);.*/\1 \2/p' \
+    "$build/logs/$name.$seed.log" | awk '
+      { scale = ($2 == "s") ? 1e12 : ($2 == "ms") ? 1e9 : ($2 == "us") ? 1e6 : ($2 == "ns") ? 1e3 : 1
+        printf "%d", $1 * scale / 2500 }' | head -1)
+  watchdog="-"
+  [ -f "$out/src/dv/unit/$name/tb.f" ] || [ -z "$cycles" ] || watchdog="+watchdog=$((4 * cycles + 20000))"
+  printf '%s\t%s\t%s\t%s\n' "${result%%$'\t'*}" "$((10 * took + 300))" "$watchdog" \
+    "${result#*$'\t'} (${took}s${cycles:+, $cycles cycles})" >"$build.base"
 }
+
+for key in $keys; do
+  launch baseline "$key"
+done
+wait
+
+declare -A base_result base_limit base_args
+for key in $keys; do
+  IFS=$'\t' read -r base_result[$key] base_limit[$key] base_args[$key] detail \
+    <"$out/base-runs/${key/:/.}.base"
+  [ "${base_args[$key]}" != "-" ] || base_args[$key]=""
+  echo "BASE $key ${base_result[$key]} $detail"
+done
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 
-printf 'id\tunit\ttest\tstatus\tresult\tdetail\n' >"$results"
-bad=0
-killed=0
-survived=0
-
-for id in "${ids[@]}"; do
-  key=${test[$id]} name=${test[$id]%%:*} seed=${test[$id]##*:}
-  path=$out/src/${file[$id]}
-  result=""
-  detail=""
+# One row: its result line goes to $out/<id>.result
+judge() {
+  local id=$1 key=${test[$1]} name=${test[$1]%%:*} seed=${test[$1]##*:}
+  local path=$out/src/${file[$id]} result="" detail="" at=${line[$id]} matches tree verdict
 
   # Line check: the old text must be on its line, or once in the file
-  at=${line[$id]}
   if [ ! -f "$path" ]; then
     result="line-gone" detail="file gone"
   elif [ "$(sed -n "${at}p" "$path")" != "${old[$id]}" ]; then
@@ -132,9 +170,8 @@ for id in "${ids[@]}"; do
     fi
   fi
 
-  [ -z "$result" ] && baseline "$key"
   if [ -z "$result" ] && [ "${base_result[$key]}" != "pass" ]; then
-    result="not-judged" detail="not in CI yet: test does not pass (${base_result[$key]})"
+    result="not-judged" detail="test does not pass unmodified (${base_result[$key]})"
   fi
 
   if [ -z "$result" ]; then
@@ -148,7 +185,7 @@ for id in "${ids[@]}"; do
     if ! build_test "$tree" "$out/$id/build" "$name"; then
       result="build-error" detail="log $out/$id/build.make.log"
     else
-      verdict=$(run_test "$tree" "$out/$id/build" "$name" "$seed" "${base_limit[$key]}")
+      verdict=$(run_test "$tree" "$out/$id/build" "$name" "$seed" "${base_limit[$key]}" "${base_args[$key]}")
       result=${verdict%%$'\t'*}
       detail="${detail:+$detail, }${verdict#*$'\t'}"
       case "$result" in
@@ -159,19 +196,44 @@ for id in "${ids[@]}"; do
     # Keep the logs only, because a top-level build takes about 500 MB
     rm -rf "$tree" "$out/$id/build/unit" "$out/$id/build/top"
   fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "${unit[$id]}" "$key" "${status[$id]}" "$result" "$detail" \
+    >"$out/$id.result"
+}
 
-  case "$result" in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
-  esac
-  if [ "${status[$id]}" = "ci" ] && [ "$result" != "killed" ]; then
+for id in "${ids[@]}"; do
+  rm -f "$out/$id.result"
+  launch judge "$id"
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Counts
+# -----------------------------------------------------------------------------
+
+# A ci row must be killed. Equivalent, waived and known rows are run and
+# reported, and their reasons are in the mutant document.
+printf 'id\tunit\ttest\tstatus\tresult\tdetail\n' >"$results"
+declare -A count
+bad=0
+for id in "${ids[@]}"; do
+  if [ -f "$out/$id.result" ]; then
+    IFS=$'\t' read -r _ _ key row_status result detail <"$out/$id.result"
+  else
+    key=${test[$id]} row_status=${status[$id]} result="no-result" detail="row did not finish"
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "${unit[$id]}" "$key" "$row_status" "$result" "$detail" \
+    >>"$results"
+  printf '%-4s %-9s %-28s %-10s %-12s %s\n' "$id" "${unit[$id]}" "$key" "$row_status" "$result" "$detail"
+  count[$result]=$((${count[$result]:-0} + 1))
+  if [ "$row_status" = "ci" ] && [ "$result" != "killed" ]; then
     bad=$((bad + 1))
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "${unit[$id]}" "$key" "${status[$id]}" "$result" "$detail" \
-    >>"$results"
-  printf '%-4s %-9s %-28s %-8s %-12s %s\n' "$id" "${unit[$id]}" "$key" "${status[$id]}" "$result" "$detail"
 done
 
-echo "$killed killed, $survived survived, ${#ids[@]} rows, $bad rows in CI not killed"
-echo "results in $results"
+summary=""
+for result in killed survived time-out no-result build-error not-judged line-gone; do
+  summary+="${count[$result]:-0} $result, "
+done
+echo "${#ids[@]} rows: ${summary%, }"
+echo "$bad ci rows not killed (results in $results)"
 [ $bad -eq 0 ]

@@ -70,7 +70,8 @@ unit_test() {
 }
 
 # Arguments starting with -- go to the packet check, limit=seconds replaces
-# the wall-clock limit of this run, the rest go to the simulator
+# the wall-clock limit of this run, the rest go to the simulator, followed
+# by NR_SIM_ARGS
 top_test() {
   local name=$1 seed=$2
   shift 2
@@ -82,6 +83,8 @@ top_test() {
       *) sim_args+=("$arg") ;;
     esac
   done
+  # shellcheck disable=SC2206
+  sim_args+=(${NR_SIM_ARGS:-})
   local bin=$build/top/Vnr_tb_top log=$build/logs/$name.$seed.log
   local pcap=$build/pcap/$name.$seed.pcap
   rm -f "$pcap"
