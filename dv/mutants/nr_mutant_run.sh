@@ -62,15 +62,18 @@ run_test() {
   local log=$build/logs/$test.$seed.log
   (cd "$tree" && NR_TEST_JOBS=1 NR_TEST_TIMEOUT=$limit NR_TEST_CPU_LIMIT=$limit NR_SIM_ARGS=$sim_args \
     dv/scripts/nr_run_suite.sh "$build" "$test" "$seed") >"$build.run.log" 2>&1
-  local status=$?
+  # The log decides, because the suite runner passes a failing test that is
+  # on the known-issue list
   if [ ! -f "$log" ]; then
     echo "no-result	no log written"
   elif grep -qE '^RESULT: FAIL (wall-clock|CPU) limit' "$log"; then
     echo "time-out	$(grep -m1 -E '^RESULT: FAIL (wall-clock|CPU) limit' "$log" | cut -c15-)"
-  elif [ $status -eq 0 ]; then
-    echo "pass	$(grep -m1 '^RESULT:' "$log")"
-  elif grep -qE '^RESULT: FAIL|Assertion failed|^%Error: .*\.sv:[0-9]+' "$log"; then
+  elif grep -q '^RESULT: FAIL' "$log"; then
     echo "fail	$(grep -m1 -E '^RESULT: FAIL|Assertion failed|^%Error' "$log" | cut -c1-160)"
+  elif grep -q '^RESULT: PASS' "$log"; then
+    echo "pass	$(grep -m1 '^RESULT:' "$log")"
+  elif grep -qE 'Assertion failed|^%Error: .*\.sv:[0-9]+' "$log"; then
+    echo "fail	$(grep -m1 -E 'Assertion failed|^%Error' "$log" | cut -c1-160)"
   else
     echo "no-result	$(tail -n 1 "$log" | cut -c1-160)"
   fi
