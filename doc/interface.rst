@@ -891,6 +891,9 @@ flight                                           fails. The command completes af
                                                  command also waits for the accesses translated
                                                  under other keys before it, so its latency
                                                  grows with the traffic in flight
+Incoming Read or Atomic behind Writes or         The Read or Atomic reaches host memory only after
+Sends of the same QP to the same host address    every payload write of the earlier packets of the
+                                                 QP has its write response, so it sees their data
 Host error response on one write of a            The packets before it are acknowledged, the
 responder QP while later packets of the QP       failing one is answered with the NAK of section
 have their write responses                       10, and the later ones are neither acknowledged

@@ -70,9 +70,16 @@ following.
    to the ACK lane is dropped.
 #. A new Read or Atomic is checked against ``max_dest_rd_atomic`` (section
    3.3).
-#. It waits until ``place_busy`` is low for the slot, so every earlier
-   payload write of the QP has its write response.
 #. It takes a pool entry and is queued for the fetch stage (section 3.4).
+
+The stage does not wait for the QP's payload writes. ``nr_rsp`` passes a Read
+or Atomic only after every earlier payload write of its QP has its write
+response (the ``nr_rsp`` datasheet, section 4.2), so the obligation may reach
+host memory as soon as it is taken. An assertion in ``nr_rsp_place`` checks
+this order where the obligation is passed. A wait here for all placed writes
+of the slot would deadlock, because the Writes and Sends of the slot that
+follow the Read retire in order behind its next ACK, and that ACK needs room
+in the response queue that the waiting Read holds full.
 
 3.2 Entry pool
 --------------
@@ -423,7 +430,7 @@ duplicates took them.
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
-* A Read or Atomic waiting on ``place_busy``, or a duplicate waiting for its
-  QP's pool entries, holds up the obligations of other QPs behind it.
+* A duplicate waiting for its QP's pool entries holds up the obligations of
+  other QPs behind it.
 * A MODIFY to Reset while responses of the slot are still in flight lets a
   late retire overwrite the tail that the MODIFY cleared.

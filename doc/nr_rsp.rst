@@ -317,8 +317,7 @@ placement error and a receive WQE completes with ``WC_LOC_PROT_ERR`` or
 ``WC_LOC_LEN_ERR``. Every RX span is freed exactly once, also for dropped
 packets and for packets without payload.
 
-``place_busy[slot]`` is set when an entry with payload is allocated and
-cleared when the last such entry of the slot retires. ``hold[slot]`` is set
+``hold[slot]`` is set
 in the cycle a request or RQ doorbell is accepted, and when a MODIFY hands
 off flush work. It is cleared when the last item of the slot leaves the
 unit.
@@ -361,7 +360,8 @@ The testbench checks every response obligation per QP, every CQE with the
 ordering rule for write responses, every RX span release, the error events,
 the placed bytes and the final memory image, the flush completions after
 each error (the testbench moves a QP to Error on its error event, as the
-command unit does), ``place_busy`` and ``hold`` against open writes, and
+command unit does), ``hold`` against open writes, every Read and Atomic
+obligation against the open payload writes of earlier packets of its QP, and
 ePSN, MSN, ``rq_pi``, ``rq_ci`` and the NAK-sent flag through slice READs.
 
 Every run starts with a first stream that is cut by a reset in mid-traffic,

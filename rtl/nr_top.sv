@@ -199,7 +199,6 @@ module nr_top
   logic          [NUM_SLICE_UNITS-1:0]               slice_rsp_valid;
   nr_slice_rsp_t [NUM_SLICE_UNITS-1:0]               slice_rsp;
   logic          [    NUM_HOLDERS-1:0][Cfg.num_slots-1:0] hold;
-  logic          [  Cfg.num_slots-1:0]               place_busy;
 
   // Scheduler, requester and tracker
   logic              grant_valid;
@@ -714,7 +713,6 @@ module nr_top
       .rsp_op_valid        (rsp_op_valid),
       .rsp_op_ready        (rsp_op_ready),
       .rsp_op              (rsp_op),
-      .place_busy          (place_busy),
       .rwqe_rd_req_valid   (dma_rd_req_valid[DMA_RD_RWQE]),
       .rwqe_rd_req_ready   (dma_rd_req_ready[DMA_RD_RWQE]),
       .rwqe_rd_req         (dma_rd_req[DMA_RD_RWQE]),
@@ -763,7 +761,6 @@ module nr_top
       .rsp_op_valid       (rsp_op_valid),
       .rsp_op_ready       (rsp_op_ready),
       .rsp_op             (rsp_op),
-      .place_busy         (place_busy),
       .qp_error_valid     (rdat_error_valid),
       .qp_error_ready     (rdat_error_ready),
       .qp_error           (rdat_error),

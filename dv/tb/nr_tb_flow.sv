@@ -49,10 +49,9 @@ module nr_tb_flow
     input logic                    rxb_rd_data_ready,
 
     // Slice bus and holds
-    input logic                                    slice_req_valid,
-    input logic [NUM_SLICE_UNITS-1:0]              slice_req_ready,
+    input logic                                  slice_req_valid,
+    input logic [NUM_SLICE_UNITS-1:0]            slice_req_ready,
     input logic [    NUM_HOLDERS-1:0][Slots-1:0] hold,
-    input logic [          Slots-1:0]             place_busy,
 
     // Scheduler, requester, tracker and timers
     input logic grant_valid,
@@ -285,7 +284,7 @@ module nr_tb_flow
   // ---------------------------------------------------------------------------
 
   localparam int unsigned Gauges = 6 + NUM_XLAT;
-  localparam int unsigned Holders = NUM_HOLDERS + 1;
+  localparam int unsigned Holders = NUM_HOLDERS;
 
   longint gauge[Gauges];
 
@@ -308,8 +307,7 @@ module nr_tb_flow
       HOLD_RTX:   return "slots held by nr_rtx";
       HOLD_TMR:   return "slots held by nr_tmr";
       HOLD_RSP:   return "slots held by nr_rsp";
-      HOLD_RDAT:  return "slots held by nr_rdat";
-      default:    return "slots with placement busy";
+      default:    return "slots held by nr_rdat";
     endcase
   endfunction
 
@@ -401,7 +399,6 @@ module nr_tb_flow
       gauge_peak[g] = gauge[g];
     end
     for (int h = 0; h < NUM_HOLDERS; h++) snap_hold.push_back($countones(hold[h]));
-    snap_hold.push_back($countones(place_busy));
   endfunction
 
   // ---------------------------------------------------------------------------

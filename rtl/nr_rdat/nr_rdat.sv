@@ -31,10 +31,9 @@ module nr_rdat
     output slice_rsp_t slice_rsp,
 
     // Response obligations from nr_rsp
-    input  logic                        rsp_op_valid,
-    output logic                        rsp_op_ready,
-    input  rsp_op_t                     rsp_op,
-    input  logic    [Cfg.num_slots-1:0] place_busy,
+    input  logic    rsp_op_valid,
+    output logic    rsp_op_ready,
+    input  rsp_op_t rsp_op,
 
     // QP error raised through nr_rsp
     output logic       qp_error_valid,
@@ -384,7 +383,6 @@ module nr_rdat
       .push_valid         (queue_push),
       .push_ready         (queue_push_ready),
       .push_op            (rsp_op),
-      .place_busy         (place_busy),
       .ack_held           (ack_held_q),
       .stopped            (stopped_q),
       .failed             (failed_q),

@@ -18,7 +18,6 @@ module nr_rdat_exec
     output logic    push_ready,
     input  rsp_op_t push_op,
 
-    input logic [Cfg.num_slots-1:0] place_busy,
     input logic [Cfg.num_slots-1:0] ack_held,
     input logic [Cfg.num_slots-1:0] stopped,
     input logic [Cfg.num_slots-1:0] failed,
@@ -176,13 +175,14 @@ module nr_rdat_exec
   // Execution
   // ---------------------------------------------------------------------------
 
-  // One obligation at a time: a Read or Atomic is checked against the limit
-  // and waits for the QP's payload writes, then takes a pool entry and goes
-  // to the fetch stage, which translates and reads it packet by packet.
+  // One obligation at a time: a Read or Atomic is checked against the limit,
+  // then takes a pool entry and goes to the fetch stage, which translates and
+  // reads it packet by packet. nr_rsp passes a Read or Atomic on only after
+  // every earlier payload write of its QP has its response, so nothing here
+  // waits for them (ordering rule 3).
   typedef enum logic [3:0] {
     E_IDLE,
     E_COUNT,
-    E_WAIT,
     E_FIND,
     E_PROBE,
     E_PATCH,
@@ -596,12 +596,6 @@ module nr_rdat_exec
             cur_over_q <= 1'b1;
             state_q    <= E_PUSH;
           end else begin
-            state_q <= E_WAIT;
-          end
-        end
-        E_WAIT: begin
-          // Ordering rule: the QP's earlier payload writes have their responses
-          if (!place_busy[cur_q.slot[SlotIndexW-1:0]]) begin
             state_q <= E_PUSH;
           end
         end
@@ -613,7 +607,7 @@ module nr_rdat_exec
             cur_merged_q <= 1'b1;
             state_q      <= E_PUSH;
           end else begin
-            state_q <= (head_ok || taken_ok) ? E_WAIT : E_DRAIN;
+            state_q <= (head_ok || taken_ok) ? E_PUSH : E_DRAIN;
           end
         end
         E_DRAIN: begin
@@ -622,7 +616,7 @@ module nr_rdat_exec
           // PSN the QP holds in the pool reads no ring and cannot pass a
           // response of the QP, so it goes on at once.
           if (!pool_held[cur_q.slot[SlotIndexW-1:0]] || (is_read && after_held)) begin
-            state_q <= is_read ? E_WAIT : E_LOOKUP;
+            state_q <= is_read ? E_PUSH : E_LOOKUP;
           end
         end
         E_LOOKUP: begin

@@ -40,9 +40,6 @@ module nr_rsp
     input  logic    rsp_op_ready,
     output rsp_op_t rsp_op,
 
-    // Payload writes of a QP still waiting for their write response
-    output logic [Cfg.num_slots-1:0] place_busy,
-
     // Receive WQE reads
     output logic            rwqe_rd_req_valid,
     input  logic            rwqe_rd_req_ready,
@@ -260,7 +257,6 @@ module nr_rsp
   nr_slot_t   [PlaceEntries-1:0] place_live_slot;
 
   nr_rsp_place #(
-      .Cfg     (Cfg),
       .Entries (PlaceEntries),
       .rsp_op_t(rsp_op_t),
       .cq_req_t(cq_req_t),
@@ -276,7 +272,6 @@ module nr_rsp
       .rsp_op_valid        (rsp_op_valid),
       .rsp_op_ready        (rsp_op_ready),
       .rsp_op              (rsp_op),
-      .place_busy          (place_busy),
       .rwqe_rd_req_valid   (rwqe_rd_req_valid),
       .rwqe_rd_req_ready   (rwqe_rd_req_ready),
       .rwqe_rd_req         (rwqe_rd_req),
@@ -434,10 +429,6 @@ module nr_rsp
   slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) rx_req_valid |-> 32'(rx_req.slot) < NumSlots)
   else $error("nr_rsp slot %0d beyond the cache", rx_req.slot);
-
-  busy_implies_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (place_busy & ~hold_q) == '0)
-  else $error("nr_rsp place_busy set on a slot without a hold");
 
   rdat_error_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

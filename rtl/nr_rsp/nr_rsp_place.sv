@@ -6,7 +6,6 @@
 module nr_rsp_place
   import nr_pkg::*;
 #(
-    parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
     parameter int unsigned Entries = 64,
     parameter type rsp_op_t = nr_rsp_op_t,
     parameter type cq_req_t = nr_cq_req_t,
@@ -26,8 +25,6 @@ module nr_rsp_place
     output logic    rsp_op_valid,
     input  logic    rsp_op_ready,
     output rsp_op_t rsp_op,
-
-    output logic [Cfg.num_slots-1:0] place_busy,
 
     output logic            rwqe_rd_req_valid,
     input  logic            rwqe_rd_req_ready,
@@ -70,8 +67,6 @@ module nr_rsp_place
     output nr_slot_t [Entries-1:0] live_slot
 );
 
-  localparam int unsigned NumSlots = Cfg.num_slots;
-  localparam int unsigned SlotIndexW = $clog2(NumSlots);
   localparam int unsigned IndexW = $clog2(Entries);
 
   typedef logic [IndexW-1:0] nr_rsp_index_t;
@@ -134,7 +129,6 @@ module nr_rsp_place
   logic              [Entries-1:0]                 valid_q;
   logic              [Entries-1:0]                 acked_q;
   logic              [Entries-1:0]                 poison_q;
-  logic              [Entries-1:0]                 payload_q;
   logic              [Entries-1:0]                 xlat_done_q;
   nr_slot_t          [Entries-1:0]                 slot_q;
   logic              [Entries-1:0][           5:0] xlat_out_q;
@@ -528,7 +522,6 @@ module nr_rsp_place
       valid_q          <= '0;
       acked_q          <= '0;
       poison_q         <= '0;
-      payload_q        <= '0;
       xlat_done_q      <= '0;
       slot_q           <= '0;
       xlat_out_q       <= '0;
@@ -594,8 +587,7 @@ module nr_rsp_place
       end
 
       if (done_valid) begin
-        valid_q[done_index]   <= 1'b0;
-        payload_q[done_index] <= 1'b0;
+        valid_q[done_index] <= 1'b0;
       end
 
       // Allocation
@@ -604,7 +596,6 @@ module nr_rsp_place
         valid_q[tail_q]     <= 1'b1;
         acked_q[tail_q]     <= 1'b0;
         poison_q[tail_q]    <= alloc_poison;
-        payload_q[tail_q]   <= work.place_write || work.place_send;
         xlat_done_q[tail_q] <= !(work.place_write || work.place_send || work.need_rwqe);
         slot_q[tail_q]      <= work.slot;
         error_q[tail_q]     <= PLACE_OK;
@@ -625,38 +616,6 @@ module nr_rsp_place
       live_slot[e]  = slot_q[e];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Payload busy per slot
-  // ---------------------------------------------------------------------------
-
-  logic [NumSlots-1:0] busy_q;
-  logic                busy_last;
-
-  always_comb begin
-    busy_last = 1'b1;
-    for (int e = 0; e < Entries; e++) begin
-      if (valid_q[e] && payload_q[e] && nr_rsp_index_t'(e) != done_index &&
-          slot_q[e] == done_slot) begin
-        busy_last = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-    end else begin
-      if (done_valid && payload_q[done_index] && busy_last) begin
-        busy_q[done_slot[SlotIndexW-1:0]] <= 1'b0;
-      end
-      if (work_valid && (work.place_write || work.place_send)) begin
-        busy_q[work.slot[SlotIndexW-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  assign place_busy = busy_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -693,6 +652,26 @@ module nr_rsp_place
       rsp_op
   ))
   else $error("nr_rsp_place rsp_op changed under stall");
+
+  // Ordering rule 3 at its source: nr_rdat issues a Read or Atomic as soon
+  // as it takes it, so no earlier entry of the QP may still wait for a
+  // payload write response when A2 offers one
+  logic [Entries-1:0] earlier_open;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      nr_rsp_index_t position;
+      position = nr_rsp_index_t'(e) - head_index;
+      earlier_open[e] = valid_q[e] && slot_q[e] == ack_rdata.slot &&
+          position < a2_index_q - head_index && write_out_q[e] != '0;
+    end
+  end
+
+  read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_op_valid && rsp_op.op inside {RSPOP_READ, RSPOP_DUP_READ, RSPOP_ATOMIC, RSPOP_DUP_ATOMIC}
+      |-> earlier_open == '0)
+  else $error("nr_rsp_place Read or Atomic passed before an earlier write response");
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -58,7 +58,6 @@ module nr_rdat_tb;
   logic                                   rsp_op_valid;
   logic                                   rsp_op_ready;
   nr_rsp_op_t                             rsp_op;
-  logic               [Cfg.num_slots-1:0] place_busy;
   logic                                   qp_error_valid;
   logic                                   qp_error_ready;
   nr_uevent_t                             qp_error;
@@ -119,7 +118,6 @@ module nr_rdat_tb;
       .rsp_op_valid       (rsp_op_valid),
       .rsp_op_ready       (rsp_op_ready),
       .rsp_op             (rsp_op),
-      .place_busy         (place_busy),
       .qp_error_valid     (qp_error_valid),
       .qp_error_ready     (qp_error_ready),
       .qp_error           (qp_error),
@@ -1259,7 +1257,6 @@ module nr_rdat_tb;
     slice_req        = '0;
     rsp_op_valid     = 1'b0;
     rsp_op           = '0;
-    place_busy       = '0;
     ring_write_count = 0;
     got_total        = 0;
     repeat (5) @(posedge clk);

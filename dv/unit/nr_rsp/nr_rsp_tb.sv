@@ -72,7 +72,6 @@ module nr_rsp_tb;
   logic                                             rsp_op_valid;
   logic                                             rsp_op_ready;
   nr_rsp_op_t                                       rsp_op;
-  logic             [Cfg.num_slots-1:0]             place_busy;
   logic                                             rwqe_rd_req_valid;
   logic                                             rwqe_rd_req_ready;
   nr_dma_rd_req_t                                   rwqe_rd_req;
@@ -124,7 +123,6 @@ module nr_rsp_tb;
       .rsp_op_valid        (rsp_op_valid),
       .rsp_op_ready        (rsp_op_ready),
       .rsp_op              (rsp_op),
-      .place_busy          (place_busy),
       .rwqe_rd_req_valid   (rwqe_rd_req_valid),
       .rwqe_rd_req_ready   (rwqe_rd_req_ready),
       .rwqe_rd_req         (rwqe_rd_req),
@@ -332,6 +330,7 @@ module nr_rsp_tb;
     bit          ring_valid;
     logic [4:0]  ring_index;
     logic [4:0]  ring_count;
+    int unsigned seq;
   } exp_rsp_t;
 
   typedef struct {
@@ -799,13 +798,16 @@ module nr_rsp_tb;
   function automatic void push_packet(int unsigned q, nr_rx_desc_t d);
     nr_rx_slot_desc_t item;
     model_outcome_e   outcome;
+    int unsigned      first_new;
     d.rxb_addr = RXB_ADDR_W'(rxb_cursor);
     rxb_cursor = (rxb_cursor + ((int'(d.pay_len) + 63) / 64) * 64) % 65536;
     item       = '0;
     item.kind  = RX_PKT;
     item.slot  = nr_slot_t'(qp[q].slot);
     item.desc  = d;
+    first_new  = exp_rsp[q].size();
     outcome    = model_packet(q, d, stream.size());
+    for (int i = first_new; i < exp_rsp[q].size(); i++) exp_rsp[q][i].seq = stream.size();
     stream.push_back(item);
     stream_qp.push_back(q);
     if (outcome == M_SEQ_NAK) begin
@@ -1119,6 +1121,15 @@ module nr_rsp_tb;
   // Response obligations, completions, events and RX buffer releases
   // ---------------------------------------------------------------------------
 
+  // Payload writes still waiting for their response, by packet sequence
+  typedef struct {
+    int unsigned q;
+    int unsigned seq;
+    nr_tag_t     tag;
+  } tb_write_t;
+
+  tb_write_t       writes_open             [$];
+
   int unsigned got_rsp;
   int unsigned got_flush;
   int unsigned got_cqe;
@@ -1174,6 +1185,19 @@ module nr_rsp_tb;
         if (e.ring_valid && rsp_op.ring_count != e.ring_count)
           fail($sformatf("qp %0d ring count %0d, expected %0d", q, rsp_op.ring_count, e.ring_count
                ));
+        // Ordering rule: nr_rdat issues a Read or Atomic when it takes it, so
+        // every payload write of the packets before it has its response
+        if (e.big) begin
+          foreach (writes_open[i]) begin
+            if (writes_open[i].q == q && writes_open[i].seq < e.seq)
+              fail($sformatf(
+                   "qp %0d %s before the write response of packet %0d",
+                   q,
+                   rsp_op.op.name(),
+                   writes_open[i].seq
+                   ));
+          end
+        end
       end
     end
   end
@@ -1200,15 +1224,6 @@ module nr_rsp_tb;
       else exp_free[key]--;
     end
   end
-
-  // Payload writes still waiting for their response, by packet sequence
-  typedef struct {
-    int unsigned q;
-    int unsigned seq;
-    nr_tag_t     tag;
-  } tb_write_t;
-
-  tb_write_t       writes_open             [$];
 
   // Host error injection: the write to this address answers SLVERR late
   bit              fail_write_armed = 1'b0;
@@ -1497,12 +1512,10 @@ module nr_rsp_tb;
     end
   end
 
-  // Payload busy and hold against the open writes and requests in flight
+  // Hold against the open writes and requests in flight
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (writes_open[i]) begin
-        if (!place_busy[qp[writes_open[i].q].slot])
-          fail($sformatf("place_busy low on qp %0d with a write open", writes_open[i].q));
         if (!hold[qp[writes_open[i].q].slot])
           fail($sformatf("hold low on qp %0d with a write open", writes_open[i].q));
       end
@@ -1739,7 +1752,7 @@ module nr_rsp_tb;
       if (rx_req_ready || slice_req_ready || rsp_op_valid || cq_valid || uevent_valid ||
           rdat_error_ready ||
           rxb_free_valid || rwqe_rd_req_valid || rwqe_rd_data_ready || xlat_req_valid ||
-          xlat_rsp_ready || wr_req_valid || slice_rsp_valid || hold != '0 || place_busy != '0)
+          xlat_rsp_ready || wr_req_valid || slice_rsp_valid || hold != '0)
         fail("port active during reset");
     end
   end
@@ -1809,7 +1822,6 @@ module nr_rsp_tb;
       end
     end
     if (hold != '0) fail("hold still set after the drain");
-    if (place_busy != '0) fail("place_busy still set after the drain");
     for (int q = 0; q < NumQps; q++) begin
       if (error_case(q) && !mq[q].dead) fail($sformatf("qp %0d error case not reached", q));
     end
