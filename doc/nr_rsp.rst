@@ -421,8 +421,15 @@ Write. With the stop taken when the error is found, seeds 1 to 10 pass.
 Packets behind the failing one pass S2 before the error is found and
 advance the slice, so the ePSN, MSN, ring and NAK-sent fields of a QP
 stopped by an error are not compared with the model. Its RQ indices are. Four deliberate faults were each caught (no NAK-sent
-flag, no S3 forward, CQE before write responses, ``place_busy`` cleared
-early).
+flag, no S3 forward, CQE before write responses, and a per-slot
+placement-busy output, since removed, cleared early).
+
+With A1 not waiting for the write responses of its entry, applied to a copy,
+seeds 1 and 2 each fail the Read and Atomic order check of the testbench
+(a Read or Atomic obligation before the write response of an earlier packet
+of its QP), and, with that check disabled, the ``read_after_writes``
+assertion of ``nr_rsp_place``. Without the fault, seeds 1 to 3 pass with
+both in place.
 
 The testbench sets no MigReq bit, so the migration request of section 3.1 is
 run only at the top level. There, ``path_migration`` seed 1 with
