@@ -1254,6 +1254,14 @@ module nr_tb_test;
   // the queues, with the link faults of the plusargs. Each QP keeps its own
   // buffers by role, so that no message reads bytes an earlier message of
   // another role may still be writing.
+  // Flow tables of both engines over the 12,000 cycles from the given cycle
+  task automatic soak_flow_window(longint unsigned first);
+    while (engines[0].cycle() < first) engines[0].wait_cycles(256);
+    flow_start();
+    engines[0].wait_cycles(12000);
+    flow_report("soak", first, engines[0].cycle());
+  endtask
+
   task automatic test_soak();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
@@ -1303,6 +1311,11 @@ module nr_tb_test;
     end
     receive_id = 64'hc000_0000_0000_0000;
     posted = 0;
+    if (plusarg_int("soak_flow_cycle", 0) != 0) begin
+      fork
+        soak_flow_window(plusarg_int("soak_flow_cycle", 0));
+      join_none
+    end
     while (posted < total) begin
       for (int r = 0; r < per_round && posted < total; r++) begin
         foreach (qa[i]) begin
