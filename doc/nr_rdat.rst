@@ -407,7 +407,12 @@ entries).
        obligations are taken, and all leave in order once the lane runs.
 
 Seeds 1 to 3 pass on both configurations, with random initial register
-values (``make test``). The faults once applied to copies of the earlier
+values (``make test``). The testbench held the placement-busy input of the
+earlier design low, so the deadlock of section 3.1 was found only at the top
+level. Without the wait, ``backpressure`` seed 2 (``make
+test TEST=backpressure SEED=2``), which stopped in that deadlock, passes, as
+do ``backpressure`` seed 1, ``loss_random`` seeds 1 and 2, ``atomics`` and
+``atomic_dup_after_later``. The faults once applied to copies of the earlier
 design were not applied again to this one. Random traffic over many QPs is
 not part of this testbench, and neither are the restart of a queued Read in
 place nor a duplicate Read past the QP's queued responses. Those two reach
