@@ -13,9 +13,8 @@ review of the revised plan found the cases DR-16 to DR-21, a review of the
 changes made after the first build found DR-22 to DR-26, and a review of the
 per-packet pacing, fence, grant order and ACK timer changes found DR-27 to
 DR-32. Every finding was fixed in the plan before the RTL was written or
-changed, except where the table says otherwise. Of DR-27 to DR-32, the RTL
-follows DR-28 to DR-32, with the deviations the table gives, and does not yet
-follow DR-27 (see the known issues in the README).
+changed, except where the table says otherwise. The RTL follows DR-27 to
+DR-32, with the deviations the table gives.
 
 2. Findings
 ===========
@@ -271,8 +270,11 @@ planned test and every case that is still open.
      - The paced return carries a message-in-progress bit. The scheduler
        puts the QP back through the calendar while the bit is set, and SQD
        stops grants only at a return with the bit clear.
-     - ``static_rate_pacing`` (fails, per-packet pacing not built in
-       ``nr_req``, so no return carries the message-in-progress bit)
+     - ``static_rate_pacing``, ``dr27_paced_message`` (a 70,000-byte
+       Write at PMTU 1024 with a move to SQD after its first packet). The
+       RTL resumes a paced message by reading its WQE again from host
+       memory rather than its record from ``nr_rtx``, and a go-back-N
+       restart inside the message resends it to its end without pacing
    * - DR-28
      - A paced QP waits in the calendar without a grant when an RNR NAK
        releases its records. Its bucket comes due and it resends at once,

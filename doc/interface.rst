@@ -595,14 +595,17 @@ from *n* times its quantum by less than one quantum plus one message. Each
 further grant of the SL that is out at the same time can add one quantum. An
 SL with a quantum of 0 takes one message per grant.
 
-A QP whose static rate code selects a nonzero ``RATE_TABLE`` entry is paced,
-and each of its grants takes one message. After a message of *B* bytes,
-counted as at least 64, the QP is not granted again until the entry times
-ceil(*B* / 64) cycles have passed since the grant started. The packets of
-one message leave without pacing, so in a window that starts with the first
-packet of a message the QP sends at most one message more than the rate
-allows. Entries above 65,535 are taken as 65,535, and a charge is limited to
-2^30 - 1 cycles.
+A QP whose static rate code selects a nonzero ``RATE_TABLE`` entry is paced
+per packet. Each of its grants takes one packet of a Send or Write, or one
+Read or atomic request. After a packet with *B* bytes of payload, counted as
+at least 64, the QP is not granted again until the entry times
+ceil(*B* / 64) cycles have passed since the grant started, so in any window
+the QP sends at most one packet more than the rate allows. Headers are not
+counted. Every packet of a paced message of several packets carries AckReq.
+A move to SQD takes effect after the message in progress has been sent. A
+go-back-N resend is not paced, so after a loss the rest of the message in
+progress leaves at port rate. Entries above 65,535 are taken as 65,535, and
+a charge is limited to 2^30 - 1 cycles.
 
 8. Events and MSI-X
 ===================

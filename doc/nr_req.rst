@@ -61,7 +61,7 @@ Refusal      Roll the fetch index and next PSN back to a refused WQE, return the
              grant with the matching reason
 Restart      Go-back-N: bump the epoch, park a live grant, start the restart
              engine. RNR rewind: see 1.7
-Error        Failed gather (see 1.8): bump the epoch, move the slice to Error,
+Error        Failed gather (see 1.9): bump the epoch, move the slice to Error,
              write the error record, return the grant
 Resume       Restart finished: clear restarting, start a parked grant
 WQE          Allocate one parsed WQE: record header, SGEs, PSNs, fetch index
@@ -138,7 +138,7 @@ WQE waits for the slot's outstanding requests to be answered in these cases:
 * one of them is a Read, an Atomic or a WR with the fence flag, whose credit
   refusal must not be passed by a later request;
 * the WQE could end the grant (a multi-SGE WQE that found the park taken, a
-  WQE read error, or a message count that would reach the limit of 1.9);
+  WQE read error, or a message count that would reach the limit of 1.10);
 * a state change, restart or failure report of the slot is queued;
 * the slot has a refusal that the slice pipeline has not yet rolled back.
 
@@ -284,7 +284,65 @@ timer expires, so the WQEs are read again from host memory from the saved
 index only after the backoff. A move to SQ Error, Error or Reset clears the
 flag, and the flush then reads from the saved index.
 
-1.8 Flush and errors
+1.8 Paced grants
+----------------
+
+A grant with ``paced`` set takes one packet (DR-27). A Read, an atomic and a
+message of one packet are taken whole, as in any grant. A Send or Write of
+several packets is split, and the slice keeps it open between grants with
+the fields below.
+
+============= ==============================================================
+Field         Meaning
+============= ==============================================================
+``msg_open``  A message of the slot has packets left to send. Its WQE is
+              at ``fetch_index``
+``msg_first`` First PSN of the open message
+``msg_end``   PSN after its last packet
+``next_psn``  PSN of its next packet
+============= ==============================================================
+
+The grant reads one WQE (a batch of one). The first packet of a message
+writes the record for the whole message, with all its PSNs and SGEs, and
+sends one packet. The grant then ends with ``GRANT_QUANTUM`` and
+``msg_open`` set in the return, and ``fetch_index`` stays at the message.
+Each later grant reads the WQE again and, with ``msg_open`` set, makes no
+record request. It pushes one packet into the request lane at byte offset
+``(next_psn - msg_first) << (7 + pmtu)``, in the order of the pending
+record requests of other slots, so the packets of different grants still
+leave in grant order. The packet that reaches ``msg_end`` closes the
+message, moves ``fetch_index`` past it and returns the grant with
+``msg_open`` clear. No epoch is bumped. The quantum is charged with the
+packet's payload, at least 64 bytes, so ``nr_sched`` charges the pacing
+time per packet.
+
+A resumed packet reaches the gather with the whole SGE list of its WQE. The
+SGE walk keeps the byte position of each SGE and trims it to the packet's
+bytes, turning the SGEs outside the packet into empty ones. The trim takes
+three cycles per SGE and is used only by a single-packet push. Every paced
+packet carries AckReq, so the ACK timer of ``nr_rtx`` is cancelled between
+packets. A packet pushed alone retires its lane entry as a message does,
+and a gather failure in it raises the failure report at once.
+
+The open message is closed by the following events.
+
+===================== =========================================================
+Event                 Action on an open message
+===================== =========================================================
+Go-back-N restart     The restart walk resends the message from the restart PSN
+                      to ``msg_end`` at port rate. ``fetch_index`` moves past
+                      the message and ``next_psn`` to ``msg_end``
+RNR rewind            Closed. The fetch index and next PSN are the rewound
+                      ones, and the message is sent from its start after the
+                      backoff
+Refusal               Closed. Only the first packet makes a request, so the
+                      refused request is the one that opened the message
+Move to SQ Error,     ``fetch_index`` moves past the message, because its
+Error or a failure    record completes with the flush or the error record
+Move to SQD           None. The QP is granted until the message closes
+===================== =========================================================
+
+1.9 Flush and errors
 --------------------
 
 A MODIFY to SQ Error or Error bumps the epoch and returns a live grant with
@@ -337,8 +395,8 @@ slice to Error and writes the error record of the table above. The fetch
 index moves past the WQE, so the flush that follows starts with the next
 one. The rest of the read batch is dropped.
 
-1.9 Holds
----------
+1.10 Holds
+----------
 
 A slot is held while it has a grant (accepted or parked), a record request
 outstanding, a refusal not yet rolled back, a restart in progress, the
@@ -496,6 +554,11 @@ run with the 256-entry batch queue.
 * An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
   ``nr_sched``. A flush already under way from the old index can then
   complete later WRs before the rewound ones.
+* A go-back-N restart inside a paced message resends the rest of the
+  message at port rate, not only the packets already sent, so a loss lets
+  one burst of up to one message exceed the static rate.
+* Every packet of a paced message costs one more 64-byte host read of its
+  WQE, and, for a WQE with more than one SGE, a read of its tail.
 * A second restart or rewind of a QP waits for the resume of its first walk
   and holds the restart queue meanwhile, so restarts of other QPs wait too.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an

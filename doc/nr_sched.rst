@@ -63,7 +63,7 @@ Every change to a slot's scheduler slice passes through one two-stage
 pipeline, with the write of stage 1 forwarded to the next event on the same
 slot. The slice holds the producer index, the last returned fetch index, SL,
 static rate code, state, the restart-pending flag, the credit, window and RNR
-wake flags, the RNR park flag and the wait kind. The events, in priority
+wake flags, the RNR park flag, the open-message flag and the wait kind. The events, in priority
 order, are the following.
 
 ============ =====================================================================
@@ -106,8 +106,8 @@ return with restart-pending set goes to the restart list (section 1.6).
 Reason               Outcome
 ==================== ===========================================================
 ``GRANT_SQ_EMPTY``,  Queued when the producer index differs from the fetch
-``GRANT_QUANTUM``,   index or restart-pending is set, idle otherwise
-``GRANT_RESTARTING``
+``GRANT_QUANTUM``,   index, restart-pending is set or ``msg_open`` is set, idle
+``GRANT_RESTARTING`` otherwise
 ``GRANT_RD_LIMIT``   Queued when a credit wake came during the grant, waiting
                      for one otherwise
 ``GRANT_PSN_WINDOW`` Queued when a window wake came during the grant, waiting
@@ -123,8 +123,15 @@ The other reasons also queue the QP when its RNR wake flag is set, so the
 grant that collects the RNR wait is issued. In SQ Error or Error a QP is
 queued while its producer index differs from the fetch index, so ``nr_req``
 can flush every posted WQE. In SQD a ``GRANT_RNR_WAIT`` return parks the QP
-as in RTS, because the backoff outlasts the state. In any other state the QP
-goes idle.
+as in RTS, because the backoff outlasts the state, and a return with
+``msg_open`` set queues it, so a paced message finishes before the QP stops
+(DR-27). In any other state the QP goes idle.
+
+Every return that ends a grant copies its ``msg_open`` bit into the slice,
+and a ``park_only`` return clears it. While the bit is set in SQD, the mode
+copy that the grant pipeline reads is ``SCHED_RUN``, so the QP is paced and
+granted there like a QP in RTS. The copy is written again at every return in
+SQD.
 
 A MODIFY into SQ Error or Error queues an idle QP even when its producer
 index equals the last returned fetch index, and so does a MODIFY into RTS of
@@ -246,10 +253,14 @@ copy written while its slot is in the pipeline is patched into the stage.
 ----------
 
 A QP whose rate code selects a nonzero ``RATE_TABLE`` entry (cycles per 64
-bytes) is paced. Its grants carry a quantum of one byte, so each grant takes
-one message. When a grant returns, the charge block computes its charge as
+bytes) is paced. Its grants carry ``paced`` and a quantum of one byte, so
+each grant takes one packet of a Send or Write of several packets, or one
+message of one packet (DR-27, see the ``nr_req`` datasheet). A return inside
+a message carries ``msg_open`` and queues the QP again through its list and
+the calendar. When a grant returns, the charge block computes its charge as
 the entry times the bytes used, rounded up to 64 bytes, where the bytes used
-are the grant's quantum less ``quantum_left``. The overrun of a paced grant is
+are the grant's quantum less ``quantum_left``, which ``nr_req`` charges with
+the payload of the packet. The overrun of a paced grant is
 still counted against the SL quantum for the debt. The charge is saturated
 below 2^30 cycles, and a FILL writes a charge of 0. A popped QP is eligible
 once the start cycle of its last grant plus the charge has passed. A QP popped
@@ -273,15 +284,12 @@ served afterwards in order.
 
 The pacing rule and its tolerance are as follows. From the start of one grant
 of a paced QP to the start of any later grant, the QP is granted no more bytes
-than its rate allows. A message is never split between grants, and the
-packets of one message leave at the rate that the requester and the port
-allow. In a window that starts with the first packet of a message, the bytes
-of a paced QP on the wire therefore exceed the rate times the window by at
-most one message (the last one in the window). Any other window can also hold
-the end of the message before it, so the excess is at most two messages.
-Both bounds grow by the bytes that a difference in requester latency between
-the first and the last message moves into the window. A flush grant is not
-paced.
+than its rate allows, counted in payload rounded up to 64 bytes. Each grant
+carries one packet, so in any window the payload of a paced QP on the wire
+exceeds the rate times the window by at most one packet (the PMTU), plus the
+bytes that a difference in requester latency between the first and the last
+packet moves into the window. Headers are not charged. A flush grant is not
+paced, and a go-back-N resend is not paced (see the ``nr_req`` datasheet).
 
 2 RAMs and rates
 ================

@@ -320,6 +320,10 @@ Test                           What it checks
                                second pair whose responder is in Rearm sees requests with
                                MigReq from the old path and keeps its state, path and events
 ``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
+``dr27_paced_message``         A paced 70,000-byte Write at PMTU 1024 with a move to SQD after
+                               its first packet: all 69 packets at the rate, the drain after
+                               the Write Last, nothing sent in SQD, the next Write after RTS
+                               (DR-27)
 ``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
                                0.85)
 ``dr18_pinned_set``            Eight QPs of one set loop on RNR NAKs, and a ninth QP of the set

@@ -1022,10 +1022,12 @@ package nr_pkg;
     nr_idx_t  pi;
   } nr_sq_db_t;
 
+  // A paced grant takes one packet of a message of several packets
   typedef struct packed {
     nr_slot_t    slot;
     nr_idx_t     pi;
     logic [31:0] quantum;
+    logic        paced;
   } nr_grant_t;
 
   typedef enum logic [2:0] {
@@ -1042,12 +1044,14 @@ package nr_pkg;
   // The quantum left is two's complement and goes negative when the last
   // message of the grant overran it. A return with park_only set ends no
   // grant: it reports an RNR rewind of a QP that held none, with the fetch
-  // index moved back and the reason GRANT_RNR_WAIT.
+  // index moved back and the reason GRANT_RNR_WAIT. msg_open is set when a
+  // paced grant ended inside a message, whose WQE is then at fetch_index.
   typedef struct packed {
     nr_slot_t         slot;
     nr_idx_t          fetch_index;
     nr_grant_reason_e reason;
     logic             park_only;
+    logic             msg_open;
     logic [31:0]      quantum_left;
   } nr_grant_ret_t;
 

@@ -177,6 +177,78 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // dr27_paced_message
+  // ---------------------------------------------------------------------------
+
+  // A paced QP sends a 70,000-byte Write at PMTU 1024 (69 packets) and then
+  // a 4 KB Write. The move to SQD comes after the first packet of the long
+  // Write, so the QP must finish that message at its rate and stop before
+  // the next one. Back in RTS the second Write completes.
+  task automatic test_dr27_paced_message();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    int code;
+    int sent_at_drain;
+    int last_opcode;
+    real rate;
+    real limit;
+    longint unsigned start;
+    longint unsigned first;
+    longint unsigned last;
+    start_wires();
+    env.create_cqs(3, 4);
+    code = int'(env.rng.range(4, 8));
+    qa = env.new_qp(0, int'(next_qpn), 2);
+    qb = env.new_qp(1, int'(next_qpn + 16'h1000), 2);
+    next_qpn++;
+    qa.pmtu = 3;
+    qa.static_rate = code;
+    qa.sq_psn = pick_psn();
+    env.connect(qa, qb);
+    message(qa, qb, WqeWrite, 70000, 2, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeWrite, 4096, 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    start = engines[0].cycle();
+    while (wires.count(A_TO_B, qb.qpn) == 0) begin
+      if (engines[0].cycle() - start > 100000) fail("no packet before the move to SQD");
+      engines[0].wait_cycles(8);
+    end
+    env.drivers[0].modify_ok(qa, AttrState, QpsSqd, "SQD");
+    if (wires.count(A_TO_B, qb.qpn) >= 69) fail("the long Write ended before the move to SQD");
+    start = engines[0].cycle();
+    while (!event_seen(0, EventSqDrained, qa.qpn)) begin
+      if (engines[0].cycle() - start > 400000) fail("no SQ drained event after the move to SQD");
+      engines[0].wait_cycles(64);
+      env.drivers[0].drain_events();
+    end
+    sent_at_drain = wires.count(A_TO_B, qb.qpn);
+    rate = wire_rate(qb.qpn, first, last);
+    limit = 64.0 / real'(2 * code);
+    last_opcode = -1;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction == A_TO_B && int'(wires.frames[i].dest_qpn) == qb.qpn)
+        last_opcode = int'(wires.frames[i].opcode);
+    end
+    $display("[test] rate code %0d: %0d packets at the drain, %0.3f bytes per cycle, limit %0.3f",
+             code, sent_at_drain, rate, limit);
+    if (sent_at_drain != 69 || last_opcode != 8'h08) begin
+      fail($sformatf("SQD drained after %0d packets ending with opcode %02x, not at the end of the 69-packet Write",
+                     sent_at_drain, last_opcode));
+    end
+    if (rate > 1.05 * limit) begin
+      fail($sformatf("paced QP sent %0.3f bytes per cycle, limit %0.3f for rate code %0d", rate,
+                     limit, code));
+    end
+    engines[0].wait_cycles(3000);
+    if (wires.count(A_TO_B, qb.qpn) != sent_at_drain) fail("packets sent while drained in SQD");
+    env.drivers[0].modify_ok(qa, AttrState, QpsRts, "RTS from SQD");
+    env.finish("paced message across SQD");
+    if (wires.count(A_TO_B, qb.qpn) != 69 + 4) begin
+      fail($sformatf("%0d packets in all, expected 73", wires.count(A_TO_B, qb.qpn)));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // drr_sl_shares
   // ---------------------------------------------------------------------------
 

@@ -40,6 +40,7 @@
       "packet_filters":             test_packet_filters();
       "path_migration":             test_path_migration();
       "static_rate_pacing":         test_static_rate_pacing();
+      "dr27_paced_message":         test_dr27_paced_message();
       "drr_sl_shares":              test_drr_sl_shares();
       "dr18_pinned_set":            test_dr18_pinned_set();
       "dereg_in_flight":            test_dereg_in_flight();

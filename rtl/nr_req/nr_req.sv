@@ -158,6 +158,7 @@ module nr_req
     logic [3:0]        log_stride;
     logic [3:0]        log_depth;
     logic [2:0]        pmtu;
+    logic              paced;
   } batch_t;
 
   typedef struct packed {
@@ -191,6 +192,7 @@ module nr_req
     logic [PD_W-1:0]   pd;
     logic [63:0]       wr_id;
     nr_idx_t           wqe_index;
+    logic              single;
   } msg_t;
 
   typedef struct packed {
@@ -201,6 +203,7 @@ module nr_req
     logic         to_gather;
     logic         batch_last;
     logic         end_grant;
+    logic         keep;
     logic         run;
   } pend_t;
 
@@ -208,6 +211,7 @@ module nr_req
     nr_sge_t    sge0;
     logic       multi;
     logic       to_gather;
+    logic       to_rtx;
     logic [4:0] count;
   } sge_job_t;
 

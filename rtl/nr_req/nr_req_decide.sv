@@ -99,6 +99,17 @@ module nr_req_decide
     logic [2:0] chain_batches;
     logic extend;
     logic [32:0] quantum_wqes;
+    logic paced;
+    logic payload;
+    logic split;
+    logic open_drain;
+    nr_psn_t msg_first;
+    nr_psn_t msg_end;
+    logic [31:0] offset;
+    logic [31:0] bytes_left;
+    logic [31:0] mtu;
+    logic [31:0] pkt_bytes;
+    logic msg_done;
 
     row_out          = row_in;
     row_we           = 1'b0;
@@ -143,6 +154,20 @@ module nr_req_decide
     quantum_wqes     = '0;
     rts              = sq_runs(row_in.state);
     flushing         = sq_flushes(row_in.state);
+    paced            = (event_kind == EV_GRANT) ? grant.paced : row_in.paced;
+    payload          = (wqe.ctrl.opcode != WQE_READ) && (wqe.ctrl.opcode != WQE_CMP_SWAP) &&
+        (wqe.ctrl.opcode != WQE_FETCH_ADD);
+    // SQD lets an open message finish before the QP stops
+    open_drain       = row_in.msg_open && row_in.state == QPS_SQD;
+    split            = !wqe.batch.flush &&
+        (row_in.msg_open || (wqe.batch.paced && payload && wqe.num_psn > 24'd1));
+    msg_first        = row_in.msg_open ? row_in.msg_first : row_in.next_psn;
+    msg_end          = row_in.msg_open ? row_in.msg_end : row_in.next_psn + wqe.num_psn;
+    offset           = 32'(nr_psn_t'(row_in.next_psn - msg_first)) << (7 + wqe.batch.pmtu);
+    bytes_left       = wqe.length - offset;
+    mtu              = 32'(mtu_bytes(wqe.batch.pmtu));
+    pkt_bytes        = (bytes_left < mtu) ? bytes_left : mtu;
+    msg_done         = nr_psn_t'(row_in.next_psn + 1'b1) == msg_end;
 
     if (valid) begin
       unique case (event_kind)
@@ -183,6 +208,13 @@ module nr_req_decide
                   clear_rnr_wait = 1'b1;
                   row_out.epoch  = row_in.epoch + 1'b1;
                   row_out.parked = 1'b0;
+                  // The open message already has its record, which the flush
+                  // completes, so the flush reads from the WQE after it
+                  if (row_in.msg_open) begin
+                    row_out.fetch_index = row_in.fetch_index + 1'b1;
+                    row_out.msg_open    = 1'b0;
+                  end
+                  ret.fetch_index = row_out.fetch_index;
                   if (grant_live) begin
                     ret_push      = 1'b1;
                     ret.reason    = GRANT_STOPPED;
@@ -192,6 +224,7 @@ module nr_req_decide
                 if (sq_resets(new_state)) begin
                   row_out.fetch_index = '0;
                   row_out.next_psn    = '0;
+                  row_out.msg_open    = 1'b0;
                 end
               end
             end
@@ -225,6 +258,7 @@ module nr_req_decide
           row_out.gpi          = grant.pi;
           row_out.quantum      = grant.quantum;
           row_out.quantum_left = grant.quantum;
+          row_out.paced        = grant.paced;
           set_active           = 1'b1;
           if (rnr_wait) begin
             // First grant after a rewind: the QP waits out its RNR backoff
@@ -262,6 +296,7 @@ module nr_req_decide
             row_out.gseq        = row_in.gseq + 1'b1;
             row_out.state       = flushing ? row_in.state : QPS_ERR;
             row_out.fetch_index = row_in.fetch_index + 1'b1;
+            row_out.msg_open    = 1'b0;
             ret.fetch_index     = row_in.fetch_index + 1'b1;
             ret_push            = 1'b1;
             ret.reason          = GRANT_STOPPED;
@@ -277,14 +312,14 @@ module nr_req_decide
             pend_push           = 1'b1;
             pend.kind           = PEND_ERROR;
             pend.msg.slot       = slot;
-          end else if ((!wqe.batch.flush && !rts) || wqe.refetch ||
+          end else if ((!wqe.batch.flush && !rts && !open_drain) || wqe.refetch ||
                        32'(msg_count) >= MsgLimit) begin
             // SQD, a multi-SGE WQE that found the park taken, or too many
             // messages of this QP in flight: stop here and read this WQE
             // again on the next grant
             park_drop       = wqe.multi;
             ret_push        = 1'b1;
-            ret.reason      = rts ? GRANT_QUANTUM : GRANT_STOPPED;
+            ret.reason      = (rts || open_drain) ? GRANT_QUANTUM : GRANT_STOPPED;
             ret.fetch_index = wqe.batch.index;
             clear_granted   = 1'b1;
             row_we          = 1'b1;
@@ -338,6 +373,7 @@ module nr_req_decide
             job.sge0 = wqe.sge0;
             job.multi = wqe.multi;
             job.count = hdr.num_sge;
+            job.to_rtx = 1'b1;
             job.to_gather = (wqe.ctrl.opcode != WQE_READ) &&
                 (wqe.ctrl.opcode != WQE_CMP_SWAP) && (wqe.ctrl.opcode != WQE_FETCH_ADD);
             job_push = hdr.num_sge != '0;
@@ -397,6 +433,38 @@ module nr_req_decide
             pend.msg.pd = row_in.pd;
             pend.msg.wr_id = wqe.ctrl.wr_id;
             pend.msg.wqe_index = wqe.batch.index;
+
+            // Paced message of several packets: this grant sends one
+            // packet. The first one writes the record for the whole
+            // message, later ones resume from the open message without a
+            // record request. Every such packet ends its grant.
+            if (split) begin
+              quantum_after = 33'(signed'(row_in.quantum_left)) -
+                  33'((pkt_bytes < 32'(DATA_W / 8)) ? 32'(DATA_W / 8) : pkt_bytes);
+              row_out.quantum_left = 32'(quantum_after);
+              row_out.gseq = row_in.gseq + 1'b1;
+              row_out.next_psn = row_in.next_psn + 1'b1;
+              row_out.msg_open = !msg_done;
+              row_out.msg_first = msg_first;
+              row_out.msg_end = msg_end;
+              row_out.fetch_index = msg_done ? row_in.fetch_index + 1'b1 : row_in.fetch_index;
+              extend = 1'b0;
+              batch_push = 1'b0;
+              row_out.read_index = row_out.fetch_index;
+              pend.batch.quantum = 32'(quantum_after);
+              pend.batch_last = 1'b1;
+              pend.end_grant = !(msg_done && last_wqe);
+              pend.keep = !msg_done;
+              pend.msg.psn = row_in.next_psn;
+              pend.msg.offset = offset;
+              pend.msg.single = 1'b1;
+              if (row_in.msg_open) begin
+                hdr_push = 1'b0;
+                issue_ordered = 1'b0;
+                pend.kind = PEND_RESUME;
+                job.to_rtx = 1'b0;
+              end
+            end
           end
         end
 
@@ -406,6 +474,7 @@ module nr_req_decide
           row_out.fetch_index = refuse_index;
           row_out.next_psn    = refuse_psn;
           row_out.gseq        = row_in.gseq + 1'b1;
+          row_out.msg_open    = 1'b0;
           refuse_done         = 1'b1;
           ret.fetch_index     = refuse_index;
           unique case (refuse_status)
@@ -422,8 +491,9 @@ module nr_req_decide
 
         EV_RESTART: begin
           row_we        = 1'b1;
-          row_out.epoch = row_in.epoch + 1'b1;
-          row_out.gseq  = row_in.gseq + 1'b1;
+          row_out.epoch    = row_in.epoch + 1'b1;
+          row_out.gseq     = row_in.gseq + 1'b1;
+          row_out.msg_open = 1'b0;
           if (restart.kind == RESTART_REWIND) begin
             // RNR rewind: the records are gone, so the WQEs are read again
             // from the saved index once the backoff ends
@@ -445,6 +515,12 @@ module nr_req_decide
           end else begin
             set_restarting = 1'b1;
             restart_start  = 1'b1;
+            // The walk resends the open message to its end, so the next
+            // grant starts at the WQE after it
+            if (row_in.msg_open) begin
+              row_out.fetch_index = row_in.fetch_index + 1'b1;
+              row_out.next_psn    = row_in.msg_end;
+            end
             // A live grant waits, parked, until the resend is set up
             if (grant_live) begin
               row_out.parked = 1'b1;
@@ -462,6 +538,11 @@ module nr_req_decide
           row_out.epoch = row_in.epoch + 1'b1;
           row_out.gseq  = row_in.gseq + 1'b1;
           row_out.state = QPS_ERR;
+          if (row_in.msg_open) begin
+            row_out.fetch_index = row_in.fetch_index + 1'b1;
+            row_out.msg_open    = 1'b0;
+          end
+          ret.fetch_index = row_out.fetch_index;
           if (report && grant_live) begin
             ret_push      = 1'b1;
             ret.reason    = GRANT_STOPPED;
@@ -485,7 +566,7 @@ module nr_req_decide
 
       // Start of a grant: first read, an empty queue, or a stopped QP
       if (start_grant) begin
-        if (!rts && !flushing) begin
+        if (!rts && !flushing && !open_drain) begin
           ret_push      = 1'b1;
           ret.reason    = GRANT_STOPPED;
           clear_granted = 1'b1;
@@ -510,10 +591,18 @@ module nr_req_decide
           batch.log_stride = row_in.log_stride;
           batch.log_depth = row_in.log_depth;
           batch.pmtu = row_in.pmtu;
+          batch.paced = paced && !flushing;
+          // A paced grant or an open message takes one WQE
+          if (batch.paced || row_in.msg_open) begin
+            row_out.read_index = row_in.fetch_index + 1'b1;
+            batch.count = 4'd1;
+            batch.more = '0;
+          end
         end
       end
 
       ret.quantum_left = row_out.quantum_left;
+      ret.msg_open = row_out.msg_open;
       pend.run = run;
     end
   end
@@ -528,7 +617,7 @@ module nr_req_decide
   // verilator lint_off SYNCASYNCNET
   record_with_pend :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (hdr_push |-> pend_push && issue) and (issue |-> hdr_push))
+      (hdr_push |-> pend_push && issue) and (issue |-> hdr_push || pend.kind == PEND_RESUME))
   else $error("nr_req_decide record request without its pending entry");
 
   flush_status :

@@ -96,11 +96,16 @@ module nr_req_gather
     logic [7:0]        op;
   } pkt_t;
 
+  // A single packet of a resumed message takes the bytes from skip to stop
+  // of its whole SGE list
   typedef struct packed {
     nr_slot_t          slot;
     logic [PD_W-1:0]   pd;
     logic [2:0]        pmtu;
     logic [MLEN_W-1:0] bytes;
+    logic              single;
+    logic [MLEN_W-1:0] skip;
+    logic [MLEN_W-1:0] stop;
   } walk_msg_t;
 
   typedef struct packed {
@@ -134,10 +139,21 @@ module nr_req_gather
   assign msg_fire  = msg_valid && msg_ready;
 
   always_comb begin
-    walk_msg_in.slot  = msg.slot;
-    walk_msg_in.pd    = msg.pd;
-    walk_msg_in.pmtu  = msg.pmtu;
-    walk_msg_in.bytes = msg.length - msg.offset;
+    logic [MLEN_W-1:0] left;
+    logic [MLEN_W-1:0] mtu;
+    left               = MLEN_W'(msg.length - msg.offset);
+    mtu                = MLEN_W'(mtu_bytes(msg.pmtu));
+    walk_msg_in.slot   = msg.slot;
+    walk_msg_in.pd     = msg.pd;
+    walk_msg_in.pmtu   = msg.pmtu;
+    walk_msg_in.single = msg.single;
+    walk_msg_in.skip   = MLEN_W'(msg.offset);
+    walk_msg_in.bytes  = left;
+    walk_msg_in.stop   = MLEN_W'(msg.length);
+    if (msg.single && left > mtu) begin
+      walk_msg_in.bytes = mtu;
+      walk_msg_in.stop  = MLEN_W'(msg.offset) + mtu;
+    end
   end
 
   // Occupancy not needed
@@ -277,10 +293,29 @@ module nr_req_gather
   assign decision_ready = !walk_busy_q && decision_valid && (decision[5] || walk_msg_valid);
   assign walk_msg_ready = decision_ready && !decision[5];
 
+  // Trim of a single packet's SGEs
+  typedef enum logic [1:0] {
+    TRIM_IDLE,
+    TRIM_BOUNDS,
+    TRIM_READY
+  } trim_state_e;
+
+  trim_state_e              trim_state_q;
+  logic        [MLEN_W-1:0] trim_pos_q;
+  logic        [MLEN_W-1:0] trim_start_q;
+  logic        [MLEN_W-1:0] trim_end_q;
+  logic        [MLEN_W-1:0] trim_len_q;
+  logic        [      32:0] trim_low_q;
+  logic                     sge_ok;
+  logic        [MLEN_W-1:0] sge_len;
+
+  assign sge_ok  = !walk_cur_q.single || trim_state_q == TRIM_READY;
+  assign sge_len = walk_cur_q.single ? trim_len_q : staged.length;
+
   // Zero-length SGEs are consumed without a translation
-  assign walk_issue = walk_busy_q && !walk_drop_q && staged_valid && (staged.length != '0);
-  assign walk_take = walk_busy_q && staged_valid &&
-      (walk_drop_q || staged.length == '0 || (xlat_req_ready && info_push_ready));
+  assign walk_issue = walk_busy_q && !walk_drop_q && staged_valid && sge_ok && (sge_len != '0);
+  assign walk_take = walk_busy_q && staged_valid && (walk_drop_q ||
+      (sge_ok && (sge_len == '0 || (xlat_req_ready && info_push_ready))));
   assign staged_ready = walk_take;
   assign xlat_req_valid = walk_issue && info_push_ready;
 
@@ -293,6 +328,51 @@ module nr_req_gather
     xlat_req.va     = staged.addr;
     xlat_req.len    = staged.length;
     xlat_req.tag    = '0;
+    if (walk_cur_q.single) begin
+      xlat_req.va  = {staged.addr[63:32] + 32'(trim_low_q[32]), trim_low_q[31:0]};
+      xlat_req.len = trim_len_q;
+    end
+  end
+
+  // The packet's bytes are found over three cycles per SGE: the bounds
+  // relative to the SGE, then the length and the low address, then the
+  // request. Only a resumed packet pays for this.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_state_q <= TRIM_IDLE;
+      trim_pos_q   <= '0;
+      trim_start_q <= '0;
+      trim_end_q   <= '0;
+      trim_len_q   <= '0;
+      trim_low_q   <= '0;
+    end else begin
+      if (decision_ready) begin
+        trim_pos_q <= '0;
+      end else if (walk_take) begin
+        trim_pos_q <= trim_pos_q + staged.length;
+      end
+      unique case (trim_state_q)
+        TRIM_IDLE: begin
+          if (walk_busy_q && !walk_drop_q && walk_cur_q.single && staged_valid) begin
+            trim_start_q <= (walk_cur_q.skip > trim_pos_q) ? walk_cur_q.skip - trim_pos_q : '0;
+            trim_end_q   <= (walk_cur_q.stop > trim_pos_q) ? walk_cur_q.stop - trim_pos_q : '0;
+            trim_state_q <= TRIM_BOUNDS;
+          end
+        end
+        TRIM_BOUNDS: begin
+          logic [MLEN_W-1:0] top;
+          top = (trim_end_q < staged.length) ? trim_end_q : staged.length;
+          trim_len_q   <= (top > trim_start_q) ? top - trim_start_q : '0;
+          trim_low_q   <= {1'b0, staged.addr[31:0]} + 33'(trim_start_q);
+          trim_state_q <= TRIM_READY;
+        end
+        default: begin
+          if (walk_take) begin
+            trim_state_q <= TRIM_IDLE;
+          end
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -709,6 +789,11 @@ module nr_req_gather
       xlat_req
   ))
   else $error("nr_req_gather translation request changed under stall");
+
+  trim_holds_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trim_state_q != TRIM_IDLE |-> walk_busy_q && staged_valid && walk_cur_q.single)
+  else $error("nr_req_gather SGE trim lost its SGE");
 
   rows_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rows_free_q) <= BufRows)

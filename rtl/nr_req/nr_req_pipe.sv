@@ -141,6 +141,10 @@ module nr_req_pipe
     nr_idx_t           gpi;
     logic [31:0]       quantum;
     logic [31:0]       quantum_left;
+    logic              paced;
+    logic              msg_open;
+    nr_psn_t           msg_first;
+    nr_psn_t           msg_end;
   } slice_t;
 
   function automatic logic [SlotIdxW-1:0] slot_index(nr_slot_t slot);

@@ -12,11 +12,13 @@ package nr_req_pkg;
   // Record requests in flight per slot
   localparam int unsigned ReqPerSlot = 8;
 
-  // Record request kinds, in the order of their responses
+  // Record request kinds, in the order of their responses. A paced packet
+  // resumed from an open message makes no request and waits for no response.
   typedef enum logic [1:0] {
     PEND_NORMAL,
     PEND_FLUSH,
-    PEND_ERROR
+    PEND_ERROR,
+    PEND_RESUME
   } nr_req_pend_e;
 
   // Slice pipeline events, highest priority first

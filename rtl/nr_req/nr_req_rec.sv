@@ -142,10 +142,12 @@ module nr_req_rec
       .count     (job_count)
   );
 
-  // One SGE per cycle to nr_rtx and, for payload messages, to the gather
+  // One SGE per cycle to nr_rtx and, for payload messages, to the gather. A
+  // resumed packet's record already holds its SGEs.
   assign sge_beat.sge     = job_head.multi ? park_sges[job_index_q] : job_head.sge0;
   assign sge_beat.last    = job_index_q + 1'b1 == job_head.count;
-  assign sge_out_ready    = sge_wr_push_ready && (!job_head.to_gather || stage_ready);
+  assign sge_out_ready    = (!job_head.to_rtx || sge_wr_push_ready) &&
+      (!job_head.to_gather || stage_ready);
   assign job_step         = job_valid && sge_out_ready;
   assign job_pop          = job_step && sge_beat.last;
   assign park_release     = (job_pop && job_head.multi) || park_drop;
@@ -171,7 +173,7 @@ module nr_req_rec
   ) u_sge_wr (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(job_step),
+      .push_valid(job_step && job_head.to_rtx),
       .push_ready(sge_wr_push_ready),
       .push_data (sge_beat),
       .pop_valid (sge_wr_valid),
@@ -194,6 +196,8 @@ module nr_req_rec
   pend_t      pend_head;
   logic       rsp_ok;
   logic       rsp_fire;
+  logic       head_go;
+  logic       head_resume;
   logic       leftover;
   logic       refuse_first;
   nr_idx_t    next_index;
@@ -251,6 +255,7 @@ module nr_req_rec
       .count     (rsp_count_unused)
   );
 
+  assign head_resume = pend_head.kind == PEND_RESUME;
   assign rsp_ok = (pend_head.kind != PEND_NORMAL) || (rsp_head.status == REC_OK);
   assign next_index = pend_head.batch.index + 1'b1;
   assign more = next_index != pend_head.batch.gpi;
@@ -260,17 +265,20 @@ module nr_req_rec
   assign rsp_slot = pend_head.msg.slot;
   assign leftover = pend_head.kind == PEND_NORMAL && pend_head.run != rsp_run;
 
-  // Every lane the response may feed must have room before it is taken
-  assign rsp_ready = pend_valid && (leftover || !refuse_valid) && ret_h_ready && batch_h_ready &&
-      (pend_head.kind != PEND_NORMAL || (normal_msg_ready && normal_commit_ready));
-  assign rsp_fire = rsp_valid && rsp_ready;
+  // Every lane the response may feed must have room before it is taken. A
+  // resumed packet has no response and leaves the queue of responses alone.
+  assign head_go = pend_valid && (leftover || !refuse_valid) && ret_h_ready && batch_h_ready &&
+      ((pend_head.kind != PEND_NORMAL && !head_resume) ||
+       (normal_msg_ready && normal_commit_ready));
+  assign rsp_ready = head_go && !head_resume;
+  assign rsp_fire = head_go && (head_resume || rsp_valid);
   assign pend_pop = rsp_fire;
   assign refuse_first = rsp_fire && !rsp_ok && !leftover;
   assign refuse_first_h = refuse_first;
   assign taken_h = rsp_fire;
 
-  assign normal_msg_valid = rsp_fire && pend_head.kind == PEND_NORMAL && rsp_ok;
-  assign normal_commit_valid = rsp_fire && pend_head.kind == PEND_NORMAL;
+  assign normal_msg_valid = rsp_fire && (pend_head.kind == PEND_NORMAL || head_resume) && rsp_ok;
+  assign normal_commit_valid = rsp_fire && (pend_head.kind == PEND_NORMAL || head_resume);
   assign normal_commit_drop = !rsp_ok;
 
   always_comb begin
@@ -280,6 +288,7 @@ module nr_req_rec
     ret_h.fetch_index = next_index;
     ret_h.reason = GRANT_SQ_EMPTY;
     ret_h.quantum_left = pend_head.batch.quantum;
+    ret_h.msg_open = pend_head.keep;
     batch_h_push = 1'b0;
     batch_h = pend_head.batch;
     batch_h.tail = 1'b0;
@@ -294,6 +303,10 @@ module nr_req_rec
           ret_h_push      = 1'b1;
           ret_h.reason    = GRANT_QUANTUM;
           clear_granted_h = 1'b1;
+          // A message still open is read again at the next grant
+          if (pend_head.keep) begin
+            ret_h.fetch_index = pend_head.batch.index;
+          end
         end else if (more) begin
           batch_h_push = 1'b1;
         end else begin
@@ -391,7 +404,8 @@ module nr_req_rec
   // verilator lint_off SYNCASYNCNET
   response_slot_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && pend_head.kind != PEND_ERROR |-> rsp_head.slot == pend_head.batch.slot)
+      rsp_fire && pend_head.kind != PEND_ERROR && !head_resume |->
+      rsp_head.slot == pend_head.batch.slot)
   else $error("nr_req_rec record response for the wrong slot");
 
   // nr_rtx refuses every later request of a slot after refusing one, until

@@ -98,7 +98,9 @@ module nr_req_seg
     pkt.desc.slot     = cur_q.slot;
     pkt.desc.opcode   = opcode;
     pkt.desc.se       = last && cur_q.solicited && !is_write && !is_read && !is_atomic;
-    pkt.desc.ack_req  = last || period_hit;
+    // A paced packet always asks for an ACK, so the ACK timer never runs
+    // across the pacing gap
+    pkt.desc.ack_req  = last || period_hit || cur_q.single;
     pkt.desc.psn      = psn_q;
     pkt.desc.pay_len  = pay_len;
     pkt.desc.imm      = cur_q.imm;
@@ -113,7 +115,7 @@ module nr_req_seg
     pkt.desc.msn      = '0;
     pkt.epoch         = cur_q.epoch;
     pkt.rows          = 7'((32'(pay_len) + RowBytes - 1) >> RowShift);
-    pkt.msg_last      = last;
+    pkt.msg_last      = last || cur_q.single;
     pkt.wr_id         = cur_q.wr_id;
     pkt.wqe_index     = cur_q.wqe_index;
     pkt.op            = cur_q.op;
@@ -137,7 +139,7 @@ module nr_req_seg
       psn_q         <= msg.psn;
       period_left_q <= ackreq_period;
     end else if (advance) begin
-      busy_q        <= !last;
+      busy_q        <= !last && !cur_q.single;
       offset_q      <= offset_q + mtu;
       psn_q         <= psn_q + 1'b1;
       period_left_q <= (period_left_q <= 16'd1) ? ackreq_period : period_left_q - 1'b1;

@@ -129,11 +129,18 @@ module nr_sched_charge
   logic     [      33:0] beats;
   logic     [      40:0] total;
 
-  // Fills, empty grants and grants outside RTS charge nothing
+  // Fills, empty grants and grants outside RTS charge nothing. A paced grant
+  // carries one packet, which is charged one more 64-byte block for its
+  // headers, because the rate counts bytes on the wire.
   always_comb begin
-    base  = (rate_q[c1_rate_q] != '0) ? 34'd1 : {2'b00, quantum_q[c1_sl_q]};
+    logic paced;
+    paced = rate_q[c1_rate_q] != '0;
+    base  = paced ? 34'd1 : {2'b00, quantum_q[c1_sl_q]};
     used  = base - {{2{c1_left_q[31]}}, c1_left_q};
     beats = (used[33] || c1_clear_q) ? '0 : (used + 34'((1 << BeatShift) - 1)) >> BeatShift;
+    if (paced && !used[33] && !c1_clear_q && used != '0) begin
+      beats = beats + 34'd1;
+    end
   end
 
   assign total = {c3_high_q, 16'd0} + 41'(c3_low_q);

@@ -553,13 +553,14 @@ module nr_sched_grant
   assign out_inc = g2_grant;
   assign out_inc_sl = g2_sl_q;
 
-  // A paced QP gets one message per grant, so its burst on the wire is one
-  // message long. nr_req takes a message while the quantum is positive.
+  // A paced grant takes one packet, or one message of one packet. A flush
+  // is never paced.
   always_comb begin
     g2_out         = '0;
     g2_out.slot    = g2_slot_q;
     g2_out.pi      = g2_pi_q;
     g2_out.quantum = g2_paced_q ? 32'd1 : g2_quantum_q;
+    g2_out.paced   = g2_paced_q && g2_mode == SCHED_RUN;
   end
 
   // Room is reserved before the pop

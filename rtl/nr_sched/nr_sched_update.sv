@@ -96,6 +96,7 @@ module nr_sched_update
     logic       window_woken;
     logic       rnr_woken;
     logic       rnr_parked;
+    logic       msg_open;
     wait_e      wait_kind;
   } slice_t;
 
@@ -114,6 +115,12 @@ module nr_sched_update
       QPS_SQE, QPS_ERR: return SCHED_FLUSH;
       default:          return SCHED_STOP;
     endcase
+  endfunction
+
+  // The grant side sees a QP in SQD as running while a paced message is
+  // open, so the message finishes before the QP stops
+  function automatic nr_sched_mode_e grant_mode_of(logic [2:0] state, logic open);
+    return (state == QPS_SQD && open) ? SCHED_RUN : mode_of(state);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -252,6 +259,7 @@ module nr_sched_update
   logic           [9:0] record_recent_q;
   logic                 pi_wr_valid;
   logic                 path_wr_valid;
+  logic                 open_wr_valid;
   nr_sched_mode_e       mode;
   nr_idx_t              db_pi;
 
@@ -272,6 +280,7 @@ module nr_sched_update
     pi_wr_valid     = 1'b0;
     mode_wr_valid   = 1'b0;
     path_wr_valid   = 1'b0;
+    open_wr_valid   = 1'b0;
     record_wake     = 1'b0;
     slice_rsp_valid = 1'b0;
     slice_rsp       = '0;
@@ -366,7 +375,11 @@ module nr_sched_update
             // park keeps the calendar, doorbells and wakes from queueing it.
             // An expiry that overtook the rewind has already ended the wait.
             row_out.rnr_parked = !row_in.rnr_woken && mode != SCHED_FLUSH;
+            row_out.msg_open   = 1'b0;
+            open_wr_valid      = row_in.state == QPS_SQD;
           end else begin
+            row_out.msg_open     = u1_ret_q.msg_open;
+            open_wr_valid        = row_in.state == QPS_SQD;
             row_out.credit_woken = 1'b0;
             row_out.window_woken = 1'b0;
             phase_we             = 1'b1;
@@ -378,6 +391,9 @@ module nr_sched_update
             end
             if (mode == SCHED_FLUSH) begin
               queue_now = row_in.pi != u1_ret_q.fetch_index;
+            end else if (row_in.state == QPS_SQD && u1_ret_q.msg_open) begin
+              // SQD waits for the paced message to close
+              queue_now = 1'b1;
             end else if (mode == SCHED_STOP && u1_ret_q.reason == GRANT_RNR_WAIT) begin
               // An RNR backoff outlasts SQD
               queue_now = row_in.rnr_woken;
@@ -415,9 +431,10 @@ module nr_sched_update
                 end
                 default: begin
                   // Re-queue whenever the producer index moved past what was
-                  // fetched, so a doorbell during the grant is not lost
+                  // fetched, so a doorbell during the grant is not lost, and
+                  // while a paced message is open
                   queue_now = row_in.pi != u1_ret_q.fetch_index || row_in.restart_pending ||
-                      row_in.rnr_woken;
+                      row_in.rnr_woken || u1_ret_q.msg_open;
                   if (row_in.restart_pending) begin
                     append_list = RestartList;
                   end
@@ -526,10 +543,10 @@ module nr_sched_update
 
   // A mode change depends on the event registers alone, so the grant side
   // can patch it into its last stage without the slice read in the path
-  assign row_wr_valid = pi_wr_valid || mode_wr_valid || path_wr_valid;
-  assign mode_wr      = mode_of(u1_op_q.state);
+  assign row_wr_valid = pi_wr_valid || mode_wr_valid || path_wr_valid || open_wr_valid;
+  assign mode_wr      = grant_mode_of(row_out.state, row_out.msg_open);
   assign row_wr_pi    = row_out.pi;
-  assign row_wr_mode  = mode_of(row_out.state);
+  assign row_wr_mode  = grant_mode_of(row_out.state, row_out.msg_open);
   assign row_wr_rate  = row_out.rate;
   assign row_wr_sl    = row_out.sl;
   assign return_run   = mode_of(row_in.state) == SCHED_RUN;
