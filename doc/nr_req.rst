@@ -414,7 +414,7 @@ over 4,096 bits is behind ``nr_ram_1r1w`` or ``nr_ram_sp``.
 ====================== ================ ======= =====================================
 RAM                    Size             Ports   Accesses
 ====================== ================ ======= =====================================
-Slice                  2,048 x 271      1r1w    1 read, 1 write per event
+Slice                  2,048 x 321      1r1w    1 read, 1 write per event
 Epoch (two copies)     2,048 x 4        1r1w    1 write per epoch change, 1 read
                                                 per cycle for each lane
 WQE batches in flight  176 x 172        1r1w    1 write per read, 1 read per batch
@@ -541,6 +541,19 @@ With the rounding, ``send_basic``, ``write_basic`` and ``send_write_sweep``
 (seed 1) pass. ``perf_small_writes`` with ``+perf_qps=64 +perf_messages=8``
 stalled on the first of those builds (see the known issues), and no test has been
 run with the 256-entry batch queue.
+
+Paced grants (1.8) were run with ``static_rate_pacing`` and
+``dr27_paced_message`` (seed 1, see the ``nr_sched`` datasheet for their
+figures). The tests that touch the unpaced paths were run again on the same
+build and pass: ``send_write_sweep`` seeds 1 and 2, ``loss_random`` seed 1,
+``flush_done_order``, ``sqd_drain``, ``rnr_retry``,
+``rnr_infinite_modify_error``, ``rnr_flush_in_flight``,
+``rnr_exhausted_in_flight``, ``dr23_rnr_duplicate_nak``,
+``dr23_rnr_sequence_nak``, ``rnr_psn_wrap``, ``dr28_rnr_park``,
+``write_basic``, ``path_migration``, ``fence_after_read``,
+``dr01_doorbell_during_grant`` and ``perf_nak_restart`` (629 cycles). ``perf_write_4k`` gives 67.71 % of bus
+capacity and ``perf_small_writes`` 7.00 cycles per packet, the figures of the
+build before.
 
 4 Not built and open points
 ===========================

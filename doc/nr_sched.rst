@@ -299,7 +299,7 @@ The RAMs of the unit and their accesses per cycle are listed below.
 =================== ============= ======= ==========================================
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
-Slice               2,048 x 52    1r1w    1 read, 1 write per update event
+Slice               2,048 x 53    1r1w    1 read, 1 write per update event
 Index, mode, rate   2,048 x 28    1r1w    1 write per update, 1 read per pop
 and SL copy
 Grant SL            2,048 x 5     1r1w    1 write per grant, 1 read per return
@@ -368,38 +368,52 @@ Rate code 13 (26 cycles per 64 B),  One message per grant. Shortest time
                                     charge of 832
 =================================== ==========================================
 
-The top-level tests below were run on this version of the unit with
-``make test TEST=name SEED=1`` (``send_write_sweep`` also with seed 2), with
-the arguments of their line in the suite.
+The top-level tests below were run on the build with per-packet pacing,
+with ``+test=name +seed=n`` and the arguments of their line in the suite,
+followed by the packet check. The figures come from the test's own report.
 
-============================== ============================================
-Test                           Result
-============================== ============================================
-``static_rate_pacing``         Fails: 3.245 bytes per cycle over 40,896
-                               cycles against 2.462 for rate code 13 with
-                               four 32 KB Writes. Pacing still acts per
-                               message (section 5).
-``drr_sl_shares``              Fails: share 0.531. The frames follow the
-                               grants until an ACK timeout of one QP moves
-                               its remaining messages to the retransmission
-                               lane (see the known issues).
-``dr28_rnr_park``              Passes (doorbells in three backoffs, and a
-                               paced QP whose next message waits in the
-                               calendar at the NAK)
-``perf_nak_restart``           Passes: 629 cycles against 680
-``rnr_retry``                  Passes
-``rnr_infinite_modify_error``  Passes
-``dr23_rnr_duplicate_nak``     Passes
-``dr23_rnr_sequence_nak``      Passes
-``sqd_drain``                  Passes
-``path_migration``             Passes
-``dr01_doorbell_during_grant`` Passes
-``dr02_credit_wake_race``      Passes
-``write_basic``                Passes
-``send_write_sweep``           Passes
-``loss_random``                Passes
-``fence_after_read``           Passes
-============================== ============================================
+================================ ============================================
+Test                             Result
+================================ ============================================
+``static_rate_pacing`` seed 1    Passes: 2.395 bytes per cycle over 55,425
+                                 cycles against 2.462 for rate code 13 with
+                                 four 32 KB Writes (3.248 with pacing per
+                                 message)
+``dr27_paced_message`` seed 1    DR27_RESULT
+``static_rate_pacing`` seed 2    Fails its rate check only: 5.604 bytes per
+with ``+link_drop_per_mille=50`` cycle against 2.000 for rate code 16,
+(not a suite line)               because each go-back-N resend sends the
+                                 rest of the open message at port rate
+                                 (section 5). Every CQE and page compares
+``static_rate_pacing`` seed 1    Passes with the same figure. Only ACKs were
+with 20 per mille drops,         dropped, and every paced packet asks for
+duplicates and delays            an ACK, so the next ACK covers the loss
+(not a suite line)
+``drr_sl_shares``                Passes: share 0.799
+``dr28_rnr_park``                Passes (doorbells in three backoffs, and a
+                                 paced QP whose next message waits in the
+                                 calendar at the NAK)
+``perf_nak_restart``             Passes: 629 cycles against 680
+``perf_write_4k``                Fails its target as before: 67.71 % of bus
+                                 capacity against 92
+``perf_small_writes``            Fails its target as before: 7.00 cycles
+                                 per packet against 3
+``sqd_drain``                    Passes
+``rnr_retry``,                   Pass
+``rnr_infinite_modify_error``,
+``rnr_flush_in_flight``,
+``rnr_exhausted_in_flight``,
+``dr23_rnr_duplicate_nak``,
+``dr23_rnr_sequence_nak``,
+``rnr_psn_wrap``,
+``flush_done_order``,
+``write_basic``,
+``path_migration``,
+``fence_after_read``,
+``dr01_doorbell_during_grant``,
+``send_write_sweep`` seeds 1
+and 2, ``loss_random`` seed 1
+================================ ============================================
 
 5 Open points
 =============
@@ -412,13 +426,22 @@ Test                           Result
   in flush mode when it reaches the head, which ``nr_req`` needs to flush the
   send queue.
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
-* Pacing acts per message. A paced QP that posts messages of many packets
-  sends each one at port rate, and the static rate holds only over windows of
-  several messages. Pacing per packet (DR-27) needs ``nr_req`` to end a paced
-  grant after one packet, keep the message's record and next PSN, resume the
-  message from the record at the next grant, and return the grant with a
-  message-in-progress bit, on which this unit would put the QP back through
-  the calendar and hold SQD. None of this is built.
+* A paced packet is charged its payload rounded up to 64 bytes plus one
+  64-byte block for its headers. That covers the headers of a middle packet
+  over IPv4 without VLAN (58 bytes) and is 14 bytes short over IPv6, so an
+  IPv6 QP at PMTU 256 can exceed its rate by about 4 % (reasoned).
+* Each grant of a paced QP costs one WQE read from host memory (see the
+  ``nr_req`` datasheet), so a paced QP sends at most about one packet per
+  host-read round trip whatever its rate. With reads returning after 480
+  cycles that is about 7 bytes a cycle at PMTU 4096 and 2 at PMTU 1024
+  (reasoned, not measured).
+* A go-back-N restart inside a paced message resends the message from the
+  restart PSN to its end at port rate, so under loss a paced QP exceeds its
+  rate (see the table of section 4). Stopping the resend at the last packet
+  sent needs the restart walk to end inside a record, which is not built.
+* The mode copy read by the grant pipeline is now written from the slice row
+  at a MODIFY, so the ``nr_sched_update`` output to the grant stage patch
+  depends on the slice read.
 * A QP already queued on an SL list when it is parked is still granted once,
   and ``nr_req`` returns that grant at once because of its own RNR-wait flag.
 * A restart wake for a QP that is queued on an SL list leaves it there, so
