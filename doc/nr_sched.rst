@@ -379,7 +379,13 @@ Test                             Result
                                  cycles against 2.462 for rate code 13 with
                                  four 32 KB Writes (3.248 with pacing per
                                  message)
-``dr27_paced_message`` seed 1    DR27_RESULT
+``dr27_paced_message`` seeds 1   Pass: the drain follows the 69th packet (Write
+and 2                            Last), nothing leaves in SQD, and the 4 KB
+                                 Write follows in RTS. 1.061 and 1.063 bytes
+                                 per cycle against limits of 4.571 and 6.400
+                                 (rate codes 7 and 5), because each packet
+                                 waits for two host reads of its WQE, the
+                                 first 64 bytes and the SGE tail (section 5)
 ``static_rate_pacing`` seed 2    Fails its rate check only: 5.604 bytes per
 with ``+link_drop_per_mille=50`` cycle against 2.000 for rate code 16,
 (not a suite line)               because each go-back-N resend sends the
@@ -434,7 +440,10 @@ and 2, ``loss_random`` seed 1
   ``nr_req`` datasheet), so a paced QP sends at most about one packet per
   host-read round trip whatever its rate. With reads returning after 480
   cycles that is about 7 bytes a cycle at PMTU 4096 and 2 at PMTU 1024
-  (reasoned, not measured).
+  (reasoned). A WQE with more than one SGE needs a second read for its SGE
+  tail, and ``dr27_paced_message`` (PMTU 1024, two SGEs) measures 1.06 bytes
+  a cycle. Resuming from the record in ``nr_rtx``, as the architecture
+  describes, would remove the WQE reads and is not built.
 * A go-back-N restart inside a paced message resends the message from the
   restart PSN to its end at port rate, so under loss a paced QP exceeds its
   rate (see the table of section 4). Stopping the resend at the last packet

@@ -154,6 +154,8 @@ module nr_req_decide
     quantum_wqes     = '0;
     rts              = sq_runs(row_in.state);
     flushing         = sq_flushes(row_in.state);
+
+    // Paced packet of an open or a new message
     paced            = (event_kind == EV_GRANT) ? grant.paced : row_in.paced;
     payload          = (wqe.ctrl.opcode != WQE_READ) && (wqe.ctrl.opcode != WQE_CMP_SWAP) &&
         (wqe.ctrl.opcode != WQE_FETCH_ADD);

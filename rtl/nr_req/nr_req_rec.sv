@@ -144,10 +144,11 @@ module nr_req_rec
 
   // One SGE per cycle to nr_rtx and, for payload messages, to the gather. A
   // resumed packet's record already holds its SGEs.
+  assign sge_out_ready = (!job_head.to_rtx || sge_wr_push_ready) &&
+      (!job_head.to_gather || stage_ready);
+
   assign sge_beat.sge     = job_head.multi ? park_sges[job_index_q] : job_head.sge0;
   assign sge_beat.last    = job_index_q + 1'b1 == job_head.count;
-  assign sge_out_ready    = (!job_head.to_rtx || sge_wr_push_ready) &&
-      (!job_head.to_gather || stage_ready);
   assign job_step         = job_valid && sge_out_ready;
   assign job_pop          = job_step && sge_beat.last;
   assign park_release     = (job_pop && job_head.multi) || park_drop;
