@@ -63,7 +63,7 @@ Every change to a slot's scheduler slice passes through one two-stage
 pipeline, with the write of stage 1 forwarded to the next event on the same
 slot. The slice holds the producer index, the last returned fetch index, SL,
 static rate code, state, the restart-pending flag, the credit, window and RNR
-wake flags, the RNR park flag and the wait kind. The events, in priority
+wake flags, the RNR park flag, the open-message flag and the wait kind. The events, in priority
 order, are the following.
 
 ============ =====================================================================
@@ -106,8 +106,8 @@ return with restart-pending set goes to the restart list (section 1.6).
 Reason               Outcome
 ==================== ===========================================================
 ``GRANT_SQ_EMPTY``,  Queued when the producer index differs from the fetch
-``GRANT_QUANTUM``,   index or restart-pending is set, idle otherwise
-``GRANT_RESTARTING``
+``GRANT_QUANTUM``,   index, restart-pending is set or ``msg_open`` is set, idle
+``GRANT_RESTARTING`` otherwise
 ``GRANT_RD_LIMIT``   Queued when a credit wake came during the grant, waiting
                      for one otherwise
 ``GRANT_PSN_WINDOW`` Queued when a window wake came during the grant, waiting
@@ -123,8 +123,15 @@ The other reasons also queue the QP when its RNR wake flag is set, so the
 grant that collects the RNR wait is issued. In SQ Error or Error a QP is
 queued while its producer index differs from the fetch index, so ``nr_req``
 can flush every posted WQE. In SQD a ``GRANT_RNR_WAIT`` return parks the QP
-as in RTS, because the backoff outlasts the state. In any other state the QP
-goes idle.
+as in RTS, because the backoff outlasts the state, and a return with
+``msg_open`` set queues it, so a paced message finishes before the QP stops
+(DR-27). In any other state the QP goes idle.
+
+Every return that ends a grant copies its ``msg_open`` bit into the slice,
+and a ``park_only`` return clears it. While the bit is set in SQD, the mode
+copy that the grant pipeline reads is ``SCHED_RUN``, so the QP is paced and
+granted there like a QP in RTS. The copy is written again at every return in
+SQD.
 
 A MODIFY into SQ Error or Error queues an idle QP even when its producer
 index equals the last returned fetch index, and so does a MODIFY into RTS of
@@ -246,10 +253,14 @@ copy written while its slot is in the pipeline is patched into the stage.
 ----------
 
 A QP whose rate code selects a nonzero ``RATE_TABLE`` entry (cycles per 64
-bytes) is paced. Its grants carry a quantum of one byte, so each grant takes
-one message. When a grant returns, the charge block computes its charge as
+bytes) is paced. Its grants carry ``paced`` and a quantum of one byte, so
+each grant takes one packet of a Send or Write of several packets, or one
+message of one packet (DR-27, see the ``nr_req`` datasheet). A return inside
+a message carries ``msg_open`` and queues the QP again through its list and
+the calendar. When a grant returns, the charge block computes its charge as
 the entry times the bytes used, rounded up to 64 bytes, where the bytes used
-are the grant's quantum less ``quantum_left``. The overrun of a paced grant is
+are the grant's quantum less ``quantum_left``, which ``nr_req`` charges with
+the payload of the packet. The overrun of a paced grant is
 still counted against the SL quantum for the debt. The charge is saturated
 below 2^30 cycles, and a FILL writes a charge of 0. A popped QP is eligible
 once the start cycle of its last grant plus the charge has passed. A QP popped
@@ -273,15 +284,12 @@ served afterwards in order.
 
 The pacing rule and its tolerance are as follows. From the start of one grant
 of a paced QP to the start of any later grant, the QP is granted no more bytes
-than its rate allows. A message is never split between grants, and the
-packets of one message leave at the rate that the requester and the port
-allow. In a window that starts with the first packet of a message, the bytes
-of a paced QP on the wire therefore exceed the rate times the window by at
-most one message (the last one in the window). Any other window can also hold
-the end of the message before it, so the excess is at most two messages.
-Both bounds grow by the bytes that a difference in requester latency between
-the first and the last message moves into the window. A flush grant is not
-paced.
+than its rate allows, counted in payload rounded up to 64 bytes. Each grant
+carries one packet, so in any window the payload of a paced QP on the wire
+exceeds the rate times the window by at most one packet (the PMTU), plus the
+bytes that a difference in requester latency between the first and the last
+packet moves into the window. Headers are not charged. A flush grant is not
+paced, and a go-back-N resend is not paced (see the ``nr_req`` datasheet).
 
 2 RAMs and rates
 ================
@@ -291,7 +299,7 @@ The RAMs of the unit and their accesses per cycle are listed below.
 =================== ============= ======= ==========================================
 RAM                 Size          Ports   Accesses
 =================== ============= ======= ==========================================
-Slice               2,048 x 52    1r1w    1 read, 1 write per update event
+Slice               2,048 x 53    1r1w    1 read, 1 write per update event
 Index, mode, rate   2,048 x 28    1r1w    1 write per update, 1 read per pop
 and SL copy
 Grant SL            2,048 x 5     1r1w    1 write per grant, 1 read per return
@@ -360,38 +368,58 @@ Rate code 13 (26 cycles per 64 B),  One message per grant. Shortest time
                                     charge of 832
 =================================== ==========================================
 
-The top-level tests below were run on this version of the unit with
-``make test TEST=name SEED=1`` (``send_write_sweep`` also with seed 2), with
-the arguments of their line in the suite.
+The top-level tests below were run on the build with per-packet pacing,
+with ``+test=name +seed=n`` and the arguments of their line in the suite,
+followed by the packet check. The figures come from the test's own report.
 
-============================== ============================================
-Test                           Result
-============================== ============================================
-``static_rate_pacing``         Fails: 3.245 bytes per cycle over 40,896
-                               cycles against 2.462 for rate code 13 with
-                               four 32 KB Writes. Pacing still acts per
-                               message (section 5).
-``drr_sl_shares``              Fails: share 0.531. The frames follow the
-                               grants until an ACK timeout of one QP moves
-                               its remaining messages to the retransmission
-                               lane (see the known issues).
-``dr28_rnr_park``              Passes (doorbells in three backoffs, and a
-                               paced QP whose next message waits in the
-                               calendar at the NAK)
-``perf_nak_restart``           Passes: 629 cycles against 680
-``rnr_retry``                  Passes
-``rnr_infinite_modify_error``  Passes
-``dr23_rnr_duplicate_nak``     Passes
-``dr23_rnr_sequence_nak``      Passes
-``sqd_drain``                  Passes
-``path_migration``             Passes
-``dr01_doorbell_during_grant`` Passes
-``dr02_credit_wake_race``      Passes
-``write_basic``                Passes
-``send_write_sweep``           Passes
-``loss_random``                Passes
-``fence_after_read``           Passes
-============================== ============================================
+================================ ============================================
+Test                             Result
+================================ ============================================
+``static_rate_pacing`` seed 1    Passes: 2.395 bytes per cycle over 55,425
+                                 cycles against 2.462 for rate code 13 with
+                                 four 32 KB Writes (3.248 with pacing per
+                                 message)
+``dr27_paced_message`` seeds 1   Pass: the drain follows the 69th packet (Write
+and 2                            Last), nothing leaves in SQD, and the 4 KB
+                                 Write follows in RTS. 1.061 and 1.063 bytes
+                                 per cycle against limits of 4.571 and 6.400
+                                 (rate codes 7 and 5), because each packet
+                                 waits for two host reads of its WQE, the
+                                 first 64 bytes and the SGE tail (section 5)
+``static_rate_pacing`` seed 2    Fails its rate check only: 5.604 bytes per
+with ``+link_drop_per_mille=50`` cycle against 2.000 for rate code 16,
+(not a suite line)               because each go-back-N resend sends the
+                                 rest of the open message at port rate
+                                 (section 5). Every CQE and page compares
+``static_rate_pacing`` seed 1    Passes with the same figure. Only ACKs were
+with 20 per mille drops,         dropped, and every paced packet asks for
+duplicates and delays            an ACK, so the next ACK covers the loss
+(not a suite line)
+``drr_sl_shares``                Passes: share 0.799
+``dr28_rnr_park``                Passes (doorbells in three backoffs, and a
+                                 paced QP whose next message waits in the
+                                 calendar at the NAK)
+``perf_nak_restart``             Passes: 629 cycles against 680
+``perf_write_4k``                Fails its target as before: 67.71 % of bus
+                                 capacity against 92
+``perf_small_writes``            Fails its target as before: 7.00 cycles
+                                 per packet against 3
+``sqd_drain``                    Passes
+``rnr_retry``,                   Pass
+``rnr_infinite_modify_error``,
+``rnr_flush_in_flight``,
+``rnr_exhausted_in_flight``,
+``dr23_rnr_duplicate_nak``,
+``dr23_rnr_sequence_nak``,
+``rnr_psn_wrap``,
+``flush_done_order``,
+``write_basic``,
+``path_migration``,
+``fence_after_read``,
+``dr01_doorbell_during_grant``,
+``send_write_sweep`` seeds 1
+and 2, ``loss_random`` seed 1
+================================ ============================================
 
 5 Open points
 =============
@@ -404,13 +432,25 @@ Test                           Result
   in flush mode when it reaches the head, which ``nr_req`` needs to flush the
   send queue.
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
-* Pacing acts per message. A paced QP that posts messages of many packets
-  sends each one at port rate, and the static rate holds only over windows of
-  several messages. Pacing per packet (DR-27) needs ``nr_req`` to end a paced
-  grant after one packet, keep the message's record and next PSN, resume the
-  message from the record at the next grant, and return the grant with a
-  message-in-progress bit, on which this unit would put the QP back through
-  the calendar and hold SQD. None of this is built.
+* A paced packet is charged its payload rounded up to 64 bytes plus one
+  64-byte block for its headers. That covers the headers of a middle packet
+  over IPv4 without VLAN (58 bytes) and is 14 bytes short over IPv6, so an
+  IPv6 QP at PMTU 256 can exceed its rate by about 4 % (reasoned).
+* Each grant of a paced QP costs one WQE read from host memory (see the
+  ``nr_req`` datasheet), so a paced QP sends at most about one packet per
+  host-read round trip whatever its rate. With reads returning after 480
+  cycles that is about 7 bytes a cycle at PMTU 4096 and 2 at PMTU 1024
+  (reasoned). A WQE with more than one SGE needs a second read for its SGE
+  tail, and ``dr27_paced_message`` (PMTU 1024, two SGEs) measures 1.06 bytes
+  a cycle. Resuming from the record in ``nr_rtx``, as the architecture
+  describes, would remove the WQE reads and is not built.
+* A go-back-N restart inside a paced message resends the message from the
+  restart PSN to its end at port rate, so under loss a paced QP exceeds its
+  rate (see the table of section 4). Stopping the resend at the last packet
+  sent needs the restart walk to end inside a record, which is not built.
+* The mode copy read by the grant pipeline is now written from the slice row
+  at a MODIFY, so the ``nr_sched_update`` output to the grant stage patch
+  depends on the slice read.
 * A QP already queued on an SL list when it is parked is still granted once,
   and ``nr_req`` returns that grant at once because of its own RNR-wait flag.
 * A restart wake for a QP that is queued on an SL list leaves it there, so
