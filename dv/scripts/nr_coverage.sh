@@ -53,15 +53,17 @@ EOF
   chmod +x "$path"
 }
 
-# A build is kept while its command is unchanged and no source is newer
+# A build is kept while its command is unchanged and no source under rtl or
+# its own testbench folders is newer
 build() {
-  local label=$1 dir=$2 bin=$3
-  shift 3
+  local label=$1 dir=$2 bin=$3 sources=$4
+  shift 4
   local command="${vflags[*]} $* -Mdir $dir -o $bin.bin"
   mkdir -p "$dir"
+  # shellcheck disable=SC2086
   if [ -x "$dir/$bin.bin" ] && [ "$(cat "$dir/command.txt" 2>/dev/null)" = "$command" ] \
-    && [ -z "$(find rtl dv -type f -newer "$dir/$bin.bin" \( -name '*.sv' -o -name '*.f' \
-      -o -name '*.c' -o -name '*.cpp' -o -name '*.h' \) -print -quit)" ]; then
+    && [ -z "$(find rtl $sources -type f -newer "$dir/$bin.bin" \( -name '*.sv' -o -name '*.svh' \
+      -o -name '*.f' -o -name '*.c' -o -name '*.cpp' -o -name '*.h' -o -name '*.mk' \) -print -quit)" ]; then
     echo "KEEP  $label"
     wrapper "$dir/$bin" "$label"
     return
@@ -80,12 +82,12 @@ build() {
 for tb in dv/unit/*/tb.f; do
   unit=$(basename "$(dirname "$tb")")
   top=$(sed -n 's|^// top: *||p' "$tb" | head -1)
-  build "$unit" "$cov/unit/$unit" Vtb -f "$tb" --top-module "${top:-${unit}_tb}" \
+  build "$unit" "$cov/unit/$unit" Vtb "dv/unit dv/tb/nr_tb_dpi.cpp" -f "$tb" --top-module "${top:-${unit}_tb}" \
     -MAKEFLAGS "-f $PWD/dv/unit/nr_unit_build.mk"
 done
 
 mapfile -t rtl_srcs < <(sed -e 's/#.*//' rtl/nr_top.f | tr -s ' \t' '\n' | sed '/^$/d')
-build top "$cov/top" Vnr_tb_top --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 -f $PWD/dv/tb/nr_tb_build.mk" \
+build top "$cov/top" Vnr_tb_top "dv/tb dv/refmodel" --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 -f $PWD/dv/tb/nr_tb_build.mk" \
   -Irtl/common "${rtl_srcs[@]}" -f dv/tb/tb.f "$cover_file" --top-module nr_tb_top
 
 # -----------------------------------------------------------------------------
