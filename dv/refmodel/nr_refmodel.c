@@ -634,6 +634,14 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
       if (!key_allows(remote, wr->rkey, peer->pd, wr->raddr, 8, ACC_REMOTE_ATOMIC)) {
         return fail_both(engine, qp, wr, WC_REM_ACCESS_ERR, peer);
       }
+      /* A host error response on the atomic ends it with a remote-operational
+       * NAK. The host may have applied it when only the read data failed. */
+      if (range_faults(remote, wr->rkey, wr->raddr, 8, 0) ||
+          range_faults(remote, wr->rkey, wr->raddr, 8, 1)) {
+        mark_wr(engine, wr);
+        mark_later(engine, qp);
+        return fail_both(engine, qp, wr, WC_REM_OP_ERR, peer);
+      }
       bytes = (int *)malloc(sizeof(int) * 8);
       gather_remote(remote, wr->rkey, wr->raddr, 8, bytes);
       original = 0;

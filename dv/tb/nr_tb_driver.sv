@@ -274,6 +274,7 @@ package nr_tb_drv_pkg;
   localparam int WqeCmpSwap = 5;
   localparam int WqeFetchAdd = 6;
   localparam int WqeFlagSignaled = 1;
+  localparam int WqeFlagFence = 4;
 
   localparam int EventQpError = 1;
   localparam int EventPathMigrated = 2;

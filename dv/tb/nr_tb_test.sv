@@ -190,7 +190,7 @@ module nr_tb_test;
   task automatic message(nr_tb_qp qa, nr_tb_qp qb, int opcode, int unsigned length, int sges,
                          bit signaled, input longint unsigned wr_id = 0, bit post_recv = 1'b1,
                          bit ring = 1'b1, nr_tb_buffer local_given = null,
-                         nr_tb_buffer remote_given = null);
+                         nr_tb_buffer remote_given = null, bit fence = 1'b0);
     nr_tb_driver requester;
     nr_tb_driver responder;
     nr_tb_buffer local_buffer;
@@ -205,7 +205,7 @@ module nr_tb_test;
     responder = env.drivers[qb.engine];
     wr = new;
     wr.opcode = opcode;
-    wr.flags = signaled ? WqeFlagSignaled : 0;
+    wr.flags = (signaled ? WqeFlagSignaled : 0) | (fence ? WqeFlagFence : 0);
     wr.imm = 32'(env.rng.next());
     wr_count++;
     wr.wr_id = wr_id != 0 ? wr_id : {16'(qa.engine), 16'(qa.qpn), 32'(wr_count)};
@@ -1361,6 +1361,7 @@ module nr_tb_test;
   `include "nr_tb_tests_path.svh"
   `include "nr_tb_tests_load.svh"
   `include "nr_tb_tests_order.svh"
+  `include "nr_tb_tests_limits.svh"
   `include "nr_tb_tests_checks.svh"
   `include "nr_tb_tests_select.svh"
 

@@ -56,6 +56,9 @@
       "modify_near_internal_error": test_modify_near_internal_error();
       "mig_request":                test_mig_request();
       "read_cut_timeout":           test_read_cut_timeout();
+      "command_limits":             test_command_limits();
+      "paced_sl_mix":               test_paced_sl_mix();
+      "atomic_host_error":          test_atomic_host_error();
       default:                      found = 1'b0;
     endcase
   endtask
