@@ -189,13 +189,22 @@ def main():
 
     # A module file of the design without a single point was never built or
     # run by a passing test, so it is reported rather than left out of the total.
+    # Verilator places points only in procedural blocks and on conditional
+    # operators, so a module of instances and plain assignments has none.
     measured = {key[0] for key in code}
     unmeasured = []
+    structural = []
     for file in Path(args.design).read_text().split():
         if file.startswith(RTL_PREFIX) and file.endswith(".sv") and file not in measured:
-            if re.search(r"^\s*module\b", Path(file).read_text(errors="replace"), re.M):
+            text = re.sub(r"//.*", "", Path(file).read_text(errors="replace"))
+            text = re.sub(r"^\s*(localparam|parameter)\b.*$", "", text, flags=re.M)
+            if not re.search(r"^\s*module\b", text, re.M):
+                continue
+            if re.search(r"\b(always\w*|initial|final)\b|\?", text):
                 unmeasured.append(file)
                 totals[unit_of(file)]
+            else:
+                structural.append(file)
 
     # Unit table
     print()
@@ -221,6 +230,8 @@ def main():
     print(f"{'total':<10} {'{}/{}'.format(*grand['line']):>10} {line_pct:>6.1f}% "
           f"{'{}/{}'.format(*grand['branch']):>12} {branch_pct:>8.1f}% {grand['waived']:>7}")
 
+    for file in structural:
+        print(f"NOTE  {file} holds no procedural code or conditional, so it has no points")
     for file in unmeasured:
         print(f"NOTE  {file} has no data from any passing run")
     if unmeasured:
