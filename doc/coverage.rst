@@ -16,38 +16,24 @@ and followed by the packet check. Each run writes its own data file, and the
 data of the passing runs is merged with ``verilator_coverage``. ``JOBS`` sets
 the compile jobs of each build, and ``NR_TEST_JOBS`` the runs started at once.
 
-The top-level runs are a subset of the suite, chosen to reach every unit in a
-short run. The following tests are run.
+The top-level runs are the lines of the suite that pass in a short run. The
+following suite lines are left out.
 
-==========================  ===================================================
-Test                        Reason for its place in the list
-==========================  ===================================================
-``psn_wrap_mid_message``    PSN wrap inside a message in both directions
-``loss_random`` seed 1      Every opcode under drops, duplicates, delays and
-                            ICRC damage, with Reads and atomics
-``atomics``                 Compare-and-swap and fetch-and-add
-``read_nak_mid_response``   NAK inside a multi-packet read response
-``retry_exhausted``         ACK timeout, go-back-N and retry exhaustion
-``remote_access_error``     Remote access NAK, Error state and flushes
-``cq_arm_msix``             CQ arming and MSI-X requests
-``read_basic``              A 70,000-byte Read with middle read responses
-``send_write_sweep``        Every PMTU with IPv4 and IPv6, 1 to 16 SGEs
-``recv_sges``               Receive WQEs of 1 to 16 SGEs
-``recv_too_small``          Invalid-request NAK and ``LOC_LEN_ERR``
-``rnr_retry``               RNR NAKs and ``RNR_RETRY_EXC_ERR``
-``lkey_error``              ``LOC_PROT_ERR`` on a send WR
-``wqe_read_error``          Host error response on a WQE read
-``rsp_write_error``         Remote operational NAK, ``REM_OP_ERR``
-``cq_overrun``              CQ overrun and its event
-``sqd_drain``               SQD and the SQ drained event
-``qp_transitions``          Refused commands with every status
-``destroy_reuse``           ``DESTROY_QP``, ``BUSY`` and QPN reuse
-``dereg_in_flight``         ``DEREG_MR`` with accesses in flight
-``packet_filters``          Drawn GID entries, SLs and P_Keys, receive drops
-``mig_request``             Migration on a peer's request, ``QUERY_QP``
-``backpressure`` seed 2     Each consumer held in turn, commands beside
-                            traffic
-==========================  ===================================================
+==============================  ===================================================
+Suite lines                     Reason
+==============================  ===================================================
+Known issues                    A failing run is not merged, so it would cost time
+                                and add nothing
+``perf_write_4k``,              Measuring runs of many QPs and long windows. The
+``perf_small_writes``,          paths they take are reached by shorter tests
+``perf_read_64k``,
+``read_sweep``
+``cache_churn``,                Load runs of thousands of QPs, each close to the
+``xlat_thrash``                 CPU limit of a run in the coverage build
+==============================  ===================================================
+
+A new suite line that passes is added to the coverage list unless one of
+these rows applies to it.
 
 Only sources under ``rtl/`` are counted. A point reached in any testbench
 counts once for its source position, so a block that a unit testbench reaches
@@ -67,7 +53,11 @@ The target is 90% of the line points and 90% of the branch points of the
 whole RTL after exclusions, and every bin of the cover points of section 3.
 The script fails when either figure is under 90%, when a bin is unhit, when a
 testbench does not build, when a run fails that is not on the known-issues
-list, or when a passing run leaves no coverage data. A known-issue failure is
+list, when a passing run leaves no coverage data, or when a module file of
+the design has no point from any passing run. A module file that holds no
+procedural block and no conditional operator (only instances and plain
+assignments, as ``nr_rtx_queues`` and ``nr_rdat_read``) gives Verilator
+nothing to count, so it is named in the report and not failed. A known-issue failure is
 reported and its data is not merged. The figures are printed in every case.
 
 The following outputs are placed in ``build/cov``.

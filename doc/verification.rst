@@ -387,6 +387,27 @@ Test                           What it checks
                                cycles after the remote-access NAK leaves B. To Error must
                                return ``OK``, the others ``OK`` or ``BAD_STATE``. Both QPs end
                                in Error, every WR completes once, one QP error event each
+``command_limits``             ``ID``, ``CAPS``, ``CTRL`` and ``STATUS``, NOP, unknown opcodes,
+                               and every refusal of ``CREATE_QP``, ``QUERY_QP``,
+                               ``DESTROY_QP``, ``CREATE_CQ``, ``DESTROY_CQ``, ``REG_MR`` and
+                               ``DEREG_MR`` that the interface specification gives. Then
+                               commands are submitted with their results unread until
+                               ``CMD_FREE`` stays 0. One more submit must be ignored and set
+                               ``STATUS[0]``, every accepted command must return its result in
+                               order, the event FIFO must keep the first 16 command-done events
+                               with their results, count the rest in ``COUNTERS[52]`` and
+                               request its vector once
+``paced_sl_mix``               Three paced QPs, one of them on a ``RATE_TABLE`` entry above
+                               65,535, and three unpaced QPs on drawn SLs with drawn quanta
+                               (some of them 0). The unpaced QPs run every opcode with fenced
+                               WRs, one of them at max_rd_atomic 1, and a QP rung in Init and
+                               RTR must send nothing until RTS. Each message of a paced QP must
+                               leave no sooner than its doorbell plus the charges of the
+                               messages before it (interface specification, section 7.3)
+``atomic_host_error``          An inbound atomic whose host access gets an error response
+                               (SLVERR or DECERR) on its read data, its write or both:
+                               remote-operational NAK, ``REM_OP_ERR``, both QPs to Error, the
+                               WRs behind it flushed. Two rounds on fresh pairs
 =============================  =================================================================
 
 Each test draws the driver's run-time values from its seed: PMTU 256 to
@@ -402,6 +423,8 @@ Test                               Fixed values                    Reason
 ``read_basic``                                                     requirements
 ``psn_wrap_mid_message``           Start PSN, PMTU 256 and 4096    The PSNs must wrap inside each
                                                                    message
+``paced_sl_mix``                   Sends and Writes on the paced   A paced message must have a byte
+                                   QPs                             count
 ``perf_write_4k``,                 PMTU 4096, IPv4, 1 SGE,         The conditions of the stated
 ``perf_small_writes``,             per-WR signaling                figures
 ``perf_nak_restart``,
