@@ -99,8 +99,21 @@ build top "$cov/top" Vnr_tb_top "dv/tb dv/refmodel" --output-groups 0 -MAKEFLAGS
 NR_SUITE=$suite dv/scripts/nr_run_suite.sh "$cov" | tee "$cov/suite.log"
 
 # Only passing runs count. A known-issue failure is listed but not merged.
+# A result line is the verdict, the wall and CPU times, the run as
+# name:seed, and for a failure its reason. The summary at the end repeats
+# the failures, so each run is taken once.
 runs=()
-while read -r verdict name _; do
+declare -A seen=()
+while read -r line; do
+  [[ $line =~ ^(PASS|FAIL|KNOWN) ]] || continue
+  [[ $line =~ ^(PASS|FAIL|KNOWN)\ +(.*\ CPU|no\ time)\ +([^ ]+) ]] || {
+    failed+=("unparsed result line: $line")
+    continue
+  }
+  verdict=${BASH_REMATCH[1]}
+  name=${BASH_REMATCH[3]}
+  [ -z "${seen[$name]:-}" ] || continue
+  seen[$name]=1
   case "$verdict" in
     PASS)
       file=$data/${name%%:*}.${name##*:}.dat
