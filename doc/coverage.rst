@@ -15,6 +15,10 @@ seeds 1, 2 and 3, and the top-level tests listed in
 and followed by the packet check. Each run writes its own data file, and the
 data of the passing runs is merged with ``verilator_coverage``. ``JOBS`` sets
 the compile jobs of each build, and ``NR_TEST_JOBS`` the runs started at once.
+A build is kept from the previous run while its command is the same and no
+source under ``rtl/`` or its own testbench folders (``dv/unit`` for the unit
+testbenches, ``dv/tb`` and ``dv/refmodel`` for the top) is newer than it.
+``NR_COVERAGE_SUITE`` names another list of top-level runs.
 
 The top-level runs are the lines of the suite that pass in a short run. The
 following suite lines are left out.
