@@ -35,27 +35,38 @@ package nr_tb_chk_pkg;
   endclass
 
   class retry_state;
-    nr_tb_qp     owner;
-    bit          started;
-    bit          done;
-    int unsigned highest;
-    int unsigned last;
-    int unsigned acked;
-    int unsigned retries;
-    int unsigned rnr_retries;
-    bit          rnr_pending;
-    bit          mig_req;
-    read_range   reads      [$];
+    nr_tb_qp         owner;
+    bit              started;
+    bit              done;
+    int unsigned     highest;
+    int unsigned     last;
+    int unsigned     acked;
+    int unsigned     retries;
+    int unsigned     rnr_retries;
+    bit              rnr_pending;
+    longint unsigned rnr_cycle;
+    longint unsigned sent_cycle;
+    bit              mig_req;
+    read_range       reads       [$];
   endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Watches the requester side of every QP at the stream ports. A Read
-  // request stands for the PSNs of all its responses. A restart is a request
+  // request stands for the PSNs of all its responses. A resend is a request
   // whose PSN lies at or below both the highest PSN sent and the last PSN of
   // the request sent before it, which takes in a Read reissued from inside
-  // its own range. It is counted against the RNR retry count when an RNR NAK
-  // arrived since the previous restart, else against the retry count.
+  // its own range.
+  //
+  // A resend after an RNR NAK is not a restart. The requester reads the
+  // NAKed WQE again from its SQ ring after the backoff, while a restart
+  // resends from its tracker records. So a resend is taken as an RNR retry
+  // when an RNR NAK arrived since the previous resend and the QP's SQ ring
+  // was read after both the first such NAK and the QP's previous request. Any other
+  // resend is a restart (timeout, sequence-error NAK or read-response gap)
+  // and is counted against the retry count. An RNR NAK that the engine
+  // dropped for want of room is then followed by a timeout restart, which is
+  // counted as one.
   //
   // Progress is an advance of the oldest unacknowledged PSN, as the
   // requester sees it: a read response exactly at the next PSN, or an ACK,
@@ -74,6 +85,7 @@ package nr_tb_chk_pkg;
   class nr_tb_retry_check extends nr_tb_port_observer;
     nr_tb_env           env;
     int unsigned        restarts;
+    int unsigned        rnr_resends;
     int unsigned        exhausted;
     int unsigned        migrations;
     local retry_state   states    [2][int unsigned];
@@ -169,6 +181,8 @@ package nr_tb_chk_pkg;
       retry_state s;
       int unsigned stop;
       bit migrated;
+      bit rnr_resend;
+      longint unsigned sq_read;
       peer = find_qp(1 - engine, info.dest_qpn);
       if (peer != null) begin
         qp = find_qp(engine, int'(peer.dest_qpn));
@@ -197,17 +211,22 @@ package nr_tb_chk_pkg;
         s.highest = stop;
       end else begin
         if (!psn_before(s.last, info.psn) && !migrated) begin
+          sq_read = host_check(engine).last_sq_read(qp.qpn);
+          rnr_resend = s.rnr_pending && sq_read > s.rnr_cycle && sq_read > s.sent_cycle;
+
           // A go-back-N restart begins at the requester's oldest
           // unacknowledged PSN. Take it back to there when it is older than
           // the PSN seen, because the engine may drop a received frame it
           // cannot store. A resend after an RNR NAK begins at the first PSN
           // of its message, which the NAK may already have acknowledged.
-          if (!s.rnr_pending && !psn_before(s.acked, info.psn)) begin
-            s.acked = (info.psn - 1) & 32'h00ff_ffff;
+          if (rnr_resend) begin
+            rnr_resends++;
+            s.rnr_retries++;
+          end else begin
+            if (!psn_before(s.acked, info.psn)) s.acked = (info.psn - 1) & 32'h00ff_ffff;
+            restarts++;
+            s.retries++;
           end
-          restarts++;
-          if (s.rnr_pending) s.rnr_retries++;
-          else s.retries++;
           s.rnr_pending = 1'b0;
           if (s.retries > qp.retry) begin
             fail($sformatf(
@@ -221,7 +240,7 @@ package nr_tb_chk_pkg;
           end
           if (qp.rnr_retry != RnrRetryForever && s.rnr_retries > qp.rnr_retry) begin
             fail($sformatf(
-                 "engine %s QP %h: RNR restart %0d from PSN %h, RNR retry count %0d",
+                 "engine %s QP %h: resend %0d after an RNR NAK from PSN %h, RNR retry count %0d",
                  env.drivers[engine].name(),
                  qp.qpn,
                  s.rnr_retries,
@@ -234,6 +253,7 @@ package nr_tb_chk_pkg;
       end
       if (info.opcode == 8'h0c) note_read(s, info.psn, stop);
       s.last = stop;
+      s.sent_cycle = info.last_cycle;
       s.mig_req = info.mig_req;
     endfunction
 
@@ -252,6 +272,7 @@ package nr_tb_chk_pkg;
         3'b000: progress(s, info.psn);
         3'b001: begin
           progress(s, (info.psn - 1) & 32'h00ff_ffff);
+          if (!s.rnr_pending) s.rnr_cycle = info.last_cycle;
           s.rnr_pending = 1'b1;
         end
         3'b011: if (info.syndrome[4:0] == 5'd0) progress(s, (info.psn - 1) & 32'h00ff_ffff);
@@ -293,13 +314,14 @@ package nr_tb_chk_pkg;
       end else if (status == StatusRnrRetryExceeded) begin
         exhausted++;
         s.done = 1'b1;
-        if (s.rnr_retries != qp.rnr_retry) begin
+        if (s.rnr_retries != qp.rnr_retry || !s.rnr_pending) begin
           fail($sformatf(
-               "engine %s QP %h: RNR_RETRY_EXC_ERR after %0d RNR restarts, RNR retry count %0d",
+               "engine %s QP %h: RNR_RETRY_EXC_ERR after %0d resends after RNR NAKs, RNR retry count %0d, %s",
                env.drivers[engine].name(),
                qpn,
                s.rnr_retries,
-               qp.rnr_retry
+               qp.rnr_retry,
+               s.rnr_pending ? "an RNR NAK since the last resend" : "no RNR NAK since the last resend"
                ));
         end
       end else if (status != 0) begin
@@ -330,8 +352,9 @@ package nr_tb_chk_pkg;
 
     virtual function string run();
       for (int e = 0; e < 2; e++) $display("[check] %s", host_check(e).summary());
-      $display("[check] %0d restarts counted, %0d retry limits reached, %0d migrations",
-               retry.restarts, retry.exhausted, retry.migrations);
+      $display(
+          "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
+          retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
       return "";
     endfunction
   endclass

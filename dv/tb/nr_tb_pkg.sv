@@ -724,6 +724,7 @@ package nr_tb_pkg;
     local int unsigned        key_open      [int];
     local int unsigned        walks_open    [int];
     local int unsigned        key_issued    [int];
+    local longint unsigned    sq_read_cycle [int];
 
     function new(int engine);
       this.engine = engine;
@@ -802,6 +803,9 @@ package nr_tb_pkg;
       if (write) checked_writes++;
       else checked_reads++;
       region = find(first, stop);
+      if (region != null && region.kind == REGION_SQ && !write) begin
+        sq_read_cycle[region.tag] = now_cycle();
+      end
       if (region == null) begin
         fail($sformatf(
              "engine %s: %s of %h to %h lies in no area the driver registered",
@@ -983,8 +987,14 @@ package nr_tb_pkg;
       return key_issued.exists(key) ? key_issued[key] : 0;
     endfunction
 
+    // Cycle of the latest read of a QP's SQ ring, or 0
+    function longint unsigned last_sq_read(int qpn);
+      return sq_read_cycle.exists(qpn) ? sq_read_cycle[qpn] : 0;
+    endfunction
+
     // A QPN created again starts its WQE indices from zero
     function void forget_qp(int qpn);
+      sq_read_cycle.delete(qpn);
       cqe_next.delete({qpn[23:0], 8'd0});
       cqe_next.delete({qpn[23:0], 8'd1});
     endfunction
