@@ -186,11 +186,11 @@ module nr_tb_test;
 
   // Posts one message from qa to its peer qb with fresh buffers on both sides.
   // The receive for a Send or a Write with immediate is posted first unless
-  // post_recv is clear.
+  // post_recv is clear. Flags beyond the completion request are ORed in.
   task automatic message(nr_tb_qp qa, nr_tb_qp qb, int opcode, int unsigned length, int sges,
                          bit signaled, input longint unsigned wr_id = 0, bit post_recv = 1'b1,
                          bit ring = 1'b1, nr_tb_buffer local_given = null,
-                         nr_tb_buffer remote_given = null);
+                         nr_tb_buffer remote_given = null, int flags = 0);
     nr_tb_driver requester;
     nr_tb_driver responder;
     nr_tb_buffer local_buffer;
@@ -205,7 +205,7 @@ module nr_tb_test;
     responder = env.drivers[qb.engine];
     wr = new;
     wr.opcode = opcode;
-    wr.flags = signaled ? WqeFlagSignaled : 0;
+    wr.flags = (signaled ? WqeFlagSignaled : 0) | flags;
     wr.imm = 32'(env.rng.next());
     wr_count++;
     wr.wr_id = wr_id != 0 ? wr_id : {16'(qa.engine), 16'(qa.qpn), 32'(wr_count)};
@@ -1362,6 +1362,7 @@ module nr_tb_test;
   `include "nr_tb_tests_load.svh"
   `include "nr_tb_tests_order.svh"
   `include "nr_tb_tests_checks.svh"
+  `include "nr_tb_tests_fence.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

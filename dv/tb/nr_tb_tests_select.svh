@@ -56,6 +56,10 @@
       "modify_near_internal_error": test_modify_near_internal_error();
       "mig_request":                test_mig_request();
       "read_cut_timeout":           test_read_cut_timeout();
+      "fence_read_restart":         test_fence_read_restart();
+      "fence_rnr_rewind":           test_fence_rnr_rewind();
+      "fence_flush_error":          test_fence_flush_error();
+      "fence_after_atomics":        test_fence_after_atomics();
       default:                      found = 1'b0;
     endcase
   endtask
