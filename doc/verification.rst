@@ -363,6 +363,29 @@ Test                           What it checks
                                Write behind it, once without and once with link loss. The
                                first packet of a fenced WR must leave after the Read's
                                responses have all arrived in PSN order
+``fence_read_restart``         A Read of 3 to 24 responses, then a fenced Send or Write of bytes
+                               the Read placed, a fenced Read or a fenced Fetch and Add, then
+                               unfenced WRs. One response in the middle of the Read is lost in
+                               the first round, so the Read restarts on the gap, and its last
+                               response in the second, so it restarts on the ACK timeout
+``fence_rnr_rewind``           A Read, a Send that finds no receive, a Read or Atomic that the
+                               RNR NAK releases, a fenced WR behind it and an unfenced Write.
+                               With RNR retry 7 the receive is posted after 1 to 3 RNR NAKs,
+                               and the Send must be sent once per RNR NAK plus once. With RNR
+                               retry 1 to 3 the count runs out, the Send fails with
+                               ``RNR_RETRY_EXC_ERR`` and the rest are flushed, and neither the
+                               fenced WR nor the one after it may ever leave. No packet may
+                               leave inside an RNR backoff
+``fence_flush_error``          A Read, then an Atomic, each with every request of its QP dropped
+                               on the link, a fenced WR of a drawn opcode and two unfenced WRs
+                               behind it. MODIFY to Error 0 to 6,000 cycles after the request
+                               first left, then two more WRs. Every WR must complete with
+                               ``WR_FLUSH_ERR`` in posting order, and none behind the Read or
+                               Atomic may leave
+``fence_after_atomics``        Two to five atomics on one remote word, then three to six fenced
+                               WRs in a row (Writes and Sends of the value the atomic before
+                               them returned, fenced atomics on the same word and fenced
+                               Reads), then unfenced WRs, once without and once with link loss
 ``ack_timer_long_read``        A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
                                ACK timeout (32,768 cycles as 512 to 8,192 ticks of a drawn
                                ACK tick) must be requested once
@@ -419,7 +442,29 @@ Test                               Fixed values                    Reason
 ``ack_timer_long_read``            PMTU 256 for the long Read      The Read must outlast its timeout
 ``modify_near_internal_error``     Signal-all                      The outcome of a raced move is
                                                                    checked on every WR
+``fence_rnr_rewind``               Minimum RNR timer 31, RNR       The backoff must outlast the
+                                   retry 7 or 1 to 3, Read/Atomic  posting of the receive, and two
+                                   depth at least 2                Reads or Atomics are outstanding
 =================================  ==============================  ===================================
+
+The ``fence_*`` tests share one check at engine A's stream ports. The PSNs of
+each WR are computed as it is posted, a Read taking one PSN per response. A
+fenced WR must leave (first beat of its first packet) after the last beat of
+the response that completes each earlier Read and Atomic of its SQ in PSN
+order, as the requester's receive port saw it. A WR that a flush completes
+must never leave. For a fenced WR directly behind a Read or Atomic, the time
+from that response to its first beat is printed, and the test ends with one
+``[perf]`` line giving the range of these delays. A delay above the following
+bound fails the test. The bound is reasoned from the wake path of the
+architecture, not measured. For a fenced Read or Atomic it is the placement
+write of the last response and its write response, two host reads (the
+translation of the last placed page, and a new read of the fenced WQE, for
+which no tracker record exists while the fence waits), one packet of payload
+beats, and 400 cycles for the receive pipeline, the wake, the grant and a
+frame already on the wire. A fenced Send or Write adds the translation and
+the payload read of its gather and a second packet of beats. At the default
+latencies of 480 and 100 cycles the bound is 1,524 cycles for a Read or
+Atomic and 2,548 cycles for a Send or Write.
 
 The measuring tests take their figures at the stream ports. The MAC model
 records, for each frame, the cycle of its first and last transmitted beat, or
@@ -478,30 +523,36 @@ moment the access or frame is seen, and not only at the end.
   that targets it. A duplicate that is executed again writes a byte whose
   credit is spent and fails the test. Atomics are checked by the reference
   model through the target value and the returned original value.
-- Retry counts. At the requester's stream ports, a Read request stands for
-  the PSNs of all its responses. A request whose PSN is neither above the
-  highest PSN sent nor above the last PSN of the request before it starts a
-  restart, so a Read reissued from inside its own range counts too. A
-  restart counts against the RNR retry count if an RNR NAK arrived since the
-  previous restart, else against the retry count. Both counts are cleared
-  when the oldest unacknowledged PSN advances: by a read response at exactly
-  the next PSN, or by an ACK, atomic acknowledge, RNR NAK or sequence-error
-  NAK that covers new PSNs. An ACK covers nothing at or past the oldest Read
-  whose responses have not all arrived, and a read response out of order is
-  not progress, because the requester drops both while it restarts. A
-  restart that is not a resend after an RNR NAK shows the requester's own
-  oldest unacknowledged PSN, so the check takes its count of acknowledged
-  PSNs back to it when the restart begins at or below the last PSN the check
-  saw answered. The engine may drop a received
-  frame it cannot store, and such a frame is then counted only when it
-  arrives again. Neither
-  count may pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
-  ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
-  restarts. A QPN that is created again starts with fresh counts. A path
-  migration starts both counts again, as the specification requires. It is
-  seen at the ports as the first request of the QP with MigReq set after
-  requests without it, and that resend on the new path is not counted as a
-  restart.
+- Retry counts. At the requester's stream ports, a Read request stands for the
+  PSNs of all its responses. A request whose PSN is neither above the highest
+  PSN sent nor above the last PSN of the request before it starts a resend, so
+  a Read reissued from inside its own range counts too. A resend after an RNR
+  NAK is not a restart. The requester reads the NAKed WQE again from its SQ
+  ring after the backoff, while a restart resends from its tracker records, so
+  a resend counts against the RNR retry count when an RNR NAK arrived since
+  the previous resend and the QP's SQ ring was read after both the first such
+  NAK and the QP's previous request. Every other resend is a restart and
+  counts against the retry count. An RNR NAK that the engine dropped for want
+  of room is therefore followed by a timeout restart that is counted as one.
+  The rule would misread such a restart if a WQE read of the QP for a WR
+  that then stays unsent fell between the dropped NAK and the restart.
+  Both counts are cleared when the oldest unacknowledged PSN advances: by a
+  read response at exactly the next PSN, or by an ACK, atomic acknowledge, RNR
+  NAK or sequence-error NAK that covers new PSNs. An ACK covers nothing at or
+  past the oldest Read whose responses have not all arrived, and a read
+  response out of order is not progress, because the requester drops both
+  while it restarts. A restart shows the requester's own oldest unacknowledged
+  PSN, so the check takes its count of acknowledged PSNs back to it when the
+  restart begins at or below the last PSN the check saw answered. The engine
+  may drop a received frame it cannot store, and such a frame is then counted
+  only when it arrives again. Neither count may pass its limit, and a WR that
+  fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR`` must do so after
+  exactly the programmed number of restarts or resends after RNR NAKs, the
+  latter with an RNR NAK after the last resend. A QPN that is created again
+  starts with fresh counts. A path migration starts both counts again, as the
+  specification requires. It is seen at the ports as the first request of the
+  QP with MigReq set after requests without it, and that resend on the new
+  path is not counted as a restart.
 - Accesses under a key. Each AXI read and write is held per ID from its
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open
@@ -697,6 +748,11 @@ Nanning-RDMA Coverage datasheet, section 3.
 ==================
 
 The following items are not covered by any test yet:
+
+- Retry counts across an ACK that the engine drops for want of room. The
+  retry check takes every ACK at the receive port as progress and clears its
+  counts, so it cannot check the count that such a drop leaves in the engine
+  (``rnr_record_starvation``).
 
 - Transitions from SQ Error, because no command can move a QP there.
 - Accesses under a key between the queuing of the ``DEREG_MR`` result and the
