@@ -127,13 +127,18 @@
 
   // Largest delay from the last response of a Read or Atomic to the first
   // packet of a fenced WR directly behind it (reasoned, see the test plan):
-  // the placement write and its response, four host reads (translation of
-  // the last placed page, the fenced WQE, translation and payload of its
-  // gather), two packets of payload beats, and 400 cycles of pipeline,
-  // wake, grant and a frame already on the wire.
-  function automatic longint unsigned fence_wake_bound();
-    return 4 * plusarg_int("mem_read_latency", 480) + plusarg_int("mem_write_latency", 100) +
-        2 * 64 + 400;
+  // the placement write and its response, two host reads (translation of
+  // the last placed page and the fenced WQE), one packet of payload beats,
+  // and 400 cycles of pipeline, wake, grant and a frame already on the
+  // wire. A Send or Write adds the translation and payload read of its
+  // gather and a second packet of beats.
+  function automatic longint unsigned fence_wake_bound(int opcode);
+    longint unsigned reads;
+    longint unsigned beats;
+    reads = reads_remote(opcode) ? 2 : 4;
+    beats = reads_remote(opcode) ? 64 : 128;
+    return reads * plusarg_int("mem_read_latency", 480) + plusarg_int("mem_write_latency", 100) +
+        beats + 400;
   endfunction
 
   // Every WR marked never_sent must not appear on the wire. Every other
@@ -193,10 +198,11 @@
                wqe_name(gate.opcode));
       if (k == 0 || !reads_remote(plan.items[k-1].opcode)) continue;
       fence_delays.push_back(delay);
-      if (delay > fence_wake_bound() && fence_late == "") begin
+      if (delay > fence_wake_bound(item.opcode) && fence_late == "") begin
         fence_late = $sformatf(
-            "%s: fenced WR %0d left %0d cycles after the last response of WR %0d, over the reasoned wake bound of %0d",
-            what, item.index, delay, gate.index, fence_wake_bound());
+            "%s: fenced WR %0d (%s) left %0d cycles after the last response of WR %0d (%s), over the reasoned wake bound of %0d",
+            what, item.index, wqe_name(item.opcode), delay, gate.index, wqe_name(gate.opcode),
+            fence_wake_bound(item.opcode));
       end
     end
   endfunction
@@ -223,9 +229,9 @@
       if (fence_delays[i] > high) high = fence_delays[i];
       sum += fence_delays[i];
     end
-    $display("[perf] %s: fence wake %0d to %0d cycles, mean %0d over %0d fenced WRs, bound %0d (reasoned)",
+    $display("[perf] %s: fence wake %0d to %0d cycles, mean %0d over %0d fenced WRs, bound %0d for a Read or Atomic and %0d for a Send or Write (reasoned)",
              test, low, high, sum / 64'(fence_delays.size()), fence_delays.size(),
-             fence_wake_bound());
+             fence_wake_bound(WqeRead), fence_wake_bound(WqeWrite));
     if (fence_late != "") fail(fence_late);
   endfunction
 
@@ -362,6 +368,7 @@
     int unsigned send_length;
     int unsigned offset;
     int sends;
+    string ending;
 
     sges = int'(env.rng.range(1, 16));
     max_rd = int'(env.rng.range(2, 16));
@@ -396,9 +403,10 @@
       plan.items[2].may_stay = 1'b1;
       for (int k = 3; k < plan.items.size(); k++) plan.items[k].never_sent = 1'b1;
     end
+    ending = exhaust ? "the count runs out" : "the receive is posted";
     $display("[test] %s: Send at PSN %06x, then %s and fenced %s, RNR retry %0d, %0d RNR NAKs before %s",
              what, send.first_psn, wqe_name(gate.opcode), wqe_name(plan.items[3].opcode),
-             qa.rnr_retry, rounds, exhaust ? "the count runs out" : "the receive is posted");
+             qa.rnr_retry, rounds, ending);
     env.drivers[0].ring_sq(qa);
 
     wait_aeth(B_TO_A, qa.qpn, SyndromeRnr, exhaust ? 1 : rounds, 400000, what);
@@ -491,9 +499,9 @@
 
     start = engines[0].cycle();
     while (first_sent(log, qb.qpn, plan.items[0].first_psn) == 0) begin
-      if (engines[0].cycle() - start > 100000) fail($sformatf("%s: the %s never left", what,
-                                                            gate_opcode == WqeRead ? "Read" :
-                                                            "Atomic"));
+      if (engines[0].cycle() - start > 100000) begin
+        fail($sformatf("%s: the %s never left", what, wqe_name(gate_opcode)));
+      end
       engines[0].wait_cycles(16);
     end
     engines[0].wait_cycles(env.rng.below(6000));
