@@ -435,7 +435,7 @@
         message(qa[k], qb[k], op, pick_size(qa[k].mtu_bytes()), int'(env.rng.range(1, sges[k])),
                 env.rng.chance(500), 0, 1'b1, 1'b0, null, null, env.rng.chance(250));
       end
-      message(qa[k], qb[k], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0, null, null, 1'b1);
+      message(qa[k], qb[k], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0, null, null, WqeFlagFence);
     end
 
     for (int k = 0; k < count; k++) begin

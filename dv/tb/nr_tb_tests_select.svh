@@ -60,6 +60,10 @@
       "command_limits":             test_command_limits();
       "paced_sl_mix":               test_paced_sl_mix();
       "atomic_host_error":          test_atomic_host_error();
+      "fence_read_restart":         test_fence_read_restart();
+      "fence_rnr_rewind":           test_fence_rnr_rewind();
+      "fence_flush_error":          test_fence_flush_error();
+      "fence_after_atomics":        test_fence_after_atomics();
       default:                      found = 1'b0;
     endcase
   endtask
