@@ -433,7 +433,8 @@
       for (int m = 0; m < 8; m++) begin
         op = ops[env.rng.below(ops.size())];
         message(qa[k], qb[k], op, pick_size(qa[k].mtu_bytes()), int'(env.rng.range(1, sges[k])),
-                env.rng.chance(500), 0, 1'b1, 1'b0, null, null, env.rng.chance(250) ? WqeFlagFence : 0);
+                env.rng.chance(500), 0, 1'b1, 1'b0, null, null,
+                env.rng.chance(250) ? WqeFlagFence : 0);
       end
       message(qa[k], qb[k], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0, null, null, WqeFlagFence);
     end
