@@ -103,6 +103,16 @@ module nr_cmd_flush
   // Entries
   // ---------------------------------------------------------------------------
 
+  // Released and dropped entries
+  logic [Entries-1:0] release_entries;
+
+  always_comb begin
+    release_entries = drop_valid ? drop_hit : '0;
+    if (done_valid && done_ready) begin
+      release_entries[done_entry] = 1'b1;
+    end
+  end
+
   // A move that finds the table full is not watched, so its flush done
   // follows the records nr_rtx held at the move only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,12 +125,7 @@ module nr_cmd_flush
         held_q <= held_q | held_hit;
       end
       last_seen_q <= last_seen_q | cqe_hit;
-      if (done_valid && done_ready) begin
-        valid_q[done_entry] <= 1'b0;
-      end
-      if (drop_valid) begin
-        valid_q <= valid_q & ~drop_hit;
-      end
+      valid_q     <= valid_q & ~release_entries;
       if (arm_valid && free_valid) begin
         valid_q[free_entry]     <= 1'b1;
         held_q[free_entry]      <= 1'b0;
@@ -147,6 +152,12 @@ module nr_cmd_flush
   one_entry_per_qp :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_hit) && $onehot0(held_hit))
   else $error("nr_cmd_flush QP %0h watched twice", arm_qpn);
+
+  // A released entry is freed or armed again, so it cannot raise a second done
+  one_done_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_ready |=> !ready_entries[$past(done_entry)])
+  else $error("nr_cmd_flush QP %0h flush done raised twice", done_qpn);
 
   // verilator lint_on SYNCASYNCNET
 `endif
