@@ -44,10 +44,6 @@ module nr_rtx_timer
   function automatic logic same_timer(tmr_req_t request, tmr_expiry_t fired);
     return request.slot == fired.slot && request.kind == fired.kind;
   endfunction
-
-  function automatic logic same_entry(tmr_req_t first, tmr_req_t second);
-    return first.slot == second.slot && first.kind == second.kind;
-  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -61,6 +57,7 @@ module nr_rtx_timer
   // the later event asks for, and never later than a separate request.
   logic                    stage_valid_q;
   tmr_req_t                stage_q;
+  tmr_expiry_t             stage_timer;
   logic     [   Depth-1:0] stage_same;
   logic     [   Depth-1:0] stage_other;
   logic                    stage_merge;
@@ -83,10 +80,16 @@ module nr_rtx_timer
   assign count         = req_count_q + CountW'(stage_valid_q);
 
   always_comb begin
+    stage_timer      = '0;
+    stage_timer.slot = stage_q.slot;
+    stage_timer.kind = stage_q.kind;
+  end
+
+  always_comb begin
     for (int unsigned index = 0; index < Depth; index++) begin
-      stage_same[index] = req_live_q[index] && same_entry(req_q[index], stage_q) &&
+      stage_same[index] = req_live_q[index] && same_timer(req_q[index], stage_timer) &&
           !req_q[index].cancel && req_q[index].code == stage_q.code;
-      stage_other[index] = req_live_q[index] && same_entry(req_q[index], stage_q) &&
+      stage_other[index] = req_live_q[index] && same_timer(req_q[index], stage_timer) &&
           !stage_same[index];
     end
   end
