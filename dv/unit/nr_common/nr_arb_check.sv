@@ -59,30 +59,21 @@ module nr_arb_check #(
   int unsigned                 expected_prio;
   int unsigned                 density;
   int unsigned                 taken;
-  int unsigned                 plus_seed;
   int unsigned                 candidate;
   logic            [Width-1:0] rr_expected;
   logic            [Width-1:0] prio_expected;
 
   function automatic int unsigned random32();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 7);
-    rng = rng ^ (rng << 17);
-    return rng[47:16];
+    return nr_unit_pkg::xorshift64(rng);
   endfunction
 
   task automatic fail(string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR: %m cycle %0d: %s", cycle, what);
-    end
+    nr_unit_pkg::count_error(errors, 10, $sformatf("%m"), cycle, what);
   endtask
 
   initial begin
     rng = 64'h2545_f491_4f6c_dd1d ^ 64'(Seed);
-    if ($value$plusargs("seed=%d", plus_seed)) begin
-      rng = rng ^ (64'(plus_seed) << 32);
-    end
+    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     done        = 1'b0;
     errors      = 0;
     rst_n       = 1'b0;

@@ -70,13 +70,9 @@ module nr_buffer_check #(
   // ---------------------------------------------------------------------------
 
   longint unsigned rng;
-  int unsigned     plus_seed;
 
   function automatic int unsigned random_below(int unsigned limit);
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 7);
-    rng = rng ^ (rng << 17);
-    return int'(rng[47:16] % limit);
+    return nr_unit_pkg::xorshift64(rng) % limit;
   endfunction
 
 
@@ -96,17 +92,12 @@ module nr_buffer_check #(
   bit                 offer_pending;
 
   task automatic fail(string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR: %m cycle %0d: %s", cycle, what);
-    end
+    nr_unit_pkg::count_error(errors, 10, $sformatf("%m"), cycle, what);
   endtask
 
   initial begin
     rng = 64'h9e37_79b9_7f4a_7c15 ^ 64'(Seed);
-    if ($value$plusargs("seed=%d", plus_seed)) begin
-      rng = rng ^ (64'(plus_seed) << 32);
-    end
+    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     offer_pending = 1'b0;
     done          = 1'b0;
     errors        = 0;

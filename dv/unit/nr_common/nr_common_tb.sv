@@ -10,13 +10,14 @@ module nr_common_tb;
   logic                     clk;
   logic        [Checks-1:0] done;
   int unsigned              errors[Checks];
-  int unsigned              seed;
   int unsigned              total;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_common_tb"),
+      .Timeout(10_000_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   // ---------------------------------------------------------------------------
   // FIFO and skid buffer
@@ -278,16 +279,7 @@ module nr_common_tb;
 `else
     $display("RAM build: behavioural arrays");
 `endif
-    if (total != 0) begin
-      $fatal(1, "RESULT: FAIL %0d errors", total);
-    end
-    $display("RESULT: PASS");
-    $finish;
-  end
-
-  initial begin
-    #100ms;
-    $fatal(1, "RESULT: FAIL cycle watchdog");
+    nr_unit_pkg::finish("nr_common_tb", total);
   end
 
 endmodule

@@ -66,14 +66,10 @@ module nr_ram_check #(
   // ---------------------------------------------------------------------------
 
   longint unsigned rng;
-  int unsigned     plus_seed;
   int unsigned     recent_written[Recent];
 
   function automatic int unsigned random32();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 7);
-    rng = rng ^ (rng << 17);
-    return rng[47:16];
+    return nr_unit_pkg::xorshift64(rng);
   endfunction
 
   function automatic logic [AddrWidth-1:0] pick_addr();
@@ -109,17 +105,12 @@ module nr_ram_check #(
   bit                          fresh_read;
 
   task automatic fail(string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR: %m cycle %0d: %s", cycle, what);
-    end
+    nr_unit_pkg::count_error(errors, 10, $sformatf("%m"), cycle, what);
   endtask
 
   initial begin
     rng = 64'hd1b5_4a32_d192_ed03 ^ 64'(Seed);
-    if ($value$plusargs("seed=%d", plus_seed)) begin
-      rng = rng ^ (64'(plus_seed) << 32);
-    end
+    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     done         = 1'b0;
     errors       = 0;
     rst_n        = 1'b0;

@@ -3,6 +3,8 @@
 +define+NR_ASAP7
 -f rtl/common.f
 -f rtl/asap7_models.f
+dv/unit/nr_common/nr_unit_pkg.sv
+dv/unit/nr_common/nr_unit_clock.sv
 dv/unit/nr_common/nr_buffer_check.sv
 dv/unit/nr_common/nr_ram_check.sv
 dv/unit/nr_common/nr_arb_check.sv

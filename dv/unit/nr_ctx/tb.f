@@ -1,4 +1,6 @@
 rtl/nr_pkg.sv
+dv/unit/nr_common/nr_unit_pkg.sv
+dv/unit/nr_common/nr_unit_clock.sv
 rtl/common/nr_fifo.sv
 rtl/common/nr_skid.sv
 rtl/common/nr_ram_1r1w.sv
