@@ -163,6 +163,7 @@ module nr_dma_rd
   logic      [ NUM_DMA_RD-1:0]                   eligible;
   logic      [ NUM_DMA_RD-1:0][PointerWidth-1:0] id_pointer_q;
   logic      [ NUM_DMA_RD-1:0][    AXI_ID_W-1:0] client_id;
+  logic      [ NUM_DMA_RD-1:0][PointerWidth-1:0] id_last;
   logic      [ NUM_DMA_RD-1:0]                   rr_request;
   // The arbiter index is used, its one-hot grant is not
   // verilator lint_off UNUSEDSIGNAL
@@ -222,12 +223,17 @@ module nr_dma_rd
     end
   end
 
+  // Last ID of each client, fixed at elaboration
+  for (genvar client = 0; client < NUM_DMA_RD; client++) begin : g_id_last
+    assign id_last[client] = PointerWidth'(id_count(client) - 1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_pointer_q <= '0;
     end else if (grant_valid) begin
-      id_pointer_q[grant_client] <= (32'(id_pointer_q[grant_client]) == id_count(32'(grant_client))
-                                     - 1) ? '0 : id_pointer_q[grant_client] + 1'b1;
+      id_pointer_q[grant_client] <= (id_pointer_q[grant_client] == id_last[grant_client]) ? '0 :
+          id_pointer_q[grant_client] + 1'b1;
     end
   end
 
