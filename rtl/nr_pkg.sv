@@ -1297,6 +1297,19 @@ package nr_pkg;
   // ASAP7 RAM macros
   // ---------------------------------------------------------------------------
 
+  // Arrays of more bits than this go to macros in the ASAP7 build, because
+  // the flow refuses larger flop memories
+`ifdef NR_ASAP7
+  localparam bit RAM_MACROS = 1'b1;
+`else
+  localparam bit RAM_MACROS = 1'b0;
+`endif
+  localparam int unsigned RAM_FLOP_LIMIT = 4096;
+
+  function automatic bit ram_uses_macro(int unsigned depth, int unsigned width);
+    return RAM_MACROS && depth * width > RAM_FLOP_LIMIT;
+  endfunction
+
   // Macro tables for the nr_ram wrappers. Single-port wrappers choose among
   // the fakeram macros, two-port wrappers among the fakeregfile macros.
   function automatic int unsigned ram_macro_count(bit two_port);

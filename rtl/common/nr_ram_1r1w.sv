@@ -17,12 +17,7 @@ module nr_ram_1r1w #(
     output logic [        Width-1:0] rdata
 );
 
-`ifdef NR_ASAP7
-  localparam int unsigned FlopLimit = 4096;
-  localparam bit UseMacro = (Depth * Width > FlopLimit);
-`else
-  localparam bit UseMacro = 1'b0;
-`endif
+  localparam bit UseMacro = nr_pkg::ram_uses_macro(Depth, Width);
 
   if (Depth < 2 || Width < 1) begin : g_bad_size
     $error("nr_ram_1r1w needs a depth of at least two and a width of at least one");
