@@ -283,10 +283,7 @@ module nr_ctx_check
   // ---------------------------------------------------------------------------
 
   function automatic int unsigned random_next();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
+    return nr_unit_pkg::xorshift32(rng);
   endfunction
 
   function automatic int unsigned random_below(int unsigned limit);
@@ -314,10 +311,7 @@ module nr_ctx_check
   endfunction
 
   task automatic fail(string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("[%s] ERROR cycle %0d: %s", Name, cycle, message);
-    end
+    nr_unit_pkg::count_error(errors, 20, Name, cycle, message);
   endtask
 
   task automatic ensure_qp(int unsigned qpn);

@@ -14,13 +14,15 @@ module nr_ctx_tb;
   int unsigned              seed;
   int unsigned              total;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_ctx_tb"),
+      .Timeout(400_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
   end
 
   // ---------------------------------------------------------------------------
@@ -59,19 +61,7 @@ module nr_ctx_tb;
     for (int check = 0; check < Checks; check++) begin
       total += errors[check];
     end
-    if (total == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d errors", total);
-      $fatal(1, "nr_ctx_tb failed with %0d errors", total);
-    end
-  end
-
-  initial begin
-    #(10 * 400000);
-    $display("RESULT: FAIL time-out");
-    $fatal(1, "nr_ctx_tb time-out");
+    nr_unit_pkg::finish("nr_ctx_tb", total);
   end
 
 endmodule

@@ -188,6 +188,10 @@ module nr_dma_read_check
   int unsigned     beat_count;
   int              current_id;
 
+  task automatic fail(string message);
+    nr_unit_pkg::count_error(errors, 20, Name, cycle, message);
+  endtask
+
   always @(posedge clk) begin
     int eligible[$];
     int pick;
@@ -319,8 +323,7 @@ module nr_dma_read_check
       for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
         if (rd_data_valid[client] && rd_data_ready[client]) begin
           if (expected[client].size() == 0) begin
-            errors++;
-            $display("[%s] client %0d: beat with no read outstanding", Name, client);
+            fail($sformatf("client %0d: beat with no read outstanding", client));
           end else begin
             read_t       read;
             nr_data_t    want;
@@ -335,11 +338,8 @@ module nr_dma_read_check
             end
             if (rd_data[client].data !== want || rd_data[client].tag !== read.tag ||
                 rd_data[client].last !== (beat[client] + 1 == beats) || rd_data[client].error) begin
-              errors++;
-              if (errors < 10) begin
-                $display("[%s] client %0d: read at %h len %0d tag %0d beat %0d differs", Name,
-                         client, read.address, read.len, read.tag, beat[client]);
-              end
+              fail($sformatf("client %0d: read at %h len %0d tag %0d beat %0d differs", client,
+                             read.address, read.len, read.tag, beat[client]));
             end
             if (beat[client] + 1 == beats) begin
               void'(expected[client].pop_front());
@@ -394,19 +394,15 @@ module nr_dma_read_check
       $display("[%s] client %0d: %0d reads issued, %0d finished, %0d while client %0d stopped",
                Name, client, issued[client], finished[client], in_stall[client], StallClient);
       if (expected[client].size() != 0) begin
-        errors++;
-        $display("[%s] client %0d: %0d reads never finished", Name, client,
-                 expected[client].size());
+        fail($sformatf("client %0d: %0d reads never finished", client, expected[client].size()));
       end
       if (in_stall[client] < stall_minimum(client)) begin
-        errors++;
-        $display("[%s] client %0d: %0d reads while client %0d stopped, under %0d", Name, client,
-                 in_stall[client], StallClient, stall_minimum(client));
+        fail($sformatf("client %0d: %0d reads while client %0d stopped, under %0d", client,
+                       in_stall[client], StallClient, stall_minimum(client)));
       end
     end
     if (counters[2] != STAT_W'(ar_count)) begin
-      errors++;
-      $display("[%s] AR counter %0d, slave saw %0d", Name, counters[2], ar_count);
+      fail($sformatf("AR counter %0d, slave saw %0d", counters[2], ar_count));
     end
     $display("[%s] %0d AR bursts, %0d R beats, %0d errors", Name, ar_count, beat_count, errors);
     done = 1'b1;

@@ -14,13 +14,15 @@ module nr_dma_tb;
   int unsigned              seed;
   int unsigned              total;
 
-  initial begin
-    clk = 1'b0;
-    forever #5ns clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_dma_tb"),
+      .Timeout(500_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
   end
 
   // ---------------------------------------------------------------------------
@@ -55,19 +57,7 @@ module nr_dma_tb;
     wait (&done);
     total = 0;
     for (int unsigned check = 0; check < Checks; check++) total += errors[check];
-    if (total == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d errors", total);
-      $fatal(1, "nr_dma_tb failed");
-    end
-  end
-
-  initial begin
-    #5ms;
-    $display("RESULT: FAIL time-out");
-    $fatal(1, "nr_dma_tb timed out");
+    nr_unit_pkg::finish("nr_dma_tb", total);
   end
 
 endmodule

@@ -5,6 +5,7 @@
 
 module nr_mpt_tb;
   import nr_pkg::*;
+  import nr_unit_pkg::chance;
 
   localparam nr_cfg_t Cfg = NR_CFG_DEFAULT;
   localparam int unsigned ResidentKeys = 1024;
@@ -40,20 +41,17 @@ module nr_mpt_tb;
   int unsigned     errors;
   longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_mpt_tb"),
+      .Timeout(20_000_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
+    nr_unit_pkg::count_error(errors, 20, "", cycle, message);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -495,7 +493,7 @@ module nr_mpt_tb;
   real             rate;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
     void'($urandom(seed));
     rst_n           = 1'b0;
     mr_cmd_valid    = 1'b0;
@@ -598,19 +596,7 @@ module nr_mpt_tb;
         fail($sformatf("queue %0d: %0d answers never came", queue, expected[queue].size()));
       end
     end
-    if (errors == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d errors", errors);
-      $fatal(1, "nr_mpt_tb failed");
-    end
-  end
-
-  initial begin
-    #100ms;
-    $display("RESULT: FAIL time-out");
-    $fatal(1, "nr_mpt_tb timed out");
+    nr_unit_pkg::finish("nr_mpt_tb", errors);
   end
 
 endmodule

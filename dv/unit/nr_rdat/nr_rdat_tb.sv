@@ -5,6 +5,7 @@
 
 module nr_rdat_tb;
   import nr_pkg::*;
+  import nr_unit_pkg::chance;
 
   import "DPI-C" function int nr_tb_error_count();
   import "DPI-C" function void nr_tb_error_limit(int limit);
@@ -29,20 +30,17 @@ module nr_rdat_tb;
   int unsigned     errors;
   longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_rdat_tb"),
+      .Timeout(Timeout * 5)
+  ) u_clock (
+      .clk(clk)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
+    nr_unit_pkg::count_error(errors, 20, "", cycle, message);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1248,7 +1246,7 @@ module nr_rdat_tb;
 
   initial begin
     nr_tb_error_limit(1000);
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
     void'($urandom(seed));
     errors           = 0;
     cycle            = 0;
@@ -1287,19 +1285,7 @@ module nr_rdat_tb;
     $display("nr_rdat_tb: seed %0d, %0d responses, %0d ring writes, %0d cycles", seed, got_total,
              ring_write_count, cycle);
     if (nr_tb_error_count() != 0) fail("design assertion failed, see the first %Error above");
-    if (errors == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d mismatches", errors);
-      $fatal(1, "nr_rdat_tb failed");
-    end
-  end
-
-  initial begin
-    #(64'(Timeout) * 50);
-    $display("RESULT: FAIL timeout");
-    $fatal(1, "nr_rdat_tb timed out");
+    nr_unit_pkg::finish("nr_rdat_tb", errors);
   end
 
 endmodule

@@ -5,6 +5,7 @@
 
 module nr_rsp_tb;
   import nr_pkg::*;
+  import nr_unit_pkg::chance;
 
   import "DPI-C" function int nr_tb_error_count();
   import "DPI-C" function void nr_tb_error_limit(int limit);
@@ -38,20 +39,15 @@ module nr_rsp_tb;
   int unsigned errors;
   longint unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_rsp_tb"),
+      .Timeout(Watchdog)
+  ) u_clock (
+      .clk(clk)
+  );
 
   function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR @%0d: %s", cycle, message);
-    end
-  endfunction
-
-  function automatic int unsigned chance(int unsigned percent);
-    return ($urandom % 100) < percent;
+    nr_unit_pkg::count_error(errors, 20, "", cycle, message);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1515,21 +1511,9 @@ module nr_rsp_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Cycle watchdog
-  longint unsigned watchdog;
-
-  always @(posedge clk) begin
-    if (watchdog != 0 && cycle >= watchdog) begin
-      $display("ERROR @%0d: run still going after %0d cycles", cycle, watchdog);
-      $display("RESULT: FAIL cycle watchdog");
-      $fatal(1, "nr_rsp_tb cycle watchdog");
-    end
-  end
-
   initial begin
     nr_tb_error_limit(1_000_000);
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = Watchdog;
+    seed = nr_unit_pkg::plusarg_seed();
     void'($urandom(seed));
     errors           = 0;
     cycle            = 0;
@@ -1650,13 +1634,7 @@ module nr_rsp_tb;
         seed, PerfPackets, perf_last_cycle - perf_first_cycle, stream.size(), got_rsp, got_cqe,
         got_flush, count_dup, count_gap, count_seq_nak, count_rnr, count_doorbell);
     if (nr_tb_error_count() != 0) fail("design assertion failed, see the first %Error above");
-    if (errors == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d mismatches", errors);
-      $fatal(1, "nr_rsp_tb failed");
-    end
+    nr_unit_pkg::finish("nr_rsp_tb", errors);
   end
 
   task automatic rdat_error_case();

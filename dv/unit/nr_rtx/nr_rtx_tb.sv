@@ -16,10 +16,12 @@ module nr_rtx_tb;
   int unsigned checks;
   longint cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5ns clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_rtx_tb"),
+      .Timeout(500_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -197,8 +199,7 @@ module nr_rtx_tb;
   int unsigned       tmr_handshakes;
 
   function automatic int unsigned next_random();
-    rng = rng * 1103515245 + 12345;
-    return rng >> 8;
+    return nr_unit_pkg::lcg(rng);
   endfunction
 
   function automatic logic pick_ready();
@@ -367,8 +368,7 @@ module nr_rtx_tb;
   end
 
   task automatic fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
+    nr_unit_pkg::count_error(errors, 20, "", cycle, message);
   endtask
 
   task automatic check(logic condition, string message);
@@ -2671,7 +2671,7 @@ module nr_rtx_tb;
   // ---------------------------------------------------------------------------
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
     verbose          = $test$plusargs("verbose");
     rng              = seed;
     errors           = 0;
@@ -2777,19 +2777,8 @@ module nr_rtx_tb;
       check(counters[index] == ((index == 6) ? 32'd1 : 32'd0), "counters after reset");
     end
 
-    if (errors == 0 && checks > 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d errors", errors);
-      $fatal(1, "nr_rtx_tb failed");
-    end
-  end
-
-  initial begin
-    #5ms;
-    $display("RESULT: FAIL time-out");
-    $fatal(1, "nr_rtx_tb timed out");
+    if (checks == 0) fail("no check ran");
+    nr_unit_pkg::finish("nr_rtx_tb", errors);
   end
 
 endmodule

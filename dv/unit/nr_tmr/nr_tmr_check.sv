@@ -110,8 +110,7 @@ module nr_tmr_check
   longint      wait_cycles;
 
   function automatic int unsigned next_random();
-    rng = rng * 1103515245 + 12345;
-    return rng >> 8;
+    return nr_unit_pkg::lcg(rng);
   endfunction
 
   // Tick lengths in cycles, changed only while nothing is armed
@@ -133,10 +132,7 @@ module nr_tmr_check
   endtask
 
   task automatic fail(string message);
-    errors++;
-    if (errors <= 10) begin
-      $display("%s: ERROR at cycle %0d: %s", Name, cycle, message);
-    end
+    nr_unit_pkg::count_error(errors, 10, Name, cycle, message);
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;

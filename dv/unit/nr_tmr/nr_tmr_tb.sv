@@ -45,13 +45,15 @@ module nr_tmr_tb;
   int unsigned              seed;
   int unsigned              total;
 
-  initial begin
-    clk = 1'b0;
-    forever #5ns clk = !clk;
-  end
+  nr_unit_clock #(
+      .Bench  ("nr_tmr_tb"),
+      .Timeout(2_000_000)
+  ) u_clock (
+      .clk(clk)
+  );
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = nr_unit_pkg::plusarg_seed();
   end
 
   // ---------------------------------------------------------------------------
@@ -111,19 +113,7 @@ module nr_tmr_tb;
     wait (&done);
     total = 0;
     for (int unsigned check = 0; check < Checks; check++) total += errors[check];
-    if (total == 0) begin
-      $display("RESULT: PASS");
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %0d errors", total);
-      $fatal(1, "nr_tmr_tb failed");
-    end
-  end
-
-  initial begin
-    #20ms;
-    $display("RESULT: FAIL time-out");
-    $fatal(1, "nr_tmr_tb timed out");
+    nr_unit_pkg::finish("nr_tmr_tb", total);
   end
 
 endmodule
