@@ -264,6 +264,12 @@ in the table starts its entry again. A move that finds the table full is not
 entered either, and its event then covers only the records ``nr_rtx`` held at
 the move.
 
+A release and a removal by Reset or ``DESTROY_QP`` can fall in the same cycle
+on different entries, and both entries are then freed. The assertion
+``one_done_per_arm`` checks that an entry whose event was released is free or
+started again in the next cycle, so no QP gets a second flush done event for
+one move.
+
 4 RAMs and rates
 ================
 

@@ -676,6 +676,34 @@ estimated at about 60 minutes, and it drops below that target only when
 (``ack_timer_long_read``, ``perf_small_writes`` and
 ``rnr_record_starvation``) decide sooner.
 
+4.5 Unit testbenches
+--------------------
+
+Every unit testbench takes its clock and cycle watchdog from
+``nr_unit_clock`` and its seed, generators, error count and ``RESULT`` line
+from ``nr_unit_pkg``, both in ``dv/unit/nr_common``. The clock period is
+10 ns in every bench. A check counts its errors and prints the first 10 or
+20 of them as ``ERROR`` lines with the check name and cycle. A bench ends
+with ``RESULT: PASS`` when no check counted an error, and with
+``RESULT: FAIL`` and the error count otherwise. The watchdog prints
+``RESULT: FAIL time-out`` when its cycle limit is reached, and
+``+watchdog=N`` replaces the limit (0 turns it off).
+
+The watchdog limits of the benches are listed below.
+
+=======================  ==============
+Testbench                Cycle limit
+=======================  ==============
+``nr_common``            10,000,000
+``nr_ctx``               400,000
+``nr_dma``               500,000
+``nr_mpt``               20,000,000
+``nr_rdat``              1,000,000
+``nr_rsp``               80,000
+``nr_rtx``               500,000
+``nr_tmr``               2,000,000
+=======================  ==============
+
 5. Cover points
 ===============
 
