@@ -697,7 +697,7 @@ Testbench                Cycle limit
 ``nr_common``            10,000,000
 ``nr_ctx``               400,000
 ``nr_dma``               500,000
-``nr_mpt``               20,000,000
+``nr_mpt``               2,000,000
 ``nr_rdat``              1,000,000
 ``nr_rsp``               80,000
 ``nr_rtx``               500,000

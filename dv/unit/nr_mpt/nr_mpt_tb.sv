@@ -43,7 +43,7 @@ module nr_mpt_tb;
 
   nr_unit_clock #(
       .Bench  ("nr_mpt_tb"),
-      .Timeout(20_000_000)
+      .Timeout(2_000_000)
   ) u_clock (
       .clk(clk)
   );
