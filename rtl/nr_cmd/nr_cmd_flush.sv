@@ -156,7 +156,9 @@ module nr_cmd_flush
   // A released entry is freed or armed again, so it cannot raise a second done
   one_done_per_arm :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_ready |=> !ready_entries[$past(done_entry)])
+    done_valid && done_ready |=> !ready_entries[$past(
+      done_entry
+  )])
   else $error("nr_cmd_flush QP %0h flush done raised twice", done_qpn);
 
   // verilator lint_on SYNCASYNCNET

@@ -55,24 +55,24 @@ module nr_rtx_timer
   // merged into them. The queued arm reaches nr_tmr no earlier than the
   // merged one would have, so the deadline it sets is never earlier than
   // the later event asks for, and never later than a separate request.
-  logic                    stage_valid_q;
-  tmr_req_t                stage_q;
-  tmr_expiry_t             stage_timer;
-  logic     [   Depth-1:0] stage_same;
-  logic     [   Depth-1:0] stage_other;
-  logic                    stage_merge;
-  logic                    enqueue;
+  logic                       stage_valid_q;
+  tmr_req_t                   stage_q;
+  tmr_expiry_t                stage_timer;
+  logic        [   Depth-1:0] stage_same;
+  logic        [   Depth-1:0] stage_other;
+  logic                       stage_merge;
+  logic                       enqueue;
 
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
 
-  tmr_req_t [   Depth-1:0] req_q;
-  logic     [   Depth-1:0] req_live_q;
-  logic     [PointerW-1:0] req_head_q;
-  logic     [PointerW-1:0] req_tail_q;
-  logic     [  CountW-1:0] req_count_q;
-  logic                    req_fire;
+  tmr_req_t    [   Depth-1:0] req_q;
+  logic        [   Depth-1:0] req_live_q;
+  logic        [PointerW-1:0] req_head_q;
+  logic        [PointerW-1:0] req_tail_q;
+  logic        [  CountW-1:0] req_count_q;
+  logic                       req_fire;
 
   assign tmr_req_valid = req_count_q != '0;
   assign tmr_req       = req_q[req_head_q];
