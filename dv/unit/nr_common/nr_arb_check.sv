@@ -72,8 +72,8 @@ module nr_arb_check #(
   endtask
 
   initial begin
-    rng = 64'h2545_f491_4f6c_dd1d ^ 64'(Seed);
-    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
+    rng         = 64'h2545_f491_4f6c_dd1d ^ 64'(Seed);
+    rng         = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     done        = 1'b0;
     errors      = 0;
     rst_n       = 1'b0;

@@ -96,8 +96,8 @@ module nr_buffer_check #(
   endtask
 
   initial begin
-    rng = 64'h9e37_79b9_7f4a_7c15 ^ 64'(Seed);
-    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
+    rng           = 64'h9e37_79b9_7f4a_7c15 ^ 64'(Seed);
+    rng           = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     offer_pending = 1'b0;
     done          = 1'b0;
     errors        = 0;

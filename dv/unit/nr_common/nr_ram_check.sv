@@ -109,8 +109,8 @@ module nr_ram_check #(
   endtask
 
   initial begin
-    rng = 64'hd1b5_4a32_d192_ed03 ^ 64'(Seed);
-    rng = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
+    rng          = 64'hd1b5_4a32_d192_ed03 ^ 64'(Seed);
+    rng          = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
     done         = 1'b0;
     errors       = 0;
     rst_n        = 1'b0;

@@ -338,8 +338,14 @@ module nr_dma_read_check
             end
             if (rd_data[client].data !== want || rd_data[client].tag !== read.tag ||
                 rd_data[client].last !== (beat[client] + 1 == beats) || rd_data[client].error) begin
-              fail($sformatf("client %0d: read at %h len %0d tag %0d beat %0d differs", client,
-                             read.address, read.len, read.tag, beat[client]));
+              fail($sformatf(
+                   "client %0d: read at %h len %0d tag %0d beat %0d differs",
+                   client,
+                   read.address,
+                   read.len,
+                   read.tag,
+                   beat[client]
+                   ));
             end
             if (beat[client] + 1 == beats) begin
               void'(expected[client].pop_front());
@@ -397,8 +403,15 @@ module nr_dma_read_check
         fail($sformatf("client %0d: %0d reads never finished", client, expected[client].size()));
       end
       if (in_stall[client] < stall_minimum(client)) begin
-        fail($sformatf("client %0d: %0d reads while client %0d stopped, under %0d", client,
-                       in_stall[client], StallClient, stall_minimum(client)));
+        fail($sformatf(
+             "client %0d: %0d reads while client %0d stopped, under %0d",
+             client,
+             in_stall[client],
+             StallClient,
+             stall_minimum(
+                 client
+             )
+             ));
       end
     end
     if (counters[2] != STAT_W'(ar_count)) begin

@@ -2671,7 +2671,7 @@ module nr_rtx_tb;
   // ---------------------------------------------------------------------------
 
   initial begin
-    seed = nr_unit_pkg::plusarg_seed();
+    seed             = nr_unit_pkg::plusarg_seed();
     verbose          = $test$plusargs("verbose");
     rng              = seed;
     errors           = 0;
