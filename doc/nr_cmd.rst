@@ -268,7 +268,10 @@ A release and a removal by Reset or ``DESTROY_QP`` can fall in the same cycle
 on different entries, and both entries are then freed. The assertion
 ``one_done_per_arm`` checks that an entry whose event was released is free or
 started again in the next cycle, so no QP gets a second flush done event for
-one move.
+one move. No top-level test is known to reach that cycle. Sixteen tests were
+checked for it on seed 1 with a build that printed every release and removal
+(among them ``flush_done_order``, ``destroy_reuse``, ``qp_transitions`` and
+``reset_mid_traffic``), and none of them removed an entry at all.
 
 4 RAMs and rates
 ================
