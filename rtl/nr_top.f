@@ -107,6 +107,7 @@ rtl/nr_cq/nr_cq.sv
 rtl/nr_pkt/nr_pkt_crc.sv
 rtl/nr_pkt/nr_pkt_ext.sv
 rtl/nr_pkt/nr_pkt_icrc_view.sv
+rtl/nr_pkt/nr_pkt_rx_desc_fifo.sv
 rtl/nr_pkt/nr_pkt_rx_commit.sv
 rtl/nr_pkt/nr_pkt_rx_icrc.sv
 rtl/nr_pkt/nr_pkt_rx_parse.sv

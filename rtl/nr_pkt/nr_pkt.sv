@@ -394,6 +394,7 @@ module nr_pkt
   );
 
   nr_pkt_rx_commit #(
+      .Cfg      (Cfg),
       .rx_hdr_t (rx_hdr_t),
       .rx_desc_t(rx_desc_t)
   ) u_rx_commit (

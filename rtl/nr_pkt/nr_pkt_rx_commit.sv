@@ -6,8 +6,9 @@
 module nr_pkt_rx_commit
   import nr_pkg::*;
 #(
-    parameter type rx_hdr_t  = logic,
-    parameter type rx_desc_t = nr_rx_desc_t
+    parameter nr_cfg_t Cfg       = NR_CFG_DEFAULT,
+    parameter type     rx_hdr_t  = logic,
+    parameter type     rx_desc_t = nr_rx_desc_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,7 +44,14 @@ module nr_pkt_rx_commit
     output logic [3:0] drop_reason
 );
 
-  localparam int unsigned DescDepth = 4;
+  // A frame with payload holds at least one buffer row until its consumer
+  // frees it, so one entry per row means such a frame is dropped only for
+  // buffer room. Frames without payload have their own share on top.
+  localparam int unsigned RowBytes = 2 * DATA_W / 8;
+  localparam int unsigned Rows = Cfg.rxbuf_bytes / RowBytes;
+  localparam int unsigned HeaderOnlyDepth = Rows / 4;
+  localparam int unsigned DescDepth = Rows + HeaderOnlyDepth;
+  localparam int unsigned HeaderOnlyWidth = $clog2(HeaderOnlyDepth + 1);
 
   // Drop reasons in the order they are checked
   localparam logic [3:0] DropBadFrame = 4'd0;
@@ -66,7 +74,11 @@ module nr_pkt_rx_commit
   logic     failed;
   logic     good;
   logic     desc_ready;
+  logic     header_only;
+  logic     header_only_room_q;
   rx_desc_t desc;
+
+  assign header_only = place_rows == '0;
 
   always_comb begin
     failed      = 1'b1;
@@ -92,7 +104,7 @@ module nr_pkt_rx_commit
     end else if (place_space_fail) begin
       drop_reason = DropSpace;
     end else begin
-      failed = !desc_ready;
+      failed = !desc_ready || (header_only && !header_only_room_q);
     end
   end
 
@@ -189,7 +201,7 @@ module nr_pkt_rx_commit
     desc.pay_len   = hdr.pay_len;
   end
 
-  nr_fifo #(
+  nr_pkt_rx_desc_fifo #(
       .T    (rx_desc_t),
       .Depth(DescDepth)
   ) u_desc_fifo (
@@ -206,6 +218,30 @@ module nr_pkt_rx_commit
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
+  // Share of frames without payload
+  // ---------------------------------------------------------------------------
+
+  logic [HeaderOnlyWidth-1:0] header_only_count_q;
+  logic [HeaderOnlyWidth-1:0] header_only_next;
+  logic                       header_only_push;
+  logic                       header_only_pop;
+
+  assign header_only_push = good && header_only;
+  assign header_only_pop = rx_valid && rx_ready && rx_desc.pay_len == '0;
+  assign header_only_next = header_only_count_q + HeaderOnlyWidth'(header_only_push) -
+      HeaderOnlyWidth'(header_only_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_only_count_q <= '0;
+      header_only_room_q  <= 1'b0;
+    end else begin
+      header_only_count_q <= header_only_next;
+      header_only_room_q  <= header_only_next < HeaderOnlyWidth'(HeaderOnlyDepth);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -219,6 +255,16 @@ module nr_pkt_rx_commit
       rx_desc
   ))
   else $error("nr_pkt_rx_commit descriptor changed before acceptance");
+
+  // Every frame with payload that got its rows also gets an entry
+  payload_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && !header_only && drop_reason == DropDescFull |-> !failed)
+  else $error("nr_pkt_rx_commit frame with payload refused by the descriptor queue");
+
+  header_only_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(header_only_count_q) <= HeaderOnlyDepth)
+  else $error("nr_pkt_rx_commit %0d descriptors without payload queued", header_only_count_q);
 
   good_has_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
