@@ -69,7 +69,7 @@ module nr_rtx_place
 );
 
   localparam int unsigned RecW = $clog2(Cfg.num_records);
-  localparam int unsigned JobDepth = 8;
+  localparam int unsigned JobDepth = 16;
   localparam int unsigned XlatDepth = 4;
   localparam int unsigned CountW = 8;
   localparam int unsigned PositionDepth = 8;
