@@ -27,6 +27,7 @@ Module                      Function
 ``nr_pkt_rxbuf``            Payload realignment, row allocation, RAM, reads
 ``nr_pkt_rxbuf_release``    Release queues and use-map clear
 ``nr_pkt_rx_commit``        Verdict, drop release, descriptor queue
+``nr_pkt_rx_desc_fifo``     Descriptor queue RAM, prefetch and bypass
 ``nr_pkt_icrc_view``        Masked view of a beat for the ICRC
 ``nr_pkt_crc``              CRC-32 over 64-byte beats with a short last beat
 ``nr_pkt_shift``            Two-stage byte shifter across two beats
@@ -199,7 +200,8 @@ No.  Check                  Failing case
 8    BTH                    TVer not 0, or an opcode outside the RC set
 9    ICRC                   CRC over the masked frame and ICRC not the residue
 10   Space                  A buffer row was still in use
-11   Descriptor queue       The four-entry queue to ``nr_ctx`` is full
+11   Descriptor queue       A frame without payload finds the share of such
+                            frames in the descriptor queue full (section 3.3)
 ===  =====================  ==================================================
 
 Bytes after the IP length (Ethernet padding) are ignored. The UDP source port
@@ -215,6 +217,42 @@ opcode (``va``, ``rkey`` and ``dma_len`` from RETH, ``va``, ``rkey``,
 AETH, the AtomicAckETH value in ``swap_add``, ImmDt or IETH in ``imm``), the
 source IP in mapped form for IPv4, ``ipv6``, the matched GID index,
 ``rxb_addr`` and ``pay_len`` (without pad and ICRC).
+
+3.3 Descriptor queue
+--------------------
+
+Descriptors wait for ``nr_ctx`` in a queue whose depth follows from the RX
+buffer. A frame with payload holds at least one 128-byte row from its commit
+until a consumer frees the row, and that is always after its descriptor has
+left the queue. The queue therefore has one entry per row, and such a frame
+is dropped only when the buffer has no room for it (check 10), never for the
+queue, however long ``rx_ready`` stays low. Frames without payload (ACKs,
+NAKs, Read requests, Atomics and atomic acknowledges) take no row. They get a
+share of their own on top of the row entries, a quarter of the row count, and
+a frame without payload that finds its share taken is dropped with check 11.
+The sizes are given in the following table.
+
+==========================  ====================  ==================  =============
+Build                       Row entries           Share without       Depth
+                                                  payload
+==========================  ====================  ==================  =============
+Shipped (64 KB buffer)      512                   128                 640
+Reduced (8 KB buffer)       64                    16                  80
+==========================  ====================  ==================  =============
+
+The share is counted when a descriptor is written and when ``nr_ctx`` takes
+one with a zero ``pay_len``. The assertion ``payload_never_refused`` checks
+that a frame with payload which passed every other check always finds an
+entry.
+
+Each descriptor is 561 bits, so the shipped queue is a 640 by 561 RAM
+(about 44 KB) behind ``nr_ram_1r1w``, which the ASAP7 build tiles with 45
+``fakeregfile_128x64`` macros. A three-entry prefetch queue of flops sits
+between the RAM and ``rx_valid``. It covers the RAM read latency, so the
+queue takes and gives one descriptor per cycle. A descriptor that finds the
+RAM empty and no RAM read in flight is written into the prefetch queue
+directly, so a descriptor reaches ``rx_valid`` in the cycle after its commit
+whenever the queue is short.
 
 4. RX buffer
 ============
@@ -302,7 +340,8 @@ Index   Count
 2       Frames sent from the retransmission lane
 3       Frames received
 4       Descriptors written (good packets)
-5-15    Drops for checks 1 to 11 of section 3.1, in that order
+5-15    Drops for checks 1 to 11 of section 3.1, in that order. Counter 15
+        counts only frames without payload (section 3.3).
 ======  ======================================================================
 
 8. Verification
@@ -321,7 +360,8 @@ every descriptor, every payload (whole and a random sub-range through
 and their IPv4 checksums and ICRCs were checked with Python's ``zlib`` and
 with scapy's RoCE layer.
 
-The results were as follows.
+The results were as follows. These runs predate the descriptor queue of
+section 3.3 and were not repeated with it.
 
 ==========================================  ==================================
 Run                                         Result
@@ -359,6 +399,42 @@ beats, in a copy of the design that was not committed,
 the packet check, and ``loss_random`` seed 3 keeps every frame whole until it
 stops on an unexpected ``RETRY_EXC_ERR`` completion of a Compare and Swap, a
 failure outside this unit that was not analysed.
+
+The descriptor queue of section 3.3 was run in ``nr_top`` only, in the
+top-level tests below (``make test TEST=name SEED=n``, seed 1 unless
+stated), with the 16-entry placement queues of ``nr_rtx``. Every run passes
+its own checks and the packet check.
+
+==================================  ==============================================
+Test                                Result
+==================================  ==============================================
+``ack_timer_long_read``             One Read request, 16,400 responses in 182,192
+                                    cycles, no restart
+``rnr_record_starvation``           Last CQE at cycle 517,359, no retry limit reached
+``packet_filters``, seeds 1 and 2   Every dropped frame counted under its check
+``perf_nak_restart``                629 cycles, as before
+``perf_read_64k``                   93.86 % of bus capacity, as before
+``loss_random`` seeds 1 to 3,       Pass
+``read_cut_timeout`` seeds 1 and
+2, ``backpressure``,
+``reset_mid_traffic``,
+``reset_first_cycle``
+==================================  ==============================================
+
+With the eight-entry placement queues that ``nr_rtx`` had before,
+``ack_timer_long_read`` still fails, but the drops have moved. A probe of
+engine a at cycle 100,000 read 913 frames dropped for buffer space (counter
+14) and none for the descriptor queue (counter 15), so the RX buffer, not the
+queue, is what fills.
+
+A probe of ``rnr_record_starvation`` at cycle 500,000, in a run that
+otherwise passes, read 217 frames without payload dropped at engine a for
+their share of the queue (counter 15, of 32,174 frames received), and 255
+frames dropped at engine b for buffer space (counter 14). Engine a receives
+the RNR NAKs and ACKs of 1,024 QPs there while ``nr_ctx`` passes one
+response to ``nr_rtx`` about every 64 cycles, so the share fills. Whether
+the buffer of engine b was full or its head was held by a row in use
+(section 9) was not probed.
 
 9. Limits
 =========

@@ -192,6 +192,15 @@ Read, and a record whose entry another record took. A new Read in a reused
 record starts at offset 0, which never matches a kept end, so a stale entry is
 never followed.
 
+Jobs wait at three points, each 16 deep: the job queue ahead of the walk,
+the answer stage and the completion stage, where a job stays until the write
+completions of its pieces return. A job spends about one host write latency in
+the completion stage, so 16 entries bound placement to one response every
+write latency divided by 16 cycles (about 6 cycles at the 100-cycle write
+latency of the top-level testbench, reasoned). With eight entries the RX
+buffer of ``nr_pkt`` overflowed in ``ack_timer_long_read`` (seed 1, 913
+frames dropped for buffer space in the first 100,000 cycles).
+
 The RX buffer span is released and the Read is marked done after the write
 completions of the job return. A job enters the answer stage when its SGE
 walk starts, and its request count follows at the last SGE. Answers are taken while the
@@ -480,6 +489,8 @@ Free lists       1,024 x 10,      1r1w RAM 1 read, 1 write each
                  4,096 x 12
 Deferred records 1,024 x 21 bits  1r1w RAM 1 read, 1 write
 Release queue    16 x 15 bits     flops    1 push, 1 pop
+Placement jobs   16 x 557 bits    flops    job, answer, count and completion
+                                           queues, 1 push and 1 pop each
 Walk table       16 x 11 bits     flops    compared with the stage 2 slot
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
 Flags            4,096 bits       flops    response done, placement error, hold,
@@ -560,14 +571,20 @@ Read responses at PMTU 256 were measured in the same run, one 64-packet Read
 answered back to back on one QP, once with one SGE and once with 16 SGEs. The
 first column gives the spacing of responses 16 to 48 as the tracker takes
 them, the second the cycles from the first response to the CQE. The target is
-one response every 5 cycles (line rate at PMTU 256), which is not met.
+one response every 5 cycles (line rate at PMTU 256). The spacing meets it
+with 16-entry placement queues, but 32 responses fit in those queues, so the
+figure that counts for a long Read is the time to the CQE, about 6.1 cycles a
+response. The rows with eight-entry queues were measured on the build before
+the queues were deepened.
 
-=========================== ==================== ===================
-Read of 64 responses        Cycles per response  Cycles to the CQE
-=========================== ==================== ===================
-One SGE                     5.4                  428
-16 SGEs                     5.6                  457
-=========================== ==================== ===================
+=========================== ============ ==================== ===================
+Read of 64 responses        Job queues   Cycles per response  Cycles to the CQE
+=========================== ============ ==================== ===================
+One SGE                     16           3.3                  390
+16 SGEs                     16           3.4                  402
+One SGE                     8            5.4                  428
+16 SGEs                     8            5.6                  457
+=========================== ============ ==================== ===================
 
 Before the walk position was kept, and with an acknowledge pass for every
 response, the same Read took 614 cycles to the CQE with one SGE and 3,277
@@ -754,14 +771,14 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 * Placement assumes write completions of ``DMA_WR_RPLACE`` return in issue
   order.
-* Placement keeps at most eight jobs waiting for their write responses and
-  eight waiting for translations. With the 100-cycle write latency of the
-  top-level testbench the tracker takes about one response every 11 cycles
-  at PMTU 256, against one every 5 at line rate, and it takes none for about
-  400 cycles while a translation of the Read buffer misses in ``nr_mpt``.
-  About 25 responses fit in the queues between ``nr_pkt`` and placement, so
-  a long back-to-back Read loses the rest in ``nr_pkt`` for a full
-  descriptor queue (``ack_timer_long_read``).
+* Placement takes about one response every 6 cycles at the write latency of
+  the top-level testbench (section 2.3), against one every 5 at line rate at
+  PMTU 256. It also takes none for about 400 cycles while a
+  translation of the Read buffer misses in ``nr_mpt``. Responses that arrive
+  faster wait in the RX buffer of ``nr_pkt`` (256 responses at PMTU 256) and
+  are dropped for buffer space once it is full. In ``ack_timer_long_read``
+  (seed 1) the peer sends one response every 11 cycles, 16,400 responses in
+  182,192 cycles, and none is lost.
 * Restart-pending of a Read at the head lasts until the Read retires,
   because the oldest unacknowledged PSN does not move inside a Read. A loss
   later in a long Read is therefore recovered by the ACK timer only.
