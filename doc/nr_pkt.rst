@@ -431,8 +431,9 @@ A probe of ``rnr_record_starvation`` at cycle 500,000, in a run that
 otherwise passes, read 217 frames without payload dropped at engine a for
 their share of the queue (counter 15, of 32,174 frames received), and 255
 frames dropped at engine b for buffer space (counter 14). Engine a receives
-the RNR NAKs and ACKs of 1,024 QPs there while ``nr_ctx`` passes one
-response to ``nr_rtx`` about every 64 cycles, so the share fills. Whether
+the RNR NAKs and ACKs of 1,024 QPs, and in the completion phase (the flow
+report of the test) ``nr_ctx`` passes one response to ``nr_rtx`` about every
+64 cycles, so the share fills. Whether
 the buffer of engine b was full or its head was held by a row in use
 (section 9) was not probed.
 
