@@ -88,28 +88,42 @@ Module            Role
 ``nr_tmr_heads``  Bucket head RAM with write forwarding, head valid bits
 ``nr_tmr_hold``   Per-entry hold bits and the ``hold`` output
 ``nr_tmr_expiry`` Expiry queue with withdrawal of replaced timers
+``nr_tmr_store``  Pointer and entry word RAMs, clearing after reset
+``nr_tmr_ram``    Banked RAM with address registers per bank and a
+                  read bypass
 ================= ==========================================================
 
-Requests and wheel work share one four-stage pipeline.
+Requests and wheel work share one five-stage pipeline.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
 Issue Pick one operation: replayed relink, wheel step, bucket walk, request.
-      Read the pointer and entry RAMs for its entry.
+      Load its entry into the address registers of the RAM banks.
+0     Read the pointer and entry RAMs from those registers.
 1     Subtract the wheel cursor from the deadline. Compare the deadline with
       the drain time of the bucket that holds the entry, and that drain time
       with the cursor.
 2     Place the entry (level, bucket, drain time) and decide the commit
       (link, update, relink, fire, drop, unlink). Read the head of the bucket
       it links into or unlinks from.
-3     Write the head, pointer and entry RAMs and the head valid bit, queue an
-      expiry, release the hold of a fired entry.
+3     Write the head RAM and the head valid bit, load the pointer and
+      entry word writes into the bank registers, queue an expiry, release
+      the hold of a fired entry. The bank registers write the RAMs at the
+      end of the next cycle.
 ===== ======================================================================
+
+Each pointer and entry RAM is split into banks of 512 entries (four rows of
+register-file tiles), and every bank has its own read and write address
+registers, loaded only when the bank is accessed. No net from the issue or
+commit logic therefore reaches the tiles, and each address register drives
+at most eight of them. A read in the cycle of a write to the same word
+returns the written word from a bypass register, because the tile leaves
+that read undefined.
 
 A wheel step advances the cursor of one kind by one tick. It detaches the
 bucket of every level whose boundary the new cursor crosses, the highest level
-first, and walks each list at one entry per cycle. A walked entry that is not
+first, and walks its list. A walked entry that is not
 armed is dropped. One whose deadline is reached fires. Any other entry is
 linked again by its remaining time exactly as a new arm is, at whatever level
 that time gives. Without a re-arm this is a finer level, but an arm that
@@ -118,6 +132,17 @@ to the level it came from or higher, and it fires only at its last deadline.
 An entry more than a span ahead is parked in the furthest bucket of the top
 level and placed again when that bucket drains. The cursor trails the tick
 count while a step is being drained, and catches up one step at a time.
+
+The next pointer of a walked entry is in stage 1 two cycles after the entry
+issues, so one list could be walked only every other cycle. Each bucket
+therefore holds two lists (lanes) with a head each, and the walk issues from
+the two lanes in turn, one entry per cycle. An insert takes an empty lane if
+there is one and otherwise alternates between the lanes on a turn bit kept
+per bucket, so the lanes of a bucket differ by at most one entry, plus one
+for each entry unlinked from it by a relink. The lane of a linked entry is
+kept in its entry word for the unlink. A bucket whose lanes hold *a* and *b*
+entries drains in 2 max(*a*, *b*) cycles or less, which is *a* + *b* + 1 when
+they are balanced.
 
 The state is held as follows. Every array over 4,096 bits is a
 ``nr_ram_1r1w`` with a registered read, which maps to ASAP7 register-file
@@ -128,12 +153,13 @@ Storage        Contents                     Kind      Accesses per cycle
 ============== ============================ ========= ==============================
 Next pointers  4,096 x 13 bits              1r1w RAM  1 read, 1 write
 Prev pointers  4,096 x 12 bits              1r1w RAM  1 read (unlink only), 1 write
-Entry words    4,096 x 78 bits: deadline,   1r1w RAM  1 read, 1 write
+Entry words    4,096 x 79 bits: deadline,   1r1w RAM  1 read, 1 write
                drain time, level, bucket,
-               armed, linked
-Bucket heads   512 x 12 bits                1r1w RAM  1 read (stage 2 or a detach),
+               lane, armed, linked
+Bucket heads   512 x 24 bits: both lanes    1r1w RAM  1 read (stage 2 or a detach),
                                                       1 write
-Head valid     512 bits                     flops     2 reads, 1 write and 1 clear
+Head valid     512 x 2 bits                 flops     2 reads, 1 write and 1 clear
+Lane turns     512 bits                     flops     1 read, 1 write
 Holds          4,096 bits                   flops     set or clear at acceptance,
                                                       clear at an expiry
 Duration table 2 x 32 x 32 bits             flops     read at acceptance
@@ -144,8 +170,10 @@ Expiry queue   8 x 13 bits: entry and       flops     1 push, 1 pop, marks on
 A link needs one write to each RAM (new entry's next pointer, old head's
 previous pointer, entry word, bucket head), and an unlink one write to each
 pointer RAM, the entry word and possibly the head, so one list operation
-commits per cycle. The head RAM returns the word of the read cycle, so a head
-written by stage 3 in the cycle that stage 2 reads it is forwarded. A detach
+commits per cycle. A head write rewrites both lanes of the bucket, taking the
+lane it does not change from the word that stage 2 read. The head RAM
+returns the word of the read cycle, so a head written by stage 3 in the
+cycle that stage 2 reads it is forwarded. A detach
 clears the head valid bit only. The RAMs hold no reset value, so after reset
 the entry words are written to zero one per cycle, clearing the armed and
 linked bits, before the first request is accepted.
@@ -162,40 +190,49 @@ OR of the two kinds of each slot.
 An arm or a cancel is accepted every cycle while no wheel work is pending.
 The following stalls apply.
 
-* An operation waits while stage 1, 2 or 3 holds the same entry, so a burst
-  of re-arms of one slot runs at one every four cycles.
+* An operation waits while stage 0, 1 or 2 holds the same entry, so a burst
+  of re-arms of one slot runs at one every four cycles. An operation in
+  stage 3 does not block it, because its writes reach the RAMs at the edge
+  of the new read and are returned by the bypass.
 * A wheel step waits for stages 2 and 3 to be empty and blocks requests
   meanwhile. Bucket walks take the issue slot ahead of requests. The first
-  entry of a detached bucket issues one cycle after the detach, when the head
-  RAM returns it, and the detach of the next level waits for stage 2 to be
-  empty.
+  entry of each lane of a detached bucket issues one cycle after the detach,
+  when the head RAM returns both, and the detach of the next level waits for
+  stage 2 to be empty. While one lane waits for its next pointer and the
+  other is empty, a request can take the issue slot.
 * A relink commits in two passes (unlink, then link). Requests stop for two
   cycles when it is decided, and it then waits for an empty pipeline and
-  blocks other work for about eight cycles.
+  blocks other work for about ten cycles. The two requests issued behind
+  it can be relinks too, and wait in a replay queue of three.
 * A walk waits when the expiry queue has no room for the entries in flight.
 
-A bucket of *N* entries takes about *N* cycles to walk, so an entry can fire
-up to *N* cycles after the start of its step, and a step whose walks take
-longer than a tick leaves the cursor behind the tick count. The one-tick bound
-therefore holds only while the entries drained in one step fit in one tick.
-In general the lateness is bounded as follows. While steps are pending, no
-request issues, so no entry is linked and no deadline moves. Every linked
-entry then moves only to finer levels until it fires or is dropped, so it is
-walked at most once per level during the backlog.
-A step costs at most 4 *L* + 2 cycles besides its walks (start, one detach
-per level and the three-cycle pipeline drain behind each). With the expiry
-output ready every cycle and a tick *T* of at least 2 (4 *L* + 2) cycles, the
-backlog of steps shrinks by at least half a step per tick, and an entry fires
-at most
+A bucket of *N* entries with balanced lanes takes about *N* cycles to walk,
+so an entry can fire up to *N* cycles after the start of its step, and a step
+whose walks take longer than a tick leaves the cursor behind the tick count.
+The one-tick bound therefore holds only while the entries drained in one step
+fit in one tick. In general the lateness is bounded as follows. While steps
+are pending, requests issue only in cycles that the walk cannot use. If none
+issues, no entry is linked and no deadline moves, and every linked entry moves
+only to finer levels until it fires or is dropped, so it is walked at most
+once per level during the backlog. A step costs at most 6 *L* + 2 cycles
+besides one cycle per walked entry (start, and per level the detach, the head
+read, the four-cycle pipeline drain and the odd entry of a lane). With the
+expiry output ready every cycle and a tick *T* of at least 2 (6 *L* + 2)
+cycles, the backlog of steps shrinks by at least half a step per tick, and an
+entry fires at most
 
-    *T* + 2 (*L* *A* + 4 *L* + 2) cycles
+    *T* + 2 (*L* *A* + 6 *L* + 2) cycles
 
 after its deadline, where *L* is the number of levels and *A* the number of
 entries linked in both wheels (at most 2 x ``Cfg.num_slots``). At the shipped
-sizes (*L* = 4, *A* = 4,096) this is one tick plus 32,804 cycles (82 us at
-400 MHz), about 20 ACK ticks of 4.096 us. This bound is reasoned from the
-pipeline. The testbench checks it (section 5). A slow expiry consumer adds its own
-delay, because the wheel stops firing while the expiry queue is full.
+sizes (*L* = 4, *A* = 4,096) this is one tick plus 32,820 cycles (82 us at
+400 MHz), about 20 ACK ticks of 4.096 us. Lanes left unbalanced by relinks
+cost up to one more cycle per entry, which doubles the *L* *A* term in the
+worst case. A request that issues during the backlog and moves a deadline
+later can make its entry walked once more. This bound is reasoned from the
+pipeline. The testbench checks the tighter figure *T* + 2 (*L* *A* + 4 *L* +
+2) of the structure before the lanes (section 5). A slow expiry consumer adds
+its own delay, because the wheel stops firing while the expiry queue is full.
 
 5 Verification
 ==============

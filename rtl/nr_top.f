@@ -71,6 +71,7 @@ rtl/nr_tmr/nr_tmr_hold.sv
 rtl/nr_tmr/nr_tmr_heads.sv
 rtl/nr_tmr/nr_tmr_place.sv
 rtl/nr_tmr/nr_tmr_expiry.sv
+rtl/nr_tmr/nr_tmr_ram.sv
 rtl/nr_tmr/nr_tmr_store.sv
 rtl/nr_tmr/nr_tmr.sv
 rtl/nr_rsp/nr_rsp_check.sv

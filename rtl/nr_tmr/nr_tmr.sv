@@ -48,6 +48,8 @@ module nr_tmr
   localparam int unsigned HeadIdxW = 1 + LevelW + BucketW;
   localparam int unsigned NumHeads = 2 ** HeadIdxW;
   localparam int unsigned ExpiryDepth = 8;
+  localparam int unsigned BankDepth = 512;
+  localparam int unsigned ReplayDepth = 3;
   localparam int unsigned ExpiryCountW = $clog2(ExpiryDepth + 1);
 
   // Deadlines hold a 32-bit table value past the current tick, and are
@@ -68,6 +70,7 @@ module nr_tmr
     time_t              drain;
     logic [LevelW-1:0]  level;
     logic [BucketW-1:0] bucket;
+    logic               lane;
     logic               armed;
     logic               linked;
   } meta_t;
@@ -81,6 +84,7 @@ module nr_tmr
 
   typedef struct packed {
     op_e    op;
+    logic   lane;
     entry_t entry;
     time_t  deadline;
   } op_t;
@@ -179,6 +183,7 @@ module nr_tmr
 
   nr_tmr_store #(
       .NumEntries(NumEntries),
+      .BankDepth (BankDepth),
       .entry_t   (entry_t),
       .link_t    (link_t),
       .meta_t    (meta_t)
@@ -248,6 +253,8 @@ module nr_tmr
   // Pipeline registers
   // ---------------------------------------------------------------------------
 
+  logic                    s0_valid_q;
+  op_t                     s0_q;
   logic                    s1_valid_q;
   op_t                     s1_q;
   logic                    s2_valid_q;
@@ -258,7 +265,10 @@ module nr_tmr
   time_t                   s2_delta_q;
   logic                    s2_early_q;
   logic                    s3_valid_q;
+  // The walk lane of an operation is not needed past stage 1
+  // verilator lint_off UNUSEDSIGNAL
   op_t                     s3_q;
+  // verilator lint_on UNUSEDSIGNAL
   meta_t                   s3_meta_q;
   link_t                   s3_next_q;
   entry_t                  s3_prev_q;
@@ -273,26 +283,33 @@ module nr_tmr
   logic                    s3_drop_q;
   logic                    s3_unlink_q;
 
-  // An entry is issued only when no later stage holds it, so its RAM words
-  // are never read while a write to them is pending.
-  function automatic logic entry_busy(entry_t entry, logic s1_valid, entry_t s1_entry,
-                                      logic s2_valid, entry_t s2_entry, logic s3_valid,
-                                      entry_t s3_entry);
-    return (s1_valid && s1_entry == entry) || (s2_valid && s2_entry == entry) ||
-        (s3_valid && s3_entry == entry);
+  // An entry is issued only when stages 0 to 2 do not hold it. The store
+  // returns a word written at the edge of its read, so an operation in
+  // stage 3 does not block one of the same entry.
+  function automatic logic entry_busy(entry_t entry, logic s0_valid, entry_t s0_entry,
+                                      logic s1_valid, entry_t s1_entry, logic s2_valid,
+                                      entry_t s2_entry);
+    return (s0_valid && s0_entry == entry) || (s1_valid && s1_entry == entry) ||
+        (s2_valid && s2_entry == entry);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Bucket walk
   // ---------------------------------------------------------------------------
 
+  // A bucket holds two lists (lanes), walked in turn, because a next pointer
+  // comes back two cycles after its read.
   logic                         walk_active_q;
   logic                         walk_kind_q;
   logic      [      LevelW-1:0] walk_level_q;
   logic                         walk_load_q;
-  link_t                        walk_cur_q;
-  logic                         walk_returning;
-  link_t                        walk_candidate;
+  link_t     [             1:0] walk_cur_q;
+  link_t     [             1:0] head_link;
+  link_t     [             1:0] walk_candidate;
+  logic      [             1:0] walk_pending;
+  logic      [             1:0] walk_returning;
+  logic                         walk_lane;
+  link_t                        walk_pick;
   logic                         walk_end;
   logic                         start_want;
   logic                         detach_want;
@@ -303,7 +320,6 @@ module nr_tmr
   logic      [      LevelW-1:0] detach_level;
   head_idx_t                    start_head;
   head_idx_t                    detach_head;
-  link_t                        head_link;
   logic      [ExpiryCountW-1:0] expiry_count;
   logic      [             2:0] walks_in_flight;
   logic                         expiry_room;
@@ -329,28 +345,36 @@ module nr_tmr
   );
   assign detach_head = head_of(walk_kind_q, detach_level, digit(ref_q[walk_kind_q], detach_level));
 
-  assign walks_in_flight = 3'((s1_valid_q && s1_q.op == OP_WALK)) +
-      3'((s2_valid_q && s2_q.op == OP_WALK)) + 3'((s3_valid_q && s3_q.op == OP_WALK));
+  assign walks_in_flight = 3'((s0_valid_q && s0_q.op == OP_WALK)) +
+      3'((s1_valid_q && s1_q.op == OP_WALK)) + 3'((s2_valid_q && s2_q.op == OP_WALK)) +
+      3'((s3_valid_q && s3_q.op == OP_WALK));
   assign expiry_room = (32'(expiry_count) + 32'(walks_in_flight)) < ExpiryDepth;
 
-  // A detached bucket's head arrives from the head RAM one cycle after the
-  // detach. After that, the next pointer of a walked entry is issued straight
-  // from the RAM output, so a bucket drains at one entry per cycle.
-  assign walk_returning = s1_valid_q && s1_q.op == OP_WALK;
-  always_comb begin
-    if (walk_load_q) begin
-      walk_candidate = head_link;
-    end else if (walk_returning) begin
-      walk_candidate = next_rdata;
-    end else begin
-      walk_candidate = walk_cur_q;
+  // Both lane heads of a detached bucket arrive from the head RAM one cycle
+  // after the detach. After that, the next pointer of a walked entry is in
+  // stage 1 two cycles after its issue, and the other lane issues between.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_walk_lane
+    assign walk_pending[lane]   = s0_valid_q && s0_q.op == OP_WALK && s0_q.lane == lane;
+    assign walk_returning[lane] = s1_valid_q && s1_q.op == OP_WALK && s1_q.lane == lane;
+
+    always_comb begin
+      if (walk_load_q) begin
+        walk_candidate[lane] = head_link[lane];
+      end else if (walk_returning[lane]) begin
+        walk_candidate[lane] = next_rdata;
+      end else begin
+        walk_candidate[lane] = walk_cur_q[lane];
+      end
     end
   end
 
-  assign walk_end    = walk_active_q && !walk_candidate.valid;
-  assign walk_done   = walk_end && walk_level_q == '0;
+  assign walk_lane = !walk_candidate[0].valid;
+  assign walk_pick = walk_candidate[walk_lane];
+  assign walk_end    = walk_active_q && !walk_candidate[0].valid && !walk_candidate[1].valid &&
+      walk_pending == 2'b00;
+  assign walk_done = walk_end && walk_level_q == '0;
   assign detach_want = walk_end && walk_level_q != '0;
-  assign start_want  = (!walk_active_q || walk_done) && (|step_pending);
+  assign start_want = (!walk_active_q || walk_done) && (|step_pending);
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -358,25 +382,22 @@ module nr_tmr
 
   // A relink found at the commit stage replays as an unlink and then an arm.
   // Nothing else issues in between, so no later request for the entry can
-  // overtake it.
-  logic   replay_valid_q;
-  logic   replay_arm_q;
-  entry_t replay_entry_q;
-  time_t  replay_deadline_q;
-  logic   replay_go;
-  logic   replay_coming;
-  logic   spare_valid_q;
-  entry_t spare_entry_q;
-  time_t  spare_deadline_q;
-  logic   pipe_empty;
-  logic   issue_valid;
-  op_t    issue_op;
-  logic   s2_replay;
+  // overtake it. The two requests issued behind a relink can need one too,
+  // and wait behind it in the replay queue.
+  logic   [ReplayDepth-1:0] replay_valid_q;
+  entry_t                   replay_entry_q   [ReplayDepth];
+  time_t                    replay_deadline_q[ReplayDepth];
+  logic                     replay_arm_q;
+  logic                     replay_go;
+  logic                     replay_coming;
+  logic                     pipe_empty;
+  logic                     issue_valid;
+  op_t                      issue_op;
+  logic                     s2_replay;
 
-  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q;
+  assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
-  // Requests stop once a relink is decided, so at most one arm behind it
-  // can need the spare register
+  // Requests stop once a relink is decided
   assign replay_coming = (s2_valid_q && s2_replay) || (s3_valid_q && s3_replay_q);
 
   always_comb begin
@@ -388,42 +409,44 @@ module nr_tmr
     issue_valid = 1'b0;
     issue_op    = '0;
 
-    if (replay_valid_q) begin
+    if (replay_valid_q[0]) begin
       if (replay_arm_q) begin
-        replay_go = !entry_busy(replay_entry_q, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry,
-                                s3_valid_q, s3_q.entry);
+        replay_go = !entry_busy(replay_entry_q[0], s0_valid_q, s0_q.entry, s1_valid_q, s1_q.entry,
+                                s2_valid_q, s2_q.entry);
       end else begin
         replay_go = pipe_empty;
       end
       issue_valid       = replay_go;
       issue_op.op       = replay_arm_q ? OP_ARM : OP_UNLINK;
-      issue_op.entry    = replay_entry_q;
-      issue_op.deadline = replay_deadline_q;
+      issue_op.entry    = replay_entry_q[0];
+      issue_op.deadline = replay_deadline_q[0];
     end else if (start_want) begin
       // A step moves the wheel cursor. Stage 1 already places against the
       // moved cursor, but later stages were placed against the old one.
       start_go = !s2_valid_q && !s3_valid_q;
-    end else if (walk_active_q && walk_candidate.valid) begin
-      walk_go = !entry_busy(walk_candidate.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry,
-                            s3_valid_q, s3_q.entry) && expiry_room;
+    end else if (walk_active_q && walk_pick.valid) begin
+      walk_go = !entry_busy(walk_pick.entry, s0_valid_q, s0_q.entry, s1_valid_q, s1_q.entry,
+                            s2_valid_q, s2_q.entry) && expiry_room;
       issue_valid = walk_go;
       issue_op.op = OP_WALK;
-      issue_op.entry = walk_candidate.entry;
+      issue_op.lane = walk_lane;
+      issue_op.entry = walk_pick.entry;
     end else if (detach_want) begin
       // Stage 2 owns the head read port while it is valid
       detach_go = !s2_valid_q;
     end
 
-    if (!replay_valid_q && !replay_coming && !start_want && !walk_go && !detach_want &&
+    if (!replay_valid_q[0] && !replay_coming && !start_want && !walk_go && !detach_want &&
         !walk_load_q && in_valid_q) begin
-      in_go = !entry_busy(in_q.entry, s1_valid_q, s1_q.entry, s2_valid_q, s2_q.entry, s3_valid_q,
-                          s3_q.entry);
+      in_go = !entry_busy(in_q.entry, s0_valid_q, s0_q.entry, s1_valid_q, s1_q.entry, s2_valid_q,
+                          s2_q.entry);
       issue_valid = in_go;
       issue_op = in_q;
     end
   end
 
-  // RAM reads for the issued operation
+  // RAM reads for the issued operation, made in stage 0 from the address
+  // registers of the store
   always_comb begin
     next_re    = issue_valid && (issue_op.op == OP_WALK || issue_op.op == OP_UNLINK);
     prev_re    = issue_valid && issue_op.op == OP_UNLINK;
@@ -456,6 +479,8 @@ module nr_tmr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+      s0_q       <= '0;
       s1_valid_q <= 1'b0;
       s1_q       <= '0;
       s2_valid_q <= 1'b0;
@@ -466,9 +491,13 @@ module nr_tmr
       s2_delta_q <= '0;
       s2_early_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue_valid;
+      s0_valid_q <= issue_valid;
       if (issue_valid) begin
-        s1_q <= issue_op;
+        s0_q <= issue_op;
+      end
+      s1_valid_q <= s0_valid_q;
+      if (s0_valid_q) begin
+        s1_q <= s0_q;
       end
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
@@ -614,19 +643,21 @@ module nr_tmr
   // Stage 3: commit
   // ---------------------------------------------------------------------------
 
-  logic  do_insert;
-  logic  do_update;
-  logic  do_replay;
-  logic  do_fire;
-  logic  do_drop;
-  logic  do_unlink;
-  logic  do_cancel;
-  logic  commit_valid;
-  link_t old_head;
-  logic  unlink_was_head;
-  logic  head_write;
-  link_t head_wdata;
-  logic  push_stale;
+  logic        do_insert;
+  logic        do_update;
+  logic        do_replay;
+  logic        do_fire;
+  logic        do_drop;
+  logic        do_unlink;
+  logic        do_cancel;
+  logic  [1:0] commit_valid;
+  logic        commit_lane;
+  logic        lane;
+  link_t       old_head;
+  logic        unlink_was_head;
+  logic        head_write;
+  link_t       head_wdata;
+  logic        push_stale;
 
   assign do_insert       = s3_valid_q && s3_insert_q;
   assign do_update       = s3_valid_q && s3_update_q;
@@ -636,9 +667,12 @@ module nr_tmr
   assign do_unlink       = s3_valid_q && s3_unlink_q;
   assign do_cancel       = s3_valid_q && s3_q.op == OP_CANCEL;
 
-  assign old_head.valid  = commit_valid;
-  assign old_head.entry  = head_link.entry;
-  assign unlink_was_head = commit_valid && head_link.entry == s3_q.entry;
+  // An insert takes the lane that the heads pick, an unlink the lane its
+  // entry was linked into
+  assign lane            = s3_unlink_q ? s3_meta_q.lane : commit_lane;
+  assign old_head.valid  = commit_valid[lane];
+  assign old_head.entry  = head_link[lane].entry;
+  assign unlink_was_head = old_head.valid && old_head.entry == s3_q.entry;
 
   // Head, pointer and entry word writes
   always_comb begin
@@ -663,6 +697,7 @@ module nr_tmr
           drain: s3_drain_q,
           level: s3_level_q,
           bucket: s3_bucket_q,
+          lane: lane,
           armed: 1'b1,
           linked: 1'b1
       };
@@ -704,8 +739,12 @@ module nr_tmr
       .read_link   (head_link),
       .commit_head (s3_head_q),
       .commit_valid(commit_valid),
+      .commit_lane (commit_lane),
       .write       (head_write),
+      .write_lane  (lane),
       .write_link  (head_wdata),
+      .write_other (head_link[!lane].entry),
+      .insert      (do_insert),
       .detach      (start_go || detach_go),
       .detach_head (start_go ? start_head : detach_head)
   );
@@ -725,36 +764,55 @@ module nr_tmr
       .hold          (hold)
   );
 
-  // Replay registers
+  // Replay queue. The head replays as an unlink and then an arm.
+  logic   [ReplayDepth-1:0] replay_shift_valid;
+  entry_t                   replay_shift_entry   [ReplayDepth];
+  time_t                    replay_shift_deadline[ReplayDepth];
+  logic                     replay_pop;
+  logic   [ReplayDepth-1:0] replay_join;
+
+  assign replay_pop  = replay_go && replay_arm_q;
+
+  // A relink joins behind the last one waiting
+  assign replay_join = ~replay_shift_valid & {replay_shift_valid[ReplayDepth-2:0], 1'b1};
+
+  always_comb begin
+    replay_shift_valid = replay_valid_q;
+    replay_shift_entry = replay_entry_q;
+    replay_shift_deadline = replay_deadline_q;
+    if (replay_pop) begin
+      replay_shift_valid = replay_valid_q >> 1;
+      for (int unsigned index = 0; index + 1 < ReplayDepth; index++) begin
+        replay_shift_entry[index]    = replay_entry_q[index+1];
+        replay_shift_deadline[index] = replay_deadline_q[index+1];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_valid_q    <= 1'b0;
-      replay_arm_q      <= 1'b0;
-      replay_entry_q    <= '0;
-      replay_deadline_q <= '0;
-      spare_valid_q     <= 1'b0;
-      spare_entry_q     <= '0;
-      spare_deadline_q  <= '0;
+      replay_valid_q <= '0;
+      replay_arm_q   <= 1'b0;
+      for (int unsigned index = 0; index < ReplayDepth; index++) begin
+        replay_entry_q[index]    <= '0;
+        replay_deadline_q[index] <= '0;
+      end
     end else begin
-      // The arm issued right behind a relink can need one too, and waits in
-      // the spare register.
-      if (do_replay && !replay_valid_q) begin
-        replay_valid_q    <= 1'b1;
-        replay_arm_q      <= 1'b0;
-        replay_entry_q    <= s3_q.entry;
-        replay_deadline_q <= s3_q.deadline;
-      end else if (do_replay) begin
-        spare_valid_q    <= 1'b1;
-        spare_entry_q    <= s3_q.entry;
-        spare_deadline_q <= s3_q.deadline;
-      end else if (replay_go && !replay_arm_q) begin
-        replay_arm_q <= 1'b1;
+      replay_valid_q    <= replay_shift_valid;
+      replay_entry_q    <= replay_shift_entry;
+      replay_deadline_q <= replay_shift_deadline;
+      if (replay_pop) begin
+        replay_arm_q <= 1'b0;
       end else if (replay_go) begin
-        replay_valid_q    <= spare_valid_q;
-        replay_arm_q      <= 1'b0;
-        replay_entry_q    <= spare_entry_q;
-        replay_deadline_q <= spare_deadline_q;
-        spare_valid_q     <= 1'b0;
+        replay_arm_q <= 1'b1;
+      end
+
+      for (int unsigned index = 0; index < ReplayDepth; index++) begin
+        if (do_replay && replay_join[index]) begin
+          replay_valid_q[index]    <= 1'b1;
+          replay_entry_q[index]    <= s3_q.entry;
+          replay_deadline_q[index] <= s3_q.deadline;
+        end
       end
     end
   end
@@ -780,10 +838,13 @@ module nr_tmr
         walk_level_q <= detach_level;
         walk_cur_q   <= '0;
       end else if (walk_active_q) begin
-        if (walk_go) begin
-          walk_cur_q.valid <= 1'b0;
-        end else begin
-          walk_cur_q <= walk_candidate;
+        // A lane waiting for its next pointer keeps its empty register
+        for (int unsigned index = 0; index < 2; index++) begin
+          if (walk_go && walk_lane == index[0]) begin
+            walk_cur_q[index].valid <= 1'b0;
+          end else if (!walk_pending[index]) begin
+            walk_cur_q[index] <= walk_candidate[index];
+          end
         end
         if (walk_done) begin
           walk_active_q <= 1'b0;
@@ -846,9 +907,10 @@ module nr_tmr
   assert property (@(posedge clk) disable iff (!rst_n) do_fire |-> 32'(expiry_count) < ExpiryDepth)
   else $error("nr_tmr expiry FIFO overflow");
 
-  one_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) do_replay |-> !replay_go && !spare_valid_q)
-  else $error("nr_tmr relink with both replay registers taken");
+  replay_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_replay |-> !replay_valid_q[ReplayDepth-1] && !replay_pop)
+  else $error("nr_tmr relink with the replay queue full");
 
   armed_is_linked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -866,7 +928,7 @@ module nr_tmr
   else $error("nr_tmr relink of an entry in the bucket being drained");
 
   unlink_in_bucket :
-  assert property (@(posedge clk) disable iff (!rst_n) do_unlink |-> commit_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) do_unlink |-> old_head.valid)
   else $error("nr_tmr unlink from an empty bucket");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -5,6 +5,7 @@
 
 module nr_tmr_store #(
     parameter int unsigned NumEntries = 4096,
+    parameter int unsigned BankDepth  = 512,
     parameter type         entry_t    = logic,
     parameter type         link_t     = logic,
     parameter type         meta_t     = logic
@@ -12,7 +13,8 @@ module nr_tmr_store #(
     input logic clk,
     input logic rst_n,
 
-    // Next pointers
+    // Next pointers. A read returns its word two cycles after the request,
+    // and a write is made at the end of the cycle after it.
     input  logic   next_re,
     input  entry_t next_raddr,
     output link_t  next_rdata,
@@ -74,46 +76,49 @@ module nr_tmr_store #(
   // RAMs
   // ---------------------------------------------------------------------------
 
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width($bits(link_t))
+  nr_tmr_ram #(
+      .Depth    (NumEntries),
+      .Width    ($bits(link_t)),
+      .BankDepth(BankDepth)
   ) u_next_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (next_we),
-      .waddr(next_waddr),
-      .wdata(next_wdata),
       .re   (next_re),
       .raddr(next_raddr),
-      .rdata(next_rdata)
+      .rdata(next_rdata),
+      .we   (next_we),
+      .waddr(next_waddr),
+      .wdata(next_wdata)
   );
 
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width($bits(entry_t))
+  nr_tmr_ram #(
+      .Depth    (NumEntries),
+      .Width    ($bits(entry_t)),
+      .BankDepth(BankDepth)
   ) u_prev_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (prev_we),
-      .waddr(prev_waddr),
-      .wdata(prev_wdata),
       .re   (prev_re),
       .raddr(prev_raddr),
-      .rdata(prev_rdata)
+      .rdata(prev_rdata),
+      .we   (prev_we),
+      .waddr(prev_waddr),
+      .wdata(prev_wdata)
   );
 
-  nr_ram_1r1w #(
-      .Depth(NumEntries),
-      .Width($bits(meta_t))
+  nr_tmr_ram #(
+      .Depth    (NumEntries),
+      .Width    ($bits(meta_t)),
+      .BankDepth(BankDepth)
   ) u_meta_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (entry_we),
-      .waddr(entry_waddr),
-      .wdata(entry_wdata),
       .re   (meta_re),
       .raddr(meta_raddr),
-      .rdata(meta_rdata)
+      .rdata(meta_rdata),
+      .we   (entry_we),
+      .waddr(entry_waddr),
+      .wdata(entry_wdata)
   );
 
   // ---------------------------------------------------------------------------
