@@ -284,49 +284,56 @@ Reset in mid-traffic      No handshake during reset, an arm presented in the fir
 ========================= ========================================================
 
 Ticks of 32 to 64 cycles are used so that a run finishes in about half a
-minute, and the moving-deadline phase uses 8 cycles. Seeds 1 to 3 pass. With
-at most 24 entries armed, the latest expiry came 71 cycles after the earliest
-allowed time at a tick of 64 cycles, and 92 cycles without the cap. With
-every entry armed within a few ticks, the latest expiry at seed 1 came 992
-cycles after its deadline in the shipped build (bound 32,868 with a 64-cycle
-tick), 53 in the reduced build (bound 1,108) and 76 in the two-level wheel
-(bound 572). With timers falling due together, the latest expiry came 482
-cycles after its deadline in the shipped build (785 timers in both wheels),
-92 in the reduced build and 97 in the two-level wheel (128 timers each). With
-moving deadlines the latest expiry came 13 cycles after its last deadline in
-the shipped build, 14 in the reduced build and 13 in the two-level wheel.
-These figures were measured by ``make test TEST=nr_tmr SEED=1`` (and seeds 2
-and 3 for the first two).
+minute of CPU time, and the moving-deadline phase uses 8 cycles. Seeds 1 to
+3 pass. The figures below are those of seed 1, measured by
+``make test TEST=nr_tmr SEED=1``, and count the cycles from the deadline to
+the latest expiry.
 
-The top-level tests that arm and fire timers or reset the block pass at seed
-1 with this structure: ``retry_exhausted``, ``rnr_retry``,
-``rnr_infinite_modify_error``, ``loss_random`` (its suite line),
-``evict_timer_read``, ``perf_nak_restart`` (629 cycles, unchanged),
-``reset_idle``, ``reset_first_cycle`` and ``reset_mid_traffic``, each run by
-``make test TEST=<name> SEED=1``. The other tests of the suite were not run
-on it.
+======================================= ======== ======= ===========
+Phase                                   Shipped  Reduced Two levels
+======================================= ======== ======= ===========
+Random, 24 armed at most                70       62      60
+Random, no cap                          104      67      60
+Full buckets                            964      50      86
+Due together                            458      103     96
+Moving deadlines (after the last one)   15       15      15
+Bound of section 4 used by the check    32,868   1,108   572
+======================================= ======== ======= ===========
+
+In the due-together phase the shipped build had 766 timers in both wheels
+and the reduced builds 128 each.
+
+The top-level tests below pass at seed 1 with the address registers and the
+lanes, each run by ``make test TEST=<name> SEED=1``: ``write_basic``,
+``loss_random`` (its suite line), ``retry_exhausted``, ``rnr_retry``,
+``rnr_infinite_modify_error``, ``rnr_flush_in_flight``,
+``rnr_exhausted_in_flight``, ``dr23_rnr_duplicate_nak``,
+``dr23_rnr_sequence_nak``, ``dr28_rnr_park``, ``rnr_psn_wrap``,
+``evict_timer_read``, ``read_cut_timeout`` (also seed 2),
+``perf_nak_restart`` (629 cycles, unchanged), ``reset_idle``,
+``reset_first_cycle`` and ``reset_mid_traffic``. The other tests of the
+suite were not run on it.
 
 6 Timing and open work
 ======================
 
 The shipped build was synthesized with ``make synth NR_SYNTH_TOPS=nr_tmr``
-(ASAP7 slow corner, 2,500 ps, before placement). The figures are given in the
-physical design document, section 7.1: 53,145 cells with 132 register-file
-macro tiles, and a worst setup slack of -3,400.8 ps over 1,799 failing
-endpoints. Every failing endpoint is a macro input or a flop on a net that
-drives the tiles. The logic in front of those nets takes 1,005 ps in the issue
-stage and 473 ps in the commit stage, and the rest is the unbuffered load of
-up to 128 tiles on one gate.
+(ASAP7 slow corner, 2,500 ps, before placement) from commit ``e528c3b``. It
+meets the clock with 68,241 cells, among them 132 ``fakeregfile_128x64``
+tiles, and a worst setup slack of +491.5 ps with no failing endpoint. Section
+7.1 of the physical design document gives the paths. Before the address
+registers the unit failed by 3,400.8 ps at 1,799 endpoints, all on the nets
+from the issue and commit logic to the tiles.
 
-The read address of the entry RAMs is the most exposed net, because a walk
-issues the next entry straight from the next-pointer RAM output. Registering
-that address in copies per group of tiles would cost the walk one cycle per
-entry, or a second walk interleaved with the first. This change has not been
-made, and the unit has not been timed after placement.
+The unit has not been timed after placement. The pre-placement figure treats
+every net as ideal, and six pins of one net are over the slew limit of the
+library.
 
 The entry words are cleared for one cycle per entry after reset (8 cycles at
 the four slots of the formal harness), so every expiry comes that much later
-after reset. The cover task of ``dv/formal/nr_tmr.sby`` reaches neither cover
-statement at its depth of 20 with this structure. At depth 32 the first
-expiry is reached in step 21 and the expiry of a re-armed entry in step 22,
-so the harness needs a depth of at least 23.
+after reset. With the address registers the cover task of
+``dv/formal/nr_tmr.sby`` reaches the first expiry in step 23 and the expiry
+of a re-armed entry in step 24, within its depth of 28. The bounded proof and
+the cover pass at that depth (``sby -f dv/formal/nr_tmr.sby bmc`` and
+``cover``, the tasks of ``make formal``), and the Verilator run of the
+harness passes 200,000 cycles.

@@ -203,7 +203,7 @@ Unit        Cells      Area (um2)    WNS (ps)    Failing     Max slew nets
 ==========  =========  ============  ==========  ==========  ===============
 nr_cmd      39,269     13,277        +1,255.0    0           32
 nr_ctx      130,019    23,130        +739.6      0           105
-nr_tmr      53,145     43,505        -3,400.8    1,799       182
+nr_tmr      68,241     45,557        +491.5      0           6
 ==========  =========  ============  ==========  ==========  ===============
 
 The worst path of ``nr_cmd`` runs from ``uevent_valid[0]`` to
@@ -213,34 +213,36 @@ The last column counts the pins over the slew limit of the library, all on
 unbuffered high-fanout nets.
 
 The ``nr_tmr`` figures were measured by ``make synth NR_SYNTH_TOPS=nr_tmr``
-from commit ``481ed30cfc8e78631dedf9a82f19c35fc78c3e91``, whose timer unit
-holds its bucket heads in a RAM and its armed and linked bits in the entry
-words. Its cell count includes 132 ``fakeregfile_128x64`` macros (8.36 um by
-33.6 um, 275.2 um2 each, 36,325 um2 in all), used as follows.
+from commit ``e528c3b``, whose timer unit loads every RAM address into a
+register per bank of 512 entries and walks each bucket in two lanes. Its
+cell count includes 132 ``fakeregfile_128x64`` macros (8.36 um by 33.6 um,
+275.2 um2 each, 36,326 um2 in all), used as follows.
 
-==================  ===============  ======  ================================
+==================  ===============  ======  =====================================
 RAM                 Size             Tiles   Arrangement
-==================  ===============  ======  ================================
-Next pointers       4,096 x 13 bits  32      32 rows of 128 words
-Previous pointers   4,096 x 12 bits  32      32 rows of 128 words
-Entry words         4,096 x 78 bits  64      32 rows, 2 columns
-Bucket heads        512 x 12 bits    4       4 rows of 128 words
-==================  ===============  ======  ================================
+==================  ===============  ======  =====================================
+Next pointers       4,096 x 13 bits  32      8 banks of 4 rows of 128 words
+Previous pointers   4,096 x 12 bits  32      8 banks of 4 rows of 128 words
+Entry words         4,096 x 79 bits  64      8 banks of 4 rows, 2 columns
+Bucket heads        512 x 24 bits    4       4 rows of 128 words
+==================  ===============  ======  =====================================
 
-The standard cells take 7,180 um2, of which 7,819 are flops (4,096 slot
-holds, the 2,048 bits of the duration tables, 512 head valid bits and the
-pipeline). Before technology mapping the unit had 54,708 cells.
+The standard cells take 9,231 um2, of which 10,616 are flops (4,096 slot
+holds, the 2,048 bits of the duration tables, 1,024 head valid bits, 512 lane
+turn bits, the bank address and data registers and the pipeline). Before
+technology mapping the unit had 62,365 cells.
 
-Every failing endpoint of ``nr_tmr`` is an input pin of a macro tile or a
-flop on the same net. The read address of the entry RAMs is chosen in the
-issue stage and drives 128 tiles, and its select leaves the issue logic
-after 1,005 ps. The unbuffered net then takes 4,069 ps, which gives the worst
-slack of -3,400.8 ps (endpoints ``raddr_in`` of the entry, next and previous
-pointer tiles, and ``s1_q``). The write address and data of the pointer RAMs
-leave the commit stage after 473 ps and drive 64 tiles in 2,040 ps, which
-fails by up to 112.9 ps. ABC does not buffer these nets, because the macro
-pins lie outside the logic it maps, so the slack shows the load of the tiles
-on one gate and not a path that placement would keep.
+The worst path runs from the ``tmr_req`` input port through the duration
+table lookup and the deadline add to ``in_q`` (+491.5 ps). The worst path
+between flops and macros runs from a next-pointer tile through the end of a
+walk and the start of the next wheel step to ``u_clock.ref_plus_one_q``
+(+799.4 ps). Every address and data pin of the pointer and entry tiles is
+driven by a bank register, and the worst macro input is the read address of
+the bucket head tiles, which stage 2 drives through the placement logic
+(+1,345.7 ps). The run before the address registers (commit ``481ed30``)
+failed by 3,400.8 ps at 1,799 endpoints, all on the unbuffered nets from the
+issue and commit logic to 64 or 128 tiles. The six pins over the slew limit
+lie on one net.
 
 This table holds only the runs described in this section. The units not in
 it have either no figure or one taken on an earlier tree.
@@ -308,8 +310,8 @@ pass on the RTL.
 ===================
 
 No path of ``nr_cmd`` or ``nr_ctx`` fails 2,500 ps at the slow corner before
-placement. ``nr_tmr`` fails on the nets that fan out to its RAM tiles
-(section 7.1). The other units are not covered here, so this section is not
+placement, and neither does any path of ``nr_tmr`` since its RAM addresses
+are registered per bank (section 7.1). The other units are not covered here, so this section is not
 complete. The following RTL structures affect the flow and are listed for
 the designers.
 
@@ -323,7 +325,7 @@ nr_req      Per-slot ``granted_q``, ``active_q``, ``alloc_busy_q``,     Over 25 
             and cleared through a compare with every slot index
 nr_ctx      The ``hold`` input carries one bit per slot from each       A bus of 2,048 bits per holder
             holder unit                                                 between units in the full build
-nr_tmr      Entry RAM read address chosen in the issue stage from the   One gate drives 128 tiles, 3.4 ns
-            next pointer just read, so a bucket drains at one entry     late before buffering. Not yet
-            per cycle                                                   changed in the RTL
+nr_tmr      Address and data registers per bank of 512 entries in       About 2,800 more flops. The walk
+            front of the pointer and entry tiles, two lanes per         keeps one entry per cycle, a
+            bucket, one more pipeline stage                             relink waits about two cycles more
 ==========  ==========================================================  ==================================
