@@ -335,5 +335,8 @@ after reset. With the address registers the cover task of
 ``dv/formal/nr_tmr.sby`` reaches the first expiry in step 23 and the expiry
 of a re-armed entry in step 24, within its depth of 28. The bounded proof and
 the cover pass at that depth (``sby -f dv/formal/nr_tmr.sby bmc`` and
-``cover``, the tasks of ``make formal``), and the Verilator run of the
-harness passes 200,000 cycles.
+``cover``, the tasks of ``make formal``) in 398 s and 515 s on a host with a
+load average of about 23, and the Verilator run of the harness passes
+200,000 cycles. A first cover run at a lower priority reached the first
+cover statement and was stopped by its 900-second limit, and the figure above
+is of the run after it. ``make formal`` as a whole was not run.

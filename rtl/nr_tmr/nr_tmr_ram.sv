@@ -116,7 +116,10 @@ module nr_tmr_ram #(
   logic  [Width-1:0] any_write_data_q;
   logic              bypass_q;
   logic  [Width-1:0] bypass_data_q;
+  bank_t             read_bank;
   bank_t             read_bank_q;
+
+  assign read_bank = bank_of(any_read_addr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +132,7 @@ module nr_tmr_ram #(
       any_write_q <= we;
       if (any_read_q) begin
         bypass_q    <= any_write_q && any_write_addr_q == any_read_addr_q;
-        read_bank_q <= bank_of(any_read_addr_q);
+        read_bank_q <= read_bank;
       end
     end
   end
@@ -166,11 +169,8 @@ module nr_tmr_ram #(
   else $error("nr_tmr_ram write of two banks at once");
 
   read_copy_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) any_read_q |-> read_q[bank_of(
-      any_read_addr_q
-  )] && read_addr_q[bank_of(
-      any_read_addr_q
-  )] == any_read_addr_q[BankAddrW-1:0])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_read_q |-> read_q[read_bank] && read_addr_q[read_bank] == any_read_addr_q[BankAddrW-1:0])
   else $error("nr_tmr_ram bank read address differs from the read");
   // verilator lint_on SYNCASYNCNET
 `endif
