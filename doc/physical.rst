@@ -278,27 +278,50 @@ A run of all twelve units takes several hours on a loaded machine.
 7.2 Layout of the reduced build
 -------------------------------
 
-The following figures were measured by ``make pnr``.
+The following figures were measured by ``make pnr UNITS=nr_cq`` on the tree
+of commit ``fd51af8`` (whose ``nr_cq`` and flow files are those of this
+tree), on a host with a load average of about 23 on 8 cores, where each step
+of the flow got 20% to 60% of a core.
 
-No unit has finished layout, so no unit has passed. The run of ``nr_cq``
-went furthest. Its detailed routing was killed (signal 9) at 80% of the
-first iteration, with a peak of 15 GB, when the machine ran out of memory.
-The figures up to that point are given below as progress only.
+No unit has finished layout, so no unit has passed. The run of ``nr_cq`` was
+stopped in the pin access step of global routing, 96 minutes after it
+started, when no time was left for it. Detailed routing, extraction and the
+checks of section 5.2 were not reached, so there is no DRC count and no
+slack at either corner after routing. The figures up to that point are
+progress only.
 
-==========================================  =======================================
+==========================================  ============================================
 Stage of ``nr_cq``                          Figure
-==========================================  =======================================
-Cells after synthesis                       43,057 (6,243 um2, no macros)
-Core area at 40% utilization                15,574 um2
-Hold buffers inserted after CTS             2,194
-Setup and hold repair after global route    No violation found
-Setup slack after global route              +585.0 ps
-Detailed routing                            Not finished
-Extraction and the checks of section 5.2    Not run
-==========================================  =======================================
+==========================================  ============================================
+Cells after synthesis                       54,031 (8,048 um2, two
+                                            ``fakeregfile_128x64``)
+Core area at 40% utilization                20,108 um2
+Global placement (timing driven)            Worst slack -500 ps before repair, 19.5 min
+Repair after placement                      2,649 buffers in 359 nets, 2,034 port
+                                            buffers, 5,596 buffers removed
+Clock tree                                  9,810 register sinks, 4 macro sinks
+Setup after clock tree synthesis            No violation found
+Hold after clock tree synthesis             1,715 endpoints failing, repaired with
+                                            6,708 buffers to +0.001 ps (8.3 min)
+Global routing                              Stopped in pin access
+Detailed routing, extraction, checks        Not reached
+==========================================  ============================================
 
-The flow now routes with 4 threads (``NUM_CORES``) to cut that memory. The
-other eleven units have not been laid out.
+The run before this one (43,057 cells, on an earlier tree) reached detailed
+routing and was killed there (signal 9) at a peak of 15 GB, when the machine
+ran out of memory. It found no setup or hold violation after global routing,
+with a setup slack of +585.0 ps. The flow now routes with 4 threads
+(``NUM_CORES``) to cut that memory. The other eleven units have not been
+laid out.
+
+Two warnings of the kit bear on the fast-corner checks and were not
+resolved. The ``BC`` library of the SIMPLE cells is a link to a later release
+(``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``), whose arcs of the XOR, XNOR and
+half-adder cells do not match those of the ``SS`` release, and OpenSTA
+reports each such arc as not found (STA-1111). The macro libraries exist for
+one corner only and are read for both (STA-1140). Hold at ``BC`` through
+those arcs and macros is therefore not known to be computed with fast-corner
+data.
 
 7.3 Gate-level checks
 ---------------------
