@@ -212,13 +212,20 @@ per piece with ``keep`` set for the bytes of that piece.
 --------------------------
 
 A restart resends from a PSN *P* inside the head record. A sequence-error NAK
-for PSN *q* acknowledges up to *q* - 1 and restarts from *q*. An ACK timeout
-restarts from the oldest unacknowledged PSN, or from the first missing
-response of a Read at the head whose first responses were taken. An implicit
-NAK restarts from the first missing response PSN of the Read. A restart sends
-``restart`` (slot, head record, *P*) to ``nr_req`` and ``WAKE_RESTART`` to
-``nr_sched``, sets restart-pending and records the recovery PSN, which is the
-next new PSN at that moment (the last PSN of the newest record plus one).
+for PSN *q* acknowledges up to *q* - 1 and restarts from *q*. Its pops stop at
+a Read or Atomic whose responses have not all arrived, because a NAK
+acknowledges request PSNs only. When *q* lies past the expected response PSN
+of such a head record, the restart is taken from that expected PSN instead,
+which is the Atomic's own PSN or the first missing response of the Read. The
+NAK still takes one retry, after the counters are refilled by any records it
+popped. An ACK timeout restarts from the oldest unacknowledged PSN, or from
+the first missing response of a Read at the head whose first responses were
+taken. An implicit NAK restarts from the first missing response PSN of the
+Read. An assertion checks that the PSN of every restart and rewind lies inside
+the record it names. A restart sends ``restart`` (slot, head record, *P*) to
+``nr_req`` and ``WAKE_RESTART`` to ``nr_sched``, sets restart-pending and
+records the recovery PSN, which is the next new PSN at that moment (the last
+PSN of the newest record plus one).
 
 The rules of *Protocol Models*, section 5.1, apply as follows.
 
@@ -713,6 +720,13 @@ NAK placing         A sequence-error NAK at the second PSN of a Write
                     restarts before the Read ahead completes, then the
                     restart names the record that holds the PSN and takes
                     one retry.
+NAK past response   A Write, then an Atomic whose response is lost (or a
+                    three-packet Read with its first response only), a
+                    Send and a two-packet Write. A sequence-error NAK at
+                    the second Write completes the first Write and
+                    restarts at the Atomic's PSN (or the Read's second
+                    response) in its record. The resent responses and an
+                    ACK complete every WR and cancel the timer.
 ACK placing         A coalesced ACK of a Write behind a Read still writing
                     its last response completes the Read, then the Write,
                     and cancels the ACK timer.

@@ -225,6 +225,14 @@ module nr_rtx_loop
       count_up[CntImplicit] = 1'b1;
     end
 
+    // A NAK past the oldest Read or Atomic still missing responses restarts
+    // at its first missing response, because the NAK acknowledges only
+    // request PSNs and the pops stop at that record.
+    if (action == END_RESTART && s.list_valid && head_is_read && s.rd_valid &&
+        s.rd_rec == s.head && psn_ge(action_psn, rd_expected)) begin
+      action_psn = rd_expected;
+    end
+
     // Progress refills the counters before this event's own retry is taken
     retry_left    = (progress || lp.refill) ? s.retry_limit : s.retry_left;
     rnr_left      = (progress || lp.refill) ? s.rnr_limit : s.rnr_left;
@@ -477,6 +485,15 @@ module nr_rtx_loop
   restart_with_records :
   assert property (@(posedge clk) disable iff (!rst_n) restart_push |-> s.list_valid)
   else $error("nr_rtx_loop restart with no record outstanding");
+
+  restart_inside_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && restart_push |-> psn_ge(
+      restart_data.psn, m.first
+  ) && psn_ge(
+      m.last, restart_data.psn
+  ))
+  else $error("nr_rtx_loop restart PSN outside its record");
 
   una_only_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
