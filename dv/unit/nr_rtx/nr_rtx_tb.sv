@@ -2312,6 +2312,63 @@ module nr_rtx_tb;
     expect_quiet("fatal placing");
   endtask
 
+  // A sequence-error NAK past an Atomic or Read whose responses are missing
+  // acknowledges the Write before it and restarts at the first missing
+  // response, inside that record.
+  task automatic case_nak_past_response(nr_slot_t slot, logic atomic);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'hfffffe, 3, 3, 4);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    if (atomic) begin
+      post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec);
+    end else begin
+      post(slot, WQE_READ, 3, 1'b1, REC_OK, rec);
+    end
+    post(slot, WQE_SEND, 1, 1'b0, REC_OK, rec);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[1].first;
+
+    // The Read keeps its first response, the Atomic loses its only one
+    if (!atomic) begin
+      read_response(slot, first, OP_READ_RSP_FIRST);
+      settle();
+      expect_completions(1);
+      expect_rearms(slot);
+    end
+
+    // NAK at the second Write, after the request before it was lost
+    nak(slot, posted[atomic ? 3 : 2].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
+    settle();
+    if (atomic) expect_completions(1);
+    expect_restart(slot, atomic ? first : first + 1);
+
+    // Responses to the resent request complete it
+    if (atomic) begin
+      nr_rx_slot_desc_t desc;
+      desc = aeth_desc(slot, OP_ATOMIC_ACK, first, 8'd0);
+      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+      expect_placement(first, '0, 8, 1'b1, desc.desc.swap_add);
+      drive_rx(desc);
+    end else begin
+      read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+      read_response(slot, first + 2, OP_READ_RSP_LAST);
+    end
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+
+    // The resent Send and Write are acknowledged
+    ack(slot, posted[1].first + 1);
+    settle();
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet(atomic ? "NAK past an Atomic" : "NAK past a Read");
+  endtask
+
   // A sequence-error NAK and a response gap that land behind a Read whose
   // responses are all in but still being written act only once that Read
   // has retired, so the restart names the record that holds its PSN.
@@ -2762,6 +2819,8 @@ module nr_rtx_tb;
       case_zero_sges(nr_slot_t'(2 + 6 * pass));
       case_fence(nr_slot_t'(30 + pass));
       case_nak_placing(nr_slot_t'(40 + pass));
+      case_nak_past_response(nr_slot_t'(9 + pass), 1'b1);
+      case_nak_past_response(nr_slot_t'(9 + pass), 1'b0);
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
     end
