@@ -247,3 +247,150 @@
     foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("read reservation");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // atomic_ack_lost_nak, read_rsp_lost_nak
+  // ---------------------------------------------------------------------------
+
+  // Drops the responses of the leading Read or Atomic from the cut PSN on,
+  // once each, the request at the lost PSN once, and every ACK below the
+  // lost PSN until the NAK passes, so the first response that reaches the
+  // requester is the sequence-error NAK at the lost PSN.
+  class response_cut extends nr_tb_link_filter;
+    int unsigned requester_qpn;
+    int unsigned responder_qpn;
+    int unsigned cut_psn;
+    int unsigned cut_count;
+    int unsigned lost;
+    bit          lost_dropped;
+    bit          nak_passed;
+    bit          cut_dropped   [int unsigned];
+    int unsigned acks_dropped;
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      int unsigned distance;
+      if (direction == A_TO_B) begin
+        if (info.dest_qpn != responder_qpn || lost_dropped) return 1'b0;
+        if (!is_request(info.opcode) || info.psn != lost) return 1'b0;
+        lost_dropped = 1'b1;
+        return 1'b1;
+      end
+      if (info.dest_qpn != requester_qpn) return 1'b0;
+      distance = (info.psn - cut_psn) & 32'h00ff_ffff;
+      if (is_response(info.opcode) && info.opcode != OpAck && distance < cut_count) begin
+        if (cut_dropped.exists(info.psn)) return 1'b0;
+        cut_dropped[info.psn] = 1'b1;
+        return 1'b1;
+      end
+      if (info.opcode != OpAck || nak_passed) return 1'b0;
+      if (info.syndrome[6:5] == SyndromeNak && info.syndrome[4:0] == NakSequence &&
+          info.psn == lost) begin
+        nak_passed = 1'b1;
+        return 1'b0;
+      end
+      if (info.syndrome[6:5] == 2'b00 && psn_before(info.psn, lost)) begin
+        acks_dropped++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  // A Read or Atomic, then single-packet Sends and Writes on one QP. The
+  // responses of the first WR are lost from a drawn PSN on, and so is the
+  // second request behind it, so the responder NAKs a PSN past the first WR.
+  // The NAK completes none of its PSNs, so the requester must resend from its
+  // first missing response, and the responder answers a duplicate Atomic from
+  // the saved result.
+  task automatic response_lost_nak(bit atomic);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    response_cut cut;
+    int sges;
+    int unsigned mtu;
+    int unsigned first_psn;
+    int unsigned responses;
+    int unsigned length;
+    int unsigned restart_psn;
+    int unsigned newest;
+    int nak_frame;
+    int resend_frame;
+    int unsigned first_opcode;
+    start_wires();
+    env.create_cqs(3, 4);
+    drawn_pair(qa, qb, sges);
+    mtu = qa.mtu_bytes();
+    first_psn = qa.sq_psn;
+    responses = atomic ? 1 : env.rng.range(1, 8);
+    length = atomic ? 8 : (responses - 1) * mtu + env.rng.range(1, mtu);
+
+    cut = new;
+    cut.requester_qpn = qa.qpn;
+    cut.responder_qpn = qb.qpn;
+    cut.cut_psn = (first_psn + env.rng.range(0, responses - 1)) & 32'h00ff_ffff;
+    cut.cut_count = (first_psn + responses - cut.cut_psn) & 32'h00ff_ffff;
+    cut.lost = (first_psn + responses + 1) & 32'h00ff_ffff;
+    restart_psn = cut.cut_psn;
+    link.add_filter(cut);
+    $display("[test] %s of %0d responses at PSN %06x, responses lost from %06x, request %06x lost",
+             atomic ? "Atomic" : "Read", responses, first_psn, cut.cut_psn, cut.lost);
+
+    if (atomic) begin
+      message(qa, qb, env.rng.chance(500) ? WqeCmpSwap : WqeFetchAdd, 8, 1, 1'b1, 0, 1'b1, 1'b0);
+    end else begin
+      message(qa, qb, WqeRead, length, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b1, 1'b0);
+    end
+    for (int i = 0; i < 4; i++) begin
+      message(qa, qb, i % 2 ? WqeWrite : WqeSend, env.rng.range(1, mtu), 1, env.rng.chance(500),
+              0, 1'b1, 1'b0);
+    end
+    env.drivers[0].ring_sq(qa);
+    env.finish(atomic ? "Atomic response lost before a NAK" : "Read response lost before a NAK");
+
+    // The loss pattern took place
+    if (!cut.lost_dropped || cut.cut_dropped.size() != cut.cut_count) begin
+      fail($sformatf("drops not taken: request %0d, responses %0d of %0d", cut.lost_dropped,
+                     cut.cut_dropped.size(), cut.cut_count));
+    end
+
+    // The NAK at the lost PSN, then the first resent request
+    nak_frame = -1;
+    resend_frame = -1;
+    newest = (first_psn - 1) & 32'h00ff_ffff;
+    first_opcode = 0;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction == B_TO_A && int'(wires.frames[i].dest_qpn) == qa.qpn &&
+          wires.frames[i].opcode == OpAck && wires.frames[i].syndrome[6:5] == SyndromeNak &&
+          wires.frames[i].syndrome[4:0] == NakSequence && wires.frames[i].psn == cut.lost &&
+          nak_frame < 0) begin
+        nak_frame = i;
+      end
+      if (wires.frames[i].direction != A_TO_B || int'(wires.frames[i].dest_qpn) != qb.qpn ||
+          !is_request(wires.frames[i].opcode)) continue;
+      if (psn_before(newest, wires.frames[i].psn)) begin
+        if (wires.frames[i].psn == first_psn) first_opcode = wires.frames[i].opcode;
+        newest = wires.frames[i].psn;
+      end else if (nak_frame >= 0 && resend_frame < 0) begin
+        resend_frame = i;
+      end
+    end
+    if (nak_frame < 0) fail($sformatf("no sequence-error NAK at PSN %06x", cut.lost));
+    if (resend_frame < 0) fail("no request resent after the NAK");
+    $display("[test] NAK at %06x, first resent request opcode %02x PSN %06x, %0d ACKs dropped",
+             cut.lost, wires.frames[resend_frame].opcode, wires.frames[resend_frame].psn,
+             cut.acks_dropped);
+    if (wires.frames[resend_frame].psn != restart_psn ||
+        wires.frames[resend_frame].opcode != first_opcode) begin
+      fail($sformatf("resend starts with opcode %02x PSN %06x, expected PSN %06x",
+                     wires.frames[resend_frame].opcode, wires.frames[resend_frame].psn,
+                     restart_psn));
+    end
+  endtask
+
+  task automatic test_atomic_ack_lost_nak();
+    response_lost_nak(1'b1);
+  endtask
+
+  task automatic test_read_rsp_lost_nak();
+    response_lost_nak(1'b0);
+  endtask

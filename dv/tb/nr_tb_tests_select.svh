@@ -56,6 +56,8 @@
       "modify_near_internal_error": test_modify_near_internal_error();
       "mig_request":                test_mig_request();
       "read_cut_timeout":           test_read_cut_timeout();
+      "atomic_ack_lost_nak":        test_atomic_ack_lost_nak();
+      "read_rsp_lost_nak":          test_read_rsp_lost_nak();
       default:                      found = 1'b0;
     endcase
   endtask
