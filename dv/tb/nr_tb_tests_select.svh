@@ -64,6 +64,8 @@
       "fence_rnr_rewind":           test_fence_rnr_rewind();
       "fence_flush_error":          test_fence_flush_error();
       "fence_after_atomics":        test_fence_after_atomics();
+      "atomic_ack_lost_nak":        test_atomic_ack_lost_nak();
+      "read_rsp_lost_nak":          test_read_rsp_lost_nak();
       default:                      found = 1'b0;
     endcase
   endtask
