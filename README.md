@@ -50,8 +50,9 @@ retransmission on hardware timers.
   park queue and deferred doorbells for fully pinned sets.
 - SL-weighted deficit round robin charged by the bytes each grant used, with
   QPs that have a restart pending granted ahead of the SL lists, static-rate
-  pacing per message (per-packet pacing is not built, see Known issues), and
-  up to 16 Read and Atomic requests outstanding per QP each way.
+  pacing per packet (a paced grant sends one packet of a message and the QP
+  waits on the pacing calendar for that packet's time), and up to 16 Read and
+  Atomic requests outstanding per QP each way.
 - WQE fence: a fenced WR starts only once every earlier Read and Atomic of its
   QP has retired.
 - Automatic path migration on retry exhaustion and on a peer's migration
@@ -98,13 +99,19 @@ in `doc/interface.rst`. The register header is `sw/nr_regs.h`.
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, tshark and Python
-with scapy. `.ci/run` installs tshark and scapy when they are missing and runs
-the test command:
+The tools are Verilator 5, slang, Yosys with `read_slang`, tshark, ccache and
+Python with scapy. `.ci/run` installs tshark, ccache and scapy when they are
+missing, runs the test command and then every row of the mutant table:
 
 ```
 make lint elab test
+make mutants
 ```
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
+repository, builds it, runs the row's test and prints the count of each
+result (`doc/mutants.rst`). It fails if a row in CI is not killed. Its builds
+go through ccache, so a mutant build recompiles only the objects of its unit.
 
 `make test TEST=name SEED=n` runs one test. `make model` runs the rumur
 models, `make formal` the proofs, `make soak` a long run of 50,000 messages
@@ -189,21 +196,19 @@ the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- `rnr_record_starvation` (seed 1): QP 0x0002b4 of engine a ends with `RETRY_EXC_ERR` in the completion phase although the testbench saw no restart of it. The test passed with the `nr_req` changes of this build alone (1,024 CQEs in cycles 404,107 to 517,886, one every about 111 cycles) and fails on the merged tree. Engine a drops 3,338 of 11,546 received frames in `nr_pkt` because its four-entry receive descriptor queue is full, the same overflow as in `ack_timer_long_read`, and eight responses of this QP are lost that way. Each loss lets the ACK timer expire and costs a counted retry, and the RNR NAKs in between acknowledge nothing and refill no count, so retry count 7 runs out during the endless RNR loop. The output of `nr_ctx` is held for long stretches at a receive rate of one frame every 43 cycles; which receive-side condition of `nr_rtx` holds it is not probed.
-- `backpressure` (seed 2, which holds each consumer of each engine in turn for 4,000 to 8,000 cycles while Reads, atomics and commands run): a QUERY_QP of engine b gets no result, because `nr_rsp` stopped taking work at about cycle 42,700 and never answers the context cache's slice read. It is the `nr_rdat` and `nr_rsp` deadlock of the soak below. A build of this tree with the redundant wait removed passes seed 2 (its own checks, without the packet check), and the fix is not in this tree. Seed 1 passes.
-- `ack_timer_long_read` (seed 1): the 4 MB Read at PMTU 256 does not complete within 1,500,000 cycles. The ACK timer re-arm on read progress works (`read_cut_timeout` passes), but read responses are dropped at engine a by `nr_pkt` because its four-entry receive descriptor queue is full, while the 64 KB RX buffer is nearly empty. The `nr_rtx` placement stops for about 405 cycles every 128 responses (taken to be the page-table miss of the Read buffer, not probed in `nr_mpt`) and between stalls takes one response every 11 cycles, so `nr_rtx` and then `nr_ctx` hold their queues and the descriptor queue fills. A frame that cannot be stored may be dropped and counted, but here routine stalls drop whole bursts. After the first gap, restart-pending lasts until the whole Read retires, because the oldest unacknowledged PSN stays at the Read's first PSN, so every later burst of drops waits for a full ACK timeout. In a scratch build with 128 descriptors and 16 placement jobs the test passed with no drop. The fix to build is a RAM-backed descriptor queue sized to the RX buffer, deeper placement and translations of the Read buffer fetched ahead.
-- `make soak` (seed 1, 1,024 or 3,000 messages) does not complete its first round, on this tree and the one before: engine b hangs in a deadlock between `nr_rdat` and `nr_rsp`. The execution stage of `nr_rdat` holds a Read in its wait state until the placement-busy bit of the Read's slot is low, but `nr_rsp_place` sets that bit for every placed Write or Send of the slot, including those after the Read. Those entries cannot finish, because `nr_rsp_place` retires entries in order and the next one, an ACK of the same slot, waits for room in the full response queue of `nr_rdat` behind the Read. The wait is redundant, because `nr_rsp_place` passes a Read on only after every earlier entry has its write responses, so the fix is to remove it. A build of this tree with the wait removed ran past the point of the hang (4,431 completions by cycle 940,000, where the round had stopped near cycle 80,000) but still failed at 2,000,000 cycles with 272 CQEs of engine a owed, the first of them the same Send of QP 0x000200. That second failure is not analysed, so the soak is not known to pass with the fix, and the fix is not in this tree.
+- `make soak` (seed 1, 1,024 messages) does not complete its first round: engine a still owes 281 CQEs at cycle 2,041,111, the first a Send of QP 0x000200. The deadlock between `nr_rdat` and `nr_rsp` that stopped it before is fixed (`backpressure` seed 2 passes). The failure now is a livelock of engine a's retransmission path, seen in a flow table over cycles 900,002 to 911,890: the restart queue from `nr_rtx` to `nr_req` is held in 99.98 % of the cycles because `nr_req` takes a restart only while one of its eight restart walks is free, the walks resend through the retransmission lane whose `DMA_RD_RESTART` reads wait at `nr_dma` in 99.19 % of the cycles, and `nr_rtx` takes a response or a timer expiry only with restart room, so both are refused. `nr_ctx` then holds its RX output and `nr_pkt` drops the incoming ACKs that would have retired the records being resent, and their ACK timeouts start more restarts. A second fault was found in the same soak with QUERY_QP probes added: after the ACK of a Compare and Swap is lost, a sequence-error NAK at a later PSN restarts the QP at the NAK's PSN with the Atomic's record, so the Atomic is resent with a PSN inside a Send and the responder moves the QP to Error. The cause is in `nr_rtx_decide`: the sequence-error NAK path restarts at the NAK's PSN even when the pop of acknowledged records stops at an Atomic or Read whose response has not arrived. That fault is fixed: the restart now begins at the first missing response of that Read or Atomic, an assertion checks that every restart PSN lies inside its record, and `atomic_ack_lost_nak` and `read_rsp_lost_nak` test it. Both soak runs were made before the receive descriptor queue of `nr_pkt` was deepened and before that fix, and the soak has not been run since.
+- `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles that the test reasons from the wake path of the architecture (placement write, two host reads, one packet and 400 cycles of pipeline). Every CQE and the wire order are correct. The cause of the extra time under loss is not analysed. Seed 2 passes.
+- `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
 Targets missed, with the best figure:
 
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
 - 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
-- `static_rate_pacing`: 3.248 bytes a cycle against 2.462 for rate code 13. Pacing acts per message. Per-packet pacing inside a message (review case DR-27) needs `nr_req` to end a paced grant after one packet and resume the message from its record, and is not built. The eligible bit of review case DR-31 is built.
 - Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
 
 Design items not built:
 
-- Per-packet pacing (review case DR-27), see above.
+- Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx` as the architecture states. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
 - A duplicate Read inside a Read that `nr_rdat` has already fetched cuts that Read and runs at once, but in a pool entry of its own, sent after every entry allocated before it, where the architecture (section 4.3) restarts it in the same entry. Later Reads of the same QP can therefore leave before the restarted one. Responses leave in pool order over all QPs.
 - Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients still take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests now overlap.
 - The scheduler side of grant-order emission (DR-30) is built: a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them, and no test checks a retransmission that overtakes a held grant on the wire.
@@ -230,7 +235,10 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_cq` error tags rely on CQE write responses returning in order. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
 - `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A Read restarted in place writes its ring entry from the duplicate's PSN.
-- A fenced WR was seen leaving about 9,900 cycles after the Read ahead of it finished in the first round of `fence_after_read` (about 2,300 under loss). Why the wake takes so long was not found. The fenced WR caught by an RNR rewind or a flush is not covered by a test.
+- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer.
+- The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
+- The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes but still drops 217 frames without payload for their share of the queue, and `nr_ctx` passes `nr_rtx` one response about every 64 cycles in its completion phase. Which receive-side condition of `nr_rtx` holds it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
+- Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model, so a second loss inside a long Read is recovered only by the ACK timer. A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. While one is held, responses of every other QP wait behind it for at most one placement's write response.
