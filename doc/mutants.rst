@@ -241,11 +241,83 @@ place of ``send_basic``, which never fills a CQ.
 3.2 Results on the current RTL
 ------------------------------
 
-The runs below were made with ``nr_mutant_run.sh`` on this tree.
+The table below gives the run of ``make mutants`` in a whole ``.ci/run`` on a
+clean clone of this tree, six rows at once: 28 of the 30 rows killed, 2
+survived (M26 ``known`` and M27 ``waived``), and no ``ci`` row left alive.
+The mutant stage took 52 minutes of that run. Two top-level mutant builds
+(M18 and M23) missed the cache for most design objects and compiled for
+about 30 minutes each at one job. Seen gives what stopped the run.
 
-RESULTS_TABLE
+=====  ========  ===========================  ========  ========  ======================================
+Row    Unit      Test                         Status    Result    Seen
+=====  ========  ===========================  ========  ========  ======================================
+M01    nr_cmd    ``send_basic:1``             ci        killed    cycle watchdog
+M03    nr_req    ``send_write_sweep:1``       ci        killed    assertion ``response_slot_matches``
+M04    nr_tmr    ``nr_tmr:1``                 ci        killed    own check
+M05    nr_rdat   ``nr_rdat:1``                ci        killed    own check
+M06    nr_cq     ``send_basic:1``             ci        killed    own check
+M07    nr_rtx    ``nr_rtx:1``                 ci        killed    testbench watchdog
+M08    nr_dma    ``backpressure:1``           ci        killed    assertion ``ar_in_page``
+M09    nr_mpt    ``write_unaligned_pages:1``  ci        killed    assertion ``mr_done_expected``
+M10    nr_rsp    ``nr_rsp:1``                 ci        killed    testbench watchdog
+M11    nr_pkt    ``loss_random:1``            ci        killed    assertion ``release_only_used``
+M12    nr_ctx    ``nr_ctx:1``                 ci        killed    own check
+M13    nr_cmd    ``qp_transitions:1``         ci        killed    own check
+M14    nr_sched  ``send_write_sweep:1``       ci        killed    cycle watchdog
+M15    nr_req    ``send_write_sweep:1``       ci        killed    assertion ``pend_within_depth``
+M16    nr_tmr    ``nr_tmr:1``                 ci        killed    assertion ``not_ready_in_sweep``
+M18    nr_cq     ``send_basic:1``             ci        killed    assertion ``a_write_queue_room``
+M19    nr_rtx    ``nr_rtx:1``                 ci        killed    own check
+M20    nr_dma    ``backpressure:1``           ci        killed    assertion ``beat_has_read``
+M21    nr_mpt    ``write_unaligned_pages:1``  ci        killed    own check
+M22    nr_rsp    ``nr_rsp:1``                 ci        killed    testbench watchdog
+M23    nr_pkt    ``loss_random:1``            ci        killed    own check
+M24    nr_ctx    ``nr_ctx:1``                 ci        killed    assertion ``release_counted``
+M25    nr_cmd    ``send_basic:1``             ci        killed    cycle watchdog
+M26    nr_sched  ``static_rate_pacing:1``     known     survived  passed
+M27    nr_req    ``send_write_sweep:1``       waived    survived  passed
+M28    nr_tmr    ``nr_tmr:1``                 ci        killed    own check
+M29    nr_rdat   ``nr_rdat:1``                ci        killed    assertion ``last_matches``
+M30    nr_cq     ``cq_overrun:1``             ci        killed    own check
+M31    nr_rdat   ``nr_rdat:1``                ci        killed    assertion ``rows_match_beats``
+M32    nr_sched  ``send_write_sweep:1``       ci        killed    assertion ``granted_slot_held``
+=====  ========  ===========================  ========  ========  ======================================
 
 3.3 Survivors
 -------------
 
-SURVIVORS
+Three rows survived a run of the test they named first. Each is listed below
+with what was done.
+
+=====  ======================================================================
+Row    Outcome
+=====  ======================================================================
+M13    Survived ``send_basic``, which never moves a QP from RTS to RTS.
+       Killed by ``qp_transitions``, which refuses a modify with a wrong
+       current state (status 3 where 2 is expected)
+M26    Survived ``send_write_sweep``, which has no paced QP. It now names
+       ``static_rate_pacing``, whose rate check can see a pacing delay two
+       buckets short. It survived there too,
+       and ``paced_sl_mix`` in a run outside CI. The calendar offset only
+       sets when a paced QP is looked at again, and the grant stage decides
+       from its own count whether the QP may send, so the fault cannot make
+       a QP send above its rate. It makes the QP slower instead: the paced
+       QP of ``static_rate_pacing`` sent 1.126 bytes a cycle, where the
+       unmodified design sends 2.395 against a limit of 2.462. Neither the
+       interface specification (section 7.3) nor any test bounds a paced
+       QP's rate from below, so the row is ``known`` and listed with the
+       known issues
+M27    Survived ``send_write_sweep``, and is waived (below)
+=====  ======================================================================
+
+M27 removes the slice row write of a grant that stops on SQD, on a WQE to
+be read again or on the message limit, so the grant sequence of the QP is not
+advanced at such a stop. WQE reads of the stopped grant that are still in
+flight are dropped anyway by the live-grant flag, and the next grant advances
+the sequence itself and starts its reads at the stopped WQE, whose fetch
+index a returning read must match. The fault can only show when the 4-bit
+sequence wraps after 16 advances while a read of an old grant is still in
+flight, which no test reaches. An eqy proof on ``nr_req_decide`` alone cannot
+show this, because the row write enable is an output of the module, and no
+sequential proof at the ``nr_req`` level was made. M27 is the only waived
+row.

@@ -92,6 +92,7 @@ in `doc/interface.rst`. The register header is `sw/nr_regs.h`.
 | `dv/unit/` | Unit testbenches (`nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_dma`, `nr_mpt`, common blocks) |
 | `dv/murphi/` | rumur models of the retry protocol and the responder pipeline |
 | `dv/formal/` | SymbiYosys property harnesses |
+| `dv/mutants/` | Mutant table (deliberate test bugs), its draw script and its runner |
 | `dv/tests/cases/` | Test list and known-issue list |
 | `doc/` | Interface specification, unit documents, review findings, verification |
 | `syn/` | Elaboration, synthesis and layout scripts |
@@ -141,20 +142,20 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `atomic_dup_after_later`, `atomics`, `backpressure` (seed 1), `cache_churn`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fence_after_read`, `flush_done_order`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8, with Reads, atomics and link faults), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `tx_gapless_lanes`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_timer_long_read`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_order`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
-| Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs | `make test TEST=nr_rtx` (placement rate case) |
+| Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs the Read reaches its CQE in 390 cycles with 1 SGE and 402 with 16 (428 and 457 before) | `make test TEST=nr_rtx` (placement rate case) |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
-| `nr_tmr` proof and cover after its restructure, at 28 cycles because the wheel clears its entry words for 8 cycles after reset | Both pass (123 s and 54 s), cover events at cycles 21 and 22 | `sby -f dv/formal/nr_tmr.sby bmc` and `cover` (the tasks of `make formal`) |
+| `nr_tmr` proof and cover after its RAM address registers, at 28 cycles because the wheel clears its entry words for 8 cycles after reset | Both pass (398 s and 515 s on a loaded host), cover events at steps 23 and 24 | `sby -f dv/formal/nr_tmr.sby bmc` and `cover` (the tasks of `make formal`) |
 | `nr_mpt` proof (14 cycles) and cover after its walk changes | Both pass | the `nr_mpt` tasks of `make formal` |
 | rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
-| Line and branch coverage of the unit testbenches and the seven top-level tests of `dv/tests/cases/coverage.txt`, on an earlier tree | 86.9 % of lines (1,395 of 1,605, under the 90 % target, see Known issues), 92.1 % of branches (2,640 of 2,868), 77 of 117 cover bins | `make coverage` |
-| Mutants of the unit-testbench rows (M04, M05, M07, M10, M12, M16, M19, M22, M24, M28, M29), on the RTL before the last changes to their units | 11 of 11 killed, M24 and M29 by an assertion of the unit | `dv/mutants/nr_mutant_run.sh` with the row names (the script of `make mutants`) |
+| Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
+| Every row of the mutant table (30 live rows, one build per row) | 28 of 30 killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived); 0 rows in CI left alive | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
-| Suite of the merged tree, eight tests at once beside other jobs | 113 passed, 2 failed (`rnr_record_starvation`, `backpressure` seed 2, both listed now), 4 known failures; the runs took 2,213 s of CPU time in all, where the tree before took 4,783 s | `make test` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 2-7 .ci/run`), with other jobs on the machine | 40.2 minutes: 113 passed, 0 failed, 6 known failures. The builds took 27 minutes and the tests 13, whose runs took 2,468 s of CPU time in all (4,783 s on the tree before) | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`), started beside the six-core run | 64.7 minutes, 113 passed, 0 failed, 6 known failures, over the 60-minute aim. The builds took 39 minutes and the tests 26. The machine was shared with the six-core run and other builds for most of it, so the figure is higher than on an idle two-core machine, and it was not measured alone. `ack_timer_long_read` (374 s) started last and ran alone at the end | `.ci/run` |
+| Suite of this tree, six tests at once | 131 passed, 0 failed, 3 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1); the runs took 1,762 s of CPU time in all | `make test` |
+| Whole CI run (`lint`, `elab`, unit and top builds, every test, every mutant row) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 2-7 .ci/run`), with other jobs on the machine | Passed in 76.2 minutes: 131 passed, 0 failed, 3 known failures, 28 of 30 mutants killed. The builds took 17 minutes, the tests 7 (1,762 s of CPU time) and the mutant rows 52, two of whose builds compiled most of the design again at one job each | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. The tree before took 64.7 minutes without the mutants, beside other jobs | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -166,11 +167,10 @@ before the deferred fill reached its update stage, the `nr_mpt` row before
 the DEREG_MR drain, the per-client answer credits and the epoch count of the
 answers were added, and the `nr_rsp` row before the placement error stop, its
 split and the migration request change. The `nr_tmr` row is of its
-restructured RTL, with the bucket heads in a RAM and the armed and linked bits
-in the entry words (about 170,000 cells before ABC on the tree before). Every
-failing `nr_tmr` endpoint is a macro address or data pin: the entry RAM read
-address leaves the issue logic after about 1,000 ps and one gate drives 128
-regfile tiles.
+current RTL, whose RAMs are split into banks of 512 entries with read and
+write addresses registered per bank, so that no net from the issue logic
+reaches the tiles and each address register drives at most 8 of them. Its
+worst path is now the `tmr_req` input through the duration table.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
@@ -182,7 +182,7 @@ regfile tiles.
 | `nr_ctx` | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
 | `nr_rtx` | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
 | `nr_sched` | 104,860 | 44,536.0 | 112 fakeregfile_128x64 | -1,091.3 | 3,832 |
-| `nr_tmr` | 53,145 | 43,505 | 132 fakeregfile_128x64 | -3,400.8 | 1,799 |
+| `nr_tmr` | 68,241 | 45,557 | 132 fakeregfile_128x64 | +491.5 | 0 |
 | `nr_dma` | ABC did not finish in 99 minutes on a host with a load average of 24 to 35 (241,046 gates handed to it) | | | | |
 | `nr_req` | ABC did not finish in 60 minutes (427,574 cells handed to it, RTL before this build) | | | | |
 | `nr_rdat` | ABC did not finish in 48 minutes (201,131 cells handed to it, RTL before this build) | | | | |
@@ -196,7 +196,7 @@ the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- `make soak` (seed 1, 1,024 messages) does not complete its first round: engine a still owes 281 CQEs at cycle 2,041,111, the first a Send of QP 0x000200. The deadlock between `nr_rdat` and `nr_rsp` that stopped it before is fixed (`backpressure` seed 2 passes). The failure now is a livelock of engine a's retransmission path, seen in a flow table over cycles 900,002 to 911,890: the restart queue from `nr_rtx` to `nr_req` is held in 99.98 % of the cycles because `nr_req` takes a restart only while one of its eight restart walks is free, the walks resend through the retransmission lane whose `DMA_RD_RESTART` reads wait at `nr_dma` in 99.19 % of the cycles, and `nr_rtx` takes a response or a timer expiry only with restart room, so both are refused. `nr_ctx` then holds its RX output and `nr_pkt` drops the incoming ACKs that would have retired the records being resent, and their ACK timeouts start more restarts. A second fault was found in the same soak with QUERY_QP probes added: after the ACK of a Compare and Swap is lost, a sequence-error NAK at a later PSN restarts the QP at the NAK's PSN with the Atomic's record, so the Atomic is resent with a PSN inside a Send and the responder moves the QP to Error. The cause is in `nr_rtx_decide`: the sequence-error NAK path restarts at the NAK's PSN even when the pop of acknowledged records stops at an Atomic or Read whose response has not arrived. That fault is fixed: the restart now begins at the first missing response of that Read or Atomic, an assertion checks that every restart PSN lies inside its record, and `atomic_ack_lost_nak` and `read_rsp_lost_nak` test it. Both soak runs were made before the receive descriptor queue of `nr_pkt` was deepened and before that fix, and the soak has not been run since.
+- `make soak` (seed 1, 1,024 messages) does not complete its first round: engine a still owes 281 CQEs at cycle 2,041,111, the first a Send of QP 0x000200. The deadlock between `nr_rdat` and `nr_rsp` that stopped it before is fixed (`backpressure` seed 2 passes). The failure now is a livelock of engine a's retransmission path, seen in a flow table over cycles 900,002 to 911,890: the restart queue from `nr_rtx` to `nr_req` is held in 99.98 % of the cycles because `nr_req` takes a restart only while one of its eight restart walks is free, the walks resend through the retransmission lane whose `DMA_RD_RESTART` reads wait at `nr_dma` in 99.19 % of the cycles, and `nr_rtx` takes a response or a timer expiry only with restart room, so both are refused. `nr_ctx` then holds its RX output and `nr_pkt` drops the incoming ACKs that would have retired the records being resent, and their ACK timeouts start more restarts. A second fault was found in the same soak with QUERY_QP probes added: after the ACK of a Compare and Swap is lost, a sequence-error NAK at a later PSN restarts the QP at the NAK's PSN with the Atomic's record, so the Atomic is resent with a PSN inside a Send and the responder moves the QP to Error. The cause is in `nr_rtx_decide`: the sequence-error NAK path restarts at the NAK's PSN even when the pop of acknowledged records stops at an Atomic or Read whose response has not arrived. That fault is fixed: the restart now begins at the first missing response of that Read or Atomic, an assertion checks that every restart PSN lies inside its record, and `atomic_ack_lost_nak` and `read_rsp_lost_nak` test it. Both soak runs were made before the receive descriptor queue of `nr_pkt` was deepened and before that fix. On this tree the same soak fails the same way (290 CQEs of engine a owed after 2,000,000 cycles, the first the same Send of QP 0x000200); its flow table was not taken again, so the livelock above is the analysed cause of the earlier tree only.
 - `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles that the test reasons from the wake path of the architecture (placement write, two host reads, one packet and 400 cycles of pipeline). Every CQE and the wire order are correct. The cause of the extra time under loss is not analysed. Seed 2 passes.
 - `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
@@ -204,7 +204,7 @@ Targets missed, with the best figure:
 
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
 - 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
-- Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
+- Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case, before the placement queues were deepened), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
 
 Design items not built:
 
@@ -242,7 +242,8 @@ Weaknesses found by reading, by probes or by the models:
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. While one is held, responses of every other QP wait behind it for at most one placement's write response.
-- `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles.
+- `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
+- A release of a flush watch entry of `nr_cmd` and a drop of another entry in the same cycle left the released entry valid, so its flush done could be raised twice. Both now clear the entry, and an assertion checks one done per watch, but no top-level test was seen to reach the same-cycle case.
 - `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. The flush watch of `nr_cmd` falls back to the old event rule when its 16-entry table is full, or when a refusal or an RNR rewind lands between the query and the modify.
 - `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data; no test stalls one of them. Every 4 KB read now waits about 16 cycles while its blocks are taken one a cycle.
 - A QP already on an SL list when it is parked for an RNR backoff is still granted once, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
@@ -250,14 +251,14 @@ Weaknesses found by reading, by probes or by the models:
 
 Sign-off:
 
-- CI runs `lint`, `elab`, the unit and top-level builds and every test. Coverage (79 minutes on an earlier tree), formal (53 minutes under load on the tree before this build) and the mutants (one build per row) are run outside CI, because with them the run would not fit the time that CI allows on two cores. The requirements ask for all three in CI. None of the three was run again on this tree, except the `nr_mpt` bounded proof (14 cycles) and cover run alone after the DEREG_MR epoch count was added.
-- Line coverage is 86.9 % on an earlier tree, under the 90 % target (`make coverage` was started on this build's tree and stopped unfinished because the host was overloaded), with `nr_dma` (67.4 %), `nr_cmd` (68.7 %) and `nr_sched` (74.3 %) the lowest. 40 of the 117 cover bins are not hit. No exclusion has been added.
-- The 17 mutant rows that name top-level tests have not been run. The 11 unit rows were run before the last changes to their units and their lines were found again by text.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test and every mutant row. Coverage (about 100 minutes of builds and runs on a loaded host) and formal (53 minutes under load on an earlier tree) run outside CI, because with them the run would not fit the time that CI allows on two cores. The requirements ask for both in CI. Formal was not run as a whole on this tree; the `nr_tmr` proof and cover were run alone after its change.
+- Coverage was measured on the RTL of the tree before this build, so the changes of this build (pacing per packet, the descriptor queue, the `nr_tmr` address registers, the restart fix) are not in the figure. `nr_sched` has the lowest line figure (83.8 %): the wait for tracker records and its wake, the 2^23 outstanding-PSN hold, doorbell merging and a saturated pacing charge are not reached. 7 of the 117 cover bins are not hit: the RNR, invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs in other tests, so the cover module seems to miss them (not found why). `nr_rdat_reduced` seed 2 fails in the coverage build only (see above), so `make coverage` still reports a failure.
+- Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` as a whole reports both models as failed on a loaded host, because each reached the script's 5-minute limit. The retry model then passed alone without the limit. The responder-pipeline model has not been rerun since its last pass (3,007,728 states).
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
-- Synthesis covers eight units (table above). `nr_tmr` misses the clock by 3,400.8 ps at its macro address pins, and the fix (registered read addresses copied per group of tiles) is not built. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. Layout (`make pnr`) and the gate-level check (`make gls`) have not been run.
+- Synthesis covers eight units (table above), and `nr_tmr` now meets the clock before placement. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run. `make pnr UNITS=nr_cq` was started and stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23: placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
 - `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
-- `make soak` has not been run to its end, and its shortened run failed (see above).
+- `make soak` has not been run to its end, and its shortened run of 1,024 messages fails (see above).
 
 Verification:
 
@@ -270,4 +271,4 @@ Verification:
 
 Style:
 
-- `nr_rdat_exec.sv` has 776 lines, of which about 514 are logic. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
+- `nr_tmr.sv` has about 742 lines of logic, past the split guideline of about 600. `nr_rtx` and `nr_req` use private packages beside `nr_pkg`.
