@@ -127,13 +127,17 @@ baseline() {
   start=$(date +%s)
   result=$(run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
   took=$(($(date +%s) - start))
-  # Simulated time of the end, in cycles of 2,500 ps
-  cycles=$(sed -n 's/.*\$finish at \([0-9.]*\)\([munp]*s\);.*/\1 \2/p' \
-    "$build/logs/$name.$seed.log" | awk '
-      { scale = ($2 == "s") ? 1e12 : ($2 == "ms") ? 1e9 : ($2 == "us") ? 1e6 : ($2 == "ns") ? 1e3 : 1
-        printf "%d", $1 * scale / 2500 }' | head -1)
+  # Simulated time of the end of a top-level run, in its cycles of 2,500 ps.
+  # The unit testbenches run other clocks and have watchdogs of their own.
+  cycles=""
   watchdog="-"
-  [ -f "$out/src/dv/unit/$name/tb.f" ] || [ -z "$cycles" ] || watchdog="+watchdog=$((4 * cycles + 20000))"
+  if [ ! -f "$out/src/dv/unit/$name/tb.f" ]; then
+    cycles=$(sed -n 's/.*\$finish at \([0-9.]*\)\([munp]*s\);.*/\1 \2/p' \
+      "$build/logs/$name.$seed.log" | awk '
+        { scale = ($2 == "s") ? 1e12 : ($2 == "ms") ? 1e9 : ($2 == "us") ? 1e6 : ($2 == "ns") ? 1e3 : 1
+          printf "%d", $1 * scale / 2500 }' | head -1)
+    [ -z "$cycles" ] || watchdog="+watchdog=$((4 * cycles + 20000))"
+  fi
   printf '%s\t%s\t%s\t%s\n' "${result%%$'\t'*}" "$((10 * took + 300))" "$watchdog" \
     "${result#*$'\t'} (${took}s${cycles:+, $cycles cycles})" >"$build.base"
 }
