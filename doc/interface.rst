@@ -26,22 +26,22 @@ are those of the shipped build (``NR_CFG_DEFAULT``).
 
 The top level ``nr_top`` has the following ports.
 
-============================  =====  =====================  ==================================================
-Port group                    Dir    Width                  Use
-============================  =====  =====================  ==================================================
-``clk``                       in     1                      Clock, 400 MHz
-``rst_n``                     in     1                      Asynchronous reset, active low
-``s_axil_*``                  slave  32-bit data, 20-bit    Registers, command mailbox, doorbells, tables
-                                     address
-``m_axi_*``                   master 512-bit data, 64-bit   Host memory (contexts, page tables, WQEs, payload,
-                                     address, 6-bit ID      CQEs, atomics)
-``m_axis_tx_*``               master 512-bit ``tdata``,     Frames to the MAC without FCS
-                                     ``tkeep``, ``tlast``
-``s_axis_rx_*``               slave  512-bit ``tdata``,     Frames from the MAC, FCS checked and removed
-                                     ``tkeep``, ``tlast``,
-                                     ``tuser``
-``msix_*``                    master ``msix_vector`` 11     MSI-X event requests (valid/ready)
-============================  =====  =====================  ==================================================
+============================  ======  =====================  ==================================================
+Port group                    Dir     Width                  Use
+============================  ======  =====================  ==================================================
+``clk``                       in      1                      Clock, 400 MHz
+``rst_n``                     in      1                      Asynchronous reset, active low
+``s_axil_*``                  slave   32-bit data, 20-bit    Registers, command mailbox, doorbells, tables
+                                      address
+``m_axi_*``                   master  512-bit data, 64-bit   Host memory (contexts, page tables, WQEs, payload,
+                                      address, 6-bit ID      CQEs, atomics)
+``m_axis_tx_*``               master  512-bit ``tdata``,     Frames to the MAC without FCS
+                                      ``tkeep``, ``tlast``
+``s_axis_rx_*``               slave   512-bit ``tdata``,     Frames from the MAC, FCS checked and removed
+                                      ``tkeep``, ``tlast``,
+                                      ``tuser``
+``msix_*``                    master  ``msix_vector`` 11     MSI-X event requests (valid/ready)
+============================  ======  =====================  ==================================================
 
 2.2 Port rules
 --------------
@@ -99,9 +99,11 @@ edge 4 on.
 A simulation that starts with ``rst_n`` already low gives the registers no
 reset edge, so a register may keep its initial value until the first rising
 edge of ``clk``. The port handshakes of ``s_axil_*``, ``s_axis_rx_*``,
-``m_axis_tx_*`` and ``msix_*`` are gated by the reset level and are quiet
-from time zero. ``m_axi_*`` and the internal handshakes are checked from the
-second rising edge of ``clk`` with ``rst_n`` low.
+``m_axis_tx_*`` and ``msix_*`` are gated by the synchronized reset, itself a
+flop, so they are quiet from the first rising edge of ``clk`` with ``rst_n``
+low, and may show their initial values before it. ``m_axi_*`` and the
+internal handshakes are checked from the second rising edge of ``clk`` with
+``rst_n`` low.
 
 Reset clears every register, table, counter, queue, cached context and key
 table entry. Host memory is not touched. A reset in the middle of traffic
@@ -188,8 +190,8 @@ Index       Unit       Contents
 16 to 23    nr_ctx     Drops at lookup, misses, writebacks, deferred doorbells
 24 to 31    nr_rsp     NAKs sent by kind, duplicates, RNR NAKs
 32 to 39    nr_rtx     Retries, RNR NAKs received, implicit NAKs, timeouts
-40 to 43    nr_cq      CQEs written, overruns, events
-44 to 47    nr_dma     Read and write error responses
+40 to 43    nr_cq      CQEs accepted for writing, overruns, MSI-X requests, CQEs dropped
+44 to 47    nr_dma     Read and write error responses, AR and AW bursts issued
 48 to 51    nr_mpt     Translation misses, key errors
 52          nr_cmd     Async events dropped at a full event FIFO
 ==========  =========  ===========================================================
@@ -239,6 +241,8 @@ alternate path write fails leaves the QP without an alternate path loaded
 
 Arguments are 32-bit mailbox words. Addresses take two words, low word first.
 
+``NOP`` (0) does nothing and returns ``OK``.
+
 ``CREATE_QP`` (1) creates a QP in Reset. Word 0 is the QPN, word 1 the PD,
 word 2 the send CQ in [15:0] and receive CQ in [31:16]. Word 3 holds the SQ
 log2 depth in [3:0], SQ log2 stride in 64-byte units in [7:4], RQ log2 depth
@@ -252,7 +256,7 @@ and then the receive CQ exist (``BAD_RESOURCE``), clears the QP's Read/Atomic
 ring in host memory (``HOST_ERROR`` when the write gets an error response)
 and creates the QP (``BUSY`` when its cache set has no free way). The ring is
 cleared before the QP is created, so a failed ``CREATE_QP`` leaves no QP
-behind. Destroying a CQ does not check the QPs that name it.
+behind. The QP starts in migration state Migrated. Destroying a CQ does not check the QPs that name it.
 
 ``MODIFY_QP`` (2) changes state and attributes. Word 0 is the QPN and word 1
 the attribute mask (section 4.3). Word 2 holds the new state in [7:0], path
@@ -329,7 +333,8 @@ index of 16 or more, a static rate code of 64 or more and a timeout code of 32
 or more return ``BAD_PARAM``, and every field of an alternate path is checked
 the same way. ``PATH_MIG_STATE`` accepts Rearm and Armed only when an
 alternate path is loaded by the same command or has been loaded since the QP
-was created, last moved to Reset or last migrated. Migration state code 3
+was created, last moved to Reset or last migrated, and returns ``BAD_PARAM``
+otherwise. Migration state code 3
 returns ``BAD_PARAM``. Values of other fields are not checked, and bits above
 a field's width are ignored.
 
@@ -357,9 +362,15 @@ first.
 A move to SQ Error or Error stops new packets for the QP at once, cancels its
 timers, and completes every posted send WR, fetched or not, with
 ``WR_FLUSH_ERR`` in posting order. Receive WRs posted before or after the move
-complete with ``WR_FLUSH_ERR`` as well. A move to SQD stops at a message
-boundary, and the ``SQ_DRAINED`` event follows when every sent message is
-acknowledged. A move to Reset discards the QP's state without completions.
+complete with ``WR_FLUSH_ERR`` as well. A move to SQD stops the send queue
+at a message boundary. Messages whose first packet the requester had already
+built when the move reached it may still leave after the command's result
+(up to three were seen, 23 to 109 cycles after it), a paced message in
+progress is finished (section 7.3), and no other message starts until the QP
+is moved back to RTS. The ``SQ_DRAINED`` event follows when every sent
+message is acknowledged. A move to Reset discards the QP's state without
+completions. The attributes that ``CREATE_QP`` set are kept, and the SQ and
+RQ indexes start again at 0.
 
 5. Work queues and completions
 ==============================
@@ -384,7 +395,8 @@ Offset  Segment    Fields (byte offset within the segment)
 The opcodes are Send (0), Send with Immediate (1), RDMA Write (2), RDMA Write
 with Immediate (3), RDMA Read (4), Compare and Swap (5) and Fetch and Add (6).
 Flag bit 0 asks for a completion, bit 1 sets the solicited event bit, bit 2
-is the fence. The remote segment is used by Write, Read and the atomics, the
+is the fence. SE is set on the last or only packet of a Send or an RDMA Write
+with Immediate. The remote segment is used by Write, Read and the atomics, the
 atomic segment by the atomics only. A Read scatters into its SGEs, an atomic
 writes the 8-byte original value to its first SGE. The engine reads the first
 64 bytes of a WQE, and the rest only when its SGE count needs it.
@@ -411,7 +423,8 @@ A CQE is 64 bytes, written by one 64-byte write.
 Offset  Size    Field
 ======  ======  ==============================================================
 0       8       wr_id
-8       4       Bytes transferred (receive and Read completions)
+8       4       Bytes transferred (receive and Read completions; for a
+                Receive Write with Immediate, the length of the Write)
 12      4       Immediate data in wire order (valid when flag bit 0 is set)
 16      4       Local QPN
 20      4       Source QPN (receive completions)
@@ -425,7 +438,8 @@ Offset  Size    Field
 
 The owner bit is 1 on the first pass through the ring and alternates on each
 wrap, so software finds new CQEs without reading a producer index. Send
-completions of one QP are written in posting order. A completion is written
+completions of one QP are written in posting order, and so are its receive
+completions, flush completions included. A completion is written
 for a signaled WR, for every WR of a QP created with the signal-all flag, and
 for every error. A CQE is written only after the write responses of the
 payload it completes and of every earlier payload write of its QP. A CQ whose
@@ -600,11 +614,18 @@ per packet. Each of its grants takes one packet of a Send or Write, or one
 Read or atomic request. After a packet with *B* bytes of payload, counted as
 at least 64, the QP is not granted again until the entry times
 ceil(*B* / 64) cycles have passed since the grant started, so in any window
-the QP sends at most one packet more than the rate allows. Headers are not
-counted. Every packet of a paced message of several packets carries AckReq.
-A move to SQD takes effect after the message in progress has been sent. A
-go-back-N resend is not paced, so after a loss the rest of the message in
-progress leaves at port rate. Entries above 65,535 are taken as 65,535, and
+the QP is granted at most one packet more than the rate allows. The bound is
+on grants. The time from a grant to the wire varies with the WQE read that
+each paced grant makes, so a packet can reach the wire earlier than its
+grant's spacing by as much as that time varies, which is up to one host read
+latency. With entry 10 and packets of 256 bytes (a charge of 40 cycles),
+three packets were seen leave within 36 cycles, 44 cycles sooner than their
+grants' spacing. Headers are not counted. Every packet of a paced message of
+several packets carries AckReq. A move to SQD takes effect after the message
+in progress has been sent. A go-back-N resend is not paced. Every message of
+which a packet had been granted before the restart, also one whose packets
+had not yet left, is resent at port rate, and without AckReq on every
+packet. Entries above 65,535 are taken as 65,535, and
 a charge is limited to 2^30 - 1 cycles.
 
 8. Events and MSI-X
@@ -680,7 +701,9 @@ A request PSN is expected, a duplicate (within the 2^23 PSNs below the
 expected PSN), or out of sequence. The first out-of-sequence packet of a gap
 is answered with one sequence-error NAK, and later ones are dropped silently
 until the expected PSN arrives. Duplicate Sends and Writes are acknowledged
-again and not executed. Duplicate Reads are executed again from the PSN in
+again, with the expected PSN minus one, and not executed. That ACK also
+covers the Reads and atomics behind the duplicate whose answers are sent
+again later. Duplicate Reads are executed again from the PSN in
 the duplicate request, and duplicate atomics are answered from the saved
 original value without executing again. A Read of any length up to 2^31
 bytes is answered, one response packet after another, and the payload of a
@@ -691,7 +714,9 @@ acknowledged only after the host has answered every payload write of it and
 of every earlier packet of the QP, so an ACK never covers data that a later
 host error response loses. A Send or Write with Immediate that finds
 no receive WQE is answered with an RNR NAK carrying the QP's minimum RNR
-timer code. An RNR NAK, like a sequence-error NAK, suppresses further NAKs
+timer code. A multi-packet RDMA Write with Immediate that finds no receive
+WQE is answered with an RNR NAK at its last packet, and its earlier packets
+are placed. An RNR NAK, like a sequence-error NAK, suppresses further NAKs
 until the expected PSN arrives again.
 
 9.4 Retransmission
@@ -706,7 +731,9 @@ limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
 acknowledged before. A read response at the next expected PSN of a Read in
-progress acknowledges that PSN. When a limit is reached the QP migrates to
+progress acknowledges that PSN. The responses to a Read reissued from a PSN
+inside it may start with a First or Only response, as an IBA responder sends
+them, or continue with Middle and Last. When a limit is reached the QP migrates to
 its alternate path if its migration state is Armed, and enters Error
 otherwise.
 
@@ -772,10 +799,16 @@ Receive buffer too small                     Invalid-request NAK at the packet w
                                              placed
 No receive WQE for a Send                    RNR NAK, the expected PSN does not advance
 Read/Atomic beyond max_dest_rd_atomic        Invalid-request NAK, QP to Error
+Inbound atomic whose VA is not 8-byte        Invalid-request NAK, QP to Error, not executed
+aligned
+RDMA Write or Read of length 0               No rkey is checked
 lkey check failure on a send WR              WR completes with ``LOC_PROT_ERR`` and its own
                                              wr_id, QP to Error, later WRs flushed
-Remote-access, invalid-request or            WR completes with ``REM_ACCESS_ERR``,
-remote-operational NAK received              ``REM_INV_REQ_ERR`` or ``REM_OP_ERR``, QP to Error
+Remote-access, invalid-request or            The WR whose request the NAK's PSN names completes with
+remote-operational NAK received              ``REM_ACCESS_ERR``, ``REM_INV_REQ_ERR`` or
+                                             ``REM_OP_ERR``, QP to Error. A Read or atomic ahead of
+                                             the NAKed WR whose answers have not all arrived
+                                             completes with ``WR_FLUSH_ERR``
 Retry count exhausted                        Migration if Armed, else ``RETRY_EXC_ERR``, QP to Error
 RNR retry count exhausted                    Migration if Armed, else ``RNR_RETRY_EXC_ERR``, QP to
                                              Error
@@ -786,6 +819,9 @@ page-table read of a send WR                 wr_id, QP to Error, later WRs flush
 Translation failure on the placement of a    The WR completes with ``LOC_PROT_ERR`` and its own
 Read response or atomic acknowledge          wr_id after the WRs ahead of it, QP to Error,
                                              later WRs flushed
+Host memory error response on the placement  The WR completes with ``LOC_QP_OP_ERR`` and its own
+write of a Read response or atomic result    wr_id after the WRs ahead of it, QP to Error, later WRs
+                                             flushed
 Host memory error response elsewhere         The QP moves to Error (responder)
 Error response (SLVERR or DECERR) on a       NAK remote operational error at the packet's PSN,
 responder payload write of a Send or Write   with the MSN of the last message completed before
@@ -810,10 +846,10 @@ Error response on a context writeback        ``DEVICE_FATAL`` event with the QPN
                                              waiting packets and doorbells are dropped, and a
                                              waiting command is run again and loads the QP
                                              into another way when one is free
-Error response on a page-table read          The translation fails as an access error of its
-                                             client (remote access NAK for an inbound Write or
-                                             Read, ``LOC_PROT_ERR`` for a gather or a receive
-                                             buffer)
+Error response on a page-table read          The translation fails as an access error of its client:
+                                             a remote-access NAK for an inbound Write or Read and for
+                                             a Send whose receive buffer translation fails,
+                                             ``LOC_PROT_ERR`` for a gather
 CQ overrun                                   CQ to error, ``CQ_ERROR`` event, CQEs dropped
 CQE write error response                     ``CQ_ERROR`` event with the CQN. The CQ stays
                                              usable and its producer index counts the lost
@@ -826,7 +862,8 @@ Command queue full                           Submit ignored, ``STATUS[0]`` set
 ===========================================  ========================================================
 
 Every move of a QP to Error raises a ``QP_ERROR`` event and flushes the QP as
-section 4.3 describes.
+section 4.3 describes. Frames that the engine drops are recovered only by
+retransmission, so a QP with ACK timeout code 0 can stall after such a drop.
 
 A send WR that fails in the requester (lkey check, gather read or page-table
 read) sends no packet from the one whose payload failed to the end of its
@@ -851,8 +888,11 @@ Doorbell while the QP's grant is in flight       Kept; the QP is scheduled again
 Doorbell for a QP whose cache set is pinned      Written to the QP's image and a pending map;
                                                  scheduled when a way frees. Never dropped
 Command for a QP whose cache set is pinned       Completes with ``BUSY``
-MODIFY_QP while packets of the QP are in         Takes effect in each unit's pipeline order: packets
-flight                                           accepted earlier finish under the old attributes
+MODIFY_QP while packets of the QP are in flight  Takes effect in each unit's pipeline order:
+                                                 packets accepted earlier finish under the old
+                                                 attributes. A move to SQ Error, Error or Reset
+                                                 stops the responses of Reads and atomics accepted
+                                                 earlier, except those already built
 Move to Error while an RNR or ACK timer is       Timers cancelled, WRs flushed, the slot released.
 armed                                            During an RNR backoff the flush starts with the
                                                  NAKed WR
@@ -893,7 +933,12 @@ flight                                           fails. The command completes af
                                                  ``m_axi`` and does not delay the result. The
                                                  command also waits for the accesses translated
                                                  under other keys before it, so its latency
-                                                 grows with the traffic in flight
+                                                 grows with the traffic in flight. A request
+                                                 whose page walk is dropped this way is dropped
+                                                 too, and its resend fails the key check
+SQ doorbell written just before a MODIFY_QP to   Whether the move sees it is free. The WRs that the
+SQ Error or Error                                move did not see still complete with
+                                                 ``WR_FLUSH_ERR``, possibly after flush done
 Incoming Read or Atomic behind Writes or         The Read or Atomic reaches host memory only after
 Sends of the same QP to the same host address    every payload write of the earlier packets of the
                                                  QP has its write response, so it sees their data

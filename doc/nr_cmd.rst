@@ -67,8 +67,9 @@ Port                  Dir    Use
 All ready outputs are low while ``rst_n`` is low. The register port readies
 rise one cycle after reset ends, so the first transfer on ``s_axil_*`` is at
 the fourth clock edge after the block's ``rst_n`` rises, on each channel
-independently. The register port handshakes are also gated by the reset
-level, so they are low in reset even before the first clock edge.
+independently. The register port handshakes are also gated by the
+synchronized reset, a flop, so they are low from the first clock edge with
+``rst_n`` low, and may hold their initial values before it.
 
 3 Structure
 ===========

@@ -62,8 +62,8 @@ Doorbell    Sets the consumer index and, with ``arm``, arms the CQ. Ignored for 
 ==========  ======================================================================
 
 ``cq_cmd_ready``, ``ev_msix_ready`` and ``cq_req_ready`` are low in reset and
-rise one cycle after it. ``msix_valid`` is also gated by the reset level, so
-it is low in reset even before the first clock edge.
+rise one cycle after it. ``msix_valid`` is also gated by the synchronized
+reset, a flop, so it is low from the first clock edge with ``rst_n`` low.
 
 The counters are assigned as follows.
 

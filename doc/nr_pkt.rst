@@ -170,8 +170,9 @@ three.
 ---------------------
 
 ``s_axis_rx_tready`` is a flop that goes high one cycle after reset and stays
-high. It and ``m_axis_tx_tvalid`` are also gated by the reset level, so both
-are low in reset even before the first clock edge, and the first frame beat
+high. It and ``m_axis_tx_tvalid`` are also gated by the synchronized reset,
+a flop, so both are low from the first clock edge with ``rst_n`` low, and the
+first frame beat
 can be taken at the fourth clock edge after ``rst_n`` rises. The first beat gives the layout (tag, EtherType) and the IP length, from
 which the end of the packet is known before its last beat. The header is
 parsed from the first two beats over three stages. Each frame leaves three
