@@ -29,6 +29,9 @@ module nr_ram_macro #(
   localparam int unsigned RowWidth = (Rows > 1) ? unsigned'($clog2(Rows)) : 1;
   localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
+  logic                      tile_we;
+  logic [     AddrWidth-1:0] tile_waddr;
+  logic [         Width-1:0] tile_wdata;
   logic [MacroAddrWidth-1:0] write_macro_addr;
   logic [MacroAddrWidth-1:0] read_macro_addr;
   logic [      RowWidth-1:0] write_row;
@@ -36,21 +39,101 @@ module nr_ram_macro #(
   logic [      RowWidth-1:0] read_row_q;
   logic [   PaddedWidth-1:0] padded_wdata;
   logic [   PaddedWidth-1:0] row_rdata        [2**RowWidth];
+  logic [         Width-1:0] tile_rdata;
+
+  // ---------------------------------------------------------------------------
+  // Write and read data paths
+  // ---------------------------------------------------------------------------
+
+  if (TwoPort) begin : g_write_delay
+    logic                 write_q;
+    logic [AddrWidth-1:0] write_addr_q;
+    logic [    Width-1:0] write_data_q;
+    logic                 forward;
+    logic                 forward_q;
+    logic [    Width-1:0] forward_data_q;
+
+    // The regfile tiles return unknown data for a read of the word written
+    // in the same cycle, where the array returns the old word. Writes are
+    // therefore applied one cycle late, and a read of the word still
+    // waiting to be written takes it from the write register.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        write_addr_q <= waddr;
+        write_data_q <= wdata;
+      end
+    end
+
+    assign forward = write_q && (write_addr_q == raddr);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_q <= 1'b0;
+      end else if (re) begin
+        forward_q <= forward;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re && forward) begin
+        forward_data_q <= write_data_q;
+      end
+    end
+
+    assign tile_we    = write_q;
+    assign tile_waddr = write_addr_q;
+    assign tile_wdata = write_data_q;
+    assign rdata      = forward_q ? forward_data_q : tile_rdata;
+  end else begin : g_read_hold
+    logic             fresh_q;
+    logic [Width-1:0] held_q;
+
+    // A write to a one-port tile makes its output unknown, where the array
+    // keeps the last read word until the next read. The word is therefore
+    // passed through in the cycle after the read and held in a register
+    // from then on.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_q <= 1'b0;
+      end else begin
+        fresh_q <= re;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fresh_q) begin
+        held_q <= tile_rdata;
+      end
+    end
+
+    assign tile_we    = we;
+    assign tile_waddr = waddr;
+    assign tile_wdata = wdata;
+    assign rdata      = fresh_q ? tile_rdata : held_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Address split
   // ---------------------------------------------------------------------------
 
   if (Rows > 1) begin : g_split
-    assign write_macro_addr = waddr[MacroAddrWidth-1:0];
+    assign write_macro_addr = tile_waddr[MacroAddrWidth-1:0];
     assign read_macro_addr  = raddr[MacroAddrWidth-1:0];
-    assign write_row        = waddr[AddrWidth-1:MacroAddrWidth];
+    assign write_row        = tile_waddr[AddrWidth-1:MacroAddrWidth];
     assign read_row         = raddr[AddrWidth-1:MacroAddrWidth];
   end else begin : g_single_row
     always_comb begin
       write_macro_addr = '0;
       read_macro_addr = '0;
-      write_macro_addr[AddrWidth-1:0] = waddr;
+      write_macro_addr[AddrWidth-1:0] = tile_waddr;
       read_macro_addr[AddrWidth-1:0] = raddr;
     end
     assign write_row = '0;
@@ -59,7 +142,7 @@ module nr_ram_macro #(
 
   always_comb begin
     padded_wdata = '0;
-    padded_wdata[Width-1:0] = wdata;
+    padded_wdata[Width-1:0] = tile_wdata;
   end
 
   // Row select follows the last read
@@ -71,7 +154,7 @@ module nr_ram_macro #(
     end
   end
 
-  assign rdata = row_rdata[read_row_q][Width-1:0];
+  assign tile_rdata = row_rdata[read_row_q][Width-1:0];
 
   // ---------------------------------------------------------------------------
   // Macro tiles
@@ -86,7 +169,7 @@ module nr_ram_macro #(
 
       logic write_row_en;
       logic read_row_en;
-      assign write_row_en = we && (write_row == RowNumber);
+      assign write_row_en = tile_we && (write_row == RowNumber);
       assign read_row_en  = re && (read_row == RowNumber);
 
       for (genvar column = 0; column < Columns; column++) begin : g_column

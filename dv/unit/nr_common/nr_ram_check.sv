@@ -92,37 +92,45 @@ module nr_ram_check #(
   endfunction
 
   int unsigned                 cycle;
-  logic        [    Width-1:0] model         [int unsigned];
+  logic        [    Width-1:0] model              [int unsigned];
   bit                          expect_valid;
   logic        [    Width-1:0] expected;
   int unsigned                 checked_reads;
   int unsigned                 held_checks;
+  int unsigned                 held_after_write;
   int unsigned                 collisions;
+  int unsigned                 reads_after_write;
   bit                          read_now;
   bit                          write_now;
   logic        [AddrWidth-1:0] read_addr;
   logic        [AddrWidth-1:0] write_addr;
   bit                          fresh_read;
+  bit                          written_since_read;
+  bit                          wrote_last;
+  logic        [AddrWidth-1:0] last_write_addr;
 
   task automatic fail(string what);
     nr_unit_pkg::count_error(errors, 10, $sformatf("%m"), cycle, what);
   endtask
 
   initial begin
-    rng          = 64'hd1b5_4a32_d192_ed03 ^ 64'(Seed);
-    rng          = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
-    done         = 1'b0;
-    errors       = 0;
-    rst_n        = 1'b0;
-    en           = 1'b0;
-    we           = 1'b0;
-    addr         = '0;
-    re           = 1'b0;
-    raddr        = '0;
-    waddr        = '0;
-    wdata        = '0;
-    expect_valid = 1'b0;
-    fresh_read   = 1'b0;
+    rng                = 64'hd1b5_4a32_d192_ed03 ^ 64'(Seed);
+    rng                = rng ^ (64'(nr_unit_pkg::plusarg_seed()) << 32);
+    done               = 1'b0;
+    errors             = 0;
+    rst_n              = 1'b0;
+    en                 = 1'b0;
+    we                 = 1'b0;
+    addr               = '0;
+    re                 = 1'b0;
+    raddr              = '0;
+    waddr              = '0;
+    wdata              = '0;
+    expect_valid       = 1'b0;
+    fresh_read         = 1'b0;
+    written_since_read = 1'b0;
+    wrote_last         = 1'b0;
+    last_write_addr    = '0;
     for (int unsigned i = 0; i < Recent; i++) begin
       recent_written[i] = random32() % Depth;
     end
@@ -141,6 +149,9 @@ module nr_ram_check #(
           checked_reads++;
         end else begin
           held_checks++;
+          if (written_since_read) begin
+            held_after_write++;
+          end
         end
       end
       fresh_read = 1'b0;
@@ -163,33 +174,50 @@ module nr_ram_check #(
         addr     = write_now ? write_addr : read_addr;
       end
 
-      // Expected data at the coming edge
+      // Expected data at the coming edge. Read data holds until the next
+      // read, across writes, and a read of the word written in the same
+      // cycle returns the old word.
       if (read_now) begin
-        fresh_read   = 1'b1;
-        expect_valid = model.exists(int'(read_addr));
+        fresh_read         = 1'b1;
+        written_since_read = 1'b0;
+        expect_valid       = model.exists(int'(read_addr));
         if (expect_valid) begin
           expected = model[int'(read_addr)];
         end
-        if (write_now && write_addr == read_addr) begin
-          expect_valid = 1'b0;
+        if (expect_valid && write_now && write_addr == read_addr) begin
           collisions++;
         end
-      end else if (!DualPort && write_now) begin
-        expect_valid = 1'b0;
+        if (wrote_last && last_write_addr == read_addr) begin
+          reads_after_write++;
+        end
       end
+      wrote_last      = write_now;
+      last_write_addr = write_addr;
       if (write_now) begin
+        written_since_read = 1'b1;
         model[int'(write_addr)] = wdata;
         recent_written[random32()%Recent] = int'(write_addr);
       end
     end
 
-    if (checked_reads < Cycles / 10 || held_checks < Cycles / 50) begin
-      fail($sformatf("weak run: %0d reads and %0d held cycles checked", checked_reads, held_checks
+    if (checked_reads < Cycles / 10 || held_checks < Cycles / 50 ||
+        held_after_write < Cycles / 100 ||
+        (DualPort && (collisions < Cycles / 1000 || reads_after_write < Cycles / 1000))) begin
+      fail($sformatf(
+           "weak run: %0d reads, %0d held (%0d after a write), %0d and %0d reads at a write",
+           checked_reads,
+           held_checks,
+           held_after_write,
+           collisions,
+           reads_after_write
            ));
     end
-    $display("%m: %0d reads and %0d held cycles checked, %0d errors", checked_reads, held_checks,
-             errors);
-    $display("%m: %0d same-address read and write pairs left unchecked", collisions);
+    $display("%m: %0d reads and %0d held cycles checked (%0d after a write), %0d errors",
+             checked_reads, held_checks, held_after_write, errors);
+    if (DualPort) begin
+      $display("%m: %0d reads of the word written in the same cycle, %0d in the cycle before",
+               collisions, reads_after_write);
+    end
     done = 1'b1;
   end
 
