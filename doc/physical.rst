@@ -22,9 +22,11 @@ Two make targets run the flow outside CI:
 
 The whole ``nr_top`` is past 40,000 cells even at reduced size, so both
 targets work unit by unit. Each of the twelve units is its own top, with the
-same configuration struct, the same settings and the same SDC. The glue in
-``nr_top`` (the reset synchronizer and the wiring between units) is covered
-only by the gate-level checks of section 6.
+same configuration struct, the same settings and the same SDC. The port
+budgets of that SDC are set so that a path between two units is checked for
+hold by the two units' own runs (section 4.1). Setup between units, the
+wires between units and the route of the synchronized reset in ``nr_top`` are
+not timed. The gate-level checks of section 6 cover their function only.
 
 2. Configurations
 =================
@@ -73,43 +75,84 @@ hangs otherwise, and the scripts set both.
 4.1 Clock and ports
 -------------------
 
-Each neighbour of a top is assumed to sit on the same clock tree and to use
-20% of the period on its side of the port. The values are as follows.
+Each neighbour of a top is assumed to sit on the same clock tree. The clock
+tree of every unit is assumed to reach its flops 200 ps after the ideal
+edge, and a flop of the kit is taken to switch at least 50 ps after its
+clock. Port delays are times after the ideal edge that include the
+neighbour's clock insertion delay (``-network_latency_included``). While the
+clock is ideal, ``core_clock`` carries the assumed insertion delay as its
+latency, so the budgets read the same before and after clock tree
+synthesis. The values are as follows.
 
 =============================  ===========  =====================================================
 Constraint                     Value (ps)   Reason
 =============================  ===========  =====================================================
 Clock period (``core_clock``)  2,500        400 MHz, stated clock of the engine
 Clock uncertainty              50           Jitter and margin, both flows
+Clock latency (ideal only)     200          Assumed insertion delay of a unit's clock tree
 Input delay, maximum           500          20% of the period outside the top
-Input delay, minimum           250          Launch clock insertion delay plus clock-to-output
+Input delay, minimum           250          Insertion delay plus 50 ps clock-to-output
 Output delay, maximum          500          20% of the period outside the top
-Output delay, minimum          -25          Hold time of the receiving flop
+Output delay, minimum          -250         Minus the minimum input delay
 =============================  ===========  =====================================================
 
-Every port except ``clk`` and ``rst_n`` gets both input or both output
-delays. A minimum input delay of 50 ps was tried first. Hold repair after
-CTS of ``nr_cq`` then ran out of buffers, because the neighbour's launch clock
-arrives as late as the capture clock here and the SDC could not see it.
+The two minimum delays meet at 250 ps after the edge. A unit must hold each
+output until then, and the unit that receives it holds its own flops from
+then on, so a path between two units is checked for hold in full by the two
+units' runs, at whatever insertion delay each tree really has. The maximum
+delays do not meet in the same way. A unit may take up to 2,000 ps from the
+edge to an output, while the receiving unit assumes its inputs at 500 ps, so
+a path between two units is not checked for setup.
 
-4.2 Timing exceptions
----------------------
+Every port except ``clk`` gets both input or both output delays, ``rst_n``
+included (section 4.3).
 
-The design has the following exceptions and no others.
+4.2 Port drive and load
+-----------------------
+
+A port is taken to lie within 100 um of a repeater of the route between
+units. The drive and load of the ports are set as follows.
+
+========================  ===================  =====================  ===================================================
+Constraint                Ports                Value                  Reason
+========================  ===================  =====================  ===================================================
+``set_load``              Outputs, data        18 fF                  100 um of signal wire (0.173 fF/um in the
+                          inputs                                      platform RC table) and a 0.51 fF repeater input
+``set_driving_cell``      Data inputs          ``BUFx4_ASAP7_75t_R``  The repeater of the route drives the port
+Driving cell input slew   Data inputs          60 ps                  Output slew of the same buffer into 18 fF at the
+                                                                      slow corner (57 ps), so every stage is alike
+``set_input_transition``  ``clk``, ``rst_n``   60 ps                  Top-level buffer trees, taken to switch like one
+                                                                      repeater stage
+========================  ===================  =====================  ===================================================
+
+OpenSTA takes the slew of a port with a driving cell from that cell, so the
+input slew of the data inputs is given on the driving cell. ``clk`` and
+``rst_n`` have no driving cell, so their nets are ideal before placement and
+are buffered by the layout flow. The ABC constraint file of ``make synth``
+keeps its own driving cell (``BUFx2_ASAP7_75t_R``) and load (3.898 fF) for
+mapping only.
+
+4.3 Reset and timing exceptions
+-------------------------------
+
+On a unit, ``rst_n`` stands for the synchronized reset, which the
+synchronizer of ``nr_top`` launches on ``core_clock``. It is timed as an input
+with the budgets of section 4.1, and recovery and removal are checked at
+every reset pin. ``make synth`` checks them against an ideal reset net, so it
+checks the budget against the flops. The layout flow checks them through the
+unit's buffered reset tree, and ``syn/nr_signoff.tcl`` counts recovery with
+setup and removal with hold. The route from the synchronizer to the twelve
+unit ports must deliver the reset between 250 and 500 ps after the edge. It
+is not laid out, so no flow checks it.
+
+The design has the following exception and no other.
 
 =======================================  ================================================================
 Exception                                Reason
 =======================================  ================================================================
-``set_false_path -from rst_n``           ``rst_n`` is asynchronous. On ``nr_top`` it feeds only the
-                                         reset synchronizer. On a unit it stands for the synchronized
-                                         reset, which is timed in the layout of ``nr_top`` only.
-No recovery or removal check in          Before placement the reset tree is one unbuffered net and
-``make synth``                           cannot be timed. The layout flow buffers it and times it.
+``set_false_path -from rst_n``, on       ``rst_n`` is asynchronous and feeds only the reset
+``nr_top`` only                          synchronizer, whose output tree is timed from its flops
 =======================================  ================================================================
-
-Note that a unit layout therefore does not time the recovery and removal of
-its reset pins. That check needs a layout of the whole ``nr_top``, which has
-not been run.
 
 5. Flow settings
 ================
@@ -128,8 +171,10 @@ the default at full size (section 8).
 ``NR_SYNTH_TOPS`` names the tops to synthesize (for example
 ``make synth NR_SYNTH_TOPS=nr_tmr``), and all twelve units are taken when it
 is empty. The reports land in ``$(BUILD)/synth``: a netlist, an area report, a timing
-summary, the 20 worst paths and the failing endpoints of each top, and a
-summary of all tops in ``summary.rpt``. Before placement every net is ideal,
+summary, the 20 worst setup and hold paths and the failing endpoints of each
+top, and a summary of all tops in ``summary.rpt``. The timing summary gives
+the worst slack and the failing endpoints of the setup and hold checks, and
+the worst recovery and removal slack. Before placement every net is ideal,
 so the slack figures are optimistic where fanout is high and the cells have
 not been sized. The design-rule report lists those nets.
 
@@ -180,10 +225,14 @@ behaviour comes from the functions in the kit liberty, written out by Yosys,
 because the kit Verilog models need delayed timing-check nets that neither
 simulator provides. The macros use the project's behavioural models.
 
-* Reset from unknown state. Icarus starts every flop and ``rst_n`` at X,
-  holds ``rst_n`` low for 16 cycles and releases it. Every handshake, last
-  and response code at the ports must be known in reset and in each of the 8
-  cycles after it, and no port may offer or accept a transfer in reset.
+* Reset from unknown state. Icarus starts every flop and ``rst_n`` at X and
+  drops ``rst_n`` between two clock edges. The outputs are sampled 312 ps
+  later, before any edge, and again 16 edges later. At both points every
+  handshake, last and response code at the ports must be known, every ready
+  (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+  ``m_axi_bready``, ``m_axi_rready``, ``s_axis_rx_tready``) must be low, and
+  every valid must be low. After ``rst_n`` rises, the same outputs must be
+  known in each of the 8 cycles that follow.
 * One top-level test. Verilator builds the top-level testbench around the
   netlist, and ``send_basic`` (seed 1) must pass with its packet check.
 
@@ -244,8 +293,38 @@ failed by 3,400.8 ps at 1,799 endpoints, all on the unbuffered nets from the
 issue and commit logic to 64 or 128 tiles. The six pins over the slew limit
 lie on one net.
 
-This table holds only the runs described in this section. The units not in
-it have either no figure or one taken on an earlier tree.
+The three rows above were measured with the port constraints that came
+before section 4 (no clock latency, drive or load, a minimum output delay of
+-25 ps) and with setup timed alone.
+
+``nr_cq`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_cq`` with the
+constraints of section 4. It has 60,730 cells and 14,432 um2, among them 16
+``fakeram7_128x64`` and 2 ``fakeregfile_128x64`` macros. Its checks at the
+slow corner before placement are as follows.
+
+==========  ================  ==================
+Check       Worst slack (ps)  Failing endpoints
+==========  ================  ==================
+Setup       +650.2            0
+Hold        -7.9              14
+Recovery    +2,173.1          0
+Removal     -35.4             5,484
+==========  ================  ==================
+
+The worst setup path runs from a ``stage_cmd`` flop to the
+``sq_done_valid[1]`` output, whose last gate drives the 18 fF port load in
+156 ps. The failing hold endpoints are read address pins of the two
+``fakeregfile_128x64`` tiles, driven straight from the ``cqe_wr_done``
+inputs. A tile needs 50 ps of hold and the clock uncertainty adds 50 ps, so
+an input that arrives at 250 ps misses by 7.9 ps. The removal check fails at
+every reset pin for the same reason: a release at 250 ps against the
+capture clock at 200 ps, 50 ps of uncertainty and 35.4 ps of removal time.
+Before placement the reset net is ideal and the ports have no buffers, so
+both are left to the hold repair and the reset tree of the layout flow,
+which has not been run with these constraints.
+
+This section holds only the runs described in it. The units not in it have
+either no figure or one taken on an earlier tree.
 
 ``nr_req`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_req`` from
 commit ``31420fe5df3cb82111f04c964132e931996437de`` of ``main`` and has no
@@ -326,8 +405,8 @@ data.
 7.3 Gate-level checks
 ---------------------
 
-``syn/nr_gls.sh`` has not been run, because the top-level tests do not yet
-pass on the RTL.
+``syn/nr_gls.sh`` has not been run, because it needs the synthesized
+``nr_top``, which has not been made.
 
 8. RTL timing cases
 ===================

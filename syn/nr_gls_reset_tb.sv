@@ -176,32 +176,47 @@ module nr_gls_reset_tb;
   };
 
   // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  int errors = 0;
+
+  // Every ready low and no valid high
+  function automatic bit transfer_possible();
+    return s_axil_awready || s_axil_wready || s_axil_arready || m_axi_bready || m_axi_rready ||
+        s_axis_rx_tready || s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid ||
+        m_axi_arvalid || m_axis_tx_tvalid || msix_valid;
+  endfunction
+
+  task automatic check_in_reset(string when);
+    if ($isunknown(control)) begin
+      $display("RESULT: FAIL control outputs unknown %s: %b", when, control);
+      errors++;
+    end else if (transfer_possible()) begin
+      $display("RESULT: FAIL a port offers or accepts a transfer %s: %b", when, control);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
   initial clk = 1'b0;
   always #(ClockPeriodPs / 2) clk = ~clk;
 
-  // rst_n starts unknown like every flop, then falls and is held
+  // rst_n starts unknown like every flop, then falls between clock edges and
+  // is held. The first check comes before any clock edge sees it low.
   initial begin
-    int errors;
-    errors = 0;
-    rst_n  = 1'bx;
+    rst_n = 1'bx;
     #(ClockPeriodPs / 4);
     rst_n = 1'b0;
-    repeat (ResetCycles) @(posedge clk);
+    #(ClockPeriodPs / 8);
+    check_in_reset("just after rst_n fell");
 
-    // While in reset no port may accept or offer a transfer
+    repeat (ResetCycles) @(posedge clk);
     #(ClockPeriodPs / 4);
-    if ($isunknown(control)) begin
-      $display("RESULT: FAIL control outputs unknown in reset: %b", control);
-      errors++;
-    end else if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
-                 s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid ||
-                 m_axis_tx_tvalid || s_axis_rx_tready || msix_valid) begin
-      $display("RESULT: FAIL a port offers a transfer in reset: %b", control);
-      errors++;
-    end
+    check_in_reset($sformatf("%0d edges into reset", ResetCycles));
 
     rst_n = 1'b1;
     repeat (SettleCycles) begin
@@ -214,7 +229,7 @@ module nr_gls_reset_tb;
     end
 
     if (errors == 0) begin
-      $display("RESULT: PASS every control output known after reset");
+      $display("RESULT: PASS every control output known, and no transfer possible in reset");
     end
     $finish;
   end

@@ -15,6 +15,8 @@ set failed 0
 # Slack per corner
 # -----------------------------------------------------------------------------
 
+# The search returns the worst path of each group, so setup includes
+# recovery and hold includes removal of the reset pins.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
@@ -24,6 +26,9 @@ foreach corner $::env(CORNERS) {
       continue
     }
     set slack [get_property [lindex $paths 0] slack]
+    foreach path $paths {
+      set slack [expr {min($slack, [get_property $path slack])}]
+    }
     puts $report [format "%-3s %-5s %10.1f ps" $corner $check $slack]
     if {$slack < 0} {
       set failed 1

@@ -80,7 +80,8 @@ puts $handle "set_load 3.898"
 close $handle
 
 set summary [open $out_dir/summary.rpt w]
-puts $summary [format "%-9s %9s %12s %12s %9s" top cells "area (um2)" "wns (ps)" failing]
+puts $summary [format "%-9s %9s %12s %12s %9s %12s %12s %12s" top cells "area (um2)" "wns (ps)" \
+  failing "whs (ps)" "recovery" "removal"]
 close $summary
 
 # -----------------------------------------------------------------------------
@@ -168,11 +169,18 @@ proc synthesize {top} {
   close $handle
   set wns ""
   set failing ""
+  set whs ""
+  set recovery ""
+  set removal ""
   regexp {worst setup slack \(ps\)\s+(\S+)} $timing -> wns
-  regexp {failing endpoints\s+(\d+)} $timing -> failing
+  regexp {\nfailing endpoints\s+(\d+)} $timing -> failing
+  regexp {worst hold slack \(ps\)\s+(\S+)} $timing -> whs
+  regexp {worst recovery slack \(ps\)\s+(\S+)} $timing -> recovery
+  regexp {worst removal slack \(ps\)\s+(\S+)} $timing -> removal
 
   set summary [open $out_dir/summary.rpt a]
-  puts $summary [format "%-9s %9s %12s %12s %9s" $top $cells $area $wns $failing]
+  puts $summary [format "%-9s %9s %12s %12s %9s %12s %12s %12s" $top $cells $area $wns $failing \
+    $whs $recovery $removal]
   close $summary
 }
 
