@@ -20,7 +20,7 @@ ASAP7_F     := rtl/asap7_models.f
 VFLAGS      := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
                --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test soak unit top model formal mutants coverage synth gls pnr clean
+.PHONY: all lint elab test soak unit top top_asap7 model formal mutants coverage synth gls pnr clean
 
 all: lint elab test
 
@@ -66,12 +66,19 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(UNIT_MK) $(shell find dv/unit 
 # Top-level testbench: both engines, link, host models, driver and reference model.
 # Verilator would otherwise join its output into JOBS files, which puts the
 # test sequences in one file with design code and compiles them at -O2.
-TOP_BIN     := $(BUILD)/top/Vnr_tb_top
-TOP_OPT     ?= -O2
+# top_asap7 is the same testbench on the ASAP7 macro build.
+TOP_BIN       := $(BUILD)/top/Vnr_tb_top
+TOP_ASAP7_BIN := $(BUILD)/top_asap7/Vnr_tb_top
+TOP_OPT       ?= -O2
 
-$(TOP_BIN): dv/tb/tb.f $(RTL_SRCS) $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
+$(TOP_ASAP7_BIN): TOP_DEFINES := +define+NR_ASAP7 $(shell cat $(ASAP7_F))
+$(TOP_ASAP7_BIN): $(ASAP7_F) $(shell cat $(ASAP7_F))
+
+$(TOP_BIN) $(TOP_ASAP7_BIN): $(BUILD)/%/Vnr_tb_top: dv/tb/tb.f $(RTL_SRCS) \
+    $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --output-groups 0 -Irtl/common $(RTL_SRCS) -f dv/tb/tb.f --top-module nr_tb_top \
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --output-groups 0 -Irtl/common $(TOP_DEFINES) $(RTL_SRCS) \
+	  -f dv/tb/tb.f --top-module nr_tb_top \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT) -f $(CURDIR)/dv/tb/nr_tb_build.mk" \
 	  -Mdir $(@D) -o Vnr_tb_top >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
@@ -79,8 +86,13 @@ unit: $(foreach u,$(UNIT_NAMES),$(BUILD)/unit/$(u)/Vtb)
 
 top: $(TOP_BIN)
 
-# make test runs the whole suite; make test TEST=name SEED=n runs one test
-test: unit top
+top_asap7: $(TOP_ASAP7_BIN)
+
+# make test runs the whole suite; make test TEST=name SEED=n runs one test.
+# One test builds the macro top only when its name ends in @asap7.
+TEST_TOPS   := top $(if $(TEST),$(if $(findstring @asap7,$(TEST)),top_asap7),top_asap7)
+
+test: unit $(TEST_TOPS)
 	dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
 # Long runs outside CI: the random soak of 50,000 messages over 64 QPs with

@@ -438,6 +438,16 @@ Test                           What it checks
                                WRs behind it flushed. Two rounds on fresh pairs
 =============================  =================================================================
 
+A suite line whose name ends in ``@asap7`` (for example
+``send_basic@asap7``) runs that test on ``top_asap7``, the same testbench
+built with ``NR_ASAP7`` and the macro models of ``rtl/asap7_models.f``, so
+that every RAM over 4,096 bits is built from macro tiles as in synthesis.
+The suite runs ``send_basic``, ``backpressure`` (seed 1, with its MAC stalls)
+and ``tx_gapless_lanes`` this way. Between them they send back-to-back
+Sends under one doorbell, multi-packet Sends and Writes, and frames held by
+a stalled MAC, which is where a RAM read word must hold across later
+writes. ``make test TEST=send_basic@asap7`` runs one such line.
+
 Each test draws the driver's run-time values from its seed: PMTU 256 to
 4096, IPv4 or IPv6, 1 to 16 SGEs, signal-all or per-WR signaling,
 Read/Atomic depths of 1 to 16 and a start PSN anywhere, half of the time a
@@ -768,6 +778,16 @@ with ``RESULT: PASS`` when no check counted an error, and with
 ``RESULT: FAIL`` and the error count otherwise. The watchdog prints
 ``RESULT: FAIL time-out`` when its cycle limit is reached, and
 ``+watchdog=N`` replaces the limit (0 turns it off).
+
+``nr_common`` and ``nr_common_asap7`` run the same checks of the common
+blocks, the second with ``NR_ASAP7``, so that its RAM wrappers over 4,096
+bits are built from macro tiles. The RAM check compares every read word with
+a reference array. It expects the read word to stay on ``rdata`` until the
+next read, across any writes, and a read of the word written in the same
+cycle to return the old word. Each RAM must see at least one read in ten
+cycles, one held cycle after a write in a hundred and, with two ports, one
+same-cycle read and write of one address and one read of the word written in
+the cycle before in a thousand, or the run fails as too weak.
 
 The watchdog limits of the benches are listed below.
 

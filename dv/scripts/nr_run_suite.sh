@@ -71,9 +71,12 @@ unit_test() {
 
 # Arguments starting with -- go to the packet check, limit=seconds replaces
 # the wall-clock limit of this run, the rest go to the simulator, followed
-# by NR_SIM_ARGS
+# by NR_SIM_ARGS. A name such as send_basic@asap7 runs send_basic on the
+# top_asap7 build.
 top_test() {
   local name=$1 seed=$2
+  local test=${name%@*} variant=
+  [ "$test" = "$name" ] || variant=_${name#*@}
   shift 2
   local check_args=() sim_args=() limit=$limit
   for arg in "$@"; do
@@ -85,10 +88,15 @@ top_test() {
   done
   # shellcheck disable=SC2206
   sim_args+=(${NR_SIM_ARGS:-})
-  local bin=$build/top/Vnr_tb_top log=$build/logs/$name.$seed.log
+  local bin=$build/top$variant/Vnr_tb_top log=$build/logs/$name.$seed.log
   local pcap=$build/pcap/$name.$seed.pcap
   rm -f "$pcap"
-  if ! run_one "$log" "$bin" "+test=$name" "+seed=$seed" "+pcap=$pcap" +verilator+rand+reset+2 \
+  if [ ! -x "$bin" ]; then
+    echo "RESULT: FAIL missing binary $bin" >"$log"
+    tally "$name:$seed" 1 "$log"
+    return
+  fi
+  if ! run_one "$log" "$bin" "+test=$test" "+seed=$seed" "+pcap=$pcap" +verilator+rand+reset+2 \
     "+verilator+seed+$seed" "${sim_args[@]}"; then
     tally "$name:$seed" 1 "$log"
     return
