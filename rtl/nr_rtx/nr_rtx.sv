@@ -143,6 +143,7 @@ module nr_rtx
     logic            fence_wait;
     logic            window_wait;
     nr_psn_t         una;
+    nr_psn_t         acked_psn;
     nr_psn_t         sent_psn;
     nr_psn_t         next_psn;
     nr_psn_t         end_psn;
