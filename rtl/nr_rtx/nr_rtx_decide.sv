@@ -134,6 +134,7 @@ module nr_rtx_decide
   nr_psn_t timeout_psn;
   logic head_placing;
   logic rx_past_head;
+  nr_psn_t placed_ack_psn;
 
   assign s          = slice_in;
   assign atomic_ack = (rx_head.desc.opcode == OP_ATOMIC_ACK);
@@ -236,6 +237,20 @@ module nr_rtx_decide
   // resumes it at its first missing response instead of its first PSN.
   assign timeout_psn = (s.rd_valid && s.rd_rec == s.head && !s.rd_fresh) ? s.rd_epsn : s.una;
 
+  // A placed Read pops the records behind it that an earlier ACK or response
+  // acknowledged while the Read was still writing, because that acknowledge
+  // stopped at the Read. The pass stops short of the oldest Read still owed
+  // responses, so it never restarts and needs no restart room.
+  always_comb begin
+    placed_ack_psn = s.una - 1'b1;
+    if (psn_ge(s.acked_psn, s.una)) begin
+      placed_ack_psn = s.acked_psn;
+    end
+    if (s.rd_valid && psn_ge(placed_ack_psn, rd_meta.first)) begin
+      placed_ack_psn = rd_meta.first - 1'b1;
+    end
+  end
+
   // A Read or Atomic at the head with all its responses in may still be
   // writing the last of them, so no acknowledge pass can pop it yet.
   assign head_placing = s.list_valid && meta_in.kind != KIND_PLAIN && !head_resp_done &&
@@ -316,6 +331,7 @@ module nr_rtx_decide
     result.rnr_left    = qpc.attr.rnr_retry[2:0];
     result.max_rd      = (qpc.attr.max_rd_atomic > 8'd16) ? 5'd16 : qpc.attr.max_rd_atomic[4:0];
     result.una         = qpc.dyn.una_psn;
+    result.acked_psn   = qpc.dyn.una_psn - 1'b1;
     result.pd          = qpc.attr.pd;
     result.sent_psn    = qpc.dyn.una_psn - 1'b1;
     result.next_psn    = qpc.dyn.una_psn;
@@ -383,10 +399,11 @@ module nr_rtx_decide
             SLICE_READ: ;
             default: begin
               if (slice_head.mask[ATTR_SQ_PSN]) begin
-                ns.una      = slice_head.qpc.attr.sq_psn;
-                ns.sent_psn = slice_head.qpc.attr.sq_psn - 1'b1;
-                ns.next_psn = slice_head.qpc.attr.sq_psn;
-                ns.end_psn  = slice_head.qpc.attr.sq_psn;
+                ns.una       = slice_head.qpc.attr.sq_psn;
+                ns.acked_psn = slice_head.qpc.attr.sq_psn - 1'b1;
+                ns.sent_psn  = slice_head.qpc.attr.sq_psn - 1'b1;
+                ns.next_psn  = slice_head.qpc.attr.sq_psn;
+                ns.end_psn   = slice_head.qpc.attr.sq_psn;
               end
               if (slice_head.mask[ATTR_TIMEOUT] || slice_head.mask[ATTR_AV]) begin
                 ns.timeout = slice_head.qpc.path.timeout[4:0];
@@ -510,13 +527,19 @@ module nr_rtx_decide
             case (aeth_type)
               AETH_TYPE_ACK: begin
                 start_loop(LOOP_ACK, rx_psn, END_NONE, rx_psn, '0);
+                if (psn_ge(rx_psn, s.acked_psn)) begin
+                  ns.acked_psn = rx_psn;
+                end
               end
               AETH_TYPE_RNR: begin
                 count_up[CntRnrNaks] = 1'b1;
                 if (s.rnr_wait) begin
                   count_up[CntIgnored] = 1'b1;
                 end else begin
-                  // RNR retry 7 retries forever and is never counted
+                  // RNR retry 7 retries forever and is never counted. The rewind
+                  // goes back to the NAKed message, so nothing later stays
+                  // acknowledged.
+                  ns.acked_psn = rx_psn - 1'b1;
                   start_loop(LOOP_ACK, rx_psn - 1'b1, END_RNR, rx_psn, 8'(aeth_code),
                              (s.rnr_limit == 3'd7) ? EXC_NONE : EXC_RNR);
                 end
@@ -527,6 +550,9 @@ module nr_rtx_decide
                   // During a restart or an RNR wait the NAK only acknowledges
                   start_loop(LOOP_ACK, rx_psn - 1'b1, quiet ? END_NONE : END_RESTART, rx_psn, '0,
                              quiet ? EXC_NONE : EXC_RETRY);
+                  if (psn_ge(rx_psn - 1'b1, s.acked_psn)) begin
+                    ns.acked_psn = rx_psn - 1'b1;
+                  end
                 end else if (aeth_code == NAK_INVALID_REQUEST ||
                              aeth_code == NAK_INVALID_RD_REQUEST) begin
                   start_loop(LOOP_ACK, rx_psn - 1'b1, END_FATAL, rx_psn, WC_REM_INV_REQ_ERR);
@@ -551,6 +577,9 @@ module nr_rtx_decide
             end else begin
               ns.rd_epsn  = rx_psn + 1'b1;
               ns.rd_fresh = 1'b0;
+              if (psn_ge(rx_psn, s.acked_psn)) begin
+                ns.acked_psn = rx_psn;
+              end
               // Payload is placed first, and the Read is done when its last
               // response has been written.
               if (rx_head.desc.pay_len != '0 || atomic_ack) begin
@@ -601,7 +630,7 @@ module nr_rtx_decide
             set_resp_done = placed_read_done;
             resp_done_rec = placed_rec;
             if (!s.flushing && !s.halted && placed_read_done) begin
-              start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+              start_loop(LOOP_ACK, placed_ack_psn, END_NONE, s.una, '0);
             end else if (s.flushing && s.place_pending == 6'd1) begin
               // The flush waits for the last placement of the slot
               start_loop(LOOP_FLUSH, s.una, END_NONE, s.una, '0);

@@ -2456,6 +2456,54 @@ module nr_rtx_tb;
     expect_quiet("ack placing");
   endtask
 
+  // A coalesced ACK that arrives while earlier Reads and an Atomic are still
+  // writing their responses completes the Write between them, and every WR
+  // completes with no restart.
+  task automatic case_ack_behind_reads(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_rx_slot_desc_t desc;
+    fill(slot, 24'h000036, 7, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    post(slot, WQE_READ, 4, 1'b1, REC_OK, rec, 2);
+    post(slot, WQE_READ, 8, 1'b1, REC_OK, rec, 3);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    writes_slow = 1'b1;
+
+    // Responses in order, the ACK of the Write coalesced into the next Read's
+    first = posted[0].first;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
+    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+    expect_placement(posted[1].first, '0, 8, 1'b1, desc.desc.swap_add);
+    drive_rx(desc);
+    for (int unsigned index = 3; index < 5; index++) begin
+      first = posted[index].first;
+      for (int unsigned packet = 0; packet < posted[index].count; packet++) begin
+        read_response(slot, first + nr_psn_t'(packet),
+                      (packet == 0) ? OP_READ_RSP_FIRST :
+                      (packet == posted[index].count - 1) ? OP_READ_RSP_LAST :
+                      OP_READ_RSP_MIDDLE);
+      end
+    end
+    ack(slot, posted[4].first + 7);
+    settle(200);
+    writes_slow = 1'b0;
+    settle(2500);
+    check(seen_restart.size() == 0, "restart on a link that lost nothing");
+    expect_completions(5);
+    expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("ack behind reads");
+  endtask
+
   // The ACK timer follows progress: an ACK of every sent PSN cancels it
   // although packets are still to be sent, the next packet arms it, a report
   // of an acknowledged packet does not, and every response that advances the
@@ -2823,6 +2871,7 @@ module nr_rtx_tb;
       case_nak_past_response(nr_slot_t'(9 + pass), 1'b0);
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
+      case_ack_behind_reads(nr_slot_t'(7 + pass));
     end
 
     // Placement rate without backpressure
