@@ -2312,6 +2312,45 @@ module nr_rtx_tb;
     expect_quiet("fatal placing");
   endtask
 
+  // A fatal NAK at the PSN of a Write behind a Read that misses its last
+  // response (or every response) completes the Write with the NAK's status
+  // and the Read, never answered in full, with WC_WR_FLUSH_ERR.
+  task automatic case_fatal_behind_read(nr_slot_t slot, int unsigned answered, logic [4:0] code,
+                                        logic [7:0] status);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'hfffffd, 3, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    for (int unsigned index = 0; index < answered; index++) begin
+      read_response(slot, first + nr_psn_t'(index),
+                    (index == 0) ? OP_READ_RSP_FIRST : OP_READ_RSP_MIDDLE);
+    end
+    settle();
+    if (answered != 0) expect_rearms(slot);
+
+    nak(slot, posted[1].first, AETH_TYPE_NAK, code);
+    settle();
+    check(seen_cq.size() == 0, "completion before the move to Error");
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_completions(1, status);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_pool_full("fatal behind a Read");
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("fatal behind a Read");
+  endtask
+
   // A sequence-error NAK past an Atomic or Read whose responses are missing
   // acknowledges the Write before it and restarts at the first missing
   // response, inside that record.
@@ -2872,6 +2911,9 @@ module nr_rtx_tb;
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
       case_ack_behind_reads(nr_slot_t'(7 + pass));
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 2, NAK_REMOTE_ACCESS, WC_REM_ACCESS_ERR);
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 0, NAK_INVALID_REQUEST, WC_REM_INV_REQ_ERR);
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 1, NAK_REMOTE_OP, WC_REM_OP_ERR);
     end
 
     // Placement rate without backpressure
