@@ -296,11 +296,12 @@ module nr_rtx_loop
         end
       end
       END_FATAL: begin
-        // With placements in flight the records stay until the flush. The
+        // With placements in flight, or a Read or Atomic ahead of the NAKed
+        // WR still owed responses, the records stay until the flush. The
         // NAK's PSN is kept in the restart PSN, which a halted QP does not
-        // use, so the flush completes the records before it with success
-        // and gives the kept status to the NAKed WR.
-        if (s.list_valid && s.place_pending == '0) begin
+        // use, so the flush completes the records before it and gives the
+        // kept status to the NAKed WR.
+        if (s.list_valid && s.place_pending == '0 && psn_ge(m.last, lp.action_psn)) begin
           pop_head(lp.status);
         end else if (s.list_valid) begin
           ns.flush_status = lp.status;
@@ -412,10 +413,10 @@ module nr_rtx_loop
               pop_head(s.err_status);
               cq_data.cqe.byte_len = '0;
               ns.err_pending       = 1'b0;
-            end else if (s.fatal_held && !psn_ge(m.last, s.restart_psn) &&
-                         (!head_is_read || head_resp_done)) begin
-              // Acknowledged by the fatal NAK of a later WR
-              pop_head(WC_SUCCESS);
+            end else if (s.fatal_held && !psn_ge(m.last, s.restart_psn)) begin
+              // Acknowledged by the fatal NAK of a later WR, unless it is a
+              // Read or Atomic that never had all its answers
+              pop_head((!head_is_read || head_resp_done) ? WC_SUCCESS : WC_WR_FLUSH_ERR);
             end else begin
               pop_head((s.flush_status != WC_SUCCESS) ? s.flush_status : WC_WR_FLUSH_ERR);
               ns.flush_status = WC_SUCCESS;
