@@ -2351,6 +2351,70 @@ module nr_rtx_tb;
     expect_quiet("fatal behind a Read");
   endtask
 
+  // The responses of a Read are lost on every pass while its restart is
+  // pending, the Atomic behind it is answered and an ACK covers both. The
+  // Read and the Atomic stay unretired and the ACK timer restarts the Read.
+  task automatic case_restart_answers_lost(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_rx_slot_desc_t desc;
+    logic      [63:0] value;
+    fill(slot, 24'he4eec7, 3, 3, 4);
+    post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_CMP_SWAP, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[1].first;
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+
+    // The atomic acknowledge behind the lost responses restarts the Read
+    value = {32'(next_random()), 32'(next_random())};
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
+    desc.desc.psn = first + 2;
+    desc.desc.swap_add = value;
+    drive_rx(desc);
+    settle();
+    expect_restart(slot, first);
+
+    // The resend meets the same loss, and the peer acknowledges the Send
+    send_all(slot);
+    settle();
+    desc.desc.rxb_addr = '0;
+    drive_rx(desc);
+    ack(slot, posted[2].first + 1);
+    settle();
+    check(seen_restart.size() == 0, "restart while the first is pending");
+    check(seen_cq.size() == 0, "completion of a Read or Atomic never answered");
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    settle();
+    check(seen_tmr.size() == 0 || !seen_tmr[$].cancel, "ACK timer cancelled with a Read unanswered");
+    seen_tmr.delete();
+
+    // The timer restarts the Read, and the answers complete every WR
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first);
+    seen_tmr.delete();
+    send_all(slot);
+    settle();
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    expect_placement(first + 2, '0, 8, 1'b1, value);
+    drive_rx(desc);
+    ack(slot, posted[3].first);
+    settle();
+    expect_completions(4);
+    seen_tmr.delete();
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("restart answers lost");
+  endtask
+
   // A sequence-error NAK past an Atomic or Read whose responses are missing
   // acknowledges the Write before it and restarts at the first missing
   // response, inside that record.
@@ -2911,6 +2975,7 @@ module nr_rtx_tb;
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
       case_ack_behind_reads(nr_slot_t'(7 + pass));
+      case_restart_answers_lost(nr_slot_t'(15 + pass));
       case_fatal_behind_read(nr_slot_t'(13 + pass), 2, NAK_REMOTE_ACCESS, WC_REM_ACCESS_ERR);
       case_fatal_behind_read(nr_slot_t'(13 + pass), 0, NAK_INVALID_REQUEST, WC_REM_INV_REQ_ERR);
       case_fatal_behind_read(nr_slot_t'(13 + pass), 1, NAK_REMOTE_OP, WC_REM_OP_ERR);
