@@ -9,12 +9,13 @@ nr_rtx: Outstanding-Request Tracker
 completed. The records of a QP form a FIFO list in PSN order, held in a pool of
 ``Cfg.num_records`` records with their SGEs in a pool of ``Cfg.num_sges``
 entries. Each slot has a tracker slice with the list head and tail, the oldest
-unacknowledged PSN, the newest sent PSN, the next new PSN, the restart-pending
-flag with its restart and recovery PSNs, the RNR-wait, expiry and drop flags
-with the saved SQ index, the status kept for the first WR of a flush, the
-retry and RNR counters and limits, the outstanding Read/Atomic count and
-``max_rd_atomic``, the credit-wait, fence-wait and window-wait flags, PMTU,
-ACK timeout code, migration state, SCQ, signaling mode, PD, QPN and state.
+unacknowledged PSN, the newest acknowledged PSN, the newest sent PSN, the next
+new PSN, the restart-pending flag with its restart and recovery PSNs, the
+RNR-wait, expiry and drop flags with the saved SQ index, the status kept for the
+first WR of a flush, the retry and RNR counters and limits, the outstanding
+Read/Atomic count and ``max_rd_atomic``, the credit-wait, fence-wait and
+window-wait flags, PMTU, ACK timeout code, migration state, SCQ, signaling
+mode, PD, QPN and state.
 
 The unit is built from the modules in the following table.
 
@@ -169,6 +170,19 @@ retires the Read, and then acts as if it had arrived after the Read retired.
 Fatal NAKs are not held (section 2.4). Responses of other slots wait behind
 the held one, for at most the write response of one placement.
 
+Read responses are not held, so the response of a later Read can be taken
+while a Read or Atomic ahead of it still writes its data. Its acknowledge pass
+then stops at that record, and the Sends and Writes between the two stay in
+the list. The slice therefore keeps the newest acknowledged PSN, which is the
+PSN of the newest current ACK, the PSN before a sequence-error NAK, or the PSN
+of a read response or atomic acknowledge taken at its expected PSN. An RNR NAK
+sets it to the PSN before its own, because the rewind resends from the NAKed
+message. The pass started by the last placement of a Read or Atomic begins at
+the newest acknowledged PSN instead of the PSN before the oldest
+unacknowledged one, cut to the PSN before the first PSN of the oldest Read
+still owed responses. It pops every record that those acknowledges covered,
+and because it stops short of that Read it never ends in a restart.
+
 2.3 Placement
 -------------
 
@@ -258,18 +272,19 @@ oldest unacknowledged PSN. A move to Error then completes the head WR with
 count is handled as section 2.5 describes.
 
 A NAK for an invalid request, remote access or remote operational error
-acknowledges every PSN before its own, completes the WR at its PSN with
-``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR`` or ``WC_REM_OP_ERR``, raises
-``UEV_QP_ERROR`` and halts the QP until the move to Error. When placements of
-the slot are still in flight, the records are kept with their SGEs and the
-NAK's PSN is kept in the slice (in the restart PSN, which a halted QP does not
-use). Placements that finish on a halted or flushing QP still mark their
-Read done or failed. The flush then waits for the last placement and
-completes every record that ends before the NAK's PSN with success (a Read
-only once all its responses were placed, a failed placement with
-``WC_LOC_PROT_ERR``), the NAKed WR with the NAK's status, and the rest with
-``WC_WR_FLUSH_ERR``. A Read ahead of the NAK that still misses responses
-takes the NAK's status, as it does without placements in flight.
+acknowledges every PSN before its own, completes the WR whose PSNs hold the
+NAK's PSN with ``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR`` or
+``WC_REM_OP_ERR``, raises ``UEV_QP_ERROR`` and halts the QP until the move to
+Error. When that WR is at the head of the list after the pops and no
+placement of the slot is in flight, it completes at once. Otherwise (a
+placement in flight, or a Read or Atomic ahead of it still owed responses) the
+records are kept with their SGEs and the NAK's PSN is kept in the slice (in
+the restart PSN, which a halted QP does not use). Placements that finish on a
+halted or flushing QP still mark their Read done or failed. The flush then
+waits for the last placement and completes every record that ends before the
+NAK's PSN with success (a failed placement with ``WC_LOC_PROT_ERR``, and a
+Read or Atomic without all its answers with ``WC_WR_FLUSH_ERR``), the NAKed
+WR with the NAK's status, and the rest with ``WC_WR_FLUSH_ERR``.
 
 2.5 RNR wait
 ------------
@@ -463,10 +478,10 @@ they issue: a response, an ACK timer expiry and a MODIFY of the migration
 state. Each operation starts at most one loop, each loop sends at most one
 restart or rewind, and a source issues only while no loop is queued or
 running, so three free entries cover the operation and the two ahead of it.
-A placed response and an error record start their loop at the oldest
-unacknowledged PSN minus one. That PSN covers no record, so the loop pops
-only Reads whose data is written and never restarts, and those two sources
-claim no restart room.
+An error record starts its loop at the oldest unacknowledged PSN minus one,
+and a placed response at a PSN before the oldest Read still owed responses
+(section 2.2). Neither PSN covers a Read without all its responses, so those
+loops never restart, and the two sources claim no restart room.
 
 With this rule a waiting loop depends only on ``nr_cq``, ``nr_sched``,
 ``nr_tmr``, ``nr_cmd`` and the release walk, none of which waits on
@@ -484,7 +499,7 @@ The state is held as follows at the shipped sizes.
 ================ ================ ======== =======================================
 Storage          Size             Kind     Accesses per cycle
 ================ ================ ======== =======================================
-Tracker slice    2,048 x 387 bits 1r1w RAM 1 read (issue), 1 write (stage 2)
+Tracker slice    2,048 x 411 bits 1r1w RAM 1 read (issue), 1 write (stage 2)
 Record fields    1,024 x 176 bits 1r1w RAM 1 read (head), 1 write (allocation)
 Read PSN range   1,024 x 48 bits  1r1w RAM 1 read (oldest Read), 1 write
 Next, next Read  2 x 1,024 x 10   1r1w RAM 1 read each, 1 write each
@@ -759,6 +774,22 @@ Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
 Placement rate      The Reads of section 4 at PMTU 256 with one and 16
                     SGEs complete with every placement. The rates are
                     printed, and not compared with the target.
+ACK behind Reads    A Read, a Fetch-and-Add, a three-packet Write and
+                    Reads of four and eight responses, answered in order
+                    with slow placement writes and an ACK at the last
+                    PSN: every WR completes with success, no restart,
+                    and the timer is cancelled.
+Fatal NAK behind    A Read of three responses with two, none or one of
+a Read              them, a Write and a Send, and a remote access,
+                    invalid request or remote operational NAK at the
+                    Write: after the move to Error the Read completes
+                    with ``WC_WR_FLUSH_ERR``, the Write with the NAK's
+                    status and the Send with ``WC_WR_FLUSH_ERR``.
+Answers lost in     The responses of a Read are lost on two passes, the
+restart             atomic acknowledge behind them restarts it, and an
+                    ACK covers both while the restart is pending. No
+                    completion, the timer stays armed with a record
+                    waiting to be sent, and its expiry restarts the Read.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
@@ -777,12 +808,20 @@ bounded by the newest sent PSN. The RNR cases expect a rewind, which the
 tracker that kept its records through the RNR wait never sent (found by
 reading, not run). The testbench fails on the release order that returned a
 record before its first-SGE pointer was read (Pool low in seed 3, later cases
-in seeds 1 and 2). Seeds 1 to 3 pass with random
-initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
+in seeds 1 and 2). ACK behind Reads fails on the tracker whose placed pass
+began at the PSN before the oldest unacknowledged one (three CQEs missing),
+and Fatal NAK behind a Read on the tracker that gave the NAK's status to the
+head record, on seeds 1 to 3. Answers lost in restart passes on both. Seeds 1
+to 3 pass with random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 6 Not built
 ===========
 
+* An ACK is current only up to the newest sent PSN. When the newest packet
+  sent is a Read request, an ACK at a later PSN of that Read is dropped and
+  counted as unexpected, although the responder may send it. The Read's own
+  responses acknowledge the same PSNs, and an ACK past a Read whose responses
+  were lost is then recovered by the ACK timer instead of an implicit NAK.
 * Placement assumes write completions of ``DMA_WR_RPLACE`` return in issue
   order.
 * Placement takes about one response every 6 cycles at the write latency of
