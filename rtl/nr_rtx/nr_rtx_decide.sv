@@ -240,14 +240,23 @@ module nr_rtx_decide
   // A placed Read pops the records behind it that an earlier ACK or response
   // acknowledged while the Read was still writing, because that acknowledge
   // stopped at the Read. The pass stops short of the oldest Read still owed
-  // responses, so it never restarts and needs no restart room.
+  // responses, so it never restarts and needs no restart room. The three
+  // compares run in parallel to keep them off the slice RAM path.
+  logic acked_ahead;
+  logic acked_past_read;
+  logic una_past_read;
+
+  assign acked_ahead     = psn_ge(s.acked_psn, s.una);
+  assign acked_past_read = s.rd_valid && psn_ge(s.acked_psn, rd_meta.first);
+  assign una_past_read   = s.rd_valid && psn_ge(s.una - 1'b1, rd_meta.first);
+
   always_comb begin
-    placed_ack_psn = s.una - 1'b1;
-    if (psn_ge(s.acked_psn, s.una)) begin
-      placed_ack_psn = s.acked_psn;
-    end
-    if (s.rd_valid && psn_ge(placed_ack_psn, rd_meta.first)) begin
+    if (acked_ahead ? acked_past_read : una_past_read) begin
       placed_ack_psn = rd_meta.first - 1'b1;
+    end else if (acked_ahead) begin
+      placed_ack_psn = s.acked_psn;
+    end else begin
+      placed_ack_psn = s.una - 1'b1;
     end
   end
 
