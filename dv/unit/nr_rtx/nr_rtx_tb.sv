@@ -2312,6 +2312,109 @@ module nr_rtx_tb;
     expect_quiet("fatal placing");
   endtask
 
+  // A fatal NAK at the PSN of a Write behind a Read that misses its last
+  // response (or every response) completes the Write with the NAK's status
+  // and the Read, never answered in full, with WC_WR_FLUSH_ERR.
+  task automatic case_fatal_behind_read(nr_slot_t slot, int unsigned answered, logic [4:0] code,
+                                        logic [7:0] status);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'hfffffd, 3, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    for (int unsigned index = 0; index < answered; index++) begin
+      read_response(slot, first + nr_psn_t'(index),
+                    (index == 0) ? OP_READ_RSP_FIRST : OP_READ_RSP_MIDDLE);
+    end
+    settle();
+    if (answered != 0) expect_rearms(slot);
+
+    nak(slot, posted[1].first, AETH_TYPE_NAK, code);
+    settle();
+    check(seen_cq.size() == 0, "completion before the move to Error");
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_completions(1, status);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_pool_full("fatal behind a Read");
+    check(!hold[slot[5:0]], "hold set after the flush");
+    expect_quiet("fatal behind a Read");
+  endtask
+
+  // The responses of a Read are lost on every pass while its restart is
+  // pending, the Atomic behind it is answered and an ACK covers both. The
+  // Read and the Atomic stay unretired and the ACK timer restarts the Read.
+  task automatic case_restart_answers_lost(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_rx_slot_desc_t desc;
+    logic      [63:0] value;
+    fill(slot, 24'he4eec7, 3, 3, 4);
+    post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_CMP_SWAP, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[1].first;
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+
+    // The atomic acknowledge behind the lost responses restarts the Read
+    value = {32'(next_random()), 32'(next_random())};
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
+    desc.desc.psn = first + 2;
+    desc.desc.swap_add = value;
+    drive_rx(desc);
+    settle();
+    expect_restart(slot, first);
+
+    // The resend meets the same loss, and the peer acknowledges the Send
+    send_all(slot);
+    settle();
+    desc.desc.rxb_addr = '0;
+    drive_rx(desc);
+    ack(slot, posted[2].first + 1);
+    settle();
+    check(seen_restart.size() == 0, "restart while the first is pending");
+    check(seen_cq.size() == 0, "completion of a Read or Atomic never answered");
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    settle();
+    check(seen_tmr.size() == 0 || !seen_tmr[$].cancel, "ACK timer cancelled with a Read unanswered");
+    seen_tmr.delete();
+
+    // The timer restarts the Read, and the answers complete every WR
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first);
+    seen_tmr.delete();
+    send_all(slot);
+    settle();
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    expect_placement(first + 2, '0, 8, 1'b1, value);
+    drive_rx(desc);
+    ack(slot, posted[3].first);
+    settle();
+    expect_completions(4);
+    seen_tmr.delete();
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("restart answers lost");
+  endtask
+
   // A sequence-error NAK past an Atomic or Read whose responses are missing
   // acknowledges the Write before it and restarts at the first missing
   // response, inside that record.
@@ -2454,6 +2557,54 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("ack placing");
+  endtask
+
+  // A coalesced ACK that arrives while earlier Reads and an Atomic are still
+  // writing their responses completes the Write between them, and every WR
+  // completes with no restart.
+  task automatic case_ack_behind_reads(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_rx_slot_desc_t desc;
+    fill(slot, 24'h000036, 7, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    post(slot, WQE_READ, 4, 1'b1, REC_OK, rec, 2);
+    post(slot, WQE_READ, 8, 1'b1, REC_OK, rec, 3);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    writes_slow = 1'b1;
+
+    // Responses in order, the ACK of the Write coalesced into the next Read's
+    first = posted[0].first;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
+    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+    expect_placement(posted[1].first, '0, 8, 1'b1, desc.desc.swap_add);
+    drive_rx(desc);
+    for (int unsigned index = 3; index < 5; index++) begin
+      first = posted[index].first;
+      for (int unsigned packet = 0; packet < posted[index].count; packet++) begin
+        read_response(slot, first + nr_psn_t'(packet),
+                      (packet == 0) ? OP_READ_RSP_FIRST :
+                      (packet == posted[index].count - 1) ? OP_READ_RSP_LAST :
+                      OP_READ_RSP_MIDDLE);
+      end
+    end
+    ack(slot, posted[4].first + 7);
+    settle(200);
+    writes_slow = 1'b0;
+    settle(2500);
+    check(seen_restart.size() == 0, "restart on a link that lost nothing");
+    expect_completions(5);
+    expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("ack behind reads");
   endtask
 
   // The ACK timer follows progress: an ACK of every sent PSN cancels it
@@ -2823,6 +2974,11 @@ module nr_rtx_tb;
       case_nak_past_response(nr_slot_t'(9 + pass), 1'b0);
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
+      case_ack_behind_reads(nr_slot_t'(7 + pass));
+      case_restart_answers_lost(nr_slot_t'(15 + pass));
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 2, NAK_REMOTE_ACCESS, WC_REM_ACCESS_ERR);
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 0, NAK_INVALID_REQUEST, WC_REM_INV_REQ_ERR);
+      case_fatal_behind_read(nr_slot_t'(13 + pass), 1, NAK_REMOTE_OP, WC_REM_OP_ERR);
     end
 
     // Placement rate without backpressure
