@@ -77,7 +77,8 @@ BTH                 Opcode, SE and AckReq from the descriptor, MigReq set
                     TVer 0, P_Key from the table at ``path.pkey_index``,
                     destination QPN from the slice, PSN from the descriptor
 Extension headers   RETH, ImmDt or IETH, AETH, AtomicETH and AtomicAckETH as
-                    the opcode requires (AtomicAckETH carries ``swap_add``)
+                    the opcode requires (AtomicAckETH carries ``swap_add``).
+                    ImmDt sends byte 0 of ``imm`` first
 ==================  ==========================================================
 
 Table indices use their low bits (four bits for 16 entries). The IPv4 header
@@ -214,7 +215,8 @@ A descriptor is written only after the frame's rows are in the RAM and every
 check has passed. It carries the BTH fields, the extension fields decoded by
 opcode (``va``, ``rkey`` and ``dma_len`` from RETH, ``va``, ``rkey``,
 ``swap_add`` and ``compare`` from AtomicETH, ``syndrome`` and ``msn`` from
-AETH, the AtomicAckETH value in ``swap_add``, ImmDt or IETH in ``imm``), the
+AETH, the AtomicAckETH value in ``swap_add``, ImmDt or IETH in ``imm`` with
+the first byte received in byte 0), the
 source IP in mapped form for IPv4, ``ipv6``, the matched GID index,
 ``rxb_addr`` and ``pay_len`` (without pad and ICRC).
 

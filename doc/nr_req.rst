@@ -181,9 +181,10 @@ in order with the opcodes of the IBA (first, middle, last or only, with or
 without immediate). PSNs run modulo 2^24 and wrap freely inside a message.
 RETH (``va``, ``rkey``, ``dma_len``) is filled for the first or only Write
 packet and the Read request, ImmDt for the last or only packet with
-immediate, and SE for the last packet of a solicited Send. AckReq is set on
-the last packet of every message and on every ``ACKREQ_PERIOD``-th packet
-counted from the start of the message, none when the register is 0. A
+immediate, and SE for the last or only packet of a solicited Send or Write
+with Immediate. AckReq is set on the last packet of every message and on
+every ``ACKREQ_PERIOD``-th packet counted from the start of the message, none
+when the register is 0. A
 zero-length Send or Write is one only packet without payload. A Read is one
 request packet without payload, and an atomic carries the AtomicETH fields.
 

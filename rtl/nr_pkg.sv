@@ -298,9 +298,12 @@ package nr_pkg;
   localparam int unsigned WQE_DATA_OFFSET = 48;
   localparam int unsigned MAX_SGE = 16;
 
+  // Immediate data as the ImmDt bytes, element 0 first on the wire
+  typedef logic [IMMDT_LEN-1:0][7:0] nr_immdt_t;
+
   typedef struct packed {
     logic [63:0] wr_id;
-    logic [31:0] imm;
+    nr_immdt_t   imm;
     logic [7:0]  reserved;
     logic [7:0]  num_sge;
     logic [7:0]  flags;
@@ -374,7 +377,7 @@ package nr_pkg;
     logic [IDX_W-1:0]  wqe_index;
     logic [31:0]       src_qp;
     logic [31:0]       qpn;
-    logic [31:0]       imm;
+    nr_immdt_t         imm;
     logic [31:0]       byte_len;
     logic [63:0]       wr_id;
   } nr_cqe_t;
@@ -779,7 +782,7 @@ package nr_pkg;
     logic [MSN_W-1:0]      msn;
     logic [63:0]           swap_add;
     logic [63:0]           compare;
-    logic [31:0]           imm;
+    nr_immdt_t             imm;
     logic                  ipv6;
     logic [15:0][7:0]      src_ip;
     logic [3:0]            gid_index;
@@ -825,7 +828,7 @@ package nr_pkg;
     logic [MSN_W-1:0]  msn;
     logic [63:0]       swap_add;
     logic [63:0]       compare;
-    logic [31:0]       imm;
+    nr_immdt_t         imm;
     logic [PLEN_W-1:0] pay_len;
   } nr_tx_desc_t;
 
@@ -1101,7 +1104,7 @@ package nr_pkg;
     logic              fence;
     logic              flush;
     nr_wc_status_e     status;
-    logic [31:0]       imm;
+    nr_immdt_t         imm;
     logic [63:0]       raddr;
     logic [31:0]       rkey;
     logic [63:0]       swap_add;

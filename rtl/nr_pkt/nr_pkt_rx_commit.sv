@@ -134,9 +134,7 @@ module nr_pkt_rx_commit
   nr_aeth_t              aeth;
   nr_atomic_eth_t        atomic_eth;
   logic           [63:0] orig_value;
-  logic           [31:0] imm;
-  logic           [31:0] imm_after_reth;
-  logic           [31:0] imm_alone;
+  nr_immdt_t             imm;
 
   // Unused queue counts, ready flags and table outputs are left open.
   // verilator lint_off PINCONNECTEMPTY
@@ -153,13 +151,11 @@ module nr_pkt_rx_commit
       .ext_len       ()
   );
 
-  assign reth           = {<<8{hdr.ext[15:0]}};
-  assign aeth           = {<<8{hdr.ext[3:0]}};
-  assign atomic_eth     = {<<8{hdr.ext}};
-  assign orig_value     = {<<8{hdr.ext[11:4]}};
-  assign imm_after_reth = {<<8{hdr.ext[19:16]}};
-  assign imm_alone      = {<<8{hdr.ext[3:0]}};
-  assign imm            = ext_reth ? imm_after_reth : imm_alone;
+  assign reth       = {<<8{hdr.ext[15:0]}};
+  assign aeth       = {<<8{hdr.ext[3:0]}};
+  assign atomic_eth = {<<8{hdr.ext}};
+  assign orig_value = {<<8{hdr.ext[11:4]}};
+  assign imm        = ext_reth ? hdr.ext[19:16] : hdr.ext[3:0];
 
   always_comb begin
     desc           = '0;

@@ -416,10 +416,10 @@ module nr_pkt_tx_hdr
     end else if (s4_reth_q) begin
       ext[15:0] = {<<8{reth}};
       if (s4_imm_q) begin
-        ext[19:16] = {<<8{s4_desc_q.imm}};
+        ext[19:16] = s4_desc_q.imm;
       end
     end else if (s4_imm_q) begin
-      ext[3:0] = {<<8{s4_desc_q.imm}};
+      ext[3:0] = s4_desc_q.imm;
     end
   end
 

@@ -185,7 +185,7 @@ module nr_req
     logic [31:0]       length;
     logic [63:0]       raddr;
     logic [31:0]       rkey;
-    logic [31:0]       imm;
+    nr_immdt_t         imm;
     logic [63:0]       swap_add;
     logic [63:0]       compare;
     logic              solicited;

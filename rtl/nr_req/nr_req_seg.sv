@@ -40,6 +40,7 @@ module nr_req_seg
   logic                 is_atomic;
   logic                 is_write;
   logic                 has_imm;
+  logic                 has_se;
   logic                 first;
   logic                 last;
   logic    [PLEN_W-1:0] pay_len;
@@ -60,6 +61,7 @@ module nr_req_seg
   assign is_atomic = (cur_q.op == WQE_CMP_SWAP) || (cur_q.op == WQE_FETCH_ADD);
   assign is_write  = (cur_q.op == WQE_WRITE) || (cur_q.op == WQE_WRITE_IMM);
   assign has_imm   = (cur_q.op == WQE_SEND_IMM) || (cur_q.op == WQE_WRITE_IMM);
+  assign has_se    = !is_read && !is_atomic && (!is_write || has_imm);
   assign first     = offset_q == '0;
   assign last      = is_read || is_atomic || (remaining <= mtu);
   assign pay_len   = (is_read || is_atomic) ? '0 : (last ? PLEN_W'(remaining) : PLEN_W'(mtu));
@@ -97,7 +99,7 @@ module nr_req_seg
     pkt               = '0;
     pkt.desc.slot     = cur_q.slot;
     pkt.desc.opcode   = opcode;
-    pkt.desc.se       = last && cur_q.solicited && !is_write && !is_read && !is_atomic;
+    pkt.desc.se       = last && cur_q.solicited && has_se;
     // A paced packet always asks for an ACK, so the ACK timer never runs
     // across the pacing gap
     pkt.desc.ack_req  = last || period_hit || cur_q.single;
