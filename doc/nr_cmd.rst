@@ -61,6 +61,8 @@ Port                  Dir    Use
 ``uevent``            in     Unit events from ``nr_rtx``, ``nr_rsp``, ``nr_cq`` and ``nr_ctx``
 ``sq_done``           in     Send CQEs written or dropped in ``nr_cq`` (QPN, SQ index), up
                              to two a cycle
+``cq_progress``       in     CQE write progress of ``nr_cq`` (next tag, next answered tag,
+                             ``nr_rtx`` port idle or taken in the previous cycle)
 ``ev_msix``           out    MSI-X request for the async event FIFO, toward ``nr_cq``
 ====================  =====  ==============================================================
 
@@ -243,34 +245,56 @@ The rules are the following.
 3.6 Flush done
 --------------
 
-The query of a ``MODIFY_QP`` or of a unit event job returns the SQ producer
-index (from ``nr_sched``) and the fetch index (from ``nr_req``). When the job
-sends a modify to SQ Error or Error and the two differ, the QP is entered in
-a 16-entry table of ``nr_cmd_flush`` with its last WR below that producer
-index, in the cycle the modify leaves. The entry therefore exists before any
-unit has seen the move. ``UEV_FLUSH_DONE`` from ``nr_rtx`` for a QP in the
-table is held in its entry, and so is the report from ``nr_cq`` that the CQE
-of the last WR has its write response or was dropped. An entry that holds
-both releases the flush done event into the direct queue, ahead of unit
-events, and is freed. The event thus follows the flush completion of every
-WR below the producer index seen at the move, including the WRs that
-``nr_req`` fetches in flush mode after the move.
+Every move that starts a flush in ``nr_rtx`` is entered in a 16-entry table
+of ``nr_cmd_flush`` in the cycle its ``CTXCMD_MODIFY`` leaves, so the entry
+exists before any unit has seen the move. A move to SQ Error or Error starts
+a flush when the queried state is neither SQ Error nor Error, or when
+``nr_req`` stopped the QP alone (section 3.5). A QP already in SQ Error or
+Error is flushing, and ``nr_rtx`` raises no second ``UEV_FLUSH_DONE`` for it,
+so its move is not entered. While the table is full, the modify waits in the
+executor until an entry is freed.
 
-A move that finds the two indices equal is not entered, because every WR
-below the producer index then has a tracker record or has completed, and its
-event follows ``UEV_FLUSH_DONE`` directly. A move to Reset and a
-``DESTROY_QP`` remove the QP's entry without an event. A second move of a QP
-in the table starts its entry again. A move that finds the table full is not
-entered either, and its event then covers only the records ``nr_rtx`` held at
-the move.
+An entry holds ``UEV_FLUSH_DONE`` of its QP and releases it as the flush done
+event into the direct queue, ahead of unit events, once both of the
+following hold. It is then freed.
+
+* Every CQE that ``nr_rtx`` sent before its ``UEV_FLUSH_DONE`` has its write
+  response or was dropped. This covers the WRs that had tracker records at
+  the move and every earlier completion.
+* When the query found the SQ producer index (from ``nr_sched``) different
+  from the fetch index (from ``nr_req``), ``nr_cq`` has reported the CQE of
+  the last WR below that producer index as written or dropped. This covers
+  the WRs that ``nr_req`` fetches in flush mode after the move.
+
+``nr_rtx`` puts its last flush completion into its completion queue no later
+than its flush done into its event queue, but the two queues drain
+independently. The first condition is therefore checked in the steps of the
+table below, which start in the cycle after the event is taken.
+
+=========  ===================================================================
+Step       Wait
+=========  ===================================================================
+Drain      The ``nr_rtx`` port of ``nr_cq`` seen without a request for one
+           cycle, or 8 completions taken from it (``RtxCqDepth``, at least the
+           depth of the ``nr_rtx`` completion queue), counted from the cycle
+           the event was taken
+Snapshot   One cycle, after which the tag of the next CQE write is kept
+Write      The write responses of every tag before the kept one, which
+           ``nr_cq`` receives in tag order
+=========  ===================================================================
+
+A move to Reset and a ``DESTROY_QP`` remove the QP's entry without an event.
+A move of a QP that still has an entry starts the entry again. A flush done
+of a QP without an entry goes to the direct queue as it arrives.
 
 A release and a removal by Reset or ``DESTROY_QP`` can fall in the same cycle
 on different entries, and both entries are then freed. The assertion
 ``one_done_per_arm`` checks that an entry whose event was released is free or
 started again in the next cycle, so no QP gets a second flush done event for
 one move. No top-level test is known to reach that cycle. Sixteen tests were
-checked for it on seed 1 with a build that printed every release and removal
-(among them ``flush_done_order``, ``destroy_reuse``, ``qp_transitions`` and
+checked for it on seed 1, before every move was entered in the table, with a
+build that printed every release and removal (among them
+``flush_done_order``, ``destroy_reuse``, ``qp_transitions`` and
 ``reset_mid_traffic``), and none of them removed an entry at all.
 
 4 RAMs and rates
@@ -307,6 +331,8 @@ cycle from each queue.
 * A write waits while its doorbell queue is full.
 * A command waits in the queue while the result queue is full, and during the
   map sweep after reset.
+* A move to SQ Error or Error that starts a flush waits before its
+  ``CTXCMD_MODIFY`` while the flush done table is full.
 * A doorbell on ``cq_cmd`` waits while the executor has a CQ command to send,
   except that a doorbell already presented stays until ``nr_cq`` takes it.
 * A unit event waits for the arbiter, in the cycle of a put-back, and while
@@ -397,6 +423,18 @@ migration request followed on the wire only with ``+ack_tick=256``.
 7 Not built
 ===========
 
+* A rewind of the ``nr_req`` fetch index, by an RNR NAK or by a refused
+  tracker record, that falls between the query and the modify of a move is
+  not seen by the query. The WRs it gives back are fetched again in flush
+  mode and complete after ``UEV_FLUSH_DONE``, so the flush done event can
+  precede their CQE writes. Closing this needs ``nr_rtx`` or ``nr_req`` to
+  report such a rewind with the flush.
+* An entry that waits for the CQE of the last WR below the producer index
+  never releases if that WR was unfetched at the query, then was fetched,
+  sent and completed without a CQE (unsignaled) before the move reached
+  ``nr_rtx``. The window is the time between the query and the modify, which
+  is a few cycles except after the alternate path read of a failed
+  migration.
 * Timing at 400 MHz has not been checked. The register read multiplexer (a
   64-way choice of ``QUERY_DATA`` and counters) and the transition check are
   the likely critical paths.

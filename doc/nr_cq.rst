@@ -40,6 +40,9 @@ Port                   Dir    Use
 ``ev_msix``            in     Async event vector from ``nr_cmd``
 ``msix_*``             out    MSI-X requests of the block
 ``sq_done``            out    Send CQE done (QPN, SQ index) toward ``nr_cmd``, two ports
+``cq_progress``        out    Next CQE write tag, next tag to be answered, and whether the
+                              ``nr_rtx`` port was idle or a CQE was taken from it in the
+                              previous cycle, toward ``nr_cmd``
 ``counters``           out    Counter words 40 to 43
 =====================  =====  ==========================================================
 
@@ -108,6 +111,14 @@ whatever its status, port 0 of ``sq_done`` reports them, and port 1 reports a
 send CQE in the cycle it is dropped. ``nr_cmd`` uses the reports to hold the
 flush done event of a QP until its last flushed WR has completed. The ports
 have no ready.
+
+Write responses of ``DMA_WR_CQE`` return in tag order, which the assertion
+``a_answer_order`` checks, so a register that counts them holds the tag of
+the next response. ``cq_progress`` carries it with the next tag to be issued
+and two flags of the ``nr_rtx`` port, all from registers. A CQE taken from
+``nr_rtx`` in cycle *t* has its tag, or has been dropped, by cycle *t* + 2.
+``nr_cmd`` uses these to hold a flush done event until every CQE that
+``nr_rtx`` sent before it has its write response.
 
 4 Rates and conflict stalls
 ===========================

@@ -1280,6 +1280,15 @@ package nr_pkg;
     logic [15:0] cqn;
   } nr_uevent_t;
 
+  // CQE write progress, for the flush done hold in nr_cmd. Both idle and
+  // taken describe the nr_rtx completion port in the previous cycle.
+  typedef struct packed {
+    logic    rtx_idle;
+    logic    rtx_taken;
+    nr_tag_t issued;
+    nr_tag_t answered;
+  } nr_cq_progress_t;
+
   typedef struct packed {
     logic [VEC_W-1:0] vector;
   } nr_msix_t;

@@ -160,6 +160,7 @@ module nr_top
   logic        [1:0] sq_done_valid;
   nr_lqpn_t    [1:0] sq_done_qpn;
   nr_idx_t     [1:0] sq_done_index;
+  nr_cq_progress_t   cq_progress;
   logic              db_lookup_valid;
   logic              db_lookup_ready;
   nr_db_lookup_req_t db_lookup;
@@ -397,6 +398,7 @@ module nr_top
       .sq_done_valid    (sq_done_valid),
       .sq_done_qpn      (sq_done_qpn),
       .sq_done_index    (sq_done_index),
+      .cq_progress      (cq_progress),
       .ev_msix_valid    (ev_msix_valid),
       .ev_msix_ready    (ev_msix_ready),
       .ev_msix          (ev_msix)
@@ -953,6 +955,7 @@ module nr_top
       .sq_done_valid    (sq_done_valid),
       .sq_done_qpn      (sq_done_qpn),
       .sq_done_index    (sq_done_index),
+      .cq_progress      (cq_progress),
       .counters         (cq_counters)
   );
 

@@ -99,10 +99,11 @@ module nr_cmd
     output logic       [NUM_UEV_SRC-1:0] uevent_ready,
     input  nr_uevent_t [NUM_UEV_SRC-1:0] uevent,
 
-    // Send completions done in nr_cq
-    input logic     [1:0] sq_done_valid,
-    input nr_lqpn_t [1:0] sq_done_qpn,
-    input nr_idx_t  [1:0] sq_done_index,
+    // Send completions done in nr_cq, and its write progress
+    input logic            [1:0] sq_done_valid,
+    input nr_lqpn_t        [1:0] sq_done_qpn,
+    input nr_idx_t         [1:0] sq_done_index,
+    input nr_cq_progress_t       cq_progress,
 
     // Async event vector to nr_cq
     output logic     ev_msix_valid,
@@ -389,9 +390,11 @@ module nr_cmd
   logic        direct_ready;
   nr_event_e   direct_type;
   logic [23:0] direct_id;
+  logic        flush_arm_ready;
   logic        flush_arm_valid;
   nr_lqpn_t    flush_arm_qpn;
   nr_idx_t     flush_arm_last;
+  logic        flush_arm_unfetched;
   logic        flush_drop_valid;
   nr_lqpn_t    flush_drop_qpn;
 
@@ -408,14 +411,17 @@ module nr_cmd
       .job         (uev_head),
       .requeue     (uev_requeue),
       .requeue_data(uev_requeue_data),
+      .flush_arm_ready (flush_arm_ready),
       .flush_arm_valid (flush_arm_valid),
       .flush_arm_qpn   (flush_arm_qpn),
       .flush_arm_last  (flush_arm_last),
+      .flush_arm_unfetched(flush_arm_unfetched),
       .flush_drop_valid(flush_drop_valid),
       .flush_drop_qpn  (flush_drop_qpn),
       .sq_done_valid   (sq_done_valid),
       .sq_done_qpn     (sq_done_qpn),
       .sq_done_index   (sq_done_index),
+      .cq_progress     (cq_progress),
       .direct_valid(direct_valid),
       .direct_ready(direct_ready),
       .direct_type (direct_type),
@@ -462,9 +468,11 @@ module nr_cmd
       .event_type       (exec_event_type),
       .event_id         (exec_event_id),
       .query_data       (query_data),
+      .flush_arm_ready  (flush_arm_ready),
       .flush_arm_valid  (flush_arm_valid),
       .flush_arm_qpn    (flush_arm_qpn),
       .flush_arm_last   (flush_arm_last),
+      .flush_arm_unfetched(flush_arm_unfetched),
       .flush_drop_valid (flush_drop_valid),
       .flush_drop_qpn   (flush_drop_qpn),
       .ctx_cmd_valid    (ctx_cmd_valid),

@@ -44,9 +44,11 @@ module nr_cmd_exec
     output nr_qpc_t query_data,
 
     // Moves that flush the SQ, and moves that end a flush
+    input  logic     flush_arm_ready,
     output logic     flush_arm_valid,
     output nr_lqpn_t flush_arm_qpn,
     output nr_idx_t  flush_arm_last,
+    output logic     flush_arm_unfetched,
     output logic     flush_drop_valid,
     output nr_lqpn_t flush_drop_qpn,
 
@@ -267,28 +269,37 @@ module nr_cmd_exec
       .alt_path    (alt_path)
   );
 
-  assign ctx_cmd_valid = (state_q == ST_CTX_REQ);
-  assign cq_cmd_valid  = (state_q == ST_CQ_REQ);
-  assign mr_cmd_valid  = (state_q == ST_MR_REQ);
+  assign cq_cmd_valid = (state_q == ST_CQ_REQ);
+  assign mr_cmd_valid = (state_q == ST_MR_REQ);
 
   // ---------------------------------------------------------------------------
   // Flush watch
   // ---------------------------------------------------------------------------
 
-  // A move to SQ Error or Error whose query found WQEs not yet fetched has
-  // its flush done held until the completion of the last WR below the
-  // producer index of that query. The watch is armed as the modify leaves,
-  // ahead of any flush done that the move can cause.
+  // Every move that starts a flush in nr_rtx is watched, so that its flush
+  // done follows the write responses of the flush completions. A QP already
+  // in SQ Error or Error is flushing and raises no second flush done, unless
+  // nr_req stopped it alone. The watch is armed as the modify leaves, ahead
+  // of any flush done that the move can cause, and the modify waits while
+  // the watch table is full.
   logic    state_move;
+  logic    flush_move;
+  logic    flush_wait;
   nr_idx_t sq_pi_q;
   nr_idx_t sq_ci_q;
 
+  assign flush_move = ctx_op_q == CTXCMD_MODIFY && modify_phase_q && mask[ATTR_STATE] &&
+      (new_state_q == QPS_ERR || new_state_q == QPS_SQE) &&
+      ((cur_state_q != QPS_ERR && cur_state_q != QPS_SQE) || unit_stop_q);
+  assign flush_wait = flush_move && !flush_arm_ready;
+  assign ctx_cmd_valid = (state_q == ST_CTX_REQ) && !flush_wait;
+
   assign state_move = ctx_cmd_valid && ctx_cmd_ready && ctx_op_q == CTXCMD_MODIFY &&
       modify_phase_q && mask[ATTR_STATE];
-  assign flush_arm_valid = state_move && (new_state_q == QPS_ERR || new_state_q == QPS_SQE) &&
-      sq_pi_q != sq_ci_q;
+  assign flush_arm_valid = ctx_cmd_valid && ctx_cmd_ready && flush_move;
   assign flush_arm_qpn = qpn;
   assign flush_arm_last = sq_pi_q - 1'b1;
+  assign flush_arm_unfetched = sq_pi_q != sq_ci_q;
   assign flush_drop_valid = (state_move && new_state_q == QPS_RESET) ||
       (ctx_cmd_valid && ctx_cmd_ready && ctx_op_q == CTXCMD_DESTROY);
   assign flush_drop_qpn = qpn;
@@ -497,7 +508,7 @@ module nr_cmd_exec
         end
 
         ST_CTX_REQ: begin
-          if (ctx_cmd_ready) state_q <= ST_CTX_WAIT;
+          if (ctx_cmd_valid && ctx_cmd_ready) state_q <= ST_CTX_WAIT;
         end
 
         // A context image that cannot be read fails the command. An internal

@@ -25,16 +25,19 @@ module nr_cmd_uevent
     input  nr_uevent_t requeue_data,
 
     // Moves to SQ Error or Error, and to Reset, from the executor
-    input logic     flush_arm_valid,
-    input nr_lqpn_t flush_arm_qpn,
-    input nr_idx_t  flush_arm_last,
-    input logic     flush_drop_valid,
-    input nr_lqpn_t flush_drop_qpn,
+    output logic     flush_arm_ready,
+    input  logic     flush_arm_valid,
+    input  nr_lqpn_t flush_arm_qpn,
+    input  nr_idx_t  flush_arm_last,
+    input  logic     flush_arm_unfetched,
+    input  logic     flush_drop_valid,
+    input  nr_lqpn_t flush_drop_qpn,
 
-    // Send completions done in nr_cq
-    input logic     [1:0] sq_done_valid,
-    input nr_lqpn_t [1:0] sq_done_qpn,
-    input nr_idx_t  [1:0] sq_done_index,
+    // Send completions done in nr_cq, and its write progress
+    input logic            [1:0] sq_done_valid,
+    input nr_lqpn_t        [1:0] sq_done_qpn,
+    input nr_idx_t         [1:0] sq_done_index,
+    input nr_cq_progress_t       cq_progress,
 
     // Events that need no command go straight to the event FIFO
     output logic        direct_valid,
@@ -97,9 +100,11 @@ module nr_cmd_uevent
   nr_cmd_flush u_flush (
       .clk         (clk),
       .rst_n       (rst_n),
+      .arm_ready   (flush_arm_ready),
       .arm_valid   (flush_arm_valid),
       .arm_qpn     (flush_arm_qpn),
       .arm_last    (flush_arm_last),
+      .arm_unfetched(flush_arm_unfetched),
       .drop_valid  (flush_drop_valid),
       .drop_qpn    (flush_drop_qpn),
       .held_valid  (accept && granted.kind == UEV_FLUSH_DONE),
@@ -108,6 +113,7 @@ module nr_cmd_uevent
       .cqe_valid   (sq_done_valid),
       .cqe_qpn     (sq_done_qpn),
       .cqe_index   (sq_done_index),
+      .cq_progress (cq_progress),
       .done_valid  (flush_done_valid),
       .done_ready  (flush_done_push),
       .done_qpn    (flush_done_qpn)

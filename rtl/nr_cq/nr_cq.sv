@@ -52,9 +52,10 @@ module nr_cq
     output logic [VEC_W-1:0] msix_vector,
 
     // Send completions written, failed or dropped, for the flush done event
-    output logic     [1:0] sq_done_valid,
-    output nr_lqpn_t [1:0] sq_done_qpn,
-    output nr_idx_t  [1:0] sq_done_index,
+    output logic            [1:0] sq_done_valid,
+    output nr_lqpn_t        [1:0] sq_done_qpn,
+    output nr_idx_t         [1:0] sq_done_index,
+    output nr_cq_progress_t       cq_progress,
 
     output logic [CNT_CQ_NUM-1:0][STAT_W-1:0] counters
 );
@@ -558,6 +559,30 @@ module nr_cq
   assign sq_done_qpn[1]   = stage_req.cqe.qpn[LQPN_W-1:0];
   assign sq_done_index[1] = stage_req.cqe.wqe_index;
 
+  // Write progress for the flush done hold. A completion taken from nr_rtx
+  // in cycle t has its tag, or has been dropped, by cycle t + 2, and write
+  // responses return in tag order.
+  logic    rtx_idle_q;
+  logic    rtx_taken_q;
+  nr_tag_t answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_idle_q  <= 1'b1;
+      rtx_taken_q <= 1'b0;
+      answered_q  <= '0;
+    end else begin
+      rtx_idle_q  <= !cq_req_valid[CQ_SRC_RTX];
+      rtx_taken_q <= cq_req_valid[CQ_SRC_RTX] && cq_req_ready[CQ_SRC_RTX];
+      if (cqe_wr_done_valid) answered_q <= answered_q + 1'b1;
+    end
+  end
+
+  assign cq_progress.rtx_idle  = rtx_idle_q;
+  assign cq_progress.rtx_taken = rtx_taken_q;
+  assign cq_progress.issued    = next_tag;
+  assign cq_progress.answered  = answered_q;
+
   nr_fifo #(
       .T    (logic [VEC_W-1:0]),
       .Depth(VectorQueueDepth)
@@ -721,6 +746,11 @@ module nr_cq
     cqe_wr_data_valid && !cqe_wr_data_ready |=> cqe_wr_data_valid && $stable(
       cqe_wr_data
   ));
+
+  // The flush done hold counts responses, so they must follow the tags
+  a_answer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cqe_wr_done_valid |-> cqe_wr_done.tag == answered_q);
 
   a_msix_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
