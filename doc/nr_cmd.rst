@@ -420,6 +420,18 @@ lkey_error             As ``gather_read_error``, for a failed lkey check
 that the known issues explain. ``path_migration`` shows the peer's
 migration request followed on the wire only with ``+ack_tick=256``.
 
+The flush done table of section 3.6 was checked with ``flush_done_order``
+and ``+mem_read_latency=30 +mem_write_latency=2000``, with which the WRs are
+fetched before the move. Before every move was entered in the table, seed 1
+read the flush done event at cycle 8,124 with 4 of its 10 flush CQEs not yet
+written. Seeds 1 to 8 pass with the table. ``flush_done_order``,
+``rnr_flush_in_flight``, ``rnr_exhausted_in_flight``, ``fence_flush_error``,
+``fence_rnr_rewind`` (seeds 1 and 2), ``qp_transitions``, ``sqd_drain``,
+``modify_checks``, ``modify_near_internal_error``, ``destroy_reuse``,
+``reset_mid_traffic``, ``cq_overrun``, ``cqe_write_error`` and
+``loss_random`` (seeds 1 and 2) pass with it on seed 1 unless named. No test
+fills the table, so the wait of a move at a full table has not been run.
+
 7 Not built
 ===========
 
