@@ -77,6 +77,10 @@ module nr_tb_axi_mem #(
   int unsigned     max_reads;
   int unsigned     max_writes;
   bit              hold_aw;
+  bit              interleave;
+  int unsigned     r_hold_cycles;
+  int unsigned     b_hold_cycles;
+  int unsigned     hold_period;
 
   longint unsigned cycle;
   longint unsigned read_count;
@@ -101,6 +105,12 @@ module nr_tb_axi_mem #(
     max_writes     = int'(plusarg_int("mem_max_writes", 256));
     hold_aw        = 1'b0;
     set_stall_per_mille(int'(plusarg_int("mem_stall_per_mille", 0)));
+    if (plusarg_int("mem_request_stall_per_mille", 0) != 0) begin
+      set_request_stall_per_mille(int'(plusarg_int("mem_request_stall_per_mille", 0)));
+    end
+    interleave = plusarg_int("mem_interleave", 0) != 0;
+    set_holds(int'(plusarg_int("mem_r_hold_cycles", 0)), int'(plusarg_int("mem_b_hold_cycles", 0)),
+              int'(plusarg_int("mem_hold_period", 0)));
   end
 
   function automatic void set_latency(int unsigned read_cycles, int unsigned write_cycles);
@@ -132,6 +142,30 @@ module nr_tb_axi_mem #(
     ar_stall_per_mille = per_mille;
     b_gap_per_mille    = per_mille;
     r_gap_per_mille    = per_mille;
+  endfunction
+
+  // AR, AW and W only, with the response channels left as they are
+  function automatic void set_request_stall_per_mille(int unsigned per_mille);
+    aw_stall_per_mille = per_mille;
+    w_stall_per_mille  = per_mille;
+    ar_stall_per_mille = per_mille;
+  endfunction
+
+  // Read data between bursts of different IDs may interleave beat by beat
+  function automatic void set_interleave(bit enable);
+    interleave = enable;
+  endfunction
+
+  // R and B stay idle for the first r_cycles and b_cycles of every period
+  function automatic void set_holds(int unsigned r_cycles, int unsigned b_cycles,
+                                    int unsigned period);
+    r_hold_cycles = r_cycles;
+    b_hold_cycles = b_cycles;
+    hold_period   = period;
+  endfunction
+
+  function automatic bit held(int unsigned cycles);
+    return hold_period != 0 && cycle % 64'(hold_period) < 64'(cycles);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -332,6 +366,7 @@ module nr_tb_axi_mem #(
     logic            [511:0] beats[$];
     logic            [  1:0] resps[$];
     longint unsigned         due;
+    int unsigned             sent;
   endclass
 
   // A write stays here from the moment its data is applied until its B
@@ -783,7 +818,7 @@ module nr_tb_axi_mem #(
           retire_write(write_current);
           write_current = null;
         end
-        if (!rng.chance(b_gap_per_mille)) write_current = pick_write();
+        if (!rng.chance(b_gap_per_mille) && !held(b_hold_cycles)) write_current = pick_write();
         s_axi_bvalid <= write_current != null;
         if (write_current != null) begin
           s_axi_bid   <= write_current.id;
@@ -799,10 +834,19 @@ module nr_tb_axi_mem #(
           if (read_beat == read_current.beats.size()) begin
             read_current = null;
             read_beat    = 0;
+          end else if (interleave) begin
+            // Back to the head of its ID, so that another ID may go next
+            read_current.sent = read_beat;
+            read_queue.push_front(read_current);
+            read_current = null;
+            read_beat    = 0;
           end
         end
-        if (read_current == null) read_current = pick_read();
-        if (read_current != null && !rng.chance(r_gap_per_mille)) begin
+        if (read_current == null) begin
+          read_current = pick_read();
+          if (read_current != null) read_beat = read_current.sent;
+        end
+        if (read_current != null && !rng.chance(r_gap_per_mille) && !held(r_hold_cycles)) begin
           s_axi_rvalid <= 1'b1;
           s_axi_rid    <= read_current.id;
           s_axi_rdata  <= read_current.beats[read_beat];

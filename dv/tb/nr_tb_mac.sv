@@ -42,6 +42,8 @@ module nr_tb_mac #(
   int unsigned     bits_per_cycle;
   int unsigned     tx_stall_per_mille;
   bit              pace;
+  int unsigned     tx_hold_cycles;
+  int unsigned     tx_hold_period;
 
   longint unsigned cycle;
   int unsigned     tx_frame_count;
@@ -60,7 +62,15 @@ module nr_tb_mac #(
     bits_per_cycle     = int'(plusarg_int("mac_bits_per_cycle", 500));
     tx_stall_per_mille = int'(plusarg_int("mac_tx_stall_per_mille", 0));
     pace               = plusarg_int("mac_pace", 1) != 0;
+    tx_hold_cycles     = int'(plusarg_int("mac_tx_hold_cycles", 0));
+    tx_hold_period     = int'(plusarg_int("mac_tx_hold_period", 0));
   end
+
+  // TX ready stays low for the first cycles of every period
+  function automatic void set_tx_hold(int unsigned cycles, int unsigned period);
+    tx_hold_cycles = cycles;
+    tx_hold_period = period;
+  endfunction
 
   function automatic void set_tx_stall_per_mille(int unsigned per_mille);
     tx_stall_per_mille = per_mille;
@@ -153,7 +163,8 @@ module nr_tb_mac #(
       else if (tx_backlog > 64'(bits_per_cycle)) tx_backlog -= 64'(bits_per_cycle);
       else tx_backlog = 0;
       tx_stall_enabled = tx_stall_per_mille != 0;
-      tx_tready <= tx_backlog < BeatBytes * 8 && !(tx_stall_enabled && rng.chance(tx_stall_per_mille));
+      tx_tready <= tx_backlog < BeatBytes * 8 && !(tx_stall_enabled && rng.chance(tx_stall_per_mille))
+          && !(tx_hold_period != 0 && cycle % 64'(tx_hold_period) < 64'(tx_hold_cycles));
     end
   end
 
