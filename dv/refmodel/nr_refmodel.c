@@ -106,6 +106,7 @@ typedef struct {
   int   fail_index;
   int   fail_status;
   int   fail_peer;
+  int   flush_index;
   wr_t *sq;
   int   sq_count;
   int   sq_size;
@@ -527,6 +528,15 @@ static int execute(int engine, qp_t *qp, wr_t *wr) {
     return fail_requester(engine, qp, wr, qp->fail_status);
   }
 
+  /* A WR never answered in full ahead of one that a fatal NAK ends */
+  if (qp->flush_index >= 0 && (wr->wqe_index & 0xffff) == qp->flush_index) {
+    qp->flush_index = -1;
+    mark_wr(engine, wr);
+    complete_send(engine, qp, wr, WC_WR_FLUSH_ERR, 0);
+    qp->sq_next++;
+    return EXEC_DONE;
+  }
+
   /* The WQE itself cannot be read, so its wr_id is unknown to the engine */
   if (wqe_fault(local, qp, wr)) {
     next_wr_id_any = 1;
@@ -772,6 +782,7 @@ void nr_ref_create_qp(int engine, int qpn, int pd, int scq, int rcq, int sig_all
   qp->state = QPS_RESET;
   qp->dest_qpn = -1;
   qp->fail_index = -1;
+  qp->flush_index = -1;
   engines[engine]->qps[qp->qpn] = qp;
 }
 
@@ -940,6 +951,12 @@ void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_err
   qp->fail_index = wqe_index & 0xffff;
   qp->fail_status = status;
   qp->fail_peer = peer_error;
+}
+
+void nr_ref_flush_wr(int engine, int qpn, int wqe_index) {
+  qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
+  if (qp == NULL) return;
+  qp->flush_index = wqe_index & 0xffff;
 }
 
 /* From now on the QP's WRs may each succeed, in order, until one fails with

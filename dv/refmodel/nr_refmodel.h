@@ -63,6 +63,7 @@ void nr_ref_expect_event(int engine, int qpn);
 void nr_ref_cq_drop(int engine, int cqn);
 void nr_ref_cq_room(int engine, int cqn, int count);
 void nr_ref_fail_wr(int engine, int qpn, int wqe_index, int status, int peer_error);
+void nr_ref_flush_wr(int engine, int qpn, int wqe_index);
 void nr_ref_qp_abort(int engine, int qpn);
 void nr_ref_qp_abort_status(int engine, int qpn, int status);
 void nr_ref_qp_abort_flush_ok(int engine, int qpn);
