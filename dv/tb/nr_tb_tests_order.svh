@@ -251,6 +251,117 @@
     end
   endtask
 
+  // Drops every frame toward one QP from its response with PSN from on, for
+  // span cycles (span 0 for ever)
+  class response_cut_span extends nr_tb_link_filter;
+    int unsigned     dest_qpn;
+    int unsigned     from;
+    longint unsigned span;
+    longint unsigned start;
+    bit              active;
+    int unsigned     dropped;
+
+    function new(int unsigned dest_qpn, int unsigned from, longint unsigned span);
+      this.dest_qpn = dest_qpn;
+      this.from = from;
+      this.span = span;
+    endfunction
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      if (direction != B_TO_A || info.dest_qpn != dest_qpn) return 1'b0;
+      if (!active && is_read_response(info.opcode) && info.psn == from) begin
+        active = 1'b1;
+        start = info.last_cycle;
+      end
+      if (!active || (span != 0 && info.last_cycle >= start + span)) return 1'b0;
+      dropped++;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // A Read cut after k responses. Every resend must start at the first
+  // missing PSN with the remaining length, the first one no sooner than the
+  // ACK timeout after the last response that arrived. With a cut that ends,
+  // the Read completes; with an endless one, it fails after exactly retry
+  // restarts.
+  task automatic cut_read(nr_tb_port_log log, int ack_tick, bit endless);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_frame_info requests[$];
+    response_cut_span cut;
+    int unsigned mtu;
+    int unsigned length;
+    int unsigned count;
+    int unsigned k;
+    int unsigned missing;
+    int retry;
+    int code;
+    longint unsigned timeout;
+    longint unsigned last_arrival;
+    longint unsigned delay;
+    string what;
+    what = endless ? "endless cut" : "cut that ends";
+    retry = int'(env.rng.range(2, 7));
+    code = 1;
+    while (((64'd1 << code) >> 7) * 64'(ack_tick) < 4000) code++;
+    timeout = ((64'd1 << code) >> 7) * 64'(ack_tick);
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 16, env.rng.chance(500),
+              pick_psn(), retry, 7, code);
+    mtu = qa.mtu_bytes();
+    count = int'(env.rng.range(8, 64));
+    length = count * mtu - env.rng.below(mtu);
+    k = env.rng.range(1, count - 2);
+    missing = (qa.sq_psn + k) & 32'h00ff_ffff;
+    cut = new(qa.qpn, missing, endless ? 0 : timeout * 64'(env.rng.range(1, retry - 1)) + timeout / 2);
+    link.add_filter(cut);
+    if (endless) nr_ref_fail_wr(0, qa.qpn, int'(qa.sq_pi % 65536), WcRetryExcErr, 0);
+    $display("[test] %s: %0d-byte Read of %0d responses cut from PSN %06x, retry %0d, timeout %0d cycles, cut %0d cycles",
+             what, length, count, missing, retry, timeout, cut.span);
+    message(qa, qb, WqeRead, length, int'(env.rng.range(1, 16)), 1'b1);
+    env.finish(what);
+
+    read_requests(log, qb.qpn, requests);
+    last_arrival = response_arrival(log, qa.qpn, (missing - 1) & 32'h00ff_ffff);
+    if (requests.size() < 2 || last_arrival == 0) begin
+      fail($sformatf("%s: %0d Read requests, response %06x at cycle %0d", what, requests.size(),
+                     (missing - 1) & 32'h00ff_ffff, last_arrival));
+    end
+    delay = requests[1].first_cycle - last_arrival;
+    $display("[test] %s: %0d resends, the first %0d cycles after the last response", what,
+             requests.size() - 1, delay);
+    for (int i = 1; i < requests.size(); i++) begin
+      if (requests[i].psn != missing || requests[i].dma_length != length - k * mtu) begin
+        fail($sformatf("%s: resend %0d at PSN %06x for %0d bytes, expected %06x for %0d", what, i,
+                       requests[i].psn, requests[i].dma_length, missing, length - k * mtu));
+      end
+    end
+    if (delay < timeout) begin
+      fail($sformatf("%s: restart %0d cycles after the last response, timeout %0d", what, delay,
+                     timeout));
+    end
+    if (endless && requests.size() - 1 != retry) begin
+      fail($sformatf("%s: %0d resends with retry count %0d", what, requests.size() - 1, retry));
+    end
+    if (!endless && requests.size() - 1 > retry) begin
+      fail($sformatf("%s: %0d resends with retry count %0d", what, requests.size() - 1, retry));
+    end
+  endtask
+
+  // The two cut Reads alone, without the long Read ahead of them
+  task automatic test_ack_timer_read_cut();
+    nr_tb_port_log log;
+    int ack_tick;
+    start_env();
+    env.create_cqs(3, 4);
+    ack_tick = 4 << env.rng.below(5);
+    env.drivers[0].write_reg(RegAckTick, 32'(ack_tick));
+    log = new(0);
+    add_port_observer(log);
+    $display("[test] cut Reads: ACK tick %0d cycles", ack_tick);
+    cut_read(log, ack_tick, 1'b0);
+    cut_read(log, ack_tick, 1'b1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Commands with event and CQE times
   // ---------------------------------------------------------------------------
