@@ -17,31 +17,38 @@ recomputes with zlib and with scapy's RoCE layer.
 The models have the following behaviour by default. Each value can be changed
 by a plusarg of the same name.
 
-============================  ==============  ==========================================================
-Plusarg                       Default         Effect
-============================  ==============  ==========================================================
-``mem_read_latency``          480             Host read latency in cycles
-``mem_write_latency``         100             Cycles from write data to B response
-``mem_pass_per_mille``        250             Chance that a read passes writes whose B is outstanding
-``mem_stall_per_mille``       0               Chance of a ready gap on each AXI channel
-``mac_tx_stall_per_mille``    0               Chance of ``tready`` low on the transmit stream
-``msix_stall_per_mille``      200             Chance of ``msix_ready`` low
-``axil_delay_max``            3               Largest random delay of an AXI4-Lite channel
-``link_*_per_mille``          0               Random drop, duplicate, delay and ICRC damage per frame
-``link_*_list``               empty           Frames to drop, duplicate, delay or damage, by number
-``link_quiet``                0               Leaves out the log line of each link fault
-``watchdog``                  1,000,000       Cycle limit of the run
-``completion_limit``          400,000         Cycles allowed for the predicted CQEs to appear
-``settle_cycles``             4,000           Quiet time before the final checks
-``ack_tick``, ``rnr_tick``    64              Cycles per tick of the two timer wheels
-``ackreq_period``             0               ``ACKREQ_PERIOD`` register value
-``probe_cycle``               0               First cycle of a context probe while CQEs are awaited
-``probe_period``              0               Cycles between probes (0 for one probe)
-``probe_engine``              0               Engine of the probed QP (0 for A)
-``probe_qpn``                 0               Probed QPN, in decimal
-``flow_period``               256             Cycles between snapshots of the flow probe
-``soak_flow_cycle``           0               First cycle of a 12,000-cycle flow table in ``soak``
-============================  ==============  ==========================================================
+================================  ==============  ==========================================================
+Plusarg                           Default         Effect
+================================  ==============  ==========================================================
+``mem_read_latency``              480             Host read latency in cycles
+``mem_write_latency``             100             Cycles from write data to B response
+``mem_pass_per_mille``            250             Chance that a read passes writes whose B is outstanding
+``mem_stall_per_mille``           0               Chance of a ready gap on each AXI channel
+``mem_request_stall_per_mille``   0               Chance of a ready gap on AR, AW and W only
+``mem_interleave``                0               Read data of different IDs interleaved beat by beat
+``mem_r_hold_cycles``             0               Cycles at the start of each hold period with R idle
+``mem_b_hold_cycles``             0               Cycles at the start of each hold period with B idle
+``mem_hold_period``               0               Period of the R and B holds (0 for none)
+``mac_tx_stall_per_mille``        0               Chance of ``tready`` low on the transmit stream
+``mac_tx_hold_cycles``            0               Cycles at the start of each period with ``tready`` low
+``mac_tx_hold_period``            0               Period of the transmit hold (0 for none)
+``msix_stall_per_mille``          200             Chance of ``msix_ready`` low
+``axil_delay_max``                3               Largest random delay of an AXI4-Lite channel
+``link_*_per_mille``              0               Random drop, duplicate, delay and ICRC damage per frame
+``link_*_list``                   empty           Frames to drop, duplicate, delay or damage, by number
+``link_quiet``                    0               Leaves out the log line of each link fault
+``watchdog``                      1,000,000       Cycle limit of the run
+``completion_limit``              400,000         Cycles allowed for the predicted CQEs to appear
+``settle_cycles``                 4,000           Quiet time before the final checks
+``ack_tick``, ``rnr_tick``        64              Cycles per tick of the two timer wheels
+``ackreq_period``                 0               ``ACKREQ_PERIOD`` register value
+``probe_cycle``                   0               First cycle of a context probe while CQEs are awaited
+``probe_period``                  0               Cycles between probes (0 for one probe)
+``probe_engine``                  0               Engine of the probed QP (0 for A)
+``probe_qpn``                     0               Probed QPN, in decimal
+``flow_period``                   256             Cycles between snapshots of the flow probe
+``soak_flow_cycle``               0               First cycle of a 12,000-cycle flow table in ``soak``
+================================  ==============  ==========================================================
 
 A context probe prints the non-zero ``COUNTERS`` of both engines. It then
 issues ``QUERY_QP`` for the probed QP and for its peer on the other engine and
@@ -436,6 +443,52 @@ Test                           What it checks
                                (SLVERR or DECERR) on its read data, its write or both:
                                remote-operational NAK, ``REM_OP_ERR``, both QPs to Error, the
                                WRs behind it flushed. Two rounds on fresh pairs
+``ack_timer_read_cut``         Two Reads of 8 to 64 responses whose responses are dropped from
+                               a drawn PSN on, once for a drawn span of ACK timeouts and once
+                               for ever, under a drawn ACK tick. Every resend asks for the
+                               first missing PSN with the remaining length, the first no
+                               sooner than the ACK timeout after the last response. The first
+                               Read completes within its retry count, and the second fails
+                               with ``RETRY_EXC_ERR`` after exactly retry count resends
+``read_cut_by_error``          B answers a 1 MB Read at PMTU 4096 with two 64 KB Reads queued
+                               behind it, and its QP moves to Error after 48 responses. In the
+                               30,000 cycles after the command returns B may send at most 13
+                               frames (the ten 4 KB responses that fill the 40 KB response
+                               payload buffer and three in the way to the port), none toward
+                               QPN 0, and ``DESTROY_QP`` must then return ``OK``
+``read_cut_by_reset``          The same with a move to Reset
+``read_dup_order``             B's host reads take 1,500 cycles. Read 1 (32 responses at PMTU
+                               256) and Read 2 (8 responses) are sent together, and a copy of
+                               Read 1's request from its PSN + 10 reaches B after 3 responses.
+                               No response of Read 1 may leave after one of Read 2, unless A
+                               asked for Read 1 again before it
+``place_write_error``          The host answers the placement write of a 700-byte Read's data,
+                               of a Fetch and Add's original value and of a Compare and Swap's
+                               with SLVERR. The WR completes with ``LOC_PROT_ERR``, the QP
+                               moves to Error and the 64-byte Read behind it is flushed
+``fatal_nak_order``            At PMTU 512 a 1,500-byte Read whose last response is lost, a
+                               100-byte Write with an rkey that B refuses and a Send, rung
+                               together. B's remote-access NAK at the Write's PSN completes
+                               the Write with ``REM_ACCESS_ERR``, the Read with
+                               ``WR_FLUSH_ERR`` and the Send with ``WR_FLUSH_ERR``
+``resend_gather_error``        A four-packet Send at PMTU 256 whose fourth packet is lost once,
+                               and a Write behind it. The source page answers reads with
+                               SLVERR from the moment that packet has left, so the gather read
+                               of the resend fails. The Send completes with ``LOC_PROT_ERR``,
+                               the Write is flushed, and no assertion may fire
+``ack_behind_read_place``      Four groups of a Read of 3 responses, a Fetch and Add, a
+                               three-packet Write, Reads of 4 and 8 responses and a Send at
+                               PMTU 256, so ACKs arrive while Read responses are placed. On a
+                               lossless link no request may be resent. A second round adds
+                               4 % duplicates in both directions
+``ack_past_dropped_read``      Six pairs with random WRs of every kind both ways, retry count
+                               7, and 2 % of A's answers (ACKs, read responses and atomic
+                               acknowledges) lost on the link. Every WR must complete
+``request_loss_replay``        The same traffic with 2 % of A's requests lost instead
+``unkind_host_timing``         The same traffic on a perfect link with R held for 2,000 cycles
+                               and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
+                               cycles, read data interleaved between IDs and the MAC's TX held
+                               for 3,000 cycles in every 20,000, on both engines
 =============================  =================================================================
 
 Each test draws the driver's run-time values from its seed: PMTU 256 to
@@ -473,6 +526,12 @@ Test                               Fixed values                    Reason
 ``fence_rnr_rewind``               Minimum RNR timer 31, RNR       The backoff must outlast the
                                    retry 7 or 1 to 3, Read/Atomic  posting of the receive, and two
                                    depth at least 2                Reads or Atomics are outstanding
+``read_cut_by_error``,             PMTU 4096, IPv4, signal-all     The Read must outlast the move
+``read_cut_by_reset``                                              by far
+``read_dup_order``,                PMTU 256, IPv4                  The PSNs of the cases under test
+``ack_behind_read_place``
+``fatal_nak_order``                PMTU 512                        The case under test
+``resend_gather_error``            PMTU 256                        The case under test
 =================================  ==============================  ===================================
 
 The ``fence_*`` tests share one check at engine A's stream ports. The PSNs of

@@ -53,6 +53,7 @@
       "tx_gapless_lanes":           test_tx_gapless_lanes();
       "fence_after_read":           test_fence_after_read();
       "ack_timer_long_read":        test_ack_timer_long_read();
+      "ack_timer_read_cut":         test_ack_timer_read_cut();
       "flush_done_order":           test_flush_done_order();
       "modify_near_internal_error": test_modify_near_internal_error();
       "mig_request":                test_mig_request();
@@ -66,6 +67,16 @@
       "fence_after_atomics":        test_fence_after_atomics();
       "atomic_ack_lost_nak":        test_atomic_ack_lost_nak();
       "read_rsp_lost_nak":          test_read_rsp_lost_nak();
+      "read_cut_by_error":          test_read_cut_by_error();
+      "read_cut_by_reset":          test_read_cut_by_reset();
+      "read_dup_order":             test_read_dup_order();
+      "place_write_error":          test_place_write_error();
+      "fatal_nak_order":            test_fatal_nak_order();
+      "resend_gather_error":        test_resend_gather_error();
+      "ack_behind_read_place":      test_ack_behind_read_place();
+      "ack_past_dropped_read":      test_ack_past_dropped_read();
+      "request_loss_replay":        test_request_loss_replay();
+      "unkind_host_timing":         test_unkind_host_timing();
       default:                      found = 1'b0;
     endcase
   endtask

@@ -1,0 +1,618 @@
+// =============================================================================
+// nr_tb_tests_recovery.svh
+// Read responder cuts, requester errors and recovery
+// =============================================================================
+
+  import "DPI-C" function void nr_ref_flush_wr(
+    int engine,
+    int qpn,
+    int wqe_index
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port log helpers
+  // ---------------------------------------------------------------------------
+
+  // Read responses toward dest_qpn at PSNs first to first + count - 1
+  function automatic int read_responses_sent(nr_tb_port_log log, int dest_qpn, int unsigned first,
+                                             int unsigned count);
+    int total;
+    total = 0;
+    foreach (log.sent[i]) begin
+      if (int'(log.sent[i].dest_qpn) != dest_qpn || !is_read_response(log.sent[i].opcode)) continue;
+      if (((log.sent[i].psn - first) & 32'h00ff_ffff) < count) total++;
+    end
+    return total;
+  endfunction
+
+  // Requests toward dest_qpn at or below a PSN sent before, a Read standing
+  // for the PSNs of all its responses
+  function automatic int resent_requests(nr_tb_port_log log, int dest_qpn, int unsigned mtu);
+    nr_tb_frame_info info;
+    int unsigned highest;
+    int unsigned stop;
+    bit started;
+    int total;
+    started = 1'b0;
+    total = 0;
+    highest = 0;
+    foreach (log.sent[i]) begin
+      info = log.sent[i];
+      if (int'(info.dest_qpn) != dest_qpn || !is_request(info.opcode)) continue;
+      stop = info.psn;
+      if (info.opcode == OpReadRequest && info.dma_length > mtu) begin
+        stop = (info.psn + (info.dma_length + mtu - 1) / mtu - 1) & 32'h00ff_ffff;
+      end
+      if (started && !psn_before(highest, info.psn)) total++;
+      if (!started || psn_before(highest, stop)) highest = stop;
+      started = 1'b1;
+    end
+    return total;
+  endfunction
+
+  task automatic wait_responses(nr_tb_port_log log, int dest_qpn, int unsigned first,
+                                int unsigned count, int target, int unsigned limit, string what);
+    longint unsigned start;
+    start = engines[0].cycle();
+    while (read_responses_sent(log, dest_qpn, first, count) < target) begin
+      if (engines[0].cycle() - start > 64'(limit)) begin
+        fail($sformatf("%s: %0d of %0d responses sent in %0d cycles", what,
+                       read_responses_sent(log, dest_qpn, first, count), target, limit));
+      end
+      engines[0].wait_cycles(8);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // read_cut_by_error, read_cut_by_reset
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CutReadBytes = 1 << 20;
+  localparam int unsigned CutQueuedBytes = 65536;
+  localparam int CutAfterResponses = 48;
+  localparam int unsigned CutWatchCycles = 30000;
+
+  // Ten 4 KB responses fill the 40 KB response payload buffer. Three more
+  // are allowed for the frames between that buffer and the port.
+  localparam int CutResponseLimit = 13;
+
+  // B answers a 1 MB Read at PMTU 4096 with two 64 KB Reads queued behind it.
+  // After 48 responses B's QP moves to Error or Reset, so the rest of the
+  // Reads is dropped and DESTROY_QP succeeds. A's QP is moved to Error
+  // afterwards and its Reads complete with WR_FLUSH_ERR, or with
+  // RETRY_EXC_ERR if the retry count ran out first.
+  task automatic read_cut_by_move(int state, string what);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_port_log log;
+    nr_tb_buffer source;
+    int unsigned total;
+    int answered;
+    int later_frames;
+    int toward_qp;
+    int cleared;
+    int status;
+    longint unsigned moved;
+    start_env();
+    env.create_cqs(3, 4);
+    log = new(1);
+    add_port_observer(log);
+    make_pair(qa, qb, 5, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16);
+    total = 32'(packets_of(CutReadBytes, 4096) + 2 * packets_of(CutQueuedBytes, 4096));
+
+    buffer(1, CutReadBytes, AccRemoteRead, source, qb.pd, 1'b1);
+    message(qa, qb, WqeRead, CutReadBytes, 1, 1'b1, 0, 1'b1, 1'b0, null, source);
+    for (int i = 0; i < 2; i++) message(qa, qb, WqeRead, CutQueuedBytes, 1, 1'b1, 0, 1'b1, 1'b0);
+    nr_ref_qp_abort(0, qa.qpn);
+    nr_ref_qp_abort_flush_ok(0, qa.qpn);
+    env.drivers[0].ring_sq(qa);
+
+    wait_responses(log, qa.qpn, qa.sq_psn, total, CutAfterResponses, 200000, what);
+    if (state == QpsErr) env.drivers[1].to_error(qb);
+    else env.drivers[1].modify_ok(qb, AttrState, QpsReset, "Reset");
+    moved = engines[0].cycle();
+    answered = read_responses_sent(log, qa.qpn, qa.sq_psn, total);
+    $display("[test] %s: %0d responses sent when the command returned at cycle %0d", what, answered,
+             moved);
+    if (answered >= packets_of(CutReadBytes, 4096)) begin
+      fail($sformatf("%s: the first Read ended before the move (%0d responses)", what, answered));
+    end
+    engines[0].wait_cycles(CutWatchCycles);
+
+    // Frames of B after the command, whatever their QPN
+    later_frames = 0;
+    toward_qp = 0;
+    cleared = 0;
+    foreach (log.sent[i]) begin
+      if (log.sent[i].first_cycle <= moved) continue;
+      later_frames++;
+      if (int'(log.sent[i].dest_qpn) == qa.qpn) toward_qp++;
+      if (log.sent[i].dest_qpn == 0) cleared++;
+    end
+    $display("[test] %s: %0d frames of B in the %0d cycles after the command, %0d toward QP %h, %0d toward QPN 0",
+             what, later_frames, CutWatchCycles, toward_qp, qa.qpn, cleared);
+    if (cleared != 0) fail($sformatf("%s: %0d frames toward QPN 0 after the command", what, cleared));
+    if (later_frames > CutResponseLimit) begin
+      fail($sformatf("%s: %0d frames after the command, at most %0d responses were built", what,
+                     later_frames, CutResponseLimit));
+    end
+
+    env.drivers[1].destroy_qp(qb, status);
+    if (status != StatusOk) begin
+      fail($sformatf("%s: DESTROY_QP %h %0d cycles after the move returned status %0d", what,
+                     qb.qpn, CutWatchCycles, status));
+    end
+    env.drivers[0].to_error(qa);
+    env.finish(what);
+  endtask
+
+  task automatic test_read_cut_by_error();
+    read_cut_by_move(QpsErr, "Read cut by Error");
+  endtask
+
+  task automatic test_read_cut_by_reset();
+    read_cut_by_move(QpsReset, "Read cut by Reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // read_dup_order
+  // ---------------------------------------------------------------------------
+
+  // Keeps the first Read request of engine A toward one QP at one PSN
+  class read_request_capture extends nr_tb_frame_observer;
+    int unsigned  dest_qpn;
+    int unsigned  psn;
+    nr_tb_bytes_t raw;
+    bit           found;
+
+    virtual function void observe(nr_tb_direction_e direction, longint unsigned cycle,
+                                  int unsigned number, nr_tb_bytes_t frame);
+      int ip;
+      int bth;
+      if (found || direction != A_TO_B) return;
+      ip = {frame[12], frame[13]} == 16'h8100 ? 18 : 14;
+      bth = {frame[ip-2], frame[ip-1]} == 16'h0800 ? ip + 4 * int'(frame[ip][3:0]) + 8 : ip + 48;
+      if (frame[bth] != OpReadRequest) return;
+      if ({frame[bth+5], frame[bth+6], frame[bth+7]} != dest_qpn[23:0]) return;
+      if ({frame[bth+9], frame[bth+10], frame[bth+11]} != psn[23:0]) return;
+      raw = frame;
+      found = 1'b1;
+    endfunction
+  endclass
+
+  // The same Read request from steps responses further on, with its ICRC
+  // computed again
+  function automatic nr_tb_bytes_t later_read_request(nr_tb_bytes_t original, int unsigned steps,
+                                                      int unsigned mtu);
+    nr_tb_bytes_t frame;
+    logic [31:0] crc;
+    logic [63:0] va;
+    logic [31:0] length;
+    logic [23:0] psn;
+    bit ipv6;
+    int ip;
+    int bth;
+    int size;
+    frame = original;
+    ip = {frame[12], frame[13]} == 16'h8100 ? 18 : 14;
+    ipv6 = {frame[ip-2], frame[ip-1]} != 16'h0800;
+    bth = ipv6 ? ip + 48 : ip + 4 * int'(frame[ip][3:0]) + 8;
+    size = ipv6 ? ip + 40 + int'({frame[ip+4], frame[ip+5]}) : ip + int'({frame[ip+2], frame[ip+3]});
+    crc = icrc_of(frame, ip, ipv6, bth, size);
+    if ({frame[size-1], frame[size-2], frame[size-3], frame[size-4]} != crc) begin
+      fail($sformatf("ICRC of the captured Read request differs from the computed %08x", crc));
+    end
+
+    psn = {frame[bth+9], frame[bth+10], frame[bth+11]};
+    for (int i = 0; i < 8; i++) va[8*(7-i)+:8] = frame[bth+12+i];
+    for (int i = 0; i < 4; i++) length[8*(3-i)+:8] = frame[bth+24+i];
+    psn += 24'(steps);
+    va += 64'(steps) * 64'(mtu);
+    length -= steps * mtu;
+    for (int i = 0; i < 3; i++) frame[bth+9+i] = psn[8*(2-i)+:8];
+    for (int i = 0; i < 8; i++) frame[bth+12+i] = va[8*(7-i)+:8];
+    for (int i = 0; i < 4; i++) frame[bth+24+i] = length[8*(3-i)+:8];
+    crc = icrc_of(frame, ip, ipv6, bth, size);
+    for (int i = 0; i < 4; i++) frame[size-4+i] = crc[8*i+:8];
+    return frame;
+  endfunction
+
+  // B's host reads take 1,500 cycles. A sends Read 1 (32 responses at PMTU
+  // 256) and Read 2 (8 responses) together. Once B has sent 3 responses of
+  // Read 1, a copy of Read 1's request from its PSN + 10 reaches B. B must
+  // restart Read 1 there and send Read 2 after it, so no response of Read 1
+  // may leave after a response of Read 2 unless A itself asked for Read 1
+  // again before it.
+  task automatic test_read_dup_order();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_port_log sent_a;
+    nr_tb_port_log sent_b;
+    read_request_capture capture;
+    nr_tb_bytes_t duplicate;
+    int unsigned first;
+    int unsigned distance;
+    int sent_before;
+    int second_start;
+    longint unsigned injected;
+    longint unsigned asked_again;
+    start_env();
+    env.create_cqs(3, 4);
+    sent_a = new(0);
+    sent_b = new(1);
+    add_port_observer(sent_a);
+    add_port_observer(sent_b);
+    make_pair(qa, qb, 1, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16);
+    engines[1].mem_set_latency(1500, int'(plusarg_int("mem_write_latency", 100)));
+    first = qa.sq_psn;
+    capture = new;
+    capture.dest_qpn = qb.qpn;
+    capture.psn = first;
+    link.add_observer(capture);
+
+    message(qa, qb, WqeRead, 32 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeRead, 8 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    wait_responses(sent_b, qa.qpn, first, 32, 3, 100000, "Read 1");
+    if (!capture.found) fail("Read 1 request not seen on the link");
+    duplicate = later_read_request(capture.raw, 10, 256);
+    injected = engines[0].cycle();
+    sent_before = read_responses_sent(sent_b, qa.qpn, first, 32);
+    link.inject(A_TO_B, duplicate, 1'b0, injected);
+    $display("[test] duplicate of Read 1 from PSN %06x injected at cycle %0d after %0d responses",
+             (first + 10) & 32'h00ff_ffff, injected, sent_before);
+    if (sent_before >= 32) fail("Read 1 was answered in full before its duplicate");
+    env.finish("duplicate Read order");
+
+    // A's own requests for Read 1 after the injection, if any
+    asked_again = 0;
+    foreach (sent_a.sent[i]) begin
+      if (int'(sent_a.sent[i].dest_qpn) != qb.qpn || sent_a.sent[i].opcode != OpReadRequest) continue;
+      if (sent_a.sent[i].first_cycle <= injected) continue;
+      if (((sent_a.sent[i].psn - first) & 32'h00ff_ffff) >= 32) continue;
+      if (asked_again == 0) asked_again = sent_a.sent[i].first_cycle;
+    end
+
+    second_start = -1;
+    foreach (sent_b.sent[i]) begin
+      if (int'(sent_b.sent[i].dest_qpn) != qa.qpn || !is_read_response(sent_b.sent[i].opcode))
+        continue;
+      distance = (sent_b.sent[i].psn - first) & 32'h00ff_ffff;
+      if (distance >= 32 && distance < 40 && second_start < 0) second_start = i;
+      if (distance >= 32 || second_start < 0) continue;
+      if (asked_again != 0 && sent_b.sent[i].first_cycle > asked_again) continue;
+      fail($sformatf("response of Read 1 at PSN %06x left at cycle %0d after Read 2's response %06x at cycle %0d",
+                     sent_b.sent[i].psn, sent_b.sent[i].first_cycle,
+                     sent_b.sent[second_start].psn, sent_b.sent[second_start].first_cycle));
+      break;
+    end
+    if (second_start < 0) fail("no response of Read 2 left B");
+    $display("[test] A asked for Read 1 again at cycle %0d (0 for never)", asked_again);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // place_write_error
+  // ---------------------------------------------------------------------------
+
+  // Section 10 gives LOC_PROT_ERR for the other local data errors of a send
+  // WR (gather read, placement translation), and the same is expected here.
+  localparam int PlaceErrorStatus = WcLocProtErr;
+
+  // The host answers the placement write of the Read data or of the atomic's
+  // original value with SLVERR. The WR completes with an error, the QP moves
+  // to Error, and the 64-byte Read behind it is flushed.
+  task automatic place_write_round(int opcode, string what);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer target;
+    int fault;
+    int unsigned length;
+    make_pair(qa, qb, int'(env.rng.range(1, 5)), env.rng.chance(500), 1, 1'b0, pick_psn());
+    length = opcode == WqeRead ? 700 : 8;
+    buffer(0, length, AccLocalWrite, target, qa.pd, opcode != WqeRead);
+    fault = host_fault(0, target.pages[0], PageBytes, 1'b0, 1'b1);
+    nr_ref_fail_wr(0, qa.qpn, int'(qa.sq_pi % 65536), PlaceErrorStatus, 0);
+    message(qa, qb, opcode, length, 1, 1'b1, 0, 1'b1, 1'b0, target);
+    message(qa, qb, WqeRead, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    env.finish(what);
+    expect_fault_hit(0, fault, what);
+    clear_faults(0);
+  endtask
+
+  task automatic test_place_write_error();
+    start_env();
+    env.create_cqs(3, 4);
+    place_write_round(WqeRead, "Read data write error");
+    place_write_round(WqeFetchAdd, "Fetch-and-Add result write error");
+    place_write_round(WqeCmpSwap, "Compare-and-Swap result write error");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // fatal_nak_order
+  // ---------------------------------------------------------------------------
+
+  // At PMTU 512 a 1,500-byte Read, a 100-byte Write with an rkey that B
+  // refuses, and a Send go out with one doorbell. The Read's last response
+  // is lost if B sends it, and B answers the Write with a remote-access NAK at the Write's
+  // PSN. The Write completes with REM_ACCESS_ERR, the Read ahead of it, never
+  // answered in full, with WR_FLUSH_ERR, and the Send is flushed.
+  task automatic test_fatal_nak_order();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    nr_tb_wr wr;
+    response_drop filter;
+    int unsigned read_psn;
+    start_wires();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, 2, env.rng.chance(500), 1, 1'b0, pick_psn());
+    read_psn = qa.sq_psn;
+    filter = new;
+    filter.qpn = qa.qpn;
+    filter.pending[(read_psn + 2) & 32'h00ff_ffff] = 1'b1;
+    link.add_filter(filter);
+
+    nr_ref_flush_wr(0, qa.qpn, int'(qa.sq_pi % 65536));
+    message(qa, qb, WqeRead, 1500, 1, 1'b1, 0, 1'b1, 1'b0);
+    buffer(0, 100, AccLocalWrite, source, qa.pd);
+    buffer(1, 100, AccRemoteWrite, target, qb.pd);
+    wr = new;
+    wr.opcode = WqeWrite;
+    wr.flags = WqeFlagSignaled;
+    wr.wr_id = 64'h0fa7_0000_0000_0001;
+    split(wr, source.va, 100, source.key, 1);
+    wr.raddr = target.va;
+    wr.rkey = target.key ^ 32'h1;
+    env.drivers[0].post_send(qa, wr);
+    message(qa, qb, WqeSend, 200, 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    env.finish("fatal NAK behind a Read");
+
+    $display("[test] Read at PSN %06x, its last response %s", read_psn,
+             filter.pending.size() == 0 ? "dropped" : "never sent");
+    if (wires.count_aeth(B_TO_A, qa.qpn, SyndromeNak, NakRemoteAccess) == 0)
+      fail("no remote-access NAK on the wire");
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != B_TO_A || int'(wires.frames[i].dest_qpn) != qa.qpn) continue;
+      if (wires.frames[i].opcode != OpAck || wires.frames[i].syndrome[6:5] != SyndromeNak) continue;
+      if (wires.frames[i].psn != ((read_psn + 3) & 32'h00ff_ffff)) begin
+        fail($sformatf("NAK at PSN %06x, the Write is at %06x", wires.frames[i].psn,
+                       (read_psn + 3) & 32'h00ff_ffff));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // resend_gather_error
+  // ---------------------------------------------------------------------------
+
+  // A four-packet Send at PMTU 256 and a Write behind it. The Send's fourth
+  // packet is lost once, so B NAKs at its PSN when the Write arrives. Only
+  // after that packet has left is the source page made to answer reads with
+  // SLVERR, so the gather read of the resend fails. The Send completes with
+  // LOC_PROT_ERR and the Write is flushed.
+  task automatic test_resend_gather_error();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer source;
+    int fault;
+    int unsigned base;
+    longint unsigned start;
+    start_wires();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, 1, env.rng.chance(500), 1, 1'b0, pick_psn());
+    buffer(0, 1024, AccLocalWrite, source, qa.pd, 1'b1);
+    base = link.sent[A_TO_B];
+    link.drop_frame(A_TO_B, base + 4);
+    message(qa, qb, WqeSend, 1024, 1, 1'b1, 0, 1'b1, 1'b0, source);
+    message(qa, qb, WqeWrite, 100, 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+
+    start = engines[0].cycle();
+    while (link.sent[A_TO_B] < base + 4) begin
+      if (engines[0].cycle() - start > 100000) fail("the Send's fourth packet never left A");
+      engines[0].wait_cycles(1);
+    end
+    fault = host_fault(0, source.pages[0], PageBytes, 1'b1, 1'b0);
+    env.finish("gather read error on a resend");
+    expect_fault_hit(0, fault, "gather read error on a resend");
+    if (wires.count_aeth(B_TO_A, qa.qpn, SyndromeNak, NakSequence) == 0)
+      fail("no sequence-error NAK on the wire");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ack_behind_read_place
+  // ---------------------------------------------------------------------------
+
+  // Removes the plain ACKs toward one QP at the listed PSNs, as a responder
+  // that coalesces each of them into the next ACK would
+  class ack_coalesce extends nr_tb_link_filter;
+    int unsigned qpn;
+    bit          psns   [int unsigned];
+    int unsigned removed;
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      if (direction != B_TO_A || info.dest_qpn != qpn || info.opcode != OpAck) return 1'b0;
+      if (info.syndrome[7:5] != 3'b000 || !psns.exists(info.psn)) return 1'b0;
+      removed++;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // One QP at PMTU 256 sends groups of a Read of 3 responses, a
+  // Fetch-and-Add, a three-packet Write, Reads of 4 and 8 responses and a
+  // Send. The Write's own ACK is coalesced into the ACK of the Send, which
+  // then arrives while the Reads' responses are still being placed. Nothing
+  // is resent and every WR completes with SUCCESS. With duplicates on the
+  // link B also acknowledges the duplicate Writes with its newest PSN.
+  task automatic ack_round(nr_tb_port_log log, int groups, int dup_per_mille, string what);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    ack_coalesce coalesce;
+    int unsigned psn;
+    int resent;
+    make_pair(qa, qb, 1, 1'b0, 1, 1'b1, pick_psn(), 7, 7, 14, 16, 16);
+    coalesce = new;
+    coalesce.qpn = qa.qpn;
+    link.add_filter(coalesce);
+    link.dup_per_mille[A_TO_B] = dup_per_mille;
+    link.dup_per_mille[B_TO_A] = dup_per_mille;
+    for (int i = 0; i < 2; i++) message(qa, qb, i % 2 ? WqeSend : WqeWrite, 200, 1, 1'b1, 0, 1'b1, 1'b0);
+    psn = qa.sq_psn + 2;
+    for (int g = 0; g < groups; g++) begin
+      message(qa, qb, WqeRead, 3 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qa, qb, WqeFetchAdd, 8, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qa, qb, WqeWrite, 3 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qa, qb, WqeRead, 4 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qa, qb, WqeRead, 8 * 256, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qa, qb, WqeSend, 100, 1, 1'b1, 0, 1'b1, 1'b0);
+      coalesce.psns[(psn + 6) & 32'h00ff_ffff] = 1'b1;
+      psn += 20;
+    end
+    env.drivers[0].ring_sq(qa);
+    env.finish(what);
+    link.dup_per_mille[A_TO_B] = 0;
+    link.dup_per_mille[B_TO_A] = 0;
+    coalesce.psns.delete();
+    resent = resent_requests(log, qb.qpn, 256);
+    $display("[test] %s: %0d Write ACKs coalesced, %0d requests resent, %0d restarts in the run so far",
+             what, coalesce.removed, resent, retry_check.restarts);
+    if (coalesce.removed == 0) fail($sformatf("%s: B sent no ACK at a Write's last PSN", what));
+    if (dup_per_mille == 0 && resent != 0) begin
+      fail($sformatf("%s: %0d requests resent with no frame lost", what, resent));
+    end
+  endtask
+
+  task automatic test_ack_behind_read_place();
+    nr_tb_port_log log;
+    start_env();
+    env.create_cqs(3, 4);
+    log = new(0);
+    add_port_observer(log);
+    ack_round(log, 4, 0, "ACK behind Read placement");
+    ack_round(log, 4, 40, "ACK behind Read placement with duplicates");
+    $display("[test] %s", link.summary());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two-way traffic on six QPs
+  // ---------------------------------------------------------------------------
+
+  // Drops a share of the frames of one direction, either its requests or
+  // its responses (ACKs, read responses and atomic acknowledges)
+  class share_loss extends nr_tb_link_filter;
+    nr_tb_direction_e direction;
+    bit               requests;
+    int unsigned      per_mille;
+    int unsigned      dropped;
+    nr_tb_random      rng;
+
+    function new(nr_tb_direction_e direction, bit requests, int unsigned per_mille);
+      this.direction = direction;
+      this.requests = requests;
+      this.per_mille = per_mille;
+      rng = new("share_loss");
+    endfunction
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      if (direction != this.direction) return 1'b0;
+      if (requests ? !is_request(info.opcode) : !is_response(info.opcode)) return 1'b0;
+      if (!rng.chance(per_mille)) return 1'b0;
+      dropped++;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Receive drops for lack of buffer room (nr_pkt)
+  localparam int unsigned RxRoomDropCounter = 14;
+
+  // Random WRs of every kind both ways on six pairs, every pair with retry
+  // count 7, half of the messages up to 512 bytes and half up to 16 KB. The
+  // ACK timeout stays at the default, so a QP that hangs is caught by the
+  // completion limit and one that restarts without progress by the retry
+  // check.
+  task automatic six_pair_traffic(int messages);
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    int ops[$];
+    ops = {WqeSend, WqeWrite, WqeSendImm, WqeWriteImm, WqeRead, WqeFetchAdd, WqeCmpSwap};
+    for (int i = 0; i < 6; i++) begin
+      make_pair(a, b, 1 + i % 5, i % 2 == 1, 4, 1'b0, pick_psn(), 7, 7, 14, 8, 16);
+      qa.push_back(a);
+      qb.push_back(b);
+    end
+    for (int m = 0; m < messages; m++) begin
+      foreach (qa[i]) begin
+        message(qa[i], qb[i], ops[env.rng.below(ops.size())], traffic_size(),
+                int'(env.rng.range(1, 4)), env.rng.chance(500), 0, 1'b1, 1'b0);
+        message(qb[i], qa[i], ops[env.rng.below(ops.size())], traffic_size(),
+                int'(env.rng.range(1, 4)), env.rng.chance(500), 0, 1'b1, 1'b0);
+      end
+    end
+    foreach (qa[i]) begin
+      message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qb[i], qa[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+      env.drivers[0].ring_sq(qa[i]);
+      env.drivers[1].ring_sq(qb[i]);
+    end
+  endtask
+
+  function automatic int unsigned traffic_size();
+    return env.rng.chance(500) ? env.rng.range(1, 512) : env.rng.range(1, 16384);
+  endfunction
+
+  task automatic report_room_drops(string what);
+    logic [31:0] drops[2];
+    for (int e = 0; e < 2; e++) env.drivers[e].read_counter(RxRoomDropCounter, drops[e]);
+    $display("[test] %s: %0d restarts, %0d retry limits reached, COUNTERS[%0d] %0d on A and %0d on B",
+             what, retry_check.restarts, retry_check.exhausted, RxRoomDropCounter, drops[0],
+             drops[1]);
+  endtask
+
+  task automatic lossy_traffic(bit requests, string what);
+    share_loss loss;
+    start_env();
+    env.create_cqs(3, 4);
+    loss = new(A_TO_B, requests, int'(plusarg_int("recovery_loss_per_mille", 20)));
+    link.add_filter(loss);
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish(what);
+    $display("[test] %s: %0d %s of A dropped", what, loss.dropped,
+             requests ? "requests" : "answers");
+    report_room_drops(what);
+    if (loss.dropped == 0) fail($sformatf("%s: no frame was dropped", what));
+  endtask
+
+  // A's own answers to B's requests are lost, and nothing else
+  task automatic test_ack_past_dropped_read();
+    lossy_traffic(1'b0, "A's answers lost");
+  endtask
+
+  // A's requests are lost, and nothing else
+  task automatic test_request_loss_replay();
+    lossy_traffic(1'b1, "A's requests lost");
+  endtask
+
+  // A perfect link with legal but unkind host timing on both engines: R held
+  // for 2,000 cycles and B for 2,500 in every 20,000, AR, AW and W ready 60 %
+  // of the cycles, read data interleaved between IDs, and the MAC's TX held
+  // for 3,000 cycles in every 20,000.
+  task automatic test_unkind_host_timing();
+    start_env();
+    env.create_cqs(3, 4);
+    nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
+    nr_tb_top.u_node_b.u_mem.set_request_stall_per_mille(400);
+    nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
+    nr_tb_top.u_node_b.u_mem.set_interleave(1'b1);
+    nr_tb_top.u_node_a.u_mem.set_holds(2000, 2500, 20000);
+    nr_tb_top.u_node_b.u_mem.set_holds(2000, 2500, 20000);
+    nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
+    nr_tb_top.u_node_b.u_mac.set_tx_hold(3000, 20000);
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish("unkind host timing");
+    report_room_drops("unkind host timing");
+  endtask
