@@ -478,12 +478,16 @@ Test                           What it checks
                                the Write is flushed, and no assertion may fire
 ``ack_behind_read_place``      Four groups of a Read of 3 responses, a Fetch and Add, a
                                three-packet Write, Reads of 4 and 8 responses and a Send at
-                               PMTU 256, so ACKs arrive while Read responses are placed. On a
-                               lossless link no request may be resent. A second round adds
-                               4 % duplicates in both directions
-``ack_past_dropped_read``      Six pairs with random WRs of every kind both ways, retry count
-                               7, and 2 % of A's answers (ACKs, read responses and atomic
-                               acknowledges) lost on the link. Every WR must complete
+                               PMTU 256. The Write's own ACK is removed on the link, as a
+                               responder that coalesces it into the next ACK would, so the
+                               Send's ACK covers the Write while the Reads' responses are
+                               placed. No request may be resent. A second round adds 4 %
+                               duplicates in both directions
+``ack_past_dropped_read``      Six pairs with random WRs of every kind both ways (half of them
+                               up to 512 bytes, half up to 16 KB), retry count 7, and 2 % of
+                               A's answers (ACKs, read responses and atomic acknowledges) lost
+                               on the link. Every WR must complete. The suite posts 24
+                               messages per QP and direction (plusarg ``recovery_messages``)
 ``request_loss_replay``        The same traffic with 2 % of A's requests lost instead
 ``unkind_host_timing``         The same traffic on a perfect link with R held for 2,000 cycles
                                and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
