@@ -294,9 +294,8 @@
   // place_write_error
   // ---------------------------------------------------------------------------
 
-  // Section 10 gives LOC_PROT_ERR for the other local data errors of a send
-  // WR (gather read, placement translation), and the same is expected here.
-  localparam int PlaceErrorStatus = WcLocProtErr;
+  // Section 10 gives LOC_QP_OP_ERR for a host error on a placement write
+  localparam int PlaceErrorStatus = WcLocQpOpErr;
 
   // The host answers the placement write of the Read data or of the atomic's
   // original value with SLVERR. The WR completes with an error, the QP moves
