@@ -210,6 +210,13 @@ both, so a duplicate Atomic is matched only inside that window. FILL loads
 them, a MODIFY to Reset clears them, and a slice READ returns ``ring_head``,
 ``ring_tail`` (head less count) and ``ring_count``.
 
+A MODIFY to Reset keeps the fields that ``CREATE_QP`` set (QPN, PD, receive
+CQ, RQ base, RQ log depth and log stride) and clears every other field of the
+slice. The RQ indices therefore start again at 0, the destination QPN and
+path are loaded again by the next transitions, and the migration state is
+Migrated (code 0), as after ``CREATE_QP``. The move also clears the error
+latch of section 4.2.
+
 3.4 RQ flush
 ------------
 
@@ -221,6 +228,30 @@ queue. If WQEs remain, S3 queues another flush step for the slot. The flush
 entry reads the WQE for its ``wr_id`` and writes its CQE in queue order, and
 frees no RX span. A packet entry stopped by an earlier error that consumed a
 WQE completes that WQE with a flush error too.
+
+A Send consumes its WQE at its first packet, so a Send in progress
+(``send_busy`` set) owns the WQE at ``rq_ci - 1``. Every way of stopping such
+a Send completes that WQE exactly once, ahead of the WQEs after it.
+
+* A move to Error hands a flush entry for ``rq_ci - 1`` to the placement
+  queue before the one for ``rq_ci``. This entry consumes no WQE, so it
+  writes no CQE if an earlier error of the slot poisons it.
+* An invalid request or access NAK from the checks (section 3.1) that stops
+  a Send in progress completes that WQE with ``WC_WR_FLUSH_ERR`` in its own
+  entry.
+* A placement error on a packet of the Send completes the WQE in the failing
+  entry with the status of section 4.2, and an error on an earlier packet
+  completes it in the poisoned first packet of the Send. The slot then has
+  its entry-stop latch set, and the move to Error adds no entry for
+  ``rq_ci - 1``.
+
+The move to Error and the NAK entry clear ``send_busy`` and the received byte
+count. An ``nr_rdat`` error sets the error latch but not the entry-stop latch,
+so the WQE of a Send cut that way is flushed by the move to Error. A Write
+with Immediate consumes its WQE at its last packet and owns none while in
+progress. A move to SQ Error drops requests without a flush, and the Send in
+progress keeps its WQE until it resumes after a move back to RTS or until a
+move to Error flushes it.
 
 4. Placement
 ============
@@ -289,10 +320,12 @@ issues no further payload write, loses its response, and completes only a
 receive WQE it consumed, with a flush error. No packet after the failing
 one is therefore written to host memory, except a payload write that was
 already issued when a write error response arrived. A2 raises
-``UEV_QP_ERROR`` for the failing entry when it sends the NAK. The latch is
-cleared by FILL and by a MODIFY to Reset. Packets that passed S2 before the
-latch was set have already advanced the slice (ePSN, MSN, ring fields), so
-those fields of a stopped QP are not used again before it is reloaded.
+``UEV_QP_ERROR`` for the failing entry when it sends the NAK. A stop from
+the placement queue also sets the slot's entry-stop latch, which section 3.4
+uses. Both latches are cleared by FILL and by a MODIFY to Reset. Packets
+that passed S2 before the latch was set have already advanced the slice
+(ePSN, MSN, ring fields), so those fields of a stopped QP are not used again
+before it is reloaded.
 
 A Send longer than its receive buffer is a case of this rule. The packet
 whose bytes run past the last SGE writes the part that fits and draws the
@@ -430,6 +463,28 @@ seeds 1 and 2 each fail the Read and Atomic order check of the testbench
 of its QP), and, with that check disabled, the ``read_after_writes``
 assertion of ``nr_rsp_place``. Without the fault, seeds 1 to 3 pass with
 both in place.
+
+Two groups of cases follow the write error case. In the first, QP 1 is
+moved to Reset, read back, and taken through Init and RTR to RTS with images
+that hold only the QPN, the state and the fields under each mask. The slice
+READ after the Reset must return zero indices and the receive CQ, RQ base
+and RQ sizes of the QP's FILL, which every slice READ of the testbench
+compares. A 600-byte Send with Immediate must then read its WQE at index 0
+of the QP's own ring, be placed, and complete on the QP's CQ. With the whole
+slice cleared on Reset, seeds 1 to 3 failed with a receive WQE read at
+address 0 and an invalid request NAK.
+
+In the second group, four QPs each complete one Send and have the next one
+cut after two packets: by a move to Error, by a Write first inside the Send,
+by an ``nr_rdat`` error, and by a third packet that runs past the receive
+buffer. The rest of the Send is delivered after the move, and one more WQE
+is posted. The WQE of the cut Send must complete once, with
+``WC_WR_FLUSH_ERR`` (``WC_LOC_LEN_ERR`` for the short buffer), ahead of the
+flush of the later WQEs. With the flush starting at ``rq_ci``, seeds 1 to 3
+failed at the first case with the flush of WQE 2 where WQE 1 was expected.
+With the entry-stop latch taken as never set, applied to a copy, seeds 1
+and 2 failed in the short-buffer case with a second CQE for the WQE that
+the failing packet had completed. Seeds 1 to 10 pass with both groups.
 
 The testbench sets no MigReq bit, so the migration request of section 3.1 is
 run only at the top level. There, ``path_migration`` seed 1 with

@@ -14,6 +14,7 @@ module nr_rsp_check
     input slice_t                   cur,
     input logic   [ 5:1][PSN_W-1:0] num_rsp_by_mtu,
     input logic                     slot_error,
+    input logic                     slot_stopped_by_entry,
     input logic   [15:0]            table_pkey,
 
     output slice_t                   next,
@@ -170,8 +171,11 @@ module nr_rsp_check
   nr_idx_t              wqe_index;
   logic    [      15:0] wqe_mask;
   logic    [      31:0] wqe_offset;
+  nr_idx_t              cut_index;
+  logic    [      31:0] cut_offset;
   logic    [PLEN_W-1:0] wqe_read_len;
   logic                 message_end;
+  logic                 flush_pass;
 
   assign desc = item.rx.desc;
 
@@ -255,6 +259,8 @@ module nr_rsp_check
     wqe_index = (op_send && !(op_first || op_only)) ? cur.rq_ci - 1'b1 : cur.rq_ci;
     wqe_mask = (16'd1 << cur.rq_log_depth) - 1'b1;
     wqe_offset = 32'(wqe_index & wqe_mask) << (6 + cur.rq_log_stride);
+    cut_index = cur.rq_ci - 1'b1;
+    cut_offset = 32'(cut_index & wqe_mask) << (6 + cur.rq_log_stride);
     wqe_read_len = ((PLEN_W'(64) << cur.rq_log_stride) > PLEN_W'(RWQE_DATA_OFFSET + 16 * MAX_SGE)) ?
         PLEN_W'(RWQE_DATA_OFFSET + 16 * MAX_SGE) : (PLEN_W'(64) << cur.rq_log_stride);
 
@@ -342,9 +348,16 @@ module nr_rsp_check
           if (item.cmd.mask[ATTR_PATH_MIG_STATE]) begin
             next.mig_state = item.cmd.image.mig_state;
           end
+          // Reset keeps what CREATE_QP set
           if (item.cmd.mask[ATTR_STATE] && item.cmd.image.state == QPS_RESET) begin
-            next        = '0;
-            clear_error = 1'b1;
+            next               = '0;
+            next.qpn           = cur.qpn;
+            next.pd            = cur.pd;
+            next.rcq           = cur.rcq;
+            next.rq_base       = cur.rq_base;
+            next.rq_log_depth  = cur.rq_log_depth;
+            next.rq_log_stride = cur.rq_log_stride;
+            clear_error        = 1'b1;
           end
         end
         SLICE_READ: rsp_read = 1'b1;
@@ -442,6 +455,18 @@ module nr_rsp_check
             1'b0, AETH_TYPE_NAK, (enable_ok || op_atomic) ? NAK_INVALID_REQUEST : NAK_REMOTE_ACCESS
           };
           count[CntFatal] = 1'b1;
+          // The Send in progress consumed its receive WQE at its first
+          // packet and is cut here, so this entry flushes that WQE.
+          if (cur.send_busy) begin
+            result.need_rwqe   = 1'b1;
+            result.need_cqe    = 1'b1;
+            result.flush       = 1'b1;
+            result.wqe_index   = cut_index;
+            result.rwqe_offset = cut_offset;
+            next.send_busy     = 1'b0;
+            next.recv_offset   = '0;
+            write_slice        = 1'b1;
+          end
         end
         OUT_ACCEPT: begin
           count[CntAccepted] = 1'b1;
@@ -514,10 +539,29 @@ module nr_rsp_check
 
     // A QP in Error completes its posted receive WQEs with a flush error, one
     // per pass. A MODIFY, an RQ doorbell or a flush step does one and queues
-    // a flush step for the next.
-    if ((item.is_flush || (item.is_slice && item.cmd.op == SLICE_MODIFY) ||
-         (!item.is_slice && item.rx.kind == RX_RQ_DB)) &&
-        next.state == QPS_ERR && next.rq_ci != next.rq_pi) begin
+    // a flush step for the next. The WQE of a Send cut in mid-message goes
+    // first. Its entry consumes nothing, so it is dropped if it is poisoned,
+    // because the error that poisons it also completes that WQE.
+    flush_pass = (item.is_flush || (item.is_slice && item.cmd.op == SLICE_MODIFY) ||
+                  (!item.is_slice && item.rx.kind == RX_RQ_DB)) && next.state == QPS_ERR;
+    if (flush_pass && next.send_busy) begin
+      next.send_busy   = 1'b0;
+      next.recv_offset = '0;
+      write_slice      = 1'b1;
+    end
+    if (flush_pass && cur.send_busy && !slot_stopped_by_entry) begin
+      result_valid        = 1'b1;
+      result.slot         = item.is_slice ? item.cmd.slot : item.rx.slot;
+      result.flush        = 1'b1;
+      result.need_rwqe    = 1'b1;
+      result.need_cqe     = 1'b1;
+      result.consumes_wqe = 1'b0;
+      result.free_rxb     = 1'b0;
+      result.rq_base      = next.rq_base;
+      result.wqe_index    = cut_index;
+      result.rwqe_offset  = cut_offset;
+      flush_step          = (next.rq_ci != next.rq_pi);
+    end else if (flush_pass && next.rq_ci != next.rq_pi) begin
       result_valid        = 1'b1;
       result.slot         = item.is_slice ? item.cmd.slot : item.rx.slot;
       result.flush        = 1'b1;

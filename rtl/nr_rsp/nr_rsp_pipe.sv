@@ -94,7 +94,7 @@ module nr_rsp_pipe
   // verilator lint_on UNUSEDSIGNAL
 
   // The deferred-doorbell flag of a FILL is for nr_sched only
-  logic unused_sq_deferred;
+  logic                           unused_sq_deferred;
   assign unused_sq_deferred = slice_req.sq_deferred;
 
   always_comb begin
@@ -227,6 +227,7 @@ module nr_rsp_pipe
   nr_rsp_item_t                    s2_item_q;
   slice_t                          s2_slice_q;
   logic          [      PSN_W-1:0] s2_num_rsp_q      [1:5];
+  nr_slot_t                        s2_slot_q;
   logic                            s3_valid_q;
   logic                            s3_write_q;
   logic                            s3_is_rx_q;
@@ -423,6 +424,7 @@ module nr_rsp_pipe
     end
     if (s1_valid_q) begin
       s2_item_q    <= s1_item_q;
+      s2_slot_q    <= s1_slot;
       s2_slice_q   <= s1_slice;
       s2_num_rsp_q <= s1_num_rsp;
     end
@@ -434,6 +436,7 @@ module nr_rsp_pipe
 
   logic [  NumPkeys-1:0][15:0] pkey_table_q;
   logic [  NumSlots-1:0]       error_q;
+  logic [  NumSlots-1:0]       entry_stop_q;
   logic [REG_ADDR_W-1:0]       pkey_offset;
 
   assign pkey_offset = tbl_wr.addr - REG_PKEY_TABLE;
@@ -447,16 +450,22 @@ module nr_rsp_pipe
     end
   end
 
+  // A stop from the placement queue also marks the slot, because its failing
+  // or poisoned entries complete the receive WQE of a Send in progress. A stop
+  // from nr_rdat does not, so the move to Error flushes that WQE.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q <= '0;
+      error_q      <= '0;
+      entry_stop_q <= '0;
     end else begin
       if (s3_valid_q && s3_clear_error_q) begin
-        error_q[s3_slot_q[SlotIndexW-1:0]] <= 1'b0;
+        error_q[s3_slot_q[SlotIndexW-1:0]]      <= 1'b0;
+        entry_stop_q[s3_slot_q[SlotIndexW-1:0]] <= 1'b0;
       end
       for (int s = 0; s < 4; s++) begin
         if (place_stop_valid[s]) begin
-          error_q[place_stop_slot[s][SlotIndexW-1:0]] <= 1'b1;
+          error_q[place_stop_slot[s][SlotIndexW-1:0]]      <= 1'b1;
+          entry_stop_q[place_stop_slot[s][SlotIndexW-1:0]] <= 1'b1;
         end
       end
       if (stop_valid) begin
@@ -495,20 +504,21 @@ module nr_rsp_pipe
       .slice_t(slice_t),
       .work_t (work_t)
   ) u_check (
-      .item          (s2_item_q),
-      .cur           (s2_slice_q),
-      .num_rsp_by_mtu(num_rsp_by_mtu),
-      .slot_error    (error_q[s2_item_q.rx.slot[SlotIndexW-1:0]]),
-      .table_pkey    (table_pkey),
-      .next          (next),
-      .write_slice   (write_slice),
-      .clear_error   (clear_error),
-      .rsp_read      (rsp_read),
-      .result        (result),
-      .result_valid  (result_valid),
-      .va_advance    (va_advance),
-      .flush_step    (flush_step),
-      .count         (count)
+      .item                 (s2_item_q),
+      .cur                  (s2_slice_q),
+      .num_rsp_by_mtu       (num_rsp_by_mtu),
+      .slot_error           (error_q[s2_item_q.rx.slot[SlotIndexW-1:0]]),
+      .slot_stopped_by_entry(entry_stop_q[s2_slot_q[SlotIndexW-1:0]]),
+      .table_pkey           (table_pkey),
+      .next                 (next),
+      .write_slice          (write_slice),
+      .clear_error          (clear_error),
+      .rsp_read             (rsp_read),
+      .result               (result),
+      .result_valid         (result_valid),
+      .va_advance           (va_advance),
+      .flush_step           (flush_step),
+      .count                (count)
   );
 
   // ---------------------------------------------------------------------------

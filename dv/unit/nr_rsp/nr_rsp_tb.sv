@@ -416,9 +416,18 @@ module nr_rsp_tb;
   endfunction
 
   // The QP stops at a fatal error. The test moves it to Error, which completes
-  // every posted receive WQE not yet consumed with a flush error.
+  // every posted receive WQE not yet consumed with a flush error. A Send in
+  // progress consumed its WQE at its first packet, and that WQE goes first.
   function automatic void model_kill(int unsigned q);
     mq[q].dead = 1;
+    if (mq[q].send_busy) begin
+      exp_cqe_t c;
+      c               = '{error: 1, default: '0};
+      c.status        = WC_WR_FLUSH_ERR;
+      c.wr_id         = wr_id_of(q, (mq[q].rq_ci - 1) % RqDepth);
+      mq[q].send_busy = 0;
+      exp_cqe[q].push_back(c);
+    end
     while (mq[q].rq_ci != mq[q].rq_pi) begin
       exp_cqe_t c;
       c        = '{error: 1, default: '0};
@@ -630,6 +639,8 @@ module nr_rsp_tb;
           c.seq    = seq;
           exp_cqe[q].push_back(c);
         end
+        // The failing packet has completed the WQE of its Send
+        if (send) m.send_busy = 0;
         mq[q] = m;
         model_kill(q);
         return M_FATAL;
@@ -1070,6 +1081,17 @@ module nr_rsp_tb;
                "qp %0d ring head %0d, model %0d", q, slice_rsp.qpc.dyn.ring_head, mq[q].ring_head));
         if (!mq[q].dead && slice_rsp.qpc.dyn.resp_flags[RESP_FLAG_NAK_SENT] != mq[q].nak_sent)
           fail($sformatf("qp %0d NAK-sent flag", q));
+        if (slice_rsp.qpc.attr.rcq != 16'(q) || slice_rsp.qpc.attr.rq_base != qp[q].rq_base ||
+            slice_rsp.qpc.attr.rq_log_depth != 4'(RqLogDepth) ||
+            slice_rsp.qpc.attr.rq_log_stride != 4'(RqLogStrideOf[q]))
+          fail($sformatf(
+               "qp %0d slice read RCQ %0d, RQ base %h, sizes %0d/%0d, not those it was created with",
+               q,
+               slice_rsp.qpc.attr.rcq,
+               slice_rsp.qpc.attr.rq_base,
+               slice_rsp.qpc.attr.rq_log_depth,
+               slice_rsp.qpc.attr.rq_log_stride
+               ));
         if (slice_rsp.qpc.attr.qpn != '0 || slice_rsp.qpc.path != '0)
           fail("slice read returned a field owned by another unit");
       end
@@ -1124,12 +1146,12 @@ module nr_rsp_tb;
     nr_tag_t     tag;
   } tb_write_t;
 
-  tb_write_t       writes_open             [$];
+  tb_write_t   writes_open[     $];
 
   int unsigned got_rsp;
   int unsigned got_flush;
   int unsigned got_cqe;
-  int unsigned got_events[NumQps];
+  int unsigned got_events [NumQps];
 
   // Rate check: 64-byte Writes of one QP back to back with no backpressure
   localparam int unsigned PerfPackets = 200;
@@ -1634,6 +1656,22 @@ module nr_rsp_tb;
     write_error_case();
     repeat (20) @(posedge clk);
 
+    // A move to Reset keeps the attributes of the QP's creation. QP 1 goes
+    // to Reset and back to RTS with images that hold only the fields under
+    // each mask, and then takes a Send with Immediate.
+    reset_reuse_case(1);
+    repeat (20) @(posedge clk);
+
+    // A Send cut in mid-message by a move to Error, an invalid request, an
+    // nr_rdat error and a receive buffer that ends inside it. The receive WQE
+    // that each consumed at its first packet completes once, ahead of the
+    // later ones.
+    cut_send_case(QpWideStride, CutByModify);
+    cut_send_case(QpNarrowStride, CutByInvalidRequest);
+    cut_send_case(0, CutByRdatError);
+    cut_send_case(QpShortBuffer, CutByShortBuffer);
+    repeat (20) @(posedge clk);
+
     // Slice reads against the model
     for (int q = 0; q < NumQps; q++) begin
       read_order.push_back(q);
@@ -1721,6 +1759,202 @@ module nr_rsp_tb;
     if (exp_rsp[0].size() != 0) fail("write error: NAK remote operational error not sent");
     if (got_events[0] != exp_events[0]) fail("write error not raised on uevent");
   endtask
+
+  typedef enum {
+    CutByModify,
+    CutByInvalidRequest,
+    CutByRdatError,
+    CutByShortBuffer
+  } tb_cut_e;
+
+  // MODIFY whose image holds only the QPN, the state and the fields under the
+  // mask, as the command unit builds it
+  task automatic slice_modify(int unsigned q, nr_qp_state_e state, nr_attr_mask_t mask,
+                              nr_psn_t rq_psn);
+    nr_qpc_t image;
+    image                         = '0;
+    image.attr.qpn                = qp[q].qpn;
+    image.attr.state              = 8'(state);
+    image.attr.access             = mask[ATTR_ACCESS_FLAGS] ? 8'(qp[q].access) : 8'd0;
+    image.attr.pmtu               = mask[ATTR_PATH_MTU] ? 8'(qp[q].pmtu) : 8'd0;
+    image.attr.dest_qpn           = mask[ATTR_DEST_QPN] ? qp[q].dest_qpn : '0;
+    image.attr.rq_psn             = mask[ATTR_RQ_PSN] ? rq_psn : '0;
+    image.attr.min_rnr_timer      = mask[ATTR_MIN_RNR_TIMER] ? 8'(qp[q].min_rnr) : 8'd0;
+    image.attr.max_dest_rd_atomic = mask[ATTR_MAX_DEST_RD_ATOMIC] ? 8'd16 : 8'd0;
+    if (mask[ATTR_PKEY_INDEX] || mask[ATTR_AV]) image.path.pkey_index = 16'(qp[q].pkey_index);
+    if (mask[ATTR_AV]) begin
+      image.path.sgid_index = qp[q].sgid;
+      image.path.dgid       = qp[q].dgid;
+    end
+    while (slice_busy) @(posedge clk);
+    slice_busy = 1'b1;
+    do @(posedge clk); while (!slice_req_ready);
+    slice_req_valid <= 1'b1;
+    slice_req.op    <= SLICE_MODIFY;
+    slice_req.slot  <= nr_slot_t'(qp[q].slot);
+    slice_req.mask  <= mask;
+    slice_req.qpc   <= image;
+    @(posedge clk);
+    slice_req_valid <= 1'b0;
+    repeat (8) @(posedge clk);
+    slice_busy = 1'b0;
+  endtask
+
+  task automatic wait_drained(string what);
+    longint unsigned start;
+    start = cycle;
+    while ((stream_index < stream.size() || !drained()) && cycle - start < Timeout) begin
+      @(posedge clk);
+    end
+    if (!drained()) fail($sformatf("responder did not drain after %s", what));
+  endtask
+
+  task automatic reset_reuse_case(int unsigned q);
+    nr_attr_mask_t        mask;
+    nr_psn_t              psn;
+    int unsigned          length;
+    int unsigned          packets;
+    int unsigned          pmtu;
+    logic          [31:0] imm;
+
+    // Reset clears the connection and the RQ indices
+    slice_modify(q, QPS_RESET, nr_attr_mask_t'(1 << ATTR_STATE), '0);
+    mq[q] = '{dead: 0, default: '0};
+    read_order.push_back(q);
+    slice_command(SLICE_READ, q);
+    repeat (20) @(posedge clk);
+
+    // Back to RTS with a new receive PSN
+    psn                     = 24'($urandom);
+    mask                    = '0;
+    mask[ATTR_STATE]        = 1'b1;
+    mask[ATTR_PKEY_INDEX]   = 1'b1;
+    mask[ATTR_ACCESS_FLAGS] = 1'b1;
+    slice_modify(q, QPS_INIT, mask, '0);
+    mask                          = '0;
+    mask[ATTR_STATE]              = 1'b1;
+    mask[ATTR_AV]                 = 1'b1;
+    mask[ATTR_PATH_MTU]           = 1'b1;
+    mask[ATTR_DEST_QPN]           = 1'b1;
+    mask[ATTR_RQ_PSN]             = 1'b1;
+    mask[ATTR_MAX_DEST_RD_ATOMIC] = 1'b1;
+    mask[ATTR_MIN_RNR_TIMER]      = 1'b1;
+    slice_modify(q, QPS_RTR, mask, psn);
+    slice_modify(q, QPS_RTS, nr_attr_mask_t'(1 << ATTR_STATE), '0);
+    mq[q].epsn = psn;
+
+    // Receive WQEs from index 0, then a Send with Immediate of 600 bytes
+    posted[q]  = 0;
+    push_doorbell(q);
+    pmtu    = mtu_len(qp[q].pmtu);
+    length  = 600;
+    packets = (length + pmtu - 1) / pmtu;
+    imm     = $urandom;
+    for (int i = 0; i < packets; i++) begin
+      nr_rx_desc_t d;
+      logic [7:0] opcode;
+      opcode = (packets == 1) ? OP_SEND_ONLY_IMM : (i == 0) ? OP_SEND_FIRST :
+          (i == packets - 1) ? OP_SEND_LAST_IMM : OP_SEND_MIDDLE;
+      d = base_desc(q, opcode, psn + 24'(i), (i == packets - 1) ? length - i * pmtu : pmtu);
+      d.ack_req = (i == packets - 1);
+      d.imm = imm;
+      push_packet(q, d);
+    end
+    wait_drained("the Send after a move to Reset");
+  endtask
+
+  task automatic cut_send_case(int unsigned q, tb_cut_e kind);
+    int unsigned pmtu;
+    nr_psn_t     psn;
+    pmtu = mtu_len(qp[q].pmtu);
+
+    // Fresh QP with four receive WQEs posted
+    slice_command(SLICE_FILL, q);
+    mq[q]       = '{dead: 0, default: '0};
+    mq[q].epsn  = qp[q].start_psn;
+    mq[q].rq_pi = 4;
+    push_doorbell_at(q, 4);
+    repeat (20) @(posedge clk);
+    psn = qp[q].start_psn;
+
+    // One Send completes, and the next one is cut after two packets
+    begin
+      nr_rx_desc_t d;
+      d         = base_desc(q, OP_SEND_ONLY, psn, pmtu / 2);
+      d.ack_req = 1'b1;
+      push_packet(q, d);
+      push_packet(q, base_desc(q, OP_SEND_FIRST, psn + 24'd1, pmtu));
+      push_packet(q, base_desc(q, OP_SEND_MIDDLE, psn + 24'd2, pmtu));
+    end
+
+    unique case (kind)
+      CutByModify: begin
+        wait_drained("a cut Send");
+        model_kill(q);
+        slice_modify(q, QPS_ERR, nr_attr_mask_t'(1 << ATTR_STATE), '0);
+      end
+      CutByInvalidRequest: begin
+        // A Write first inside the Send
+        nr_rx_desc_t d;
+        d         = base_desc(q, OP_WRITE_FIRST, psn + 24'd3, pmtu);
+        d.va      = qp[q].region;
+        d.rkey    = qp[q].rkey;
+        d.dma_len = 2 * pmtu;
+        push_packet(q, d);
+      end
+      CutByRdatError: begin
+        wait_drained("a cut Send");
+        exp_events[q]++;
+        model_kill(q);
+        rdat_error_valid <= 1'b1;
+        rdat_error <= '{
+            kind: UEV_QP_ERROR,
+            slot: nr_slot_t'(qp[q].slot),
+            qpn: qp[q].qpn,
+            default: '0
+        };
+        do @(posedge clk); while (!(rdat_error_valid && rdat_error_ready));
+        rdat_error_valid <= 1'b0;
+      end
+      default: begin
+        // The third packet runs past the receive buffer
+        push_packet(q, base_desc(q, OP_SEND_MIDDLE, psn + 24'd3, pmtu));
+      end
+    endcase
+    wait_drained("a move to Error inside a Send");
+
+    // The rest of the Send arrives, and one more WQE is posted
+    begin
+      nr_rx_desc_t d;
+      exp_cqe_t    c;
+      d = base_desc(q, OP_SEND_LAST, psn + ((kind == CutByShortBuffer) ? 24'd4 : 24'd3), pmtu);
+      d.ack_req = 1'b1;
+      push_packet(q, d);
+      c        = '{error: 1, default: '0};
+      c.status = WC_WR_FLUSH_ERR;
+      c.wr_id  = wr_id_of(q, 4);
+      exp_cqe[q].push_back(c);
+      push_doorbell_at(q, 5);
+      mq[q].rq_ci = 5;
+    end
+    wait_drained("a doorbell after a cut Send");
+
+    // Without a placement error nothing was placed or advanced past the
+    // model, so the slice and memory checks at the end cover the QP in full
+    if (kind == CutByModify || kind == CutByInvalidRequest) mq[q].dead = 0;
+  endtask
+
+  function automatic void push_doorbell_at(int unsigned q, int unsigned index);
+    nr_rx_slot_desc_t item;
+    posted[q]   = index;
+    mq[q].rq_pi = index;
+    item        = '0;
+    item.kind   = RX_RQ_DB;
+    item.slot   = nr_slot_t'(qp[q].slot);
+    item.rq_pi  = nr_idx_t'(index);
+    stream.push_back(item);
+    stream_qp.push_back(q);
+  endfunction
 
   // Nothing may move on any port while the unit is in reset
   bit check_quiet = 1'b0;
