@@ -114,6 +114,15 @@ module nr_pkt_slice
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Reset keeps the QPN that CREATE_QP set and the Migrated state it starts in
+  function automatic entry_t reset_entry(nr_lqpn_t local_qpn);
+    entry_t entry;
+    entry           = '0;
+    entry.local_qpn = local_qpn;
+    entry.migrated  = 1'b1;
+    return entry;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Operation queue
   // ---------------------------------------------------------------------------
@@ -166,9 +175,9 @@ module nr_pkt_slice
 
   // A MODIFY of individual fields reads the entry and writes the merge in
   // the next cycle, since the macro has no write mask. A move to Reset
-  // writes zeros without the read. After each RAM access the engine leaves
-  // one cycle to transmit lookups, so a run of operations cannot hold
-  // transmission off.
+  // writes the reset entry without the read. After each RAM access the
+  // engine leaves one cycle to transmit lookups, so a run of operations
+  // cannot hold transmission off.
   logic                   write_back_q;
   logic                   yield_q;
   logic                   op_takes_ram;
@@ -230,7 +239,7 @@ module nr_pkt_slice
       ram_en    = 1'b1;
       ram_we    = op_writes_now;
       ram_addr  = op.slot[SlotWidth-1:0];
-      ram_wdata = op.clear ? '0 : op.value;
+      ram_wdata = op.clear ? reset_entry(op.value.local_qpn) : op.value;
     end else if (lookup_valid) begin
       ram_en = 1'b1;
     end
