@@ -428,9 +428,14 @@ module nr_rtx_decide
               if (slice_head.mask[ATTR_STATE]) begin
                 ns.state = nr_qp_state_e'(slice_head.qpc.attr.state[2:0]);
                 ns.drain_wait = (ns.state == QPS_SQD) && (s.state != QPS_SQD || s.drain_wait);
+                // Reset keeps what CREATE_QP set
                 if (ns.state == QPS_RESET) begin
-                  ns       = '0;
-                  ns.valid = 1'b1;
+                  ns         = '0;
+                  ns.valid   = 1'b1;
+                  ns.qpn     = s.qpn;
+                  ns.pd      = s.pd;
+                  ns.scq     = s.scq;
+                  ns.sig_all = s.sig_all;
                 end else if ((ns.state == QPS_ERR || ns.state == QPS_SQE) && !s.flushing) begin
                   ns.flushing = 1'b1;
                   start_loop(LOOP_FLUSH_ACK, s.una, END_NONE, s.una, '0);
