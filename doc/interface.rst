@@ -369,8 +369,11 @@ built when the move reached it may still leave after the command's result
 progress is finished (section 7.3), and no other message starts until the QP
 is moved back to RTS. The ``SQ_DRAINED`` event follows when every sent
 message is acknowledged. A move to Reset discards the QP's state without
-completions. The attributes that ``CREATE_QP`` set are kept, and the SQ and
-RQ indexes start again at 0.
+completions. The attributes that ``CREATE_QP`` set are kept (QPN, PD, send
+and receive CQs, SQ and RQ bases, log depths and log strides, and the
+signal-all flag), and the SQ and RQ indexes start again at 0. The migration
+state returns to Migrated and no alternate path is loaded. The other
+attributes are loaded again by the moves to Init, RTR and RTS.
 
 5. Work queues and completions
 ==============================
@@ -439,7 +442,11 @@ Offset  Size    Field
 The owner bit is 1 on the first pass through the ring and alternates on each
 wrap, so software finds new CQEs without reading a producer index. Send
 completions of one QP are written in posting order, and so are its receive
-completions, flush completions included. A completion is written
+completions, flush completions included. A Send consumes its receive WR at its
+first packet. If the Send stops in mid-message, on a move to Error or on an
+error of the QP, that WR completes before the receive WRs posted after it,
+with ``WR_FLUSH_ERR`` or the status of the placement error that stopped the
+Send (section 10). A completion is written
 for a signaled WR, for every WR of a QP created with the signal-all flag, and
 for every error. A CQE is written only after the write responses of the
 payload it completes and of every earlier payload write of its QP. A CQ whose
@@ -641,9 +648,11 @@ event FIFO share ``msix_*``, and each request is held until ``msix_ready``.
 The event word holds the QPN for the QP events and device fatal, the CQN for CQ error, and
 bits 23:0 of the command result for command done. CQ error is raised for a
 CQ overrun and for every CQE write that gets an error response. Flush done
-is raised once after a move of a QP to SQ Error or Error, when the completion
-of every send WR below the producer index seen by the move has been written
-(its write response has returned) or dropped. A QP error is raised for
+is raised once after a move of a QP from any other state to SQ Error or
+Error, when every send completion of the QP up to that of the last WR below
+the producer index seen by the move has been written (its write response has
+returned) or dropped. A later move between SQ Error and Error raises no
+second flush done. A QP error is raised for
 every move of a QP to Error, whether by ``MODIFY_QP`` or after a unit reports
 an error, and once only, so a ``MODIFY_QP`` to Error of a QP already moved
 there and any later unit error of it raise no second event. Errors reported by units are executed as internal commands ahead of
