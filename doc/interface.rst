@@ -397,9 +397,9 @@ Offset  Segment    Fields (byte offset within the segment)
 
 The opcodes are Send (0), Send with Immediate (1), RDMA Write (2), RDMA Write
 with Immediate (3), RDMA Read (4), Compare and Swap (5) and Fetch and Add (6).
-Flag bit 0 asks for a completion, bit 1 sets the solicited event bit, bit 2
-is the fence. SE is set on the last or only packet of a Send or an RDMA Write
-with Immediate. The remote segment is used by Write, Read and the atomics, the
+Flag bit 0 asks for a completion, bit 1 sets the solicited event bit (SE) in
+the last or only packet of a Send or an RDMA Write with Immediate, and bit 2
+is the fence. The remote segment is used by Write, Read and the atomics, the
 atomic segment by the atomics only. A Read scatters into its SGEs, an atomic
 writes the 8-byte original value to its first SGE. The engine reads the first
 64 bytes of a WQE, and the rest only when its SGE count needs it.
