@@ -739,7 +739,9 @@ PSN are ignored, and RNR and fatal NAKs are processed. The retry count
 limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
-acknowledged before. A read response at the next expected PSN of a Read in
+acknowledged before. An acknowledgement of PSNs behind a Read or Atomic that
+is still writing its data counts as progress when it arrives, and the WRs it
+covers complete, in posting order, once that Read or Atomic retires. A read response at the next expected PSN of a Read in
 progress acknowledges that PSN. The responses to a Read reissued from a PSN
 inside it may start with a First or Only response, as an IBA responder sends
 them, or continue with Middle and Last. When a limit is reached the QP migrates to
