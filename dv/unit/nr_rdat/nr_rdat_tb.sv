@@ -74,6 +74,7 @@ module nr_rdat_tb;
   logic                                   xlat_rsp_valid;
   logic                                   xlat_rsp_ready;
   nr_xlat_rsp_t                           xlat_rsp;
+  nr_xlat_release_t                       xlat_release;
   logic                                   rd_req_valid;
   logic                                   rd_req_ready;
   nr_dma_rd_req_t                         rd_req;
@@ -134,6 +135,7 @@ module nr_rdat_tb;
       .read_xlat_rsp_valid(xlat_rsp_valid),
       .read_xlat_rsp_ready(xlat_rsp_ready),
       .read_xlat_rsp      (xlat_rsp),
+      .read_xlat_release  (xlat_release),
       .read_rd_req_valid  (rd_req_valid),
       .read_rd_req_ready  (rd_req_ready),
       .read_rd_req        (rd_req),
@@ -306,6 +308,19 @@ module nr_rdat_tb;
         xlat_pick = pick;
       end
     end
+  end
+
+  // Translated bytes that good pieces hand out, and the bytes that come back
+  // as host reads, atomics or releases
+  longint unsigned xlat_bytes;
+  longint unsigned used_bytes;
+
+  always @(posedge clk) begin
+    if (rst_n && xlat_rsp_valid && xlat_rsp_ready && xlat_rsp.status == XLAT_OK)
+      xlat_bytes += xlat_rsp.len;
+    if (rst_n && rd_req_valid && rd_req_ready) used_bytes += rd_req.len;
+    if (rst_n && atomic_req_valid && atomic_req_ready) used_bytes += 8;
+    if (rst_n) used_bytes += xlat_release.len[0] + xlat_release.len[1];
   end
 
   // ---------------------------------------------------------------------------
@@ -639,6 +654,35 @@ module nr_rdat_tb;
     slice_req       <= request;
     @(posedge clk);
     slice_req_valid <= 1'b0;
+  endtask
+
+  task automatic slice_modify(int unsigned slot, nr_qp_state_e state);
+    nr_slice_req_t request;
+    request                 = '0;
+    request.op              = SLICE_MODIFY;
+    request.slot            = nr_slot_t'(slot);
+    request.mask[ATTR_STATE] = 1'b1;
+    request.qpc.attr.state  = 8'(state);
+    if (state == QPS_RESET) begin
+      ring_seq[slot]   = '0;
+      ring_count[slot] = '0;
+    end
+    do @(posedge clk); while (!slice_req_ready);
+    slice_req_valid <= 1'b1;
+    slice_req       <= request;
+    @(posedge clk);
+    slice_req_valid <= 1'b0;
+  endtask
+
+  // Nothing may stay reserved or translated once the unit is idle
+  task automatic check_released(string what, longint unsigned xlat_before,
+                                longint unsigned used_before);
+    if (u_dut.u_exec.u_read.u_fetch.used_q != '0)
+      fail($sformatf("%s: %0d buffer rows still reserved", what,
+                     u_dut.u_exec.u_read.u_fetch.used_q));
+    if (xlat_bytes - xlat_before != used_bytes - used_before)
+      fail($sformatf("%s: %0d bytes translated, %0d read or released", what,
+                     xlat_bytes - xlat_before, used_bytes - used_before));
   endtask
 
   task automatic wait_quiet(string what);
@@ -1238,6 +1282,218 @@ module nr_rdat_tb;
     slice_fill(Host);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Case 10: move to Error during a Read
+  // ---------------------------------------------------------------------------
+
+  // A long Read, a Read and an Atomic queued behind it and two ACKs of one QP
+  // are under way when the QP moves to Error. Apart from the one response
+  // already offered to nr_pkt, nothing more of the QP may leave, the Reads
+  // and the Atomic write no ring entry, and every buffer row and translated
+  // byte must come back. Another QP's Read beside it is unaffected.
+  task automatic case_cancel_error();
+    localparam int unsigned Slot = 12;
+    localparam int unsigned Other = 22;
+    localparam nr_qpn_t Qpn = 24'h000104;
+    localparam longint unsigned Va = 64'h1900_0000;
+    localparam longint unsigned OtherVa = 64'h1a00_0000;
+    localparam int unsigned Count = 64;
+    int unsigned     at_move;
+    int unsigned     writes_before;
+    longint unsigned xlat_before;
+    longint unsigned used_before;
+    slice_fill(Slot);
+    slice_fill(Other);
+    xlat_before   = xlat_bytes;
+    used_before   = used_bytes;
+    writes_before = ring_write_count;
+    rsp_lane_rate = 20;
+    send_op(read_op(Slot, Qpn, 24'd700, Va, Count * MtuBytes, 16, 0));
+    send_op(read_op(Other, 24'h000105, 24'd40, OtherVa, 12 * MtuBytes, 16, 0));
+    send_op(read_op(Slot, Qpn, 24'd700 + Count, Va, 16 * MtuBytes, 16, 0));
+    send_op(ack_op(Slot, 24'd701 + Count + 16));
+    send_op(atomic_op(Slot, Qpn, 24'd702 + Count + 16, 64'h1900_8000, 64'd3, 0));
+    send_op(ack_op(Slot, 24'd703 + Count + 16));
+    wait_packets(Slot, 5, 0);
+    slice_modify(Slot, QPS_ERR);
+    #1;
+    at_move = got[Slot].size();
+    rsp_lane_rate = 80;
+    wait_quiet("cancel error");
+
+    if (got[Slot].size() > at_move + 1) begin
+      fail($sformatf("cancel error: %0d responses after the move to Error",
+                     got[Slot].size() - at_move));
+    end else begin
+      for (int k = 0; k < got[Slot].size(); k++)
+      check_read_packet("cancel error", got[Slot][k], 24'd700, k, Count, Va, Count * MtuBytes);
+    end
+    if (ring_write_count != writes_before + 1)
+      fail($sformatf("cancel error: %0d ring writes, expected 1 of the other QP",
+                     ring_write_count - writes_before));
+    if (got[Other].size() != 12) begin
+      fail($sformatf("cancel error: other QP sent %0d packets, expected 12", got[Other].size()));
+    end else begin
+      for (int k = 0; k < 12; k++)
+      check_read_packet("cancel error other", got[Other][k], 24'd40, k, 12, OtherVa,
+                        12 * MtuBytes);
+    end
+    check_released("cancel error", xlat_before, used_before);
+    if (events.size() != 0) fail("cancel error: QP error event raised");
+    got[Slot].delete();
+    got[Other].delete();
+    slice_fill(Slot);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case 11: move to Reset during a Read, and a new connection
+  // ---------------------------------------------------------------------------
+
+  // The Read of another QP holds the head of the pool with the response lane
+  // stopped while a long Read and an ACK of the QP stand behind it. The QP
+  // moves to Reset and then to Init, and the new connection sends a Read
+  // with a limit of one. Nothing of the old Read may leave after the move to
+  // Reset, the new Read must follow in full with its ring entry at number 0,
+  // and the old Read must not disturb the new limit count.
+  task automatic case_cancel_reset();
+    localparam int unsigned Slot = 13;
+    localparam int unsigned Other = 23;
+    localparam nr_qpn_t Qpn = 24'h000106;
+    localparam longint unsigned Va = 64'h1b00_0000;
+    localparam longint unsigned NewVa = 64'h1b10_0f00;
+    localparam longint unsigned OtherVa = 64'h1c00_0000;
+    localparam int unsigned Count = 48;
+    localparam int unsigned NewCount = 6;
+    int unsigned     at_move;
+    int unsigned     writes_before;
+    longint unsigned xlat_before;
+    longint unsigned used_before;
+    slice_fill(Slot);
+    slice_fill(Other);
+    xlat_before   = xlat_bytes;
+    used_before   = used_bytes;
+    writes_before = ring_write_count;
+    rsp_lane_rate = 20;
+    send_op(read_op(Slot, Qpn, 24'd900, Va, Count * MtuBytes, 16, 0));
+    send_op(ack_op(Slot, 24'd900 + Count));
+    wait_packets(Slot, 3, 0);
+    rsp_lane_rate = 0;
+    repeat (20) @(posedge clk);
+    send_op(read_op(Other, 24'h000107, 24'd60, OtherVa, 20 * MtuBytes, 16, 0));
+    slice_modify(Slot, QPS_RESET);
+    #1;
+    at_move = got[Slot].size();
+    slice_modify(Slot, QPS_INIT);
+    send_op(read_op(Slot, Qpn, 24'd10, NewVa, NewCount * MtuBytes, 1, 0));
+    send_op(ack_op(Slot, 24'd10 + NewCount));
+    rsp_lane_rate = 80;
+    wait_quiet("cancel reset");
+
+    if (got[Slot].size() < at_move + NewCount + 1 ||
+        got[Slot].size() > at_move + NewCount + 2) begin
+      fail($sformatf("cancel reset: %0d responses after the move to Reset, expected %0d",
+                     got[Slot].size() - at_move, NewCount + 1));
+    end else begin
+      int unsigned base;
+      base = got[Slot].size() - NewCount - 1;
+      for (int k = 0; k < base; k++)
+      check_read_packet("cancel reset old", got[Slot][k], 24'd900, k, Count, Va, Count * MtuBytes);
+      for (int k = 0; k < NewCount; k++)
+      check_read_packet("cancel reset new", got[Slot][base+k], 24'd10, k, NewCount, NewVa,
+                        NewCount * MtuBytes);
+      check_plain("cancel reset ACK", got[Slot][base+NewCount], OP_ACK, 24'd10 + NewCount,
+                  SyndromeAck);
+    end
+    if (got[Other].size() != 20) begin
+      fail($sformatf("cancel reset: other QP sent %0d packets, expected 20", got[Other].size()));
+    end else begin
+      for (int k = 0; k < 20; k++)
+      check_read_packet("cancel reset other", got[Other][k], 24'd60, k, 20, OtherVa,
+                        20 * MtuBytes);
+    end
+    if (ring_write_count != writes_before + 2)
+      fail($sformatf("cancel reset: %0d ring writes, expected 2", ring_write_count - writes_before));
+    begin
+      nr_ring_entry_t e;
+      e = ring_entry(Qpn, 0);
+      if (!e.valid || e.first_psn != 24'd10 || e.last_psn != 24'd10 + PSN_W'(NewCount - 1))
+        fail("cancel reset: ring entry of the new Read");
+    end
+    check_released("cancel reset", xlat_before, used_before);
+    if (events.size() != 0) fail("cancel reset: QP error event raised");
+    events.delete();
+    got[Slot].delete();
+    got[Other].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case 12: responses of a restarted Read ahead of a later Read
+  // ---------------------------------------------------------------------------
+
+  // Two Reads of one QP are fetched while the response lane is slow. After
+  // three responses of the first, a duplicate restarts it ten packets in.
+  // Every response of the restarted Read must leave before the first
+  // response of the second Read, which follows in full.
+  task automatic case_restart_order();
+    localparam int unsigned Slot = 14;
+    localparam nr_qpn_t Qpn = 24'h000108;
+    localparam longint unsigned Va = 64'h1d00_0000;
+    localparam longint unsigned SecondVa = 64'h1d10_0000;
+    localparam int unsigned Count = 32;
+    localparam int unsigned SecondCount = 8;
+    localparam int unsigned Skip = 10;
+    nr_psn_t     first;
+    nr_psn_t     second;
+    int unsigned last_first;
+    int unsigned first_second;
+    int unsigned restart_at;
+    slice_fill(Slot);
+    first  = 24'd1200;
+    second = first + PSN_W'(Count);
+    rsp_lane_rate = 10;
+    send_op(read_op(Slot, Qpn, first, Va, Count * MtuBytes, 16, 0));
+    send_op(read_op(Slot, Qpn, second, SecondVa, SecondCount * MtuBytes, 16, 0));
+    wait_packets(Slot, 3, 0);
+    send_op(read_op(Slot, Qpn, first + Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16,
+                    1));
+    send_op(ack_op(Slot, second + SecondCount));
+    rsp_lane_rate = 80;
+    wait_quiet("restart order");
+
+    // The restart starts at the last packet at the duplicate's PSN
+    restart_at = got[Slot].size();
+    last_first = 0;
+    first_second = got[Slot].size();
+    for (int k = got[Slot].size() - 1; k >= 0; k--) begin
+      if (got[Slot][k].desc.psn == first + Skip && restart_at == got[Slot].size()) restart_at = k;
+    end
+    for (int k = 0; k < got[Slot].size(); k++) begin
+      if (got[Slot][k].desc.psn == first + PSN_W'(Count - 1)) last_first = k;
+      if (got[Slot][k].desc.psn == second && first_second == got[Slot].size()) first_second = k;
+    end
+    if (restart_at + Count - Skip > got[Slot].size()) begin
+      fail("restart order: restarted Read missing");
+    end else begin
+      for (int k = 0; k < Count - Skip; k++)
+      check_read_packet("restart order restart", got[Slot][restart_at+k], first + Skip, k,
+                        Count - Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes);
+    end
+    if (first_second < last_first)
+      fail($sformatf("restart order: response %0d of the later Read leaves before response %0d of the restarted Read",
+                     first_second, last_first));
+    if (first_second + SecondCount + 1 != got[Slot].size()) begin
+      fail("restart order: later Read and ACK not at the end");
+    end else begin
+      for (int k = 0; k < SecondCount; k++)
+      check_read_packet("restart order later", got[Slot][first_second+k], second, k, SecondCount,
+                        SecondVa, SecondCount * MtuBytes);
+      check_plain("restart order ACK", got[Slot][first_second+SecondCount], OP_ACK,
+                  second + SecondCount, SyndromeAck);
+    end
+    got[Slot].delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1257,6 +1513,8 @@ module nr_rdat_tb;
     rsp_op           = '0;
     ring_write_count = 0;
     got_total        = 0;
+    xlat_bytes       = 0;
+    used_bytes       = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -1272,6 +1530,9 @@ module nr_rdat_tb;
     case_limit();
     case_ring();
     case_pool();
+    case_cancel_error();
+    case_cancel_reset();
+    case_restart_order();
 
     if (got_total == 0) fail("no responses at all");
     foreach (got[slot]) begin
