@@ -114,6 +114,10 @@ module nr_rdat
   logic     [NumSlots-1:0] stopped_q;
   logic     [NumSlots-1:0] failed_q;
   logic                    slice_restart;
+  logic                    slice_cancel;
+  logic     [NumSlots-1:0] cancel_q;
+  logic     [NumSlots-1:0] pool_held_q;
+  logic     [NumSlots-1:0] discard;
   logic                    slice_rsp_valid_q;
   nr_slot_t                slice_rsp_slot_q;
 
@@ -137,10 +141,16 @@ module nr_rdat
     slice_rsp.slot = slice_rsp_slot_q;
   end
 
-  // A load, a free or a move to Reset starts the slot afresh
+  // A move to SQ Error, Error or Reset cancels the QP's work. A load, a free
+  // or the move from Reset to Init starts the slot afresh.
+  logic slice_state;
+
+  assign slice_state = slice_req_valid && slice_req.op == SLICE_MODIFY &&
+      slice_req.mask[ATTR_STATE];
+  assign slice_cancel = slice_state && (slice_req.qpc.attr.state == 8'(QPS_SQE) ||
+      slice_req.qpc.attr.state == 8'(QPS_ERR) || slice_req.qpc.attr.state == 8'(QPS_RESET));
   assign slice_restart = slice_req_valid && (slice_req.op == SLICE_FILL ||
-      slice_req.op == SLICE_FREE || (slice_req.op == SLICE_MODIFY &&
-      slice_req.mask[ATTR_STATE] && slice_req.qpc.attr.state == 8'(QPS_RESET)));
+      slice_req.op == SLICE_FREE || (slice_state && slice_req.qpc.attr.state == 8'(QPS_INIT)));
 
 
   // ---------------------------------------------------------------------------
@@ -269,14 +279,24 @@ module nr_rdat
 
   // A QP stopped by a failed Read or Atomic also discards the responses
   // already queued behind it. One stopped by its limit still sends them.
+  // A cancelled QP is stopped and failed until it restarts. Its entries that
+  // are still in the pool then stay cancelled, and the next obligation of the
+  // slot waits in execution until the last of them has been freed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stopped_q <= '0;
       failed_q  <= '0;
+      cancel_q  <= '0;
     end else begin
+      cancel_q <= cancel_q & pool_held_q;
       if (slice_restart) begin
         stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b0;
         failed_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b0;
+      end
+      if (slice_cancel) begin
+        stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b1;
+        failed_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b1;
+        cancel_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b1;
       end
       if (stop_valid) begin
         stopped_q[stop_slot[SlotIndexW-1:0]] <= 1'b1;
@@ -303,7 +323,6 @@ module nr_rdat
   logic                            free_valid;
   nr_slot_t                        free_slot;
   logic           [PoolIndexW-1:0] free_index;
-  logic           [  NumSlots-1:0] pool_held_q;
   logic                            tail_load_valid;
   logic           [           4:0] tail_load_value;
   logic                            ring_push_valid;
@@ -324,6 +343,7 @@ module nr_rdat
   logic           [          63:0] lookup_value;
 
   assign queue_push = rsp_fire && !op_direct;
+  assign discard    = failed_q | cancel_q;
 
   // A load or a move to Reset puts the QP's Read/Atomic numbering where
   // nr_rsp puts it, with nothing outstanding
@@ -385,7 +405,10 @@ module nr_rdat
       .push_op            (rsp_op),
       .ack_held           (ack_held_q),
       .stopped            (stopped_q),
-      .failed             (failed_q),
+      .failed             (discard),
+      .cancel             (cancel_q),
+      .cancel_valid       (slice_cancel),
+      .cancel_slot        (slice_req.slot),
       .pool_held          (pool_held_q),
       .tail_load_valid    (tail_load_valid),
       .tail_load_slot     (slice_req.slot),

@@ -23,6 +23,11 @@ module nr_rdat_exec
     input logic [Cfg.num_slots-1:0] failed,
     input logic [Cfg.num_slots-1:0] pool_held,
 
+    // Slots whose cancelled entries are still in the pool, and a cancel now
+    input logic [Cfg.num_slots-1:0] cancel,
+    input logic                     cancel_valid,
+    input nr_slot_t                 cancel_slot,
+
     // Sequence number of the next Read or Atomic whose last response has not
     // left, loaded for a slot on FILL and Reset
     input logic           tail_load_valid,
@@ -154,21 +159,27 @@ module nr_rdat_exec
   logic    queue_valid;
   logic    queue_pop;
   rsp_op_t queue_head;
+  logic    queue_head_cancelled;
+  logic    head_drop;
+  logic    head_wait;
 
   nr_rdat_respq #(
       .Depth   (QueueDepth),
       .rsp_op_t(rsp_op_t)
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_op   (push_op),
-      .head_valid(queue_valid),
-      .pop       (queue_pop),
-      .head      (queue_head),
-      .live_valid(live_valid[QueueDepth-1:0]),
-      .live_slot (live_slot[QueueDepth-1:0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (push_valid),
+      .push_ready    (push_ready),
+      .push_op       (push_op),
+      .head_valid    (queue_valid),
+      .pop           (queue_pop),
+      .head          (queue_head),
+      .head_cancelled(queue_head_cancelled),
+      .cancel_valid  (cancel_valid),
+      .cancel_slot   (cancel_slot),
+      .live_valid    (live_valid[QueueDepth-1:0]),
+      .live_slot     (live_slot[QueueDepth-1:0])
   );
 
   // ---------------------------------------------------------------------------
@@ -295,7 +306,13 @@ module nr_rdat_exec
 
   assign is_read = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_DUP_READ);
 
-  assign queue_pop = (state_q == E_IDLE) && queue_valid;
+  // An obligation taken before its QP was cancelled is dropped. One taken
+  // after a restart waits until the cancelled entries of its slot are gone,
+  // so that they never pass the new connection's work.
+  assign head_drop = stopped[queue_head.slot[SlotIndexW-1:0]] || queue_head_cancelled ||
+      (cancel_valid && cancel_slot == queue_head.slot);
+  assign head_wait = cancel[queue_head.slot[SlotIndexW-1:0]] && !head_drop;
+  assign queue_pop = (state_q == E_IDLE) && queue_valid && !head_wait;
 
   always_comb begin
     job_in          = '0;
@@ -410,7 +427,7 @@ module nr_rdat_exec
       .load_valid        (tail_load_valid),
       .load_slot         (tail_load_slot),
       .load_value        (tail_load_value),
-      .retire_valid      (retire_valid && retire_indexed),
+      .retire_valid      (retire_valid && retire_indexed && !failed[retire_slot[SlotIndexW-1:0]]),
       .retire_slot       (retire_slot),
       .retire_ring_index (retire_ring_index),
       .read_valid        (queue_pop),
@@ -578,14 +595,14 @@ module nr_rdat_exec
           cur_over_q   <= 1'b0;
           cur_drop_q   <= 1'b0;
           cur_merged_q <= 1'b0;
-          if (queue_valid) begin
+          if (queue_pop) begin
             cur_valid_q <= 1'b1;
             state_q     <= head_indexed ? E_COUNT :
                 (queue_head.op == RSPOP_DUP_ATOMIC) ? E_DRAIN : E_PUSH;
             if (queue_head.op == RSPOP_DUP_READ) begin
               state_q <= E_FIND;
             end
-            if (stopped[queue_head.slot[SlotIndexW-1:0]]) begin
+            if (head_drop) begin
               cur_drop_q <= 1'b1;
               state_q    <= E_PUSH;
             end
@@ -632,6 +649,11 @@ module nr_rdat_exec
         end
         default: state_q <= E_IDLE;
       endcase
+
+      // A cancel reaches the obligation in execution as well
+      if (state_q != E_IDLE && cancel_valid && cancel_slot == cur_q.slot) begin
+        cur_drop_q <= 1'b1;
+      end
     end
   end
 

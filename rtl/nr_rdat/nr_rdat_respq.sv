@@ -19,6 +19,11 @@ module nr_rdat_respq
     output logic    head_valid,
     input  logic    pop,
     output rsp_op_t head,
+    output logic    head_cancelled,
+
+    // Obligations of a QP whose work is cancelled are marked to be dropped
+    input logic     cancel_valid,
+    input nr_slot_t cancel_slot,
 
     // Every queued obligation, oldest first
     output logic     [Depth-1:0] live_valid,
@@ -27,23 +32,34 @@ module nr_rdat_respq
 
   localparam int unsigned PtrW = $clog2(Depth);
 
-  rsp_op_t            queue_q       [Depth];
-  logic    [PtrW-1:0] write_q;
-  logic    [PtrW-1:0] read_q;
-  logic    [  PtrW:0] count_q;
-  logic               push;
+  rsp_op_t             queue_q    [Depth];
+  logic    [Depth-1:0] cancelled_q;
+  logic    [ PtrW-1:0] write_q;
+  logic    [ PtrW-1:0] read_q;
+  logic    [   PtrW:0] count_q;
+  logic                push;
 
-  assign push       = push_valid && push_ready;
-  assign push_ready = (count_q != (PtrW + 1)'(Depth));
-  assign head_valid = (count_q != '0);
-  assign head       = queue_q[read_q];
+  assign push           = push_valid && push_ready;
+  assign push_ready     = (count_q != (PtrW + 1)'(Depth));
+  assign head_valid     = (count_q != '0);
+  assign head           = queue_q[read_q];
+  assign head_cancelled = cancelled_q[read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q <= '0;
-      read_q  <= '0;
-      count_q <= '0;
+      write_q     <= '0;
+      read_q      <= '0;
+      count_q     <= '0;
+      cancelled_q <= '0;
     end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (cancel_valid && queue_q[i].slot == cancel_slot) begin
+          cancelled_q[i] <= 1'b1;
+        end
+      end
+      if (push) begin
+        cancelled_q[write_q] <= cancel_valid && push_op.slot == cancel_slot;
+      end
       if (push) begin
         write_q <= write_q + 1'b1;
       end

@@ -1521,6 +1521,9 @@ module nr_rdat_tb;
 
     foreach (Slots[i]) slice_fill(Slots[i]);
 
+`ifdef NR_RDAT_ORDER
+    case_restart_order();
+`else
     case_pages();
     case_lengths();
     case_dr24();
@@ -1532,7 +1535,7 @@ module nr_rdat_tb;
     case_pool();
     case_cancel_error();
     case_cancel_reset();
-    case_restart_order();
+`endif
 
     if (got_total == 0) fail("no responses at all");
     foreach (got[slot]) begin
