@@ -118,17 +118,18 @@ module nr_rdat_exec
   } nr_rdat_job_e;
 
   typedef struct packed {
-    nr_rdat_job_e     kind;
-    nr_slot_t         slot;
-    nr_psn_t          psn;
-    logic [7:0]       syndrome;
-    logic [MSN_W-1:0] msn;
-    nr_psn_t          num_rsp;
-    logic             counted;
-    logic             indexed;
-    nr_qpn_t          qpn;
-    logic [4:0]       ring_index;
-    nr_psn_t          end_psn;
+    nr_rdat_job_e        kind;
+    nr_slot_t            slot;
+    nr_psn_t             psn;
+    logic [7:0]          syndrome;
+    logic [MSN_W-1:0]    msn;
+    nr_psn_t             num_rsp;
+    logic                counted;
+    logic                indexed;
+    nr_qpn_t             qpn;
+    logic [4:0]          ring_index;
+    nr_psn_t             end_psn;
+    logic [PoolIndexW:0] position;
   } nr_rdat_job_t;
 
   // What the fetch stage needs of a Read or Atomic
@@ -149,6 +150,7 @@ module nr_rdat_exec
     logic [4:0]            ring_index;
     logic                  counted;
     logic                  indexed;
+    logic [PoolIndexW:0]   position;
   } nr_rdat_fetch_t;
 
 
@@ -252,6 +254,19 @@ module nr_rdat_exec
   nr_rdat_fetch_t                       patch_fetch;
   nr_rdat_job_t                         patch_job;
   logic                                 lane_stop_valid;
+  logic                [  PoolIndexW:0] push_position;
+  logic                [  PoolIndexW:0] probe_position;
+  logic                                 restart;
+  logic                [  PoolIndexW:0] restart_position;
+  logic                [  PoolIndexW:0] restart_distance;
+  logic                [  PoolIndexW:0] restart_position_q;
+  logic                                 cut_rewind_q;
+  logic                                 cut_epoch_q;
+  logic                                 rewind_busy;
+  logic                                 rewind_done;
+  logic                                 fetch_epoch;
+  logic                [  PoolIndexW:0] fetch_taken;
+  logic                [  PoolIndexW:0] fetch_since_atomic;
   nr_slot_t                             lane_stop_slot;
   nr_qpn_t                              lane_stop_qpn;
 
@@ -330,6 +345,7 @@ module nr_rdat_exec
     job_in.qpn        = cur_q.qpn;
     job_in.ring_index = cur_q.ring_index;
     job_in.end_psn    = cur_end_q;
+    job_in.position   = push_position;
     job_in.indexed    = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_ATOMIC);
     job_in.counted    = job_in.indexed;
     // A duplicate Atomic is answered from the ring, or refused when the ring
@@ -371,6 +387,7 @@ module nr_rdat_exec
     fetch_in.ring_index = cur_q.ring_index;
     fetch_in.counted    = job_in.counted;
     fetch_in.indexed    = job_in.indexed;
+    fetch_in.position   = push_position;
   end
 
   // ---------------------------------------------------------------------------
@@ -391,6 +408,9 @@ module nr_rdat_exec
       .head_valid      (queued_valid),
       .head            (queued),
       .head_pop        (queued_ready),
+      .push_position   (push_position),
+      .rewind          (rewind_done),
+      .rewind_position (restart_position_q),
       .find_valid      (state_q == E_FIND),
       .find_slot       (cur_q.slot),
       .find_end        (cur_end_q),
@@ -404,7 +424,9 @@ module nr_rdat_exec
       .probe_ring_index(probe_ring_index),
       .probe_counted   (probe_counted),
       .probe_indexed   (probe_indexed),
+      .probe_position  (probe_position),
       .patch_valid     (patch),
+      .restart_valid   (restart),
       .patch_entry     (patch_fetch)
   );
 
@@ -536,12 +558,22 @@ module nr_rdat_exec
 
   assign patch = patch_ok;
 
+  // A restart rewrites the Read it cuts from the duplicate's PSN and RETH,
+  // keeping its ring number and place in arrival order
   always_comb begin
     patch_fetch            = fetch_in;
     patch_fetch.index      = probe_index;
     patch_fetch.ring_index = probe_ring_index;
     patch_fetch.counted    = probe_counted;
     patch_fetch.indexed    = probe_indexed;
+    patch_fetch.position   = probe_position;
+    if (restart && head_cut) begin
+      patch_fetch.index      = job_index;
+      patch_fetch.ring_index = job.ring_index;
+      patch_fetch.counted    = job.counted;
+      patch_fetch.indexed    = job.indexed;
+      patch_fetch.position   = job.position;
+    end
     patch_job              = job_in;
     patch_job.kind         = JOB_READ;
     patch_job.ring_index   = probe_ring_index;
@@ -560,25 +592,42 @@ module nr_rdat_exec
         (!cut_valid_q || cut_index_q == job_index);
     taken_ok  = !patch_ok && !within_read && within_taken &&
         (!cut_valid_q || cut_index_q == probe_index);
-    head_cut  = head_ok && (!cut_valid_q || cut_order[PSN_W-1]);
-    taken_cut = taken_ok && (!cut_valid_q || cut_order[PSN_W-1]);
+    head_cut  = head_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
+    taken_cut = taken_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
   end
 
   // A cut set on the entry the lane pops in the same cycle would outlive it
   assign cut_entry  = head_cut ? job_index : probe_index;
   assign cut_set    = (head_cut || taken_cut) && !(job_pop && job_index == cut_entry);
 
+  // The cut Read restarts in its own entry when the fetch stage can return
+  // to it: it has been taken no further back than the pool reaches, and no
+  // Atomic taken after it has been issued, because an Atomic must never be
+  // executed twice. Otherwise the duplicate runs in a pool entry of its own.
+  assign restart_position = head_cut ? job.position : probe_position;
+  assign restart_distance = fetch_taken - restart_position;
+  assign restart = cut_set && !cut_valid_q && !rewind_busy &&
+      restart_distance <= (PoolIndexW + 1)'(PoolEntries) &&
+      (restart_distance == '0 || fetch_since_atomic >= restart_distance - 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_valid_q <= 1'b0;
-      cut_index_q <= '0;
-      cut_psn_q   <= '0;
+      cut_valid_q        <= 1'b0;
+      cut_index_q        <= '0;
+      cut_psn_q          <= '0;
+      cut_rewind_q       <= 1'b0;
+      cut_epoch_q        <= 1'b0;
+      restart_position_q <= '0;
     end else if (cut_set) begin
-      cut_valid_q <= 1'b1;
-      cut_index_q <= cut_entry;
-      cut_psn_q   <= cur_q.psn;
+      cut_valid_q        <= 1'b1;
+      cut_index_q        <= cut_entry;
+      cut_psn_q          <= cur_q.psn;
+      cut_rewind_q       <= restart;
+      cut_epoch_q        <= !fetch_epoch;
+      restart_position_q <= restart_position;
     end else if (job_pop && job_index == cut_index_q) begin
-      cut_valid_q <= 1'b0;
+      cut_valid_q  <= 1'b0;
+      cut_rewind_q <= 1'b0;
     end
   end
 
@@ -620,7 +669,7 @@ module nr_rdat_exec
         E_PROBE: state_q <= E_PATCH;
         E_PATCH: begin
           // A restart runs at once, without waiting for the QP's entries
-          if (patch_ok) begin
+          if (patch_ok || restart) begin
             cur_merged_q <= 1'b1;
             state_q      <= E_PUSH;
           end else begin
@@ -698,8 +747,17 @@ module nr_rdat_exec
       .job_pop            (job_pop),
       .job_pop_done       (job_pop_done),
       .cut_valid          (cut_valid_q),
+      .cut_rewind         (cut_rewind_q),
+      .cut_epoch          (cut_epoch_q),
       .cut_index          (cut_index_q),
       .cut_psn            (cut_psn_q),
+      .rewind_valid       (restart),
+      .rewind_position    (restart_position),
+      .rewind_busy        (rewind_busy),
+      .rewind_done        (rewind_done),
+      .current_epoch      (fetch_epoch),
+      .taken              (fetch_taken),
+      .since_atomic       (fetch_since_atomic),
       .ack_held           (ack_held),
       .failed             (failed),
       .tail_load_valid    (tail_load_valid),

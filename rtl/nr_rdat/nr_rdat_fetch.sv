@@ -23,8 +23,19 @@ module nr_rdat_fetch
 
     input logic    [           Cfg.num_slots-1:0] failed,
     input logic                                   cut_valid,
+    input logic                                   cut_rewind,
     input nr_psn_t                                cut_psn,
     input logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
+
+    // Return to an earlier entry for a restarted Read. Records carry the
+    // epoch, which changes at the return.
+    input  logic                              rewind_valid,
+    input  logic [$clog2(Cfg.rdat_entries):0] rewind_position,
+    output logic                              rewind_busy,
+    output logic                              rewind_done,
+    output logic                              current_epoch,
+    output logic [$clog2(Cfg.rdat_entries):0] taken,
+    output logic [$clog2(Cfg.rdat_entries):0] since_atomic,
 
     output logic           read_xlat_req_valid,
     input  logic           read_xlat_req_ready,
@@ -64,6 +75,7 @@ module nr_rdat_fetch
   localparam int unsigned RowCountW = $clog2(BufRows) + 1;
   localparam int unsigned TagW = $clog2(Tags);
   localparam int unsigned SeqW = 4;
+  localparam int unsigned PositionW = $clog2(Cfg.rdat_entries) + 1;
 
   typedef enum logic [1:0] {
     TAG_READ,
@@ -146,15 +158,70 @@ module nr_rdat_fetch
   ) : PLEN_W'(left_q);
 
   assign cut_delta = psn_q - cut_psn;
-  assign cut_hit = !head.atomic && cut_valid && (head.index == cut_index) && !cut_delta[PSN_W-1];
+  assign cut_hit = !head.atomic && cut_valid && !cut_rewind && (head.index == cut_index) &&
+      !cut_delta[PSN_W-1];
   assign aborted = abort_q && (abort_seq_q == seq_q);
   assign empty_read = !head.atomic && (head.dma_len == '0);
   assign closing = failed[head.slot[SlotIndexW-1:0]] || cut_hit;
 
-  assign alloc_close = (state_q == F_DECIDE) && !aborted && window_free && (closing || empty_read);
+  // A return to an earlier entry waits for a translation request on offer.
+  // No entry is taken while it is pending.
+  logic                 rewind_pending_q;
+  logic [PositionW-1:0] rewind_position_q;
+  logic                 epoch_q;
+  logic [PositionW-1:0] taken_q;
+  logic [PositionW-1:0] since_atomic_q;
+  logic                 take;
+  logic [PositionW-1:0] rewind_back;
+
+  assign rewind_done = rewind_pending_q && (state_q != F_REQUEST || read_xlat_req_ready);
+  assign take        = (state_q == F_IDLE) && head_valid && !rewind_pending_q;
+  assign rewind_back = taken_q - rewind_position_q;
+
+  assign alloc_close = (state_q == F_DECIDE) && !aborted && window_free && (closing || empty_read) &&
+      !rewind_done;
   assign request_fire = (state_q == F_REQUEST) && read_xlat_req_ready;
   assign alloc = alloc_close || request_fire;
-  assign head_pop = ((state_q == F_DECIDE) && (aborted || alloc_close)) || (request_fire && end_q);
+  assign head_pop = !rewind_done && (((state_q == F_DECIDE) && (aborted || alloc_close)) ||
+      (request_fire && end_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewind_pending_q  <= 1'b0;
+      rewind_position_q <= '0;
+      epoch_q           <= 1'b0;
+      taken_q           <= '0;
+      since_atomic_q    <= '0;
+    end else begin
+      if (rewind_valid) begin
+        rewind_pending_q  <= 1'b1;
+        rewind_position_q <= rewind_position;
+      end else if (rewind_done) begin
+        rewind_pending_q <= 1'b0;
+      end
+      if (rewind_done) begin
+        epoch_q <= !epoch_q;
+        taken_q <= rewind_position_q;
+      end else if (take) begin
+        taken_q <= taken_q + 1'b1;
+      end
+      // The entries taken again after a return are counted again
+      if (rewind_done) begin
+        since_atomic_q <= (since_atomic_q >= rewind_back) ? since_atomic_q - rewind_back : '0;
+      end else if (take) begin
+        if (head.atomic) begin
+          since_atomic_q <= '0;
+        end else if (since_atomic_q != PositionW'(Cfg.rdat_entries)) begin
+          since_atomic_q <= since_atomic_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rewind_busy   = rewind_pending_q;
+  assign current_epoch = epoch_q;
+  assign taken         = taken_q;
+  assign since_atomic  = since_atomic_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +234,7 @@ module nr_rdat_fetch
     end else begin
       unique case (state_q)
         F_IDLE: begin
-          if (head_valid) begin
+          if (take) begin
             seq_q    <= seq_q + 1'b1;
             psn_q    <= head.psn;
             left_q   <= head.dma_len;
@@ -176,7 +243,7 @@ module nr_rdat_fetch
           end
         end
         F_DECIDE: begin
-          if (aborted || alloc_close) begin
+          if (aborted || alloc_close || rewind_done) begin
             state_q <= F_IDLE;
           end else if (window_free && (!head.atomic || operand_push_ready)) begin
             xlat_valid_q <= 1'b1;
@@ -189,7 +256,7 @@ module nr_rdat_fetch
             psn_q        <= psn_q + 1'b1;
             left_q       <= left_q - 32'(len_q);
             offset_q     <= offset_q + 32'(len_q);
-            state_q      <= end_q ? F_IDLE : F_DECIDE;
+            state_q      <= (end_q || rewind_done) ? F_IDLE : F_DECIDE;
           end
         end
         default: state_q <= F_IDLE;
@@ -263,6 +330,7 @@ module nr_rdat_fetch
   logic              [Tags-1:0]             tag_pieces_q;
   nr_rdat_tag_kind_e [Tags-1:0]             tag_kind_q;
   logic              [Tags-1:0][  SeqW-1:0] tag_seq_q;
+  logic              [Tags-1:0]             tag_epoch_q;
   logic              [Tags-1:0][PLEN_W-1:0] tag_len_q;
   nr_rdat_span_t     [Tags-1:0][       1:0] tag_span_q;
   logic              [TagW-1:0]             rsp_tag;
@@ -309,9 +377,10 @@ module nr_rdat_fetch
   always_ff @(posedge clk) begin
     if (alloc) begin
       tag_kind_q[alloc_tag_q] <= alloc_kind;
-      tag_seq_q[alloc_tag_q]  <= seq_q;
-      tag_len_q[alloc_tag_q]  <= alloc_close ? '0 : len_q;
-      tag_last_q[alloc_tag_q] <= alloc_close || end_q;
+      tag_seq_q[alloc_tag_q]   <= seq_q;
+      tag_epoch_q[alloc_tag_q] <= epoch_q;
+      tag_len_q[alloc_tag_q]   <= alloc_close ? '0 : len_q;
+      tag_last_q[alloc_tag_q]  <= alloc_close || end_q;
     end
     if (read_xlat_rsp_valid) begin
       tag_span_q[rsp_tag][tag_pieces_q[rsp_tag]] <= '{
@@ -399,6 +468,7 @@ module nr_rdat_fetch
     record_in.rows = (issue_kind == TAG_READ && !tag_fail_q[issue_tag_q]) ? 6'(rows_needed) : '0;
     record_in.len = (issue_kind == TAG_READ) ? issue_len : '0;
     record_in.last = tag_last_q[issue_tag_q] || tag_fail_q[issue_tag_q];
+    record_in.epoch = tag_epoch_q[issue_tag_q];
   end
 
   assign piece_push    = issue_read || issue_second;
@@ -520,6 +590,10 @@ module nr_rdat_fetch
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
+  rewind_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind_valid |-> !rewind_pending_q)
+  else $error("nr_rdat_fetch second return while one is pending");
+
   xlat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_xlat_req_valid && !read_xlat_req_ready |=> read_xlat_req_valid &&

@@ -21,6 +21,12 @@ module nr_rdat_intake
     output fetch_t head,
     input  logic   head_pop,
 
+    // Position in arrival order of the next entry pushed, and a return of
+    // the head to an earlier position for a restarted Read
+    output logic [$clog2(Entries):0] push_position,
+    input  logic                     rewind,
+    input  logic [$clog2(Entries):0] rewind_position,
+
     // Read that a duplicate may restart, found by QP and end PSN
     input  logic                           find_valid,
     input  nr_slot_t                       find_slot,
@@ -35,9 +41,12 @@ module nr_rdat_intake
     output logic     [                4:0] probe_ring_index,
     output logic                           probe_counted,
     output logic                           probe_indexed,
+    output logic     [  $clog2(Entries):0] probe_position,
 
-    // Rewrite of a Read still waiting, in the probe cycle
+    // Rewrite of a Read still waiting, or of a taken Read that restarts, in
+    // the probe cycle
     input logic   patch_valid,
+    input logic   restart_valid,
     input fetch_t patch_entry
 );
 
@@ -46,13 +55,14 @@ module nr_rdat_intake
   localparam int unsigned HashKeyW = $bits(nr_slot_t) + PSN_W;
 
   typedef struct packed {
-    nr_slot_t   slot;
-    nr_psn_t    psn;
-    nr_psn_t    end_psn;
-    logic       atomic;
-    logic [4:0] ring_index;
-    logic       counted;
-    logic       indexed;
+    nr_slot_t        slot;
+    nr_psn_t         psn;
+    nr_psn_t         end_psn;
+    logic            atomic;
+    logic [4:0]      ring_index;
+    logic            counted;
+    logic            indexed;
+    logic [IndexW:0] position;
   } nr_rdat_key_t;
 
   localparam int unsigned KeyW = $bits(nr_rdat_key_t);
@@ -79,6 +89,7 @@ module nr_rdat_intake
     key.ring_index = entry.ring_index;
     key.counted    = entry.counted;
     key.indexed    = entry.indexed;
+    key.position   = entry.position;
     return key;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -88,32 +99,45 @@ module nr_rdat_intake
   // ---------------------------------------------------------------------------
 
   // Every queued entry holds a pool entry that is freed only after the fetch
-  // stage has taken it, so a queue as deep as the pool never fills.
+  // stage has taken it, so a ring as deep as the pool never fills. A position
+  // stays readable until its pool entry is freed, because no more than the
+  // pool's entries are written after it, so the head can return to a Read
+  // that is still in the pool.
   logic              push;
   logic              order_valid;
   logic              load;
   logic [IndexW-1:0] order_index;
-  // Occupancy not needed
-  // verilator lint_off UNUSEDSIGNAL
-  logic [  IndexW:0] order_count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [IndexW-1:0] order_q      [Entries];
+  logic [  IndexW:0] order_write_q;
+  logic [  IndexW:0] order_read_q;
 
-  assign push = push_valid && push_ready;
+  assign push          = push_valid && push_ready;
+  assign push_ready    = (order_write_q - order_read_q) != (IndexW + 1)'(Entries);
+  assign push_position = order_write_q;
+  assign order_valid   = order_write_q != order_read_q;
+  assign order_index   = order_q[order_read_q[IndexW-1:0]];
 
-  nr_fifo #(
-      .T    (logic [IndexW-1:0]),
-      .Depth(Entries)
-  ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_entry.index),
-      .pop_valid (order_valid),
-      .pop_ready (load),
-      .pop_data  (order_index),
-      .count     (order_count)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_q <= '0;
+      order_read_q  <= '0;
+    end else begin
+      if (push) begin
+        order_write_q <= order_write_q + 1'b1;
+      end
+      if (rewind) begin
+        order_read_q <= rewind_position;
+      end else if (load) begin
+        order_read_q <= order_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      order_q[order_write_q[IndexW-1:0]] <= push_entry.index;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Entry RAM and head
@@ -126,7 +150,7 @@ module nr_rdat_intake
 
   // No entry is taken in the probe cycle, so a rewrite there cannot race
   // the read of the same entry
-  assign load = order_valid && (!head_valid_q || head_pop) && !probe_valid_q;
+  assign load = order_valid && (!head_valid_q || head_pop) && !probe_valid_q && !rewind;
 
   nr_ram_1r1w #(
       .Depth(Entries),
@@ -134,9 +158,9 @@ module nr_rdat_intake
   ) u_entries (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (push || patch_valid),
-      .waddr(patch_valid ? patch_entry.index : push_entry.index),
-      .wdata(patch_valid ? FetchW'(patch_entry) : FetchW'(push_entry)),
+      .we   (push || patch_valid || restart_valid),
+      .waddr(push ? push_entry.index : patch_entry.index),
+      .wdata(push ? FetchW'(push_entry) : FetchW'(patch_entry)),
       .re   (load),
       .raddr(order_index),
       .rdata(head_data)
@@ -149,7 +173,7 @@ module nr_rdat_intake
     end else begin
       if (load) begin
         head_valid_q <= 1'b1;
-      end else if (head_pop) begin
+      end else if (head_pop || rewind) begin
         head_valid_q <= 1'b0;
       end
       if (push) begin
@@ -197,9 +221,9 @@ module nr_rdat_intake
   ) u_keys (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (push || patch_valid),
-      .waddr(patch_valid ? patch_entry.index : push_entry.index),
-      .wdata(patch_valid ? KeyW'(key_of(patch_entry)) : KeyW'(key_of(push_entry))),
+      .we   (push || patch_valid || restart_valid),
+      .waddr(push ? push_entry.index : patch_entry.index),
+      .wdata(push ? KeyW'(key_of(push_entry)) : KeyW'(key_of(patch_entry))),
       .re   (find_q),
       .raddr(hash_rdata),
       .rdata(key_rdata)
@@ -230,6 +254,7 @@ module nr_rdat_intake
   assign probe_ring_index = probe_key.ring_index;
   assign probe_counted    = probe_key.counted;
   assign probe_indexed    = probe_key.indexed;
+  assign probe_position   = probe_key.position;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -252,6 +277,16 @@ module nr_rdat_intake
       patch_valid |-> probe_valid_q && !push_valid && pending_q[patch_entry.index] &&
       patch_entry.index == probe_index_q)
   else $error("nr_rdat_intake rewrite of an entry not waiting");
+
+  restart_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_valid |-> probe_valid_q && !push_valid && !patch_valid)
+  else $error("nr_rdat_intake restart outside the probe cycle");
+
+  rewind_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind |-> (IndexW + 1)'(order_read_q - rewind_position) <= (IndexW + 1)'(Entries))
+  else $error("nr_rdat_intake head returned past the entries taken");
 
   pop_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid_q)

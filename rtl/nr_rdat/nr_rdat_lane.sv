@@ -28,6 +28,8 @@ module nr_rdat_lane
     output logic                                   job_pop,
     output logic                                   job_pop_done,
     input  logic                                   cut_valid,
+    input  logic                                   cut_rewind,
+    input  logic                                   cut_epoch,
     input  logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
     input  nr_psn_t                                cut_psn,
 
@@ -141,18 +143,34 @@ module nr_rdat_lane
   nr_psn_t                   cut_delta;
   logic                      cut_hit;
   logic                      slot_failed;
+  logic                      rewinding;
+  logic                      stale;
+  logic                      fresh;
+  logic                      resumed_q;
+
+  // A Read restarted in its own entry is fetched again from the cut. Its
+  // records from before the restart (stale) are sent up to the cut and
+  // discarded from there, and so are the stale records of later entries,
+  // which are fetched again behind it. The first record fetched again
+  // (fresh) opens a new response at the cut's PSN.
+  assign rewinding = job_read && cut_valid && cut_rewind && job_index == cut_index;
+  assign stale = rewinding && record.epoch != cut_epoch;
+  assign fresh = rewinding && !stale && !resumed_q;
 
   assign fetched = job_read || job_atomic;
-  assign packet_psn = started_q ? next_psn_q : job.psn;
-  assign packets_left = started_q ? packets_left_q : job.num_rsp;
+  assign packet_psn = fresh ? cut_psn : started_q ? next_psn_q : job.psn;
+  assign packets_left = fresh ? job.end_psn - cut_psn : started_q ? packets_left_q : job.num_rsp;
   assign cut_delta = packet_psn - cut_psn;
-  assign cut_hit = job_read && cut_valid && job_index == cut_index && !cut_delta[PSN_W-1];
+  assign cut_hit = job_read && cut_valid && job_index == cut_index && !cut_delta[PSN_W-1] &&
+      (!cut_rewind || stale);
   assign slot_failed = failed[job.slot[SlotIndexW-1:0]];
   assign discard = slot_failed || failed_q || cut_hit;
   assign has_rows = record.rows != '0;
 
   always_comb begin
-    if (job.num_rsp == PSN_W'(1)) begin
+    if (fresh) begin
+      read_opcode = (packets_left == PSN_W'(1)) ? OP_READ_RSP_ONLY : OP_READ_RSP_FIRST;
+    end else if (job.num_rsp == PSN_W'(1)) begin
       read_opcode = OP_READ_RSP_ONLY;
     end else if (!started_q) begin
       read_opcode = OP_READ_RSP_FIRST;
@@ -208,7 +226,7 @@ module nr_rdat_lane
     end
   end
 
-  assign job_end = !fetched || record.last;
+  assign job_end = !fetched || (record.last && !stale);
 
   // A Read or Atomic leaves a ring entry unless it ends in a NAK or its QP
   // stopped. A cut Read keeps its entry, with its whole range.
@@ -234,6 +252,7 @@ module nr_rdat_lane
       desc_valid_q   <= 1'b0;
       started_q      <= 1'b0;
       failed_q       <= 1'b0;
+      resumed_q      <= 1'b0;
       next_psn_q     <= '0;
       packets_left_q <= '0;
     end else begin
@@ -247,9 +266,11 @@ module nr_rdat_lane
         if (job_end) begin
           started_q <= 1'b0;
           failed_q  <= 1'b0;
+          resumed_q <= 1'b0;
         end else begin
           started_q      <= 1'b1;
           failed_q       <= failed_q || nak;
+          resumed_q      <= resumed_q || fresh;
           next_psn_q     <= packet_psn + 1'b1;
           packets_left_q <= packets_left - 1'b1;
         end

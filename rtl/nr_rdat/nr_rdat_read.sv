@@ -33,8 +33,19 @@ module nr_rdat_read
     output logic                                   job_pop,
     output logic                                   job_pop_done,
     input  logic                                   cut_valid,
+    input  logic                                   cut_rewind,
+    input  logic                                   cut_epoch,
     input  logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
     input  nr_psn_t                                cut_psn,
+
+    // Return of the fetch stage to a restarted Read
+    input  logic                              rewind_valid,
+    input  logic [$clog2(Cfg.rdat_entries):0] rewind_position,
+    output logic                              rewind_busy,
+    output logic                              rewind_done,
+    output logic                              current_epoch,
+    output logic [$clog2(Cfg.rdat_entries):0] taken,
+    output logic [$clog2(Cfg.rdat_entries):0] since_atomic,
 
     input logic [Cfg.num_slots-1:0] ack_held,
     input logic [Cfg.num_slots-1:0] failed,
@@ -103,6 +114,7 @@ module nr_rdat_read
     logic [5:0]        rows;
     logic [PLEN_W-1:0] len;
     logic              last;
+    logic              epoch;
   } nr_rdat_record_t;
 
   // One host read, and whether it ends its packet
@@ -144,8 +156,16 @@ module nr_rdat_read
       .entry              (entry),
       .failed             (failed),
       .cut_valid          (cut_valid),
+      .cut_rewind         (cut_rewind),
       .cut_psn            (cut_psn),
       .cut_index          (cut_index),
+      .rewind_valid       (rewind_valid),
+      .rewind_position    (rewind_position),
+      .rewind_busy        (rewind_busy),
+      .rewind_done        (rewind_done),
+      .current_epoch      (current_epoch),
+      .taken              (taken),
+      .since_atomic       (since_atomic),
       .read_xlat_req_valid(read_xlat_req_valid),
       .read_xlat_req_ready(read_xlat_req_ready),
       .read_xlat_req      (read_xlat_req),
@@ -235,6 +255,8 @@ module nr_rdat_read
       .job_pop          (job_pop),
       .job_pop_done     (job_pop_done),
       .cut_valid        (cut_valid),
+      .cut_rewind       (cut_rewind),
+      .cut_epoch        (cut_epoch),
       .cut_index        (cut_index),
       .cut_psn          (cut_psn),
       .ack_held         (ack_held),
