@@ -21,8 +21,8 @@ Block               Function
                     handling, allocation of pool entries
 ``nr_rdat_respq``   Response queue of obligations waiting for execution
 ``nr_rdat_limit``   Tail RAM of the Read/Atomic limit and the count ahead
-``nr_rdat_intake``  Reads and Atomics waiting for the fetch stage, and the
-                    index that finds one for a duplicate
+``nr_rdat_intake``  Reads and Atomics waiting for the fetch stage in arrival
+                    order, and the index that finds one for a duplicate
 ``nr_rdat_read``    Joins the fetch stage, the payload buffer and the lane
 ``nr_rdat_fetch``   Per-packet translation, buffer reservation, host reads
                     and atomics
@@ -112,18 +112,23 @@ port, so the command unit moves the QP to Error.
 Ring writes still open are not counted, because a requester within its limit
 may already have seen the last response and sent the next request. FILL
 loads the tail from ``dyn.ring_head`` and a MODIFY to Reset clears it, both
-as ``nr_rsp`` does for its own count. A stopped QP is released by FILL, FREE
-or a MODIFY to Reset.
+as ``nr_rsp`` does for its own count. An entry that retires while its QP is
+failed or cancelled does not write the tail. A stopped QP is released by
+FILL, FREE or the move from Reset to Init.
 
 3.4 Fetch
 ---------
 
 A Read or Atomic that takes a pool entry is written into the intake RAM at
-its pool index and its index is queued, so execution never waits on the
-fetch stage. The queue is as deep as the pool, and an entry leaves it before
-its pool entry can be freed, so it never fills. The intake RAM keeps the
-translation fields, the end PSN and the ring number of each entry, and a key
-RAM beside it keeps the fields that identify a Read (section 3.7).
+its pool index and its index is queued in arrival order, so execution never
+waits on the fetch stage. The order queue is a ring as deep as the pool. Its
+read position only moves on as entries are taken, and it can be set back
+to an entry taken earlier for a restart (section 3.7). A position is not
+written again while its pool entry is held, so it never fills and a
+position stays readable for as long as a restart can return to it. The
+intake RAM keeps the translation fields, the end PSN, the ring number and
+the order position of each entry, and a key RAM beside it keeps the fields
+that identify a Read (section 3.7).
 
 The fetch stage takes the Reads and Atomics in pool order. It cuts a Read
 at its path MTU and asks ``nr_mpt`` (``XLAT_RDAT``) for one translation per
@@ -140,9 +145,9 @@ buffer rows it needs, ``ceil(len / 128)``, and then issues one
 ``DMA_RD_RDAT`` read per piece. An Atomic issues one request on the atomic
 channel, compare-and-swap for opcode 0x13 and fetch-and-add for 0x14. Each
 issued tag leaves a record for the lane: the packet's length and rows, or a
-failed translation. An entry that is cut or whose QP failed is closed by a
-record without a packet, and a zero-length Read gets one record of length
-0.
+failed translation, with the fetch epoch of section 3.7. An entry that is
+cut or whose QP failed is closed by a record without a packet, and a
+zero-length Read gets one record of length 0.
 
 Reservations are taken in packet order and freed in the same order by the
 lane, one row as each row is read out, or all of a packet's rows when it is
@@ -215,24 +220,38 @@ then handled as below.
 
 A duplicate Read whose PSN lies inside a Read that the fetch stage has
 already taken, of the same QP and ending at the same PSN, restarts that Read
-while the Read's last response has not been handed to the lane. The Read at
-the head of the pool is compared with the duplicate directly. Any other such
-Read is the candidate of the restart index, and it counts only while its
-pool index lies between the lane's entry and the next allocation, because
-the key words of an entry reused by a packet without a fetch are stale. The
-Read is cut at the duplicate's PSN. The fetch stage closes it when it
-reaches the cut, and packets from the cut on whose host reads were already
-issued are dropped once their data has arrived, which frees their buffer
-rows. The duplicate then runs at once from its own PSN and RETH. It takes a
-pool entry of its own but no ring number, so it does not count against the
-limit, and the cut Read keeps its ring entry and writes it once with its
-whole PSN range.
+in the Read's pool entry while its last response has not been handed to the
+lane. The Read at the head of the pool is compared with the duplicate
+directly. Any other such Read is the candidate of the restart index, and it
+counts only while its pool index lies between the lane's entry and the next
+allocation, because the key words of an entry reused by a packet without a
+fetch are stale. The Read is cut at the duplicate's PSN, its intake entry is
+rewritten from the duplicate's PSN and RETH, and the fetch stage returns to
+its order position and takes it and every later entry again. The fetch
+stage changes its epoch at the return, and every record carries the epoch
+of its tag. The lane sends the cut Read's records of the earlier epoch up to
+the cut and discards the rest of them, together with the records of later
+entries fetched before the return, once their data has arrived, which frees
+their buffer rows. The first record of the new epoch opens a new response
+at the duplicate's PSN (first or only), and the Read then runs to its end,
+ahead of every later entry. The duplicate takes a pool entry that sends
+nothing, and the Read writes its ring entry once with its whole PSN range.
+
+The fetch stage waits for a translation request already on offer before it
+returns, and takes no entry while a return is pending. The return is made
+only when the cut Read lies no further back than the pool reaches and no
+Atomic taken by the fetch stage after it could have been issued, because an
+Atomic must never be executed twice. Otherwise the Read is only cut. The
+fetch stage closes it at the cut, and the duplicate runs at once from its
+own PSN and RETH in a pool entry of its own, behind every entry allocated
+before it. It takes no ring number, so
+it does not count against the limit.
 
 One Read is cut at a time, and the cut is cleared when the lane finishes
 that Read. A later duplicate inside the same Read keeps the earlier cut when
-that cut lies before its own PSN. A duplicate inside another Read while a
-cut is set is handled as the last case below, and a Read under a cut is not
-restarted in place.
+that cut lies before its own PSN, and runs in its own entry. A duplicate
+inside another Read while a cut is set is handled as the last case below,
+and a Read under a cut is not restarted in place.
 
 A duplicate Read whose PSN follows the end PSN of the QP's last pool entry
 runs at once from its own PSN and RETH, behind that entry. Its responses
@@ -266,6 +285,28 @@ written before a reset of this one, never matches. A match is answered with
 ``OP_ATOMIC_ACK`` and the saved original value, and nothing is executed
 again. No match is answered with a NAK invalid request.
 
+3.9 Cancelled QPs
+-----------------
+
+A MODIFY to SQ Error, Error or Reset cancels the QP's Reads and Atomics.
+The QP is stopped and failed as after a failed Read (section 3.6), but no
+event is raised. From the cycle of the slice operation on, the fetch stage
+closes the QP's entries without a translation and the lane discards their
+packets. Host reads and atomics already issued complete, their data is
+dropped and their buffer rows are freed, and no ring entry is written.
+Obligations of the QP in the response queue and in execution are marked and
+dropped. The descriptor already offered on each lane and the beats of a
+response already started still leave. A NAK for the Read/Atomic limit that
+has not yet been sent is cancelled with the rest.
+
+FILL, FREE and the move from Reset to Init start the slot afresh. Entries of
+the slot that are still in the pool then stay cancelled, under a per-slot
+flag that clears once the pool holds none of them. An obligation of the
+slot that arrives meanwhile waits in execution, so the old entries never
+run inside the new connection. The cancelled entries leave the pool in
+pool order, so the slot is held, and DESTROY_QP waits, until the entries of
+other QPs allocated before them have been sent.
+
 4. Storage and rates
 ====================
 
@@ -281,15 +322,17 @@ Tail                num_slots x 5 bits     1r1w RAM     One read per new Read or
                                                         Atomic, one write per retire
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
-Response queue      8 obligations          Flops        One push, one pop
+Response queue      8 obligations and      Flops        One push, one pop
+                    cancel flags
 Intake              rdat_entries x         1r1w RAM     One write per allocation or
                     fetch fields                        restart, one read per entry
-Intake order        rdat_entries indices   Flops        One push, one pop
+Intake order        rdat_entries indices   Flops        One push, one read, a
+                                                        return
 Restart index       rdat_entries indices   1r1w RAM     One write per Read, one read
                                                         per duplicate Read
 Last end PSN        num_slots x 24 bits    1r1w RAM     One write per allocation, one
                                                         read per obligation
-Keys                rdat_entries x 67      1r1w RAM     One write per allocation or
+Keys                rdat_entries x 76      1r1w RAM     One write per allocation or
                     bits                                restart, one read per
                                                         duplicate Read
 Translation window  8 packets, 2 pieces    Flops        One allocation, one piece
@@ -299,8 +342,8 @@ Host reads open     176 pieces             Flops        One push, one pop
 Rows to write       8 rows                 Flops        One push, one pop
 Packets written     16 packets             Flops        One push, one pop
 Ring write queue    4 entries              Flops        One push, one pop
-Per-slot flags      5 x num_slots bits     Flops        Queued, ACK held, pool held,
-                                                        stopped, failed
+Per-slot flags      6 x num_slots bits     Flops        Queued, ACK held, pool held,
+                                                        stopped, failed, cancelled
 ==================  =====================  ===========  ==============================
 
 The payload buffer holds 40 KB (``rspbuf_bytes``), two beats a row because
@@ -333,16 +376,27 @@ instead. A tail load from the slice port delays a retire by one cycle,
 because both write the tail RAM. The fetch stage takes no new entry in the
 cycle in which a duplicate Read is compared with its candidate, so that a
 restart never races the read of the same entry. Every duplicate Read spends
-three cycles in the lookup. These are the only stalls besides full queues,
-the pool, the translation window and the buffer.
+three cycles in the lookup. A return for a restart holds the fetch stage
+until a translation request on offer is taken. These are the only stalls
+besides full queues, the pool, the translation window and the buffer.
 
 5. Slice port
 =============
 
 The ring numbering and window live in the ``nr_rsp`` slice, which returns
 ``ring_head``, ``ring_tail`` and ``ring_count`` on READ. A READ here returns
-an empty image one cycle later. FILL and a MODIFY to Reset load the tail RAM
-and release a stopped QP, as described in section 3.3.
+an empty image one cycle later. The other operations act as follows.
+
+==================================  ==========================================
+Operation                           Action
+==================================  ==========================================
+FILL                                Loads the tail RAM from ``ring_head``,
+                                    starts the slot afresh
+FREE                                Starts the slot afresh
+MODIFY to SQ Error or Error         Cancels the QP's work (section 3.9)
+MODIFY to Reset                     Cancels the QP's work, clears the tail
+MODIFY to Init                      Starts the slot afresh
+==================================  ==========================================
 
 6. Verification
 ===============
@@ -355,7 +409,10 @@ every channel and a random Read/Atomic number loaded by FILL. It checks
 every response, payload byte and ring entry against values computed from
 this specification in the directed cases below. ``nr_rdat_reduced`` runs the
 same testbench at the reduced configuration (8 KB payload buffer, 16 pool
-entries).
+entries), and ``nr_rdat_order`` runs the restart order case alone. After
+each cancel case the testbench also checks that no buffer row is left
+reserved and that every byte handed out by a good translation came back as
+a host read, an atomic or a release.
 
 .. list-table::
    :header-rows: 1
@@ -377,19 +434,24 @@ entries).
        failed Read are dropped, and a Read of a third QP beside them is
        unaffected.
    * - Restart
-     - A 40-packet Read whose PSNs wrap, slowed on the response lane, is cut
-       by a duplicate for its last 32 packets. The Read stops before the
-       duplicate's PSN, the duplicate sends its 32 packets from its own
-       address, a later ACK follows, and one ring entry with the whole range
-       is written. A duplicate of the whole Read after it finished runs again
-       in full.
+     - A 40-packet Read whose PSNs wrap, slowed on the response lane, is
+       restarted by a duplicate for its last 32 packets. The Read stops
+       before the duplicate's PSN, then sends those 32 packets from the
+       duplicate's address, a later ACK follows, and one ring entry with the
+       whole range is written. A duplicate of the whole Read after it
+       finished runs again in full.
    * - Restart behind the head
      - Two Reads of one QP wait with the lane stopped until the fetch stage
        has asked for the second one's last packet. A duplicate for the
-       second Read's last five packets cuts it, the duplicate sends those
-       five packets from its own address, a later ACK follows, nothing of
-       the second Read from the cut on is sent, and both Reads write their
-       ring entries with their whole ranges.
+       second Read's last five packets restarts it, the second Read sends
+       its first three packets and then those five from the duplicate's
+       address, a later ACK follows, and both Reads write their ring
+       entries with their whole ranges.
+   * - Restart order
+     - Two Reads of one QP (32 and 8 packets) are fetched with the lane
+       slowed. After three responses of the first, a duplicate restarts it
+       ten packets in. Every response of the restarted Read leaves before
+       the first response of the second Read, which follows in full.
    * - Limit
      - With a limit of 2, the third Read draws a NAK invalid request, one QP
        error is raised, a later ACK and Read of the QP are dropped, another
@@ -405,11 +467,23 @@ entries).
    * - Pool
      - With the response lane stopped, exactly ``Cfg.rdat_entries`` + 10
        obligations are taken, and all leave in order once the lane runs.
+   * - Cancel by Error
+     - A 64-packet Read, a Read, an Atomic and two ACKs of one QP are under
+       way when the QP moves to Error. At most the response already offered
+       leaves afterwards, no ring entry is written for the QP, and a Read of
+       another QP beside it is answered in full.
+   * - Cancel by Reset
+     - A 48-packet Read and an ACK of one QP stand behind another QP's Read
+       with the lane stopped. The QP moves to Reset and then Init, and the
+       new connection sends a Read with a limit of one and an ACK. Nothing
+       of the old Read leaves after the move beyond the response already
+       offered, the new Read and ACK follow in full, and the new Read's ring
+       entry is written at number 0.
 
-Seeds 1 to 3 pass on both configurations, with random initial register
-values (``make test``). The testbench held the placement-busy input of the
-earlier design low, so the deadlock of section 3.1 was found only at the top
-level. Without the wait, ``backpressure`` seed 2 (``make
+Seeds 1 to 3 pass on all three configurations, with random initial
+register values (``make test``). The testbench held the placement-busy
+input of the earlier design low, so the deadlock of section 3.1 was found
+only at the top level. Without the wait, ``backpressure`` seed 2 (``make
 test TEST=backpressure SEED=2``), which stopped in that deadlock, passes, as
 do ``backpressure`` seed 1, ``loss_random`` seeds 1 and 2, ``atomics`` and
 ``atomic_dup_after_later``. The faults once applied to copies of the earlier
@@ -427,15 +501,13 @@ duplicates took them.
   or that falls inside a taken Read while another Read is cut, is not
   restarted. It waits for the QP's pool entries and runs again, so that
   Read's responses from the duplicate's PSN on are sent twice.
-* A restarting duplicate takes its own pool entry rather than the entry of
-  the Read it cuts, and is sent after every entry allocated before it, so
-  the responses of later entries of the same QP leave before it. The fetch
-  stage hands packet records to the lane in pool order, and an entry it has
-  passed cannot be fetched again ahead of the entries behind it.
+* A duplicate that cuts a Read the fetch stage cannot return to (an Atomic
+  taken after that Read, or a restart of it already under way) runs in its
+  own pool entry after every entry allocated before it, so the responses of
+  later entries of the same QP leave before it.
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
 * A duplicate waiting for its QP's pool entries holds up the obligations of
-  other QPs behind it.
-* A MODIFY to Reset while responses of the slot are still in flight lets a
-  late retire overwrite the tail that the MODIFY cleared.
+  other QPs behind it, and so does an obligation of a restarted slot waiting
+  for the slot's cancelled entries.
