@@ -116,6 +116,7 @@ module nr_rdat
   logic                    slice_restart;
   logic                    slice_cancel;
   logic     [NumSlots-1:0] cancel_q;
+  logic     [NumSlots-1:0] closing_q;
   logic     [NumSlots-1:0] pool_held_q;
   logic     [NumSlots-1:0] discard;
   logic                    slice_rsp_valid_q;
@@ -142,13 +143,22 @@ module nr_rdat
   end
 
   // A move to SQ Error, Error or Reset cancels the QP's work. A load, a free
-  // or the move from Reset to Init starts the slot afresh.
+  // or the move from Reset to Init starts the slot afresh. A QP that has
+  // already answered a request with a fatal NAK, its own or one of nr_rsp,
+  // keeps the responses ahead of that NAK on a move to an error state,
+  // because the requester completes those requests before the NAK.
   logic slice_state;
+  logic slice_error;
+  logic slice_keep;
 
   assign slice_state = slice_req_valid && slice_req.op == SLICE_MODIFY &&
       slice_req.mask[ATTR_STATE];
-  assign slice_cancel = slice_state && (slice_req.qpc.attr.state == 8'(QPS_SQE) ||
-      slice_req.qpc.attr.state == 8'(QPS_ERR) || slice_req.qpc.attr.state == 8'(QPS_RESET));
+  assign slice_error = slice_req.qpc.attr.state == 8'(QPS_SQE) ||
+      slice_req.qpc.attr.state == 8'(QPS_ERR);
+  assign slice_keep = closing_q[slice_req.slot[SlotIndexW-1:0]] ||
+      (stopped_q[slice_req.slot[SlotIndexW-1:0]] && !failed_q[slice_req.slot[SlotIndexW-1:0]]);
+  assign slice_cancel = slice_state && ((slice_error && !slice_keep) ||
+      slice_req.qpc.attr.state == 8'(QPS_RESET));
   assign slice_restart = slice_req_valid && (slice_req.op == SLICE_FILL ||
       slice_req.op == SLICE_FREE || (slice_state && slice_req.qpc.attr.state == 8'(QPS_INIT)));
 
@@ -177,9 +187,13 @@ module nr_rdat
   tx_desc_t                new_desc;
 
   logic                    op_discard;
+  logic                    op_fatal;
 
   // A QP stopped by a NAK for too many Reads and Atomics sends nothing more
   assign op_plain = (rsp_op.op == RSPOP_ACK) || (rsp_op.op == RSPOP_NAK);
+  assign op_fatal = (rsp_op.op == RSPOP_NAK) && rsp_op.syndrome[6:5] == AETH_TYPE_NAK &&
+      (rsp_op.syndrome[4:0] == NAK_INVALID_REQUEST || rsp_op.syndrome[4:0] == NAK_REMOTE_ACCESS ||
+       rsp_op.syndrome[4:0] == NAK_REMOTE_OP);
   assign op_direct = op_plain && !queued_q[rsp_op.slot[SlotIndexW-1:0]];
   assign op_discard = op_direct && stopped_q[rsp_op.slot[SlotIndexW-1:0]];
   assign new_is_ack = (rsp_op.op == RSPOP_ACK);
@@ -287,11 +301,16 @@ module nr_rdat
       stopped_q <= '0;
       failed_q  <= '0;
       cancel_q  <= '0;
+      closing_q <= '0;
     end else begin
       cancel_q <= cancel_q & pool_held_q;
+      if (rsp_fire && op_fatal) begin
+        closing_q[rsp_op.slot[SlotIndexW-1:0]] <= 1'b1;
+      end
       if (slice_restart) begin
         stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b0;
         failed_q[slice_req.slot[SlotIndexW-1:0]]  <= 1'b0;
+        closing_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b0;
       end
       if (slice_cancel) begin
         stopped_q[slice_req.slot[SlotIndexW-1:0]] <= 1'b1;

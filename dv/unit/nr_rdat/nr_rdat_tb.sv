@@ -915,6 +915,15 @@ module nr_rdat_tb;
     send_op(read_op(Slot, Qpn, 24'd109, Va, MtuBytes, 2, 0));
     send_op(ack_op(Other, 24'd7));
     send_op(read_op(Other, 24'h000203, 24'd8, Va, MtuBytes, 1, 0));
+
+    // The command unit moves the QP to Error on the event, and the Reads
+    // ahead of the NAK must still be answered
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (events.size() == 0 && cycle - start < Timeout) @(posedge clk);
+    end
+    slice_modify(Slot, QPS_ERR);
     rsp_lane_rate = 80;
     wait_quiet("limit");
 
@@ -1428,6 +1437,43 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 13: move to Error after a fatal NAK of nr_rsp
+  // ---------------------------------------------------------------------------
+
+  // A Read and a NAK remote access error behind it are queued when the QP
+  // moves to Error, as the command unit does on the event that nr_rsp
+  // raises with the NAK. The Read must be answered in full and the NAK must
+  // follow it.
+  task automatic case_error_after_nak();
+    localparam int unsigned Slot = 16;
+    localparam nr_qpn_t Qpn = 24'h00010a;
+    localparam longint unsigned Va = 64'h1e00_0000;
+    localparam int unsigned Count = 12;
+    localparam logic [7:0] SyndromeAccess = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS};
+    nr_rsp_op_t nak;
+    slice_fill(Slot);
+    rsp_lane_rate = 10;
+    send_op(read_op(Slot, Qpn, 24'd1500, Va, Count * MtuBytes, 16, 0));
+    nak          = ack_op(Slot, 24'd1500 + Count);
+    nak.op       = RSPOP_NAK;
+    nak.syndrome = SyndromeAccess;
+    send_op(nak);
+    wait_packets(Slot, 2, 0);
+    slice_modify(Slot, QPS_ERR);
+    rsp_lane_rate = 80;
+    wait_quiet("error after NAK");
+    if (got[Slot].size() != Count + 1) begin
+      fail($sformatf("error after NAK: %0d packets, expected %0d", got[Slot].size(), Count + 1));
+    end else begin
+      for (int k = 0; k < Count; k++)
+      check_read_packet("error after NAK", got[Slot][k], 24'd1500, k, Count, Va, Count * MtuBytes);
+      check_plain("error after NAK", got[Slot][Count], OP_ACK, 24'd1500 + Count, SyndromeAccess);
+    end
+    got[Slot].delete();
+    slice_fill(Slot);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Case 12: responses of a restarted Read ahead of a later Read
   // ---------------------------------------------------------------------------
 
@@ -1535,6 +1581,7 @@ module nr_rdat_tb;
     case_pool();
     case_cancel_error();
     case_cancel_reset();
+    case_error_after_nak();
 `endif
 
     if (got_total == 0) fail("no responses at all");
