@@ -296,8 +296,15 @@ packets. Host reads and atomics already issued complete, their data is
 dropped and their buffer rows are freed, and no ring entry is written.
 Obligations of the QP in the response queue and in execution are marked and
 dropped. The descriptor already offered on each lane and the beats of a
-response already started still leave. A NAK for the Read/Atomic limit that
-has not yet been sent is cancelled with the rest.
+response already started still leave.
+
+A QP that has already answered a request with a fatal NAK keeps its work on
+a move to SQ Error or Error, because the requester completes the requests
+ahead of that NAK only with their responses. The NAK is either the limit
+NAK of section 3.3 or a NAK invalid request, remote access error or remote
+operational error accepted from ``nr_rsp``, and such a QP is moved to Error
+by the command unit on the event that follows the NAK. A move to Reset
+cancels the work in every case.
 
 FILL, FREE and the move from Reset to Init start the slot afresh. Entries of
 the slot that are still in the pool then stay cancelled, under a per-slot
@@ -342,8 +349,9 @@ Host reads open     176 pieces             Flops        One push, one pop
 Rows to write       8 rows                 Flops        One push, one pop
 Packets written     16 packets             Flops        One push, one pop
 Ring write queue    4 entries              Flops        One push, one pop
-Per-slot flags      6 x num_slots bits     Flops        Queued, ACK held, pool held,
-                                                        stopped, failed, cancelled
+Per-slot flags      7 x num_slots bits     Flops        Queued, ACK held, pool held,
+                                                        stopped, failed, cancelled,
+                                                        fatal NAK
 ==================  =====================  ===========  ==============================
 
 The payload buffer holds 40 KB (``rspbuf_bytes``), two beats a row because
@@ -393,7 +401,8 @@ Operation                           Action
 FILL                                Loads the tail RAM from ``ring_head``,
                                     starts the slot afresh
 FREE                                Starts the slot afresh
-MODIFY to SQ Error or Error         Cancels the QP's work (section 3.9)
+MODIFY to SQ Error or Error         Cancels the QP's work unless it has
+                                    sent a fatal NAK (section 3.9)
 MODIFY to Reset                     Cancels the QP's work, clears the tail
 MODIFY to Init                      Starts the slot afresh
 ==================================  ==========================================
@@ -454,10 +463,11 @@ a host read, an atomic or a release.
        the first response of the second Read, which follows in full.
    * - Limit
      - With a limit of 2, the third Read draws a NAK invalid request, one QP
-       error is raised, a later ACK and Read of the QP are dropped, another
-       QP is unaffected, and a FILL releases the QP. With a limit of 1 and
-       ring write responses delayed by 400 cycles, a Read sent after the
-       previous one's last response is executed.
+       error is raised and the QP is moved to Error on it, the two Reads
+       ahead of the NAK are answered, a later ACK and Read of the QP are
+       dropped, another QP is unaffected, and a FILL releases the QP. With a
+       limit of 1 and ring write responses delayed by 400 cycles, a Read
+       sent after the previous one's last response is executed.
    * - Ring
      - A duplicate FetchAdd whose PSN matches stale entries outside the
        window (one of them at the slot the next Atomic uses) is refused. A
@@ -479,6 +489,10 @@ a host read, an atomic or a release.
        of the old Read leaves after the move beyond the response already
        offered, the new Read and ACK follow in full, and the new Read's ring
        entry is written at number 0.
+   * - Error after a NAK
+     - A 12-packet Read and a NAK remote access error of one QP are queued
+       when the QP moves to Error. The Read is answered in full and the NAK
+       follows it.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench held the placement-busy
