@@ -903,7 +903,18 @@ MODIFY_QP while packets of the QP are in flight  Takes effect in each unit's pip
                                                  packets accepted earlier finish under the old
                                                  attributes. A move to SQ Error, Error or Reset
                                                  stops the responses of Reads and atomics accepted
-                                                 earlier, except those already built
+                                                 earlier, except the response already offered to
+                                                 the packet builder on each lane, whose payload
+                                                 still follows. An atomic already issued to host
+                                                 memory takes effect, but its response is not sent.
+                                                 A move to SQ Error or Error leaves the QP's
+                                                 responses to be sent when the responder has
+                                                 already answered one of its requests with a NAK
+                                                 invalid request, remote access error or remote
+                                                 operational error, so that the requests ahead of
+                                                 that NAK complete. After a move to Reset, the QP's
+                                                 new connection starts once the cancelled work has
+                                                 left the response engine
 Move to Error while an RNR or ACK timer is       Timers cancelled, WRs flushed, the slot released.
 armed                                            During an RNR backoff the flush starts with the
                                                  NAKed WR
