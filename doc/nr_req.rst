@@ -262,7 +262,11 @@ during its own walk. A restart that waits this way holds the restart queue,
 so restarts of other QPs queue behind it. A grant that is returned by the
 event that accepted it (empty queue or stopped QP) does not count as live, so
 a later restart parks and returns only a grant that ``nr_sched`` has
-outstanding.
+outstanding. An event that returns a parked grant (a gather or translation
+error of the walk, a state change) also clears the park, so the resume of the
+walk only ends the restart and the grant is returned once. The assertion
+``resume_of_live_grant`` checks that a resume never finds a parked grant that
+was already returned.
 
 1.7 RNR rewind
 --------------

@@ -603,6 +603,13 @@ module nr_req_decide
         end
       end
 
+      // A returned grant is no longer parked behind a restart walk, so the
+      // walk's resume cannot start it and return it a second time
+      if (clear_granted && row_in.parked) begin
+        row_we         = 1'b1;
+        row_out.parked = 1'b0;
+      end
+
       ret.quantum_left = row_out.quantum_left;
       ret.msg_open = row_out.msg_open;
       pend.run = run;
@@ -632,6 +639,11 @@ module nr_req_decide
       hdr_push && hdr.status != WC_SUCCESS && hdr.status != WC_WR_FLUSH_ERR |->
       row_we && (row_out.state == QPS_ERR || row_out.state == QPS_SQE))
   else $error("nr_req_decide error record without a move to Error");
+
+  resume_of_live_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && event_kind == EV_RESUME && row_in.parked |-> grant_live)
+  else $error("nr_req_decide resume of a parked grant already returned on slot %0d", slot);
 
   batch_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) batch_push |-> batch.count != '0)
