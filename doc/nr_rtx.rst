@@ -212,6 +212,14 @@ raises ``UEV_QP_ERROR``, halts the QP and cancels the ACK timer, and it ends
 the acknowledge pass, so WRs behind it complete with ``WC_WR_FLUSH_ERR`` in
 the flush that follows the move to Error, even when their ACKs have come in.
 
+A placement write whose completion reports an error (``SLVERR`` or
+``DECERR``) is handled in the same way, with ``WC_LOC_QP_OP_ERR``. Write
+completions return in issue order, so a cursor counts them off against the
+write count of each job and keeps whether any of them failed. The job's
+placed report carries that outcome, and the record is marked when the report
+passes stage 2. A record with both a translation error and a failed write
+completes with ``WC_LOC_PROT_ERR``.
+
 An atomic acknowledge writes the original value, 8 bytes in host byte order
 (low byte first), to the first 8 bytes of the WR's SGE list. The write is
 inline (``from_rxb`` low) and its data goes out on ``place_wr_data``, one beat
@@ -266,8 +274,8 @@ NAK's PSN is kept in the slice (in the restart PSN, which a halted QP does not
 use). Placements that finish on a halted or flushing QP still mark their
 Read done or failed. The flush then waits for the last placement and
 completes every record that ends before the NAK's PSN with success (a Read
-only once all its responses were placed, a failed placement with
-``WC_LOC_PROT_ERR``), the NAKed WR with the NAK's status, and the rest with
+only once all its responses were placed, a failed translation with
+``WC_LOC_PROT_ERR`` and a failed write with ``WC_LOC_QP_OP_ERR``), the NAKed WR with the NAK's status, and the rest with
 ``WC_WR_FLUSH_ERR``. A Read ahead of the NAK that still misses responses
 takes the NAK's status, as it does without placements in flight.
 
@@ -399,6 +407,15 @@ again never has its new chain freed by the walk of its old one. It then frees
 one SGE per cycle. An SGE index is freed in the cycle its chain link is read,
 and the SGE writer can take it again only from the pool after that read.
 
+A record can be acknowledged before its SGEs are stored, because its SGE plan
+waits in an eight-entry queue for the beats of ``nr_req`` and for a free SGE
+index. Each record therefore has a flag that is set when its plan is queued
+with SGEs to store and cleared when the last of them is written. The release
+walk does not start on a record with the flag set, and a record read for
+``nr_req`` or for placement waits for it as well, so the chain RAMs are
+read only once the record's chain has been written. The release queue can then
+fill behind that record and hold the acknowledge loops until the SGEs arrive.
+
 ``nr_req`` reads the records of a go-back restart (``rec_rd``) from the named
 record through its successors, so a record popped by an acknowledge may still
 be read. Every go-back restart sent adds its slot to a walk table of 16
@@ -500,13 +517,18 @@ Placement jobs   16 x 557 bits    flops    job, answer, count and completion
                                            queues, 1 push and 1 pop each
 Walk table       16 x 11 bits     flops    compared with the stage 2 slot
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
-Flags            4,096 bits       flops    response done, placement error, hold,
-                                           record waiter
+Record flags     4 x 1,024 bits   flops    response done, translation error,
+                                           write error, SGEs not yet stored
+Slot flags       2 x 2,048 bits   flops    hold, record waiter
 ================ ================ ======== =======================================
 
-The free lists fill themselves after reset, one index per cycle, so the pools
-are empty for ``Cfg.num_sges`` cycles and allocations are refused with
-``REC_NO_RECORD`` meanwhile.
+The free lists load themselves after reset, one index per cycle, and take no
+allocation or return until they are full. Records can be taken once the record
+pool is loaded (``Cfg.num_records`` cycles), and SGEs count as free as they
+are loaded, so a record accepted in the first ``Cfg.num_sges`` cycles keeps
+its SGE plan queued until the SGE pool is loaded. Its release and its record
+reads wait for the plan (section 2.8). Allocations before the record pool is
+loaded are refused with ``REC_NO_RECORD``.
 
 4 Rates and conflict stalls
 ===========================
@@ -759,10 +781,29 @@ Zero-length SGEs    A Read of four SGEs with a zero-length SGE before each,
 Placement rate      The Reads of section 4 at PMTU 256 with one and 16
                     SGEs complete with every placement. The rates are
                     printed, and not compared with the target.
+Write error         The first placement write of a two-response Read, or
+                    the write of an Atomic's original value, fails, with a
+                    Send ahead and an acknowledged Write behind. The Read or
+                    Atomic completes with ``WC_LOC_QP_OP_ERR`` after the
+                    Send and raises ``UEV_QP_ERROR``, and the Write is
+                    flushed with ``WC_WR_FLUSH_ERR`` after the move to Error.
+Window error        A Read of 2^23 - 2 PSNs is outstanding and a
+                    three-packet Send is refused with ``REC_PSN_WINDOW``.
+                    The move to Error flushes the Read and raises
+                    ``UEV_FLUSH_DONE``, and the Send's flush record
+                    completes with ``WC_WR_FLUSH_ERR``.
+Late SGEs           The SGE beats of a two-SGE Write arrive after its ACK
+                    and CQE. Both pools are full afterwards, and 16 records
+                    of 16 SGEs that take the whole SGE pool read back their
+                    own SGEs.
 Reset               Reset with records and a placement outstanding: every
                     input ready, output valid and hold low during reset, a
                     FILL held through reset is taken when ready rises,
                     counters cleared, then a record completes normally.
+Post at reset       A two-SGE Write and a Read taken as soon as the record
+                    pool is loaded after a reset, acknowledged and answered
+                    while the SGE pool still loads, complete with their
+                    placement, and both pools end full.
 =================== ======================================================
 
 The counters are compared with the counts the cases produce, and every

@@ -27,6 +27,7 @@ module nr_rtx_loop
     input logic         [$clog2(Cfg.num_records)-1:0] rd_next_rec,
     input logic                                       head_resp_done,
     input logic                                       head_error,
+    input logic                                       head_write_error,
     input logic                                       head_walked,
 
     // Slice update and queue pushes. Tasks called only from the pass block
@@ -113,7 +114,12 @@ module nr_rtx_loop
   // Pop of the head record with its completion
   task automatic pop_head(input logic [7:0] status_in);
     logic [7:0] status;
-    status = (status_in == WC_SUCCESS && head_error) ? WC_LOC_PROT_ERR : status_in;
+    status = status_in;
+    if (status_in == WC_SUCCESS && head_error) begin
+      status = WC_LOC_PROT_ERR;
+    end else if (status_in == WC_SUCCESS && head_write_error) begin
+      status = WC_LOC_QP_OP_ERR;
+    end
     release_head(1'b1);
     if (m.signaled || s.sig_all || status != WC_SUCCESS) begin
       cq_push               = 1'b1;
@@ -229,7 +235,9 @@ module nr_rtx_loop
     // at its first missing response, because the NAK acknowledges only
     // request PSNs and the pops stop at that record.
     if (action == END_RESTART && s.list_valid && head_is_read && s.rd_valid &&
-        s.rd_rec == s.head && psn_ge(action_psn, rd_expected)) begin
+        s.rd_rec == s.head && psn_ge(
+            action_psn, rd_expected
+        )) begin
       action_psn = rd_expected;
     end
 
@@ -412,8 +420,9 @@ module nr_rtx_loop
               pop_head(s.err_status);
               cq_data.cqe.byte_len = '0;
               ns.err_pending       = 1'b0;
-            end else if (s.fatal_held && !psn_ge(m.last, s.restart_psn) &&
-                         (!head_is_read || head_resp_done)) begin
+            end else if (s.fatal_held && !psn_ge(
+                    m.last, s.restart_psn
+                ) && (!head_is_read || head_resp_done)) begin
               // Acknowledged by the fatal NAK of a later WR
               pop_head(WC_SUCCESS);
             end else begin
@@ -450,9 +459,11 @@ module nr_rtx_loop
             ns.una               = m.last + 1'b1;
             ns.err_pending       = 1'b0;
             halt_qp();
-          end else if (head_poppable && !s.flushing && head_is_read && head_error) begin
+          end else if (head_poppable && !s.flushing && head_is_read &&
+                       (head_error || head_write_error)) begin
             // A Read or atomic whose response could not be placed completes
-            // with LOC_PROT_ERR and moves the QP to Error, so later WRs flush.
+            // with LOC_PROT_ERR, or LOC_QP_OP_ERR when a placement write
+            // failed, and moves the QP to Error, so later WRs flush.
             pop_head(WC_SUCCESS);
             ns.una = m.last + 1'b1;
             halt_qp();
@@ -487,8 +498,7 @@ module nr_rtx_loop
   else $error("nr_rtx_loop restart with no record outstanding");
 
   restart_inside_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid && restart_push |-> psn_ge(
+  assert property (@(posedge clk) disable iff (!rst_n) valid && restart_push |-> psn_ge(
       restart_data.psn, m.first
   ) && psn_ge(
       m.last, restart_data.psn

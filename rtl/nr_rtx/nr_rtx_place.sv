@@ -31,8 +31,8 @@ module nr_rtx_place
     output logic                                       sge_ready,
     input  nr_sge_beat_t                               sge_beat,
     output logic                                       sge_rd_from,
-    output logic         [  $clog2(Cfg.num_sges)-1:0] sge_rd_sge,
-    input  logic         [  $clog2(Cfg.num_sges)-1:0] sge_next,
+    output logic         [   $clog2(Cfg.num_sges)-1:0] sge_rd_sge,
+    input  logic         [   $clog2(Cfg.num_sges)-1:0] sge_next,
     input  logic         [                        4:0] sge_left,
 
     // Translation and host writes
@@ -52,7 +52,7 @@ module nr_rtx_place
     input  logic            wr_data_ready,
     output nr_dma_wr_data_t wr_data,
     input  logic            wr_done_valid,
-    // Write completions return in issue order and are only counted.
+    // Write completions return in issue order, so their tag is not needed.
     // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_wr_done_t wr_done,
     // verilator lint_on UNUSEDSIGNAL
@@ -65,7 +65,8 @@ module nr_rtx_place
     output nr_rxb_span_t                               done_span,
     output logic                                       done_read_done,
     output logic                                       done_inline,
-    output logic                                       done_error
+    output logic                                       done_error,
+    output logic                                       done_write_error
 );
 
   localparam int unsigned RecW = $clog2(Cfg.num_records);
@@ -90,9 +91,8 @@ module nr_rtx_place
   } job_t;
 
   typedef struct packed {
-    job_t              job;
-    logic [CountW-1:0] writes;
-    logic              error;
+    job_t job;
+    logic error;
   } tail_t;
 
   // ---------------------------------------------------------------------------
@@ -142,13 +142,13 @@ module nr_rtx_place
     logic [4:0]        left;
   } position_t;
 
-  position_t              position_q [PositionDepth];
-  position_t              position;
-  logic                   hit;
-  logic [PositionW-1:0]   position_index;
+  position_t                 position_q     [PositionDepth];
+  position_t                 position;
+  logic                      hit;
+  logic      [PositionW-1:0] position_index;
 
   assign position_index = job_head.rec[PositionW-1:0];
-  assign position       = position_q[position_index];
+  assign position = position_q[position_index];
   assign hit = position.valid && position.rec == job_head.rec && position.stop == job_head.offset &&
       !job_head.inline_data;
 
@@ -216,15 +216,15 @@ module nr_rtx_place
       end
       WALK_READ: cand_left = step_left_q;
       WALK_IDLE: cand_valid = 1'b0;
-      default: ;
+      default:   ;
     endcase
   end
 
   // A zero-length SGE places nothing, even strictly inside the span
-  assign sge_end     = prefix_q + cand_sge.length;
-  assign overlap     = (cand_sge.length != '0) && (sge_end > span_start) && (prefix_q < span_end);
+  assign sge_end = prefix_q + cand_sge.length;
+  assign overlap = (cand_sge.length != '0) && (sge_end > span_start) && (prefix_q < span_end);
   assign piece_start = (prefix_q > span_start) ? prefix_q : span_start;
-  assign piece_end   = (sge_end < span_end) ? sge_end : span_end;
+  assign piece_end = (sge_end < span_end) ? sge_end : span_end;
   assign cand_last   = (walk_q == WALK_FULL) ? sge_beat.last :
       (sge_end >= span_end || cand_left == '0);
 
@@ -232,19 +232,19 @@ module nr_rtx_place
   // follows at the last SGE. Answers are then taken while the walk still
   // issues requests, because the translation unit may hold later requests
   // until an answer is taken.
-  assign start_step   = walk_q == WALK_IDLE && job_head_valid && mid_ready && hit;
-  assign start_full   = walk_q == WALK_IDLE && job_head_valid && mid_ready && !hit && sge_rd_ready;
+  assign start_step = walk_q == WALK_IDLE && job_head_valid && mid_ready && hit;
+  assign start_full = walk_q == WALK_IDLE && job_head_valid && mid_ready && !hit && sge_rd_ready;
   assign sge_rd_valid = (walk_q == WALK_IDLE && job_head_valid && mid_ready && !hit) ||
       (walk_q == WALK_READ && !read_sent_q);
-  assign sge_rd_rec   = job_head.rec;
-  assign sge_rd_from  = (walk_q == WALK_READ);
-  assign sge_rd_sge   = step_next_q;
-  assign sge_ready    = (walk_q == WALK_FULL || walk_q == WALK_READ) && xq_ready;
-  assign step_fire    = cand_valid && xq_ready;
-  assign xq_push      = step_fire && overlap;
-  assign mid_push     = start_step || start_full;
-  assign count_push   = step_fire && cand_last;
-  assign job_pop      = count_push;
+  assign sge_rd_rec = job_head.rec;
+  assign sge_rd_from = (walk_q == WALK_READ);
+  assign sge_rd_sge = step_next_q;
+  assign sge_ready = (walk_q == WALK_FULL || walk_q == WALK_READ) && xq_ready;
+  assign step_fire = cand_valid && xq_ready;
+  assign xq_push = step_fire && overlap;
+  assign mid_push = start_step || start_full;
+  assign count_push = step_fire && cand_last;
+  assign job_pop = count_push;
 
   always_comb begin
     xq_data        = '0;
@@ -258,10 +258,10 @@ module nr_rtx_place
 
   // Position left by this walk: the last SGE it placed into
   always_comb begin
-    position_new        = last_q;
-    position_new.valid  = (found_q || overlap) && !job_head.inline_data;
-    position_new.rec    = job_head.rec;
-    position_new.stop   = span_end;
+    position_new       = last_q;
+    position_new.valid = (found_q || overlap) && !job_head.inline_data;
+    position_new.rec   = job_head.rec;
+    position_new.stop  = span_end;
     if (overlap) begin
       position_new.sge    = cand_sge;
       position_new.prefix = prefix_q;
@@ -306,8 +306,8 @@ module nr_rtx_place
           last_q  <= position_new;
         end
         if (cand_last) begin
-          walk_q                       <= WALK_IDLE;
-          position_q[position_index]   <= position_new;
+          walk_q                     <= WALK_IDLE;
+          position_q[position_index] <= position_new;
         end else if (walk_q != WALK_FULL) begin
           // The next SGE of the chain, read on its own
           walk_q      <= WALK_READ;
@@ -488,18 +488,16 @@ module nr_rtx_place
   // Write completions
   // ---------------------------------------------------------------------------
 
-  // Write completions of this client return in issue order, so a running
-  // count retires jobs in order.
   logic               tail_valid;
   tail_t              tail_head;
   logic               tail_pop;
-  logic  [CountW-1:0] done_count_q;
   tail_t              tail_in;
+  logic  [CountW-1:0] tail_writes;
 
   always_comb begin
-    tail_in.job    = mid_job;
-    tail_in.writes = writes_q + CountW'(piece_fire && piece_write);
-    tail_in.error  = (count_head == '0) || error_q || (piece_fire && !piece_write);
+    tail_in.job   = mid_job;
+    tail_in.error = (count_head == '0) || error_q || (piece_fire && !piece_write);
+    tail_writes   = writes_q + CountW'(piece_fire && piece_write);
   end
 
   nr_fifo #(
@@ -520,22 +518,90 @@ module nr_rtx_place
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign done_valid     = tail_valid && (done_count_q >= tail_head.writes);
-  assign tail_pop       = done_valid && done_ready;
-  assign done_slot      = tail_head.job.slot;
-  assign done_rec       = tail_head.job.rec;
-  assign done_span      = tail_head.job.span;
-  assign done_read_done = tail_head.job.read_done;
-  assign done_inline    = tail_head.job.inline_data;
-  assign done_error     = tail_head.error;
+  // Completions return in issue order, so a cursor counts them off against
+  // the write count of each job in turn and keeps whether any of them failed.
+  // It can run ahead of the tail head, and the completions of the job still
+  // in the answer stage wait in its count until that job's total is known.
+  logic              cursor_valid;
+  logic [CountW-1:0] cursor_writes;
+  logic              cursor_done;
+  logic              cursor_full;
+  logic              cursor_error;
+  logic [CountW-1:0] cursor_count_q;
+  logic              cursor_error_q;
+  logic              cursor_push_ready;
+  logic              outcome_valid;
+  logic              outcome_error;
+  logic              outcome_push_ready;
+
+  nr_fifo #(
+      .T    (logic [CountW-1:0]),
+      .Depth(JobDepth)
+  ) u_cursor_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tail_push),
+      .push_ready(cursor_push_ready),
+      .push_data (tail_writes),
+      .pop_valid (cursor_valid),
+      .pop_ready (cursor_done),
+      .pop_data  (cursor_writes),
+      // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // A job already complete (or without writes) ends before this cycle's
+  // completion, which then belongs to the next job.
+  assign cursor_full = cursor_valid && (cursor_count_q == cursor_writes);
+  assign cursor_done  = cursor_full ||
+      (cursor_valid && wr_done_valid && (cursor_count_q + 1'b1 == cursor_writes));
+  assign cursor_error = cursor_error_q || (!cursor_full && wr_done_valid && wr_done.error);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_count_q <= '0;
-    end else begin
-      done_count_q <= done_count_q + CountW'(wr_done_valid) - (tail_pop ? tail_head.writes : '0);
+      cursor_count_q <= '0;
+      cursor_error_q <= 1'b0;
+    end else if (cursor_full) begin
+      cursor_count_q <= CountW'(wr_done_valid);
+      cursor_error_q <= wr_done_valid && wr_done.error;
+    end else if (cursor_done) begin
+      cursor_count_q <= '0;
+      cursor_error_q <= 1'b0;
+    end else if (wr_done_valid) begin
+      cursor_count_q <= cursor_count_q + 1'b1;
+      cursor_error_q <= cursor_error_q || wr_done.error;
     end
   end
+
+  nr_fifo #(
+      .T    (logic),
+      .Depth(JobDepth)
+  ) u_outcome_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cursor_done),
+      .push_ready(outcome_push_ready),
+      .push_data (cursor_error),
+      .pop_valid (outcome_valid),
+      .pop_ready (tail_pop),
+      .pop_data  (outcome_error),
+      // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign done_valid       = tail_valid && outcome_valid;
+  assign tail_pop         = done_valid && done_ready;
+  assign done_slot        = tail_head.job.slot;
+  assign done_rec         = tail_head.job.rec;
+  assign done_span        = tail_head.job.span;
+  assign done_read_done   = tail_head.job.read_done;
+  assign done_inline      = tail_head.job.inline_data;
+  assign done_error       = tail_head.error;
+  assign done_write_error = outcome_error;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -573,9 +639,31 @@ module nr_rtx_place
       data_push |-> 32'(xlat_rsp.len) + 32'(piece_cursor) <= 8)
   else $error("nr_rtx_place inline write past eight bytes");
 
-  no_write_error :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> !wr_done.error)
-  else $error("nr_rtx_place host write failed");
+  // The cursor queue is pushed with the tail queue, and a job leaves the
+  // outcome queue only with its tail entry
+  cursor_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tail_push |-> cursor_push_ready) and (cursor_done |-> outcome_push_ready))
+  else $error("nr_rtx_place write completion queues overflow");
+
+  outcome_with_job :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_valid |-> tail_valid)
+  else $error("nr_rtx_place write outcome without its job");
+
+  // Every completion belongs to a write issued before it
+  logic [15:0] writes_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_out_q <= '0;
+    end else begin
+      writes_out_q <= writes_out_q + 16'(wr_req_valid && wr_req_ready) - 16'(wr_done_valid);
+    end
+  end
+
+  completion_of_issued_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> writes_out_q != '0)
+  else $error("nr_rtx_place write completion with no write outstanding");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -93,7 +93,8 @@ module nr_rtx_records
     output nr_rxb_span_t                               placed_span,
     output logic                                       placed_read_done,
     output logic                                       placed_inline,
-    output logic                                       placed_error
+    output logic                                       placed_error,
+    output logic                                       placed_write_error
 );
 
   localparam int unsigned NumRecords = Cfg.num_records;
@@ -170,18 +171,18 @@ module nr_rtx_records
   // Store
   // ---------------------------------------------------------------------------
 
-  logic         plan_ready;
-  logic         sge_stored;
-  logic         place_rd_valid;
-  logic         place_rd_ready;
-  rec_t         place_rd_rec;
-  logic         place_sge_valid;
-  logic         place_sge_ready;
-  nr_sge_beat_t place_sge;
-  logic         place_rd_from;
-  sge_t         place_rd_sge;
-  sge_t         place_sge_next;
-  logic [4:0]   place_sge_left;
+  logic               plan_ready;
+  logic               sge_stored;
+  logic               place_rd_valid;
+  logic               place_rd_ready;
+  rec_t               place_rd_rec;
+  logic               place_sge_valid;
+  logic               place_sge_ready;
+  nr_sge_beat_t       place_sge;
+  logic               place_rd_from;
+  sge_t               place_rd_sge;
+  sge_t               place_sge_next;
+  logic         [4:0] place_sge_left;
 
   nr_rtx_store #(
       .Cfg         (Cfg),
@@ -253,50 +254,51 @@ module nr_rtx_records
   nr_rtx_place #(
       .Cfg(Cfg)
   ) u_place (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_valid     (job_valid),
-      .job_room      (job_room),
-      .job_slot      (job_slot),
-      .job_rec       (job_rec),
-      .job_pd        (job_pd),
-      .job_offset    (job_offset),
-      .job_span      (job_span),
-      .job_read_done (job_read_done),
-      .job_inline    (job_inline),
-      .job_value     (job_value),
-      .sge_rd_valid  (place_rd_valid),
-      .sge_rd_ready  (place_rd_ready),
-      .sge_rd_rec    (place_rd_rec),
-      .sge_valid     (place_sge_valid),
-      .sge_ready     (place_sge_ready),
-      .sge_beat      (place_sge),
-      .sge_rd_from   (place_rd_from),
-      .sge_rd_sge    (place_rd_sge),
-      .sge_next      (place_sge_next),
-      .sge_left      (place_sge_left),
-      .xlat_req_valid(xlat_req_valid),
-      .xlat_req_ready(xlat_req_ready),
-      .xlat_req      (xlat_req),
-      .xlat_rsp_valid(xlat_rsp_valid),
-      .xlat_rsp_ready(xlat_rsp_ready),
-      .xlat_rsp      (xlat_rsp),
-      .wr_req_valid  (wr_req_valid),
-      .wr_req_ready  (wr_req_ready),
-      .wr_req        (wr_req),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_done_valid (wr_done_valid),
-      .wr_done       (wr_done),
-      .done_valid    (placed_valid),
-      .done_ready    (placed_ready),
-      .done_slot     (placed_slot),
-      .done_rec      (placed_rec),
-      .done_span     (placed_span),
-      .done_read_done(placed_read_done),
-      .done_inline   (placed_inline),
-      .done_error    (placed_error)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_valid       (job_valid),
+      .job_room        (job_room),
+      .job_slot        (job_slot),
+      .job_rec         (job_rec),
+      .job_pd          (job_pd),
+      .job_offset      (job_offset),
+      .job_span        (job_span),
+      .job_read_done   (job_read_done),
+      .job_inline      (job_inline),
+      .job_value       (job_value),
+      .sge_rd_valid    (place_rd_valid),
+      .sge_rd_ready    (place_rd_ready),
+      .sge_rd_rec      (place_rd_rec),
+      .sge_valid       (place_sge_valid),
+      .sge_ready       (place_sge_ready),
+      .sge_beat        (place_sge),
+      .sge_rd_from     (place_rd_from),
+      .sge_rd_sge      (place_rd_sge),
+      .sge_next        (place_sge_next),
+      .sge_left        (place_sge_left),
+      .xlat_req_valid  (xlat_req_valid),
+      .xlat_req_ready  (xlat_req_ready),
+      .xlat_req        (xlat_req),
+      .xlat_rsp_valid  (xlat_rsp_valid),
+      .xlat_rsp_ready  (xlat_rsp_ready),
+      .xlat_rsp        (xlat_rsp),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_req          (wr_req),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done         (wr_done),
+      .done_valid      (placed_valid),
+      .done_ready      (placed_ready),
+      .done_slot       (placed_slot),
+      .done_rec        (placed_rec),
+      .done_span       (placed_span),
+      .done_read_done  (placed_read_done),
+      .done_inline     (placed_inline),
+      .done_error      (placed_error),
+      .done_write_error(placed_write_error)
   );
 
   // ---------------------------------------------------------------------------

@@ -18,11 +18,13 @@ module nr_rtx_slots
     input  logic [$clog2(Cfg.num_records)-1:0] resp_done_rec,
     input  logic                               set_error,
     input  logic [$clog2(Cfg.num_records)-1:0] error_rec,
+    input  logic                               set_write_error,
     input  logic                               rec_pool_take,
     input  logic [$clog2(Cfg.num_records)-1:0] rec_pool_index,
     input  logic [$clog2(Cfg.num_records)-1:0] head_rec,
     output logic                               head_resp_done,
     output logic                               head_error,
+    output logic                               head_write_error,
 
     // Holds
     input  logic                         s2_valid,
@@ -59,6 +61,7 @@ module nr_rtx_slots
 
   logic     [NumRecords-1:0] resp_done_q;
   logic     [NumRecords-1:0] error_q;
+  logic     [NumRecords-1:0] write_error_q;
   logic     [  NumSlots-1:0] hold_q;
   logic     [  NumSlots-1:0] waiting_q;
   logic                      waiter_push_ready;
@@ -66,26 +69,32 @@ module nr_rtx_slots
   nr_slot_t                  waiter_slot;
   logic                      waiter_pop;
 
-  assign head_resp_done = resp_done_q[head_rec];
-  assign head_error     = error_q[head_rec];
-  assign alloc_waiting  = waiting_q[slot_idx(alloc_slot)];
+  assign head_resp_done   = resp_done_q[head_rec];
+  assign head_error       = error_q[head_rec];
+  assign head_write_error = write_error_q[head_rec];
+  assign alloc_waiting    = waiting_q[slot_idx(alloc_slot)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resp_done_q <= '0;
-      error_q     <= '0;
-      hold_q      <= '0;
-      waiting_q   <= '0;
+      resp_done_q   <= '0;
+      error_q       <= '0;
+      write_error_q <= '0;
+      hold_q        <= '0;
+      waiting_q     <= '0;
     end else begin
       if (set_resp_done) begin
         resp_done_q[resp_done_rec] <= 1'b1;
       end
       if (rec_pool_take) begin
-        resp_done_q[rec_pool_index] <= 1'b0;
-        error_q[rec_pool_index]     <= 1'b0;
+        resp_done_q[rec_pool_index]   <= 1'b0;
+        error_q[rec_pool_index]       <= 1'b0;
+        write_error_q[rec_pool_index] <= 1'b0;
       end
       if (set_error) begin
         error_q[error_rec] <= 1'b1;
+      end
+      if (set_write_error) begin
+        write_error_q[error_rec] <= 1'b1;
       end
       if (s2_valid) begin
         hold_q[slot_idx(s2_slot)] <= hold_next;

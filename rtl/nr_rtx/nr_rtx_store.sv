@@ -62,11 +62,11 @@ module nr_rtx_store
     output logic                                       place_rd_ready,
     input  logic         [$clog2(Cfg.num_records)-1:0] place_rd_rec,
     input  logic                                       place_rd_from,
-    input  logic         [  $clog2(Cfg.num_sges)-1:0] place_rd_sge,
+    input  logic         [   $clog2(Cfg.num_sges)-1:0] place_rd_sge,
     output logic                                       place_sge_valid,
     input  logic                                       place_sge_ready,
     output nr_sge_beat_t                               place_sge,
-    output logic         [  $clog2(Cfg.num_sges)-1:0] place_sge_next,
+    output logic         [   $clog2(Cfg.num_sges)-1:0] place_sge_next,
     output logic         [                        4:0] place_sge_left
 );
 
@@ -244,6 +244,24 @@ module nr_rtx_store
       .count     (plan_count)
   );
 
+  // A record whose SGE plan is still queued has no chain yet. Its release
+  // and its reads wait for the plan, which after reset waits for the pool
+  // to fill.
+  logic [NumRecords-1:0] unstored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unstored_q <= '0;
+    end else begin
+      if (plan_pop && plan_head.store) begin
+        unstored_q[plan_head.rec] <= 1'b0;
+      end
+      if (plan_valid && plan_store) begin
+        unstored_q[plan_rec] <= 1'b1;
+      end
+    end
+  end
+
   assign sge_wr_ready = plan_head_valid && (!plan_head.store || pool_valid);
   assign beat_fire    = sge_wr_valid && sge_wr_ready;
   assign plan_pop     = beat_fire && sge_wr.last;
@@ -312,9 +330,13 @@ module nr_rtx_store
     place_req.rec = nr_rec_t'(place_rd_rec);
   end
 
-  assign rec_rd_ready = ready_en_q && (rd_state_q == RD_IDLE);
-  assign place_rd_ready = ready_en_q && (rd_state_q == RD_IDLE) && !rec_rd_valid;
-  assign rd_start = ready_en_q && (rec_rd_valid || place_rd_valid) && (rd_state_q == RD_IDLE);
+  logic rd_waits;
+
+  assign rd_waits = rec_rd_valid ? unstored_q[rec_t'(rec_rd.rec)] : unstored_q[place_rd_rec];
+  assign rec_rd_ready = ready_en_q && (rd_state_q == RD_IDLE) && !rd_waits;
+  assign place_rd_ready = ready_en_q && (rd_state_q == RD_IDLE) && !rec_rd_valid && !rd_waits;
+  assign rd_start = ready_en_q && (rec_rd_valid || place_rd_valid) && (rd_state_q == RD_IDLE) &&
+      !rd_waits;
   assign hdr_re = rd_start;
   assign next_re = rd_start;
   assign hdr_raddr = rec_rd_valid ? rec_t'(rec_rd.rec) : place_rd_rec;
@@ -469,7 +491,7 @@ module nr_rtx_store
   // A record is freed in the cycle its first-SGE pointer is read, and a
   // record without SGEs at once, so a new owner never sees its old chain.
   assign rel_start = rel_head_valid && (!chain_valid_q || chain_done) &&
-      (rel_head.count == '0 || !rd_reads_first);
+      (rel_head.count == '0 || (!rd_reads_first && !unstored_q[rel_head.rec]));
   assign rel_pop = rel_start;
 
   assign rec_free_valid = rel_start;
@@ -538,6 +560,11 @@ module nr_rtx_store
   plan_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) plan_valid |-> plan_ready)
   else $error("nr_rtx_store SGE plan overflow");
+
+  plan_for_free_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan_store |-> !unstored_q[plan_rec])
+  else $error("nr_rtx_store SGE plan for a record that already has one queued");
 
   release_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_ready)

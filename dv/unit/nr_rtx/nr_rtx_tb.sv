@@ -192,6 +192,8 @@ module nr_rtx_tb;
   bit                restart_block;
   bit                xlat_hold;
   bit                writes_slow;
+  bit                writes_fail;
+  bit                sges_held;
   int unsigned       packet_bytes;
   int unsigned       rate_cycles     [2];
   nr_mtu_e           mtu_code;
@@ -257,6 +259,7 @@ module nr_rtx_tb;
   nr_dma_wr_data_t expected_data  [$];
   nr_xlat_rsp_t    pieces         [$];
   longint          done_due       [$];
+  logic            done_error     [$];
   logic            xlat_rsp_fired;
   logic            wr_req_fired;
   int unsigned     writes_seen;
@@ -353,17 +356,20 @@ module nr_rtx_tb;
     end
     xlat_rsp_valid = rst_n && pieces.size() > 0;
     xlat_rsp       = (pieces.size() > 0) ? pieces[0] : '0;
-    if (wr_req_fired) begin
+    // The handshake register starts from a random value before reset
+    if (wr_req_fired && rst_n) begin
       int unsigned delay;
       writes_seen++;
       delay = next_random() % 40 + (writes_slow ? 300 : 0);
       done_due.push_back(cycle + 5 + longint'(delay));
+      done_error.push_back(writes_fail);
     end
     wr_done_valid = 1'b0;
     wr_done       = '0;
     if (done_due.size() > 0 && done_due[0] <= cycle) begin
       void'(done_due.pop_front());
       wr_done_valid = 1'b1;
+      wr_done.error = done_error.pop_front();
     end
   end
 
@@ -439,12 +445,23 @@ module nr_rtx_tb;
     tmr_expiry_valid = 1'b0;
   endtask
 
+  // SGE beats kept back by a case, as nr_req may send them late
+  nr_sge_t held_sges[$];
+
   task automatic drive_alloc(nr_rec_hdr_t header, nr_sge_t sges[$]);
     @(negedge clk);
     rec_alloc_valid = 1'b1;
     rec_alloc       = header;
     do @(negedge clk); while (!alloc_ready_seen);
     rec_alloc_valid = 1'b0;
+    if (sges_held) begin
+      held_sges = sges;
+      return;
+    end
+    drive_sges(sges);
+  endtask
+
+  task automatic drive_sges(nr_sge_t sges[$]);
     for (int index = 0; index < sges.size(); index++) begin
       sge_wr_valid = 1'b1;
       sge_wr.sge   = sges[index];
@@ -2701,6 +2718,7 @@ module nr_rtx_tb;
     expected_data.delete();
     pieces.delete();
     done_due.delete();
+    done_error.delete();
     walk_queue.delete();
     rst_n = 1'b1;
     do @(negedge clk); while (!slice_req_ready_seen);
@@ -2723,6 +2741,174 @@ module nr_rtx_tb;
     expect_quiet("reset");
   endtask
 
+  // A placement write that fails completes its Read or Atomic with
+  // LOC_QP_OP_ERR after the WRs ahead of it and moves the QP to Error, so
+  // the Write behind flushes although its ACK came in.
+  task automatic case_write_error(nr_slot_t slot, logic atomic);
+    nr_rec_t          rec;
+    nr_rx_slot_desc_t desc;
+    int unsigned      writes_before;
+    fill(slot, 24'h001300, 3, 3, 4);
+    post(slot, WQE_SEND, 1, 1'b0, REC_OK, rec);
+    if (atomic) begin
+      post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
+    end else begin
+      post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    end
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    // The first write of the Read or the Atomic fails
+    writes_before = writes_seen;
+    writes_fail   = 1'b1;
+    if (atomic) begin
+      desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
+      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+      expect_placement(posted[1].first, '0, 8, 1'b1, desc.desc.swap_add);
+      drive_rx(desc);
+    end else begin
+      read_response(slot, posted[1].first, OP_READ_RSP_FIRST);
+    end
+    while (writes_seen == writes_before || done_due.size() > 0) @(negedge clk);
+    writes_fail = 1'b0;
+    if (!atomic) read_response(slot, posted[1].first + 1, OP_READ_RSP_LAST);
+    ack(slot, posted[2].first);
+    settle();
+    expect_completions(1);
+    expect_completions(1, WC_LOC_QP_OP_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+    while (seen_tmr.size() > 0 && !seen_tmr[0].cancel) void'(seen_tmr.pop_front());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(seen_cq.size() == 0, "Write behind the failed placement completed before the flush");
+
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    expect_pool_full(atomic ? "atomic write error" : "read write error");
+    expect_quiet(atomic ? "atomic write error" : "read write error");
+  endtask
+
+  // A message held at the PSN window when the QP moves to Error: the Read
+  // ahead is flushed, flush done follows, and the held Send completes
+  // through its flush record.
+  task automatic case_window_error(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    wr_t         held;
+    fill(slot, 24'h001400, 3, 3, 4);
+    post(slot, WQE_READ, 32'h7ffffe, 1'b1, REC_OK, rec, 1);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    make_wr(slot, WQE_SEND, 3, 1'b1, 1, header, held);
+    drive_alloc(header, held.sges);
+    wait_for_rsp(slot, REC_PSN_WINDOW, rec);
+    settle();
+
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_completions(1, WC_WR_FLUSH_ERR);
+    drive_wr(slot, held, 1'b1);
+    wait_for_rsp(slot, REC_OK, rec);
+    settle(10);
+    expect_cqe(held, WC_WR_FLUSH_ERR);
+    expect_pool_full("window error");
+    expect_quiet("window error");
+  endtask
+
+  // SGE beats that reach the tracker after the message was acknowledged:
+  // the record is released only once its SGEs are stored, so no SGE index
+  // is freed twice and every later record reads back its own SGEs.
+  task automatic case_late_sges(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_sge_t late[$];
+    fill(slot, 24'h001500, 3, 3, 4);
+    sges_held = 1'b1;
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec, 2);
+    sges_held = 1'b0;
+    late = held_sges;
+    send_all(slot);
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_completions(1);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    drive_sges(late);
+    settle();
+    expect_pool_full("late SGEs");
+    check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
+          "late SGEs: %0d SGEs free, expected %0d", u_dut.sge_available, Cfg.num_sges));
+
+    // Every SGE of the pool taken, then read back
+    for (int unsigned taken = 0; taken < Cfg.num_sges / 16; taken++) begin
+      post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 16);
+    end
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    for (int unsigned index = 0; index + 1 < posted.size(); index++) begin
+      rec_read_back(slot, posted[index]);
+    end
+    ack(slot, posted[posted.size()-1].first);
+    settle(Settle + Cfg.num_sges);
+    expect_completions(posted.size());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_pool_full("late SGEs");
+    check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
+          "late SGEs: %0d SGEs free at the end, expected %0d", u_dut.sge_available, Cfg.num_sges));
+    expect_quiet("late SGEs");
+  endtask
+
+  // Work taken as soon as the record pool has filled after reset, while the
+  // SGE pool still fills: a Write acknowledged and a Read answered before
+  // their SGEs can be stored complete normally, and both pools end full.
+  task automatic case_post_at_reset(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_sge_t late_write[$];
+    nr_sge_t late_read [$];
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    seen_tmr.delete();
+    rst_n = 1'b1;
+    fill(slot, 24'h001600, 3, 3, 4);
+    while (!u_dut.u_records.rec_pool_valid) @(negedge clk);
+
+    // The SGE beats wait for the pool, so they follow in the background
+    sges_held = 1'b1;
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 2);
+    late_write = held_sges;
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    late_read = held_sges;
+    sges_held = 1'b0;
+    fork
+      begin
+        drive_sges(late_write);
+        drive_sges(late_read);
+      end
+    join_none
+    check(u_dut.u_records.u_store.u_sge_pool.init_q, "SGE pool filled before the case acted");
+    send_all(slot);
+    ack(slot, posted[0].first);
+    read_response(slot, posted[1].first, OP_READ_RSP_ONLY);
+    check(u_dut.u_records.u_store.u_sge_pool.init_q, "SGE pool filled before the responses");
+    settle(Cfg.num_sges + Settle);
+    expect_completions(2);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_pool_full("post at reset");
+    check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
+          "post at reset: %0d SGEs free, expected %0d", u_dut.sge_available, Cfg.num_sges));
+    expect_quiet("post at reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -2740,6 +2926,8 @@ module nr_rtx_tb;
     stall_percent    = 0;
     xlat_refuse      = 1'b0;
     writes_slow      = 1'b0;
+    writes_fail      = 1'b0;
+    sges_held        = 1'b0;
     packet_bytes     = 1024;
     mtu_code         = MTU_1024;
     rst_n            = 1'b0;
@@ -2823,6 +3011,10 @@ module nr_rtx_tb;
       case_nak_past_response(nr_slot_t'(9 + pass), 1'b0);
       case_ack_placing(nr_slot_t'(50 + pass));
       case_ack_timer(nr_slot_t'(3 + pass));
+      case_write_error(nr_slot_t'(12 + pass), 1'b0);
+      case_write_error(nr_slot_t'(12 + pass), 1'b1);
+      case_window_error(nr_slot_t'(20 + pass));
+      case_late_sges(nr_slot_t'(60 + pass));
     end
 
     // Placement rate without backpressure
@@ -2835,6 +3027,7 @@ module nr_rtx_tb;
     for (int index = 0; index < CNT_RTX_NUM; index++) begin
       check(counters[index] == ((index == 6) ? 32'd1 : 32'd0), "counters after reset");
     end
+    case_post_at_reset(nr_slot_t'(7));
 
     if (checks == 0) fail("no check ran");
     nr_unit_pkg::finish("nr_rtx_tb", errors);
