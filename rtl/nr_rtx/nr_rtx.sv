@@ -649,6 +649,7 @@ module nr_rtx
       .rd_next_rec     (rd_next_rdata),
       .head_resp_done  (head_resp_done),
       .head_error      (head_error),
+      .head_write_error(head_write_error),
       .head_walked     (head_walked),
       .rx_current      (rx_current_q),
       .rx_stale        (rx_stale_q),
