@@ -818,7 +818,11 @@ bounded by the newest sent PSN. The RNR cases expect a rewind, which the
 tracker that kept its records through the RNR wait never sent (found by
 reading, not run). The testbench fails on the release order that returned a
 record before its first-SGE pointer was read (Pool low in seed 3, later cases
-in seeds 1 and 2). Seeds 1 to 3 pass with random
+in seeds 1 and 2). On the tracker before the SGE flag of section 2.8 and
+the write outcome of section 2.3, Write error stops on the assertion that
+placement writes never fail, Late SGEs reads back SGEs that two records
+share, and Post at reset stops on ``no_free_in_init`` (seed 1). Window error
+passes on that tracker too. Seeds 1 to 3 pass with random
 initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
 
 6 Not built
