@@ -52,7 +52,8 @@ enum { ATTR_STATE = 1 << 0, ATTR_ACCESS_FLAGS = 1 << 3, ATTR_RETRY_CNT = 1 << 10
 
 enum { EV_QP_ERROR = 1 };
 
-#define WQE_FLAG_SIGNALED 1
+#define WQE_FLAG_SIGNALED  1
+#define WQE_FLAG_SOLICITED 2
 #define CQE_FLAG_IMM      1
 
 /* Outcome of executing one send WR */
@@ -394,6 +395,8 @@ static void expect_cqe(int engine, int cqn, const wr_t *wr, int qpn, int opcode,
   c->cqn = cqn;
   c->wr_id = wr->wr_id;
   c->byte_len = byte_len;
+  /* The immediate keeps its byte order from WQE bytes 4 to 7 over the wire
+   * to CQE bytes 12 to 15, so both hold the same little-endian word. */
   c->imm = wr->imm;
   c->qpn = qpn;
   c->src_qp = src_qp;
@@ -1164,6 +1167,61 @@ int nr_ref_check_cqe(int engine, int cqn, long long wr_id, int byte_len, int imm
   describe(want, sizeof(want), c);
   snprintf(message, sizeof(message), "engine %d: CQE mismatch, expected %s, seen %s", engine,
            want, got);
+  return NR_REF_MISMATCH;
+}
+
+/* ImmDt as the wire carries it, first byte in bits 31:24. WQE byte 4 goes
+ * first, and the driver packs WQE bytes 4 to 7 little-endian into imm. */
+static uint32_t wire_immediate(uint32_t imm) {
+  return (imm & 0xffu) << 24 | (imm & 0xff00u) << 8 | (imm >> 8 & 0xff00u) | imm >> 24;
+}
+
+/* A request with ImmDt sent by engine toward dest_qpn must carry the
+ * immediate of a Send or Write with Immediate posted on its QP, and its SE
+ * bit must equal that WR's solicited flag. A resend repeats an older WR, so
+ * every posted WR of the QP is a candidate. */
+int nr_ref_check_immediate(int engine, int dest_qpn, int write, int wire, int solicited) {
+  qp_t *peer = engines[1 - engine]->qps[dest_qpn & (NUM_QPS - 1)];
+  qp_t *qp = NULL;
+  int opcode = write ? WQE_WRITE_IMM : WQE_SEND_IMM;
+  const char *kind = write ? "Write" : "Send";
+  int se_wrong = 0;
+  int reversed = 0;
+  int i;
+
+  if (peer != NULL && peer->dest_qpn >= 0) {
+    qp = engines[engine]->qps[peer->dest_qpn & (NUM_QPS - 1)];
+  }
+  if (qp == NULL || qp->dest_qpn != (dest_qpn & (NUM_QPS - 1))) {
+    snprintf(message, sizeof(message),
+             "engine %d: %s with Immediate toward QP 0x%06x from no QP the model knows", engine,
+             kind, dest_qpn);
+    return NR_REF_UNEXPECTED;
+  }
+  for (i = 0; i < qp->sq_count; i++) {
+    const wr_t *wr = &qp->sq[i];
+    if (wr->opcode != opcode) continue;
+    if (wire_immediate(wr->imm) != (uint32_t)wire) {
+      if (wr->imm == (uint32_t)wire) reversed = 1;
+      continue;
+    }
+    if (((wr->flags & WQE_FLAG_SOLICITED) != 0) == (solicited != 0)) return NR_REF_OK;
+    se_wrong = 1;
+  }
+  if (se_wrong) {
+    snprintf(message, sizeof(message),
+             "engine %d: QP 0x%06x %s with Immediate, ImmDt %02x %02x %02x %02x, has SE %d "
+             "where the WR's solicited flag is %d",
+             engine, qp->qpn, kind, (uint32_t)wire >> 24, (uint32_t)wire >> 16 & 0xff,
+             (uint32_t)wire >> 8 & 0xff, (uint32_t)wire & 0xff, solicited != 0, solicited == 0);
+  } else {
+    snprintf(message, sizeof(message),
+             "engine %d: QP 0x%06x %s with Immediate carries ImmDt %02x %02x %02x %02x, which "
+             "is the WQE bytes 4 to 7 of no posted WR%s",
+             engine, qp->qpn, kind, (uint32_t)wire >> 24, (uint32_t)wire >> 16 & 0xff,
+             (uint32_t)wire >> 8 & 0xff, (uint32_t)wire & 0xff,
+             reversed ? " (a WR holds them in reverse order)" : "");
+  }
   return NR_REF_MISMATCH;
 }
 

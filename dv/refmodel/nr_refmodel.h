@@ -74,6 +74,7 @@ void nr_ref_run(void);
 
 int nr_ref_check_cqe(int engine, int cqn, long long wr_id, int byte_len, int imm, int qpn,
                      int src_qp, int wqe_index, int opcode, int status, int flags);
+int nr_ref_check_immediate(int engine, int dest_qpn, int write, int wire, int solicited);
 int nr_ref_check_event(int engine, int type, int number);
 int nr_ref_pending(int engine);
 int nr_ref_events_pending(int engine);

@@ -330,6 +330,42 @@ package nr_tb_chk_pkg;
     endfunction
   endclass
 
+  // ---------------------------------------------------------------------------
+  // Immediate data
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function int nr_ref_check_immediate(
+    int engine,
+    int dest_qpn,
+    int write,
+    int value,
+    int solicited
+  );
+
+  // Every request with ImmDt that an engine sends is checked against the WR
+  // it came from. A mismatch is reported at once and fails the test at its
+  // end, so that a test still shows the rest of its outcome.
+  class nr_tb_immediate_check extends nr_tb_port_observer;
+    int unsigned checked;
+    int unsigned mismatches;
+    string       first_mismatch;
+
+    virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                     nr_tb_frame_info info);
+      string text;
+      if (!transmit || !info.has_immediate) return;
+      checked++;
+      if (nr_ref_check_immediate(engine, int'(info.dest_qpn), int'(info.opcode >= 8'h06),
+                                 int'(info.immediate), int'(info.solicited)) == 0) begin
+        return;
+      end
+      text = nr_ref_message();
+      mismatches++;
+      if (mismatches <= 8) $display("[check] cycle %0d %s", info.last_cycle, text);
+      if (first_mismatch == "") first_mismatch = text;
+    endfunction
+  endclass
+
   class nr_tb_cqe_link extends nr_tb_cqe_observer;
     nr_tb_retry_check retry;
 
@@ -344,10 +380,12 @@ package nr_tb_chk_pkg;
 
   // Prints what the running checks saw, so a log shows that they ran
   class nr_tb_check_summary extends nr_tb_final_check;
-    nr_tb_retry_check retry;
+    nr_tb_retry_check     retry;
+    nr_tb_immediate_check immediate;
 
-    function new(nr_tb_retry_check retry);
+    function new(nr_tb_retry_check retry, nr_tb_immediate_check immediate);
       this.retry = retry;
+      this.immediate = immediate;
     endfunction
 
     virtual function string run();
@@ -355,11 +393,18 @@ package nr_tb_chk_pkg;
       $display(
           "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
           retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
+      $display("[check] %0d requests with immediate data checked, %0d mismatches",
+               immediate.checked, immediate.mismatches);
+      if (immediate.mismatches != 0) begin
+        return $sformatf("%0d requests with wrong immediate data or SE, first: %s",
+                         immediate.mismatches, immediate.first_mismatch);
+      end
       return "";
     endfunction
   endclass
 
-  nr_tb_retry_check retry_check;
+  nr_tb_retry_check     retry_check;
+  nr_tb_immediate_check immediate_check;
 
   function automatic void start_checks(nr_tb_env env);
     nr_tb_cqe_link cqe_link;
@@ -370,9 +415,11 @@ package nr_tb_chk_pkg;
     end
     retry_check = new(env);
     add_port_observer(retry_check);
+    immediate_check = new;
+    add_port_observer(immediate_check);
     cqe_link = new(retry_check);
     cqe_observers.push_back(cqe_link);
-    summary = new(retry_check);
+    summary = new(retry_check, immediate_check);
     add_final_check(summary);
   endfunction
 

@@ -238,6 +238,9 @@ package nr_tb_pkg;
     int unsigned     psn;
     bit              ack_req;
     bit              mig_req;
+    bit              solicited;
+    bit              has_immediate;
+    int unsigned     immediate;
     int unsigned     syndrome;
     int unsigned     payload;
     int unsigned     dma_length;
@@ -265,6 +268,7 @@ package nr_tb_pkg;
     int unsigned     ip_end;
     int unsigned     bth;
     int unsigned     header;
+    int unsigned     immediate_at;
     info             = new;
     info.opcode      = 255;
     info.first_cycle = frame.first_cycle;
@@ -294,6 +298,19 @@ package nr_tb_pkg;
     info.ack_req  = frame.get(bth + 8) >> 7;
     info.psn      = {frame.get(bth + 9), frame.get(bth + 10), frame.get(bth + 11)};
     info.syndrome = frame.get(bth + 12);
+    info.solicited = frame.get(bth + 1) >> 7;
+
+    // ImmDt in wire order, first byte in bits 31:24
+    if (info.opcode inside {8'h03, 8'h05, 8'h09, 8'h0b}) begin
+      immediate_at = bth + 12 + (info.opcode == 8'h0b ? 16 : 0);
+      if (immediate_at + 4 <= frame.length) begin
+        info.has_immediate = 1'b1;
+        info.immediate = {
+          frame.get(immediate_at), frame.get(immediate_at + 1), frame.get(immediate_at + 2),
+          frame.get(immediate_at + 3)
+        };
+      end
+    end
     if (info.opcode inside {8'h06, 8'h0a, 8'h0b, 8'h0c} && bth + 28 <= frame.length) begin
       info.dma_length = {
         frame.get(bth + 24), frame.get(bth + 25), frame.get(bth + 26), frame.get(bth + 27)
@@ -725,6 +742,7 @@ package nr_tb_pkg;
     local int unsigned        walks_open    [int];
     local int unsigned        key_issued    [int];
     local longint unsigned    sq_read_cycle [int];
+    longint unsigned          cq_responses  [int][$];
 
     function new(int engine);
       this.engine = engine;
@@ -954,11 +972,16 @@ package nr_tb_pkg;
     endfunction
 
     function void write_done(int id);
+      nr_tb_region region;
       if (writes_open[id].size() == 0) begin
         fail($sformatf("engine %s: write response on ID %0d with no write outstanding", name, id));
         return;
       end
-      close_access(writes_open[id].pop_front());
+      region = writes_open[id].pop_front();
+      if (region != null && region.kind == REGION_CQ) begin
+        cq_responses[region.tag].push_back(now_cycle());
+      end
+      close_access(region);
     endfunction
 
     // A reset abandons every transfer in flight
