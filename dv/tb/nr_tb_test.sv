@@ -1377,6 +1377,7 @@ module nr_tb_test;
   `include "nr_tb_tests_limits.svh"
   `include "nr_tb_tests_checks.svh"
   `include "nr_tb_tests_fence.svh"
+  `include "nr_tb_tests_state.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

@@ -66,6 +66,12 @@
       "fence_after_atomics":        test_fence_after_atomics();
       "atomic_ack_lost_nak":        test_atomic_ack_lost_nak();
       "read_rsp_lost_nak":          test_read_rsp_lost_nak();
+      "imm_wire_order":             test_imm_wire_order();
+      "reset_reuse_qp":             test_reset_reuse_qp();
+      "flush_done_fetched":         test_flush_done_fetched();
+      "recv_flush_cut_send":        test_recv_flush_cut_send();
+      "post_after_reset":           test_post_after_reset();
+      "window_wait_flush":          test_window_wait_flush();
       default:                      found = 1'b0;
     endcase
   endtask
