@@ -118,6 +118,10 @@ Source QPN, immediate flag,  Successful receive CQEs
 immediate data
 ===========================  ====================================================
 
+The immediate data of a receive CQE is predicted from the sender's WQE. WQE
+bytes 4 to 7 go on the wire in that order and are written to CQE bytes 12 to
+15 in the order received, so the CQE bytes equal the WQE bytes.
+
 CQEs of different QPs may interleave in a CQ in any order, while the send
 CQEs and the receive CQEs of one QP must each appear in posting order. A CQE
 that the model does not expect fails the run at once. At the end every
@@ -436,6 +440,44 @@ Test                           What it checks
                                (SLVERR or DECERR) on its read data, its write or both:
                                remote-operational NAK, ``REM_OP_ERR``, both QPs to Error, the
                                WRs behind it flushed. Two rounds on fresh pairs
+``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
+                               Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
+                               solicited, then an unsolicited Write and Send with Immediate.
+                               The last or only packet of each must carry ImmDt in WQE byte
+                               order and SE equal to the solicited flag. A Send with Immediate
+                               from B is delivered with ImmDt 55 66 77 88, and A's receive CQE
+                               must hold those bytes at offsets 12 to 15
+``reset_reuse_qp``             Traffic both ways on a pair, both QPs moved to Reset and back to
+                               RTS with new PSNs, then a Send, Write, Read or Fetch and Add at
+                               SQ index 0 and Sends with Immediate both ways. ``QUERY_QP``
+                               before and after must show the QPN, destination QPN, PMTU, PD,
+                               CQs, queue bases and sizes and signal-all flag the QP was created
+                               and connected with. Every frame of the pair after the move back
+                               carries MigReq exactly when its sender's migration state is 0
+``flush_done_fetched``         Three to seven signaled Reads in flight with every answer lost
+                               and no ACK timer, so that every WR is fetched at the move to
+                               Error. Host write latency 30 cycles, then 800 to 2,500, then 18
+                               to 28 QPs with their own send CQs moved back to back. Flush done
+                               of each QP must enter the event FIFO no sooner than the write
+                               response of its last flush CQE. The entry is taken from the
+                               event-vector MSI-X request when the FIFO was read empty just
+                               before, and from the read of the event otherwise
+``recv_flush_cut_send``        A Send completes, then a 16-packet Send is cut by the link after
+                               2 to 14 packets while B holds its receive WR and two more. B is
+                               moved to Error and one more receive WR is posted. Every receive
+                               WR from the cut one on completes with ``WR_FLUSH_ERR`` in posting
+                               order, and A's Send fails with ``RETRY_EXC_ERR``
+``post_after_reset``           Right after the first reset and again right after a reset of A
+                               alone: tables, two CQs, one key per engine, a pair in RTS and
+                               four 100-byte Sends of two SGEs with one doorbell, rung within
+                               5,000 cycles of the reset. Host reads answer in 20 to 60
+                               cycles, so that the ACKs return while the engine still fills
+                               its tables. Every WR completes and no design assertion fires
+``window_wait_flush``          A Read of 2^31 - 512 bytes at PMTU 256 whose request is lost,
+                               with no ACK timer, and a three-packet Send behind it that must
+                               stay held at the 2^23 PSN window for 6,000 cycles. After a move
+                               to Error the Read and then the Send complete with
+                               ``WR_FLUSH_ERR`` and flush done follows, within 50,000 cycles
 =============================  =================================================================
 
 Each test draws the driver's run-time values from its seed: PMTU 256 to
@@ -473,6 +515,14 @@ Test                               Fixed values                    Reason
 ``fence_rnr_rewind``               Minimum RNR timer 31, RNR       The backoff must outlast the
                                    retry 7 or 1 to 3, Read/Atomic  posting of the receive, and two
                                    depth at least 2                Reads or Atomics are outstanding
+``flush_done_fetched``             ACK timeout code 0, Reads, one  Every WR must stay in flight until
+                                   SGE, per-WR signaling           the move, with one CQE each
+``recv_flush_cut_send``            PMTU 256 to 1024, retry count   The Send must have 16 packets, and
+                                   1, signal-all                   A must give up soon after the cut
+``post_after_reset``               100-byte Sends of two SGEs,     The case under test
+                                   host read latency 20 to 60
+``window_wait_flush``              PMTU 256, ACK timeout code 0,   The Read must take 2^23 - 2 PSNs
+                                   one SGE                         and stay outstanding
 =================================  ==============================  ===================================
 
 The ``fence_*`` tests share one check at engine A's stream ports. The PSNs of
@@ -581,12 +631,19 @@ moment the access or frame is seen, and not only at the end.
   specification requires. It is seen at the ports as the first request of the
   QP with MigReq set after requests without it, and that resend on the new
   path is not counted as a restart.
+- Immediate data. Every request with ImmDt that an engine sends is matched
+  with a Send or Write with Immediate posted on its QP. The four ImmDt bytes
+  must be WQE bytes 4 to 7 in that order, and the SE bit must equal the WR's
+  solicited flag (interface specification, section 5.1). Every posted WR of
+  the QP is a candidate, because a resend repeats an older message. A
+  mismatch is printed when it is seen and fails the run at its end.
 - Accesses under a key. Each AXI read and write is held per ID from its
   address handshake to its last read beat or its write response, with the
   key whose pages or page table it touches. A test can ask how many are open
   under a key, page-table reads counted apart, and how many have been issued
   under it. A test can also hold a host memory model's write address channel
-  closed.
+  closed. The cycle of every write response to a CQ ring is kept per CQ, so
+  a test can time an event against the write responses of its CQEs.
 
 4.2 Flow probe
 --------------
