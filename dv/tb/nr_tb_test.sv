@@ -1378,6 +1378,7 @@ module nr_tb_test;
   `include "nr_tb_tests_checks.svh"
   `include "nr_tb_tests_fence.svh"
   `include "nr_tb_tests_recovery.svh"
+  `include "nr_tb_tests_state.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

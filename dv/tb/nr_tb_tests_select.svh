@@ -77,6 +77,12 @@
       "ack_past_dropped_read":      test_ack_past_dropped_read();
       "request_loss_replay":        test_request_loss_replay();
       "unkind_host_timing":         test_unkind_host_timing();
+      "imm_wire_order":             test_imm_wire_order();
+      "reset_reuse_qp":             test_reset_reuse_qp();
+      "flush_done_fetched":         test_flush_done_fetched();
+      "recv_flush_cut_send":        test_recv_flush_cut_send();
+      "post_after_reset":           test_post_after_reset();
+      "window_wait_flush":          test_window_wait_flush();
       default:                      found = 1'b0;
     endcase
   endtask
