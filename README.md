@@ -66,8 +66,9 @@ retransmission on hardware timers.
   backoff.
 - WQE batch reads kept in flight in chains per grant, and restart walks of
   different QPs served side by side.
-- The flush done event follows the completion of every send WR below the
-  producer index seen by the move to SQ Error or Error.
+- The flush done event follows the write response, or the drop, of every
+  send completion of the QP up to the last WR below the producer index seen
+  by the move to SQ Error or Error.
 - Read responses streamed packet by packet through a 40 KB response buffer,
   for Reads of any length up to 2^31 bytes.
 - 4,096-entry memory key table and a 1,024-entry non-blocking translation cache
@@ -125,9 +126,12 @@ test sequences of the top-level testbench and the longest unit testbench
 sequence are compiled at -O0 (`dv/tb/nr_tb_build.mk`,
 `dv/unit/nr_unit_build.mk`), because Verilator inlines them into one function
 that GCC takes most of an hour to optimize. The top rule passes
-`--output-groups 0` so that this split holds for any `JOBS`. `.ci/run` builds
-the top, the unit testbenches, lint and elab in one `make` call. Every test runs under a 600-second CPU limit and a 900-second
-wall-clock limit, and its result line gives both times. A line of
+`--output-groups 0` so that this split holds for any `JOBS`. `make top_asap7`
+builds the same testbench on the ASAP7 macro build (`NR_ASAP7` with the macro
+models), and a suite line whose name ends in `@asap7` runs its test there.
+`.ci/run` builds the top, the macro top, the unit testbenches, lint and elab
+in one `make` call. Every test runs under a 600-second CPU limit and a
+900-second wall-clock limit, and its result line gives both times. A line of
 `dv/tests/cases/suite.txt` may carry `limit=seconds` to raise the
 wall-clock limit of one test. `.ci/run` sizes its jobs from `nproc`.
 
@@ -209,7 +213,7 @@ Targets missed, with the best figure:
 Design items not built:
 
 - Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx` as the architecture states. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
-- A duplicate Read inside a Read that `nr_rdat` has already fetched cuts that Read and runs at once, but in a pool entry of its own, sent after every entry allocated before it, where the architecture (section 4.3) restarts it in the same entry. Later Reads of the same QP can therefore leave before the restarted one. Responses leave in pool order over all QPs.
+- A duplicate Read inside a Read that `nr_rdat` has fetched restarts that Read in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or another cut is already set, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
 - Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients still take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests now overlap.
 - The scheduler side of grant-order emission (DR-30) is built: a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them, and no test checks a retransmission that overtakes a held grant on the wire.
 - The RNR park (DR-28) reaches the scheduler on the grant-return path (`park_only` returns of `nr_req`), not on the ordered wake path of `nr_rtx` that the architecture names.
@@ -220,8 +224,8 @@ Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write left as two packets and then two more about 500 cycles later (`path_migration` seed 1, before the resend re-arms the ACK timer). The cause in `nr_req` is not found.
 - `nr_rtx` claims restart room at every response, ACK timer expiry and migration MODIFY before it issues, so while the restart queue to `nr_req` is nearly full every response waits at the RX input. A loop still waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The loops started by a placed response or an error record are exempt from the restart room on the argument that they cannot restart; no assertion states it.
-- The `nr_rtx` placement continues from a kept walk position only for a record that owns its entry in an 8-entry table indexed by the low record bits; other responses walk the whole SGE list. A Read ahead of a fatal NAK that still misses responses takes the NAK's status and the NAKed WR a flush error, which neither the architecture nor the interface specification settles.
-- The DEREG_MR drain holds only while every client reports the bytes of each translated piece it drops. A missed drop path would leave the epoch busy and hang the next DEREG_MR, and nothing checks for bytes never used. The QP-error drop paths of `nr_rsp` and `nr_rdat` are not exercised by the tests. An atomic counts 8 bytes, so an unaligned atomic split over two pages under two epochs would not drain. DEREG_MR also waits for accesses translated under other keys before the flip.
+- The `nr_rtx` placement continues from a kept walk position only for a record that owns its entry in an 8-entry table indexed by the low record bits; other responses walk the whole SGE list.
+- The DEREG_MR drain holds only while every client reports the bytes of each translated piece it drops. A missed drop path would leave the epoch busy and hang the next DEREG_MR, and nothing checks for bytes never used. The drop paths of `nr_rdat` for a failed or cancelled QP are checked against the translated bytes in its unit testbench. The QP-error drop path of `nr_rsp` is not exercised by the tests. An atomic counts 8 bytes, so an unaligned atomic split over two pages under two epochs would not drain. DEREG_MR also waits for accesses translated under other keys before the flip.
 - `nr_ctx` decides a deferred fill on the pending-doorbell row, not on the QPN's own bit, so some QPs without a deferred doorbell get a fill with the deferred bit and a wake that does nothing. A MODIFY of a QP whose fill kept its index back can queue it in `nr_sched` without the seven-way check (read from the code). The map loader takes the lowest marked QPN of a row and tries only a set with a way no unit holds. A dropped inbound request still gets no claim on the next way to come free.
 - The `nr_req` TX payload buffer reads a row without checking that it has been written and relies on timing (an assertion checks it, and it did not fire). Its whole-packet promise waits for the packet's last row to be written, which can delay a frame start by a few cycles.
 - A slice bus operation needs all six owners ready, so one stalled owner stops every fill and command. RX descriptors arrive in one ordered stream, so a response waiting for `rx_rsp` holds back the requests behind it.
@@ -232,22 +236,27 @@ Weaknesses found by reading, by probes or by the models:
 - The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
 - Restart reads in `nr_dma` have four descriptors. The `nr_dma` bus writer's block-table lookup has not been timed.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
-- `nr_cq` error tags rely on CQE write responses returning in order. After a CQE write error the ring has a hole that software sees only through the CQ error event.
+- `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
-- `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A Read restarted in place writes its ring entry from the duplicate's PSN.
+- `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
 - The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer.
 - The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes but still drops 217 frames without payload for their share of the queue, and `nr_ctx` passes `nr_rtx` one response about every 64 cycles in its completion phase. Which receive-side condition of `nr_rtx` holds it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model, so a second loss inside a long Read is recovered only by the ACK timer. A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
 
-- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. While one is held, responses of every other QP wait behind it for at most one placement's write response.
+- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
 - A release of a flush watch entry of `nr_cmd` and a drop of another entry in the same cycle left the released entry valid, so its flush done could be raised twice. Both now clear the entry, and an assertion checks one done per watch, but no top-level test was seen to reach the same-cycle case.
-- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. The flush watch of `nr_cmd` falls back to the old event rule when its 16-entry table is full, or when a refusal or an RNR rewind lands between the query and the modify.
+- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
 - `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data; no test stalls one of them. Every 4 KB read now waits about 16 cycles while its blocks are taken one a cycle.
 - A QP already on an SL list when it is parked for an RNR backoff is still granted once, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
 - `dr28_rnr_park` would probably also have passed before the park flag, because `nr_req`'s own RNR-wait flag already refuses such grants.
+- `nr_rtx` accepts an ACK only up to the newest sent PSN, so an ACK at a later PSN of a Read whose request is the newest packet sent is dropped and counted as unexpected. An ACK past such a Read whose responses were lost is recovered by the ACK timer rather than as an implicit NAK.
+- A record of `nr_rtx` is released, resent or placed only once its SGE plan is stored, and after reset that means once the SGE pool has finished loading. The flag lookups on the record read and release paths, and the restart decision that `nr_rdat` makes between its probe key RAM and its intake RAM write, have not been timed.
+- A QP cancelled in `nr_rdat` by a move to Error or Reset still reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
+- If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested; whether the eviction can happen was not established).
+- The RAM wrappers of the macro build hold one-port read data in a register and apply two-port writes one cycle late. The added flops and muxes were timed only in `nr_cq`, and `make elab` checks the generic build only, so the macro wrappers are checked by lint alone.
 
 Sign-off:
 
