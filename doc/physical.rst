@@ -244,22 +244,9 @@ The script must not be run until the top-level tests pass on the RTL.
 7.1 Synthesis of the shipped build
 ----------------------------------
 
-The following figures were measured by ``make synth``. Area includes the
-macros. Slack is the worst setup slack at the slow corner before placement.
-
-==========  =========  ============  ==========  ==========  ===============
-Unit        Cells      Area (um2)    WNS (ps)    Failing     Max slew nets
-==========  =========  ============  ==========  ==========  ===============
-nr_cmd      39,269     13,277        +1,255.0    0           32
-nr_ctx      130,019    23,130        +739.6      0           105
-nr_tmr      68,241     45,557        +491.5      0           6
-==========  =========  ============  ==========  ==========  ===============
-
-The worst path of ``nr_cmd`` runs from ``uevent_valid[0]`` to
-``uevent_ready[2]`` through the unit without a flop. The worst path of
-``nr_ctx`` runs from the ``hold`` input (bit 8060) to ``u_map.summary_q``.
-The last column counts the pins over the slew limit of the library, all on
-unbuffered high-fanout nets.
+The synthesis figures of every unit, with the commit each was measured on,
+are given once, in the measured results of the README. This section adds the
+detail of the ``nr_tmr`` and ``nr_cq`` runs.
 
 The ``nr_tmr`` figures were measured by ``make synth NR_SYNTH_TOPS=nr_tmr``
 from commit ``e528c3b``, whose timer unit loads every RAM address into a

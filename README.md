@@ -164,33 +164,31 @@ Known issues, never here.
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
 `make synth` and `NR_SYNTH_TOPS` set to the unit. Area includes the macros.
-The `nr_pkt`, `nr_cq` and `nr_cmd` rows are of the current RTL. The `nr_ctx`
-row was taken before the deferred fill, the `nr_rtx` row before the restart
-room claim, the fence and the placement walk position, the `nr_sched` row
-before the deferred fill reached its update stage, the `nr_mpt` row before
-the DEREG_MR drain, the per-client answer credits and the epoch count of the
-answers were added, and the `nr_rsp` row before the placement error stop, its
-split and the migration request change. The `nr_tmr` row is of its
-current RTL, whose RAMs are split into banks of 512 entries with read and
-write addresses registered per bank, so that no net from the issue logic
-reaches the tiles and each address register drives at most 8 of them. Its
-worst path is now the `tmr_req` input through the duration table.
+Each row gives the commit whose tree was synthesized, taken as the parent of
+the commit that recorded the figure where the run itself named none, so most
+rows are of RTL older than this tree. The `nr_cq` row was taken with the port
+drive, load, clock latency and timed reset of `syn/constraint.sdc`. At that
+run hold is -7.9 ps at 14 endpoints (macro read addresses fed straight from
+inputs), recovery +2,173.1 ps, and removal -35.4 ps at the 5,484 pins of the
+reset net, which is not buffered before placement. The other rows were taken
+with the earlier constraints. The physical design document describes the
+`nr_tmr` run.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
-|---|---|---|---|---|---|
-| `nr_pkt` | 211,597 | 83,337.5 | 8 fakeram7_256x256, 9 fakeram7_2048x39 | +884.3 | 0 |
-| `nr_cq` | 58,654 | 13,646.4 | 16 fakeram7_128x64 | +1,029.2 | 0 |
-| `nr_cmd` | 73,763 | 30,585.6 | 3 fakeram7_2048x39, 32 fakeregfile_128x64, 18 fakeregfile_32x46 | +175.0 | 0 |
-| `nr_mpt` | 138,922 | 67,031.2 | 16 fakeram7_256x256, 16 fakeregfile_128x64, 5 fakeregfile_32x46 | +526.6 | 0 |
-| `nr_rsp` | 176,150 | 69,665.2 | 16 fakeram7_256x256, 5 fakeregfile_64x64 | +597.6 | 0 |
-| `nr_ctx` | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
-| `nr_rtx` | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
-| `nr_sched` | 104,860 | 44,536.0 | 112 fakeregfile_128x64 | -1,091.3 | 3,832 |
-| `nr_tmr` | 68,241 | 45,557 | 132 fakeregfile_128x64 | +491.5 | 0 |
-| `nr_dma` | ABC did not finish in 99 minutes on a host with a load average of 24 to 35 (241,046 gates handed to it) | | | | |
-| `nr_req` | ABC did not finish in 60 minutes (427,574 cells handed to it, RTL before this build) | | | | |
-| `nr_rdat` | ABC did not finish in 48 minutes (201,131 cells handed to it, RTL before this build) | | | | |
-| `nr_top` | not run | | | | |
+| Unit | Commit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|---|
+| `nr_pkt` | 1f385f7 | 211,597 | 83,337.5 | 8 fakeram7_256x256, 9 fakeram7_2048x39 | +884.3 | 0 |
+| `nr_cq` | 56c6430 | 60,730 | 14,432.2 | 16 fakeram7_128x64, 2 fakeregfile_128x64 | +650.2 | 0 |
+| `nr_cmd` | ca60399 | 73,763 | 30,585.6 | 3 fakeram7_2048x39, 32 fakeregfile_128x64, 18 fakeregfile_32x46 | +175.0 | 0 |
+| `nr_mpt` | 1f385f7 | 138,922 | 67,031.2 | 16 fakeram7_256x256, 16 fakeregfile_128x64, 5 fakeregfile_32x46 | +526.6 | 0 |
+| `nr_rsp` | 1f385f7 | 176,150 | 69,665.2 | 16 fakeram7_256x256, 5 fakeregfile_64x64 | +597.6 | 0 |
+| `nr_ctx` | ca60399 | 144,528 | 25,363.5 | 1 fakeram7_256x256, 4 fakeregfile_128x64, 10 fakeregfile_64x64 | +661.0 | 0 |
+| `nr_rtx` | ca60399 | 149,760 | 124,484.8 | 384 fakeregfile_128x64 | -5,150.3 | 7,371 |
+| `nr_sched` | 04e9f8d | 104,860 | 44,536.0 | 112 fakeregfile_128x64 | -1,091.3 | 3,832 |
+| `nr_tmr` | e528c3b | 68,241 | 45,557 | 132 fakeregfile_128x64 | +491.5 | 0 |
+| `nr_dma` | 04e9f8d | ABC did not finish in 99 minutes on a host with a load average of 24 to 35 (241,046 gates handed to it) | | | | |
+| `nr_req` | 31420fe | ABC did not finish in 60 minutes (427,574 cells handed to it) | | | | |
+| `nr_rdat` | 31420fe | ABC did not finish in 48 minutes (201,131 cells handed to it) | | | | |
+| `nr_top` | | not run | | | | |
 
 ## Known issues
 
