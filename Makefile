@@ -115,7 +115,7 @@ formal:
 	dv/formal/run.sh $(BUILD)/formal
 
 mutants:
-	NR_MUTANT_JOBS=$(JOBS) dv/mutants/nr_mutant_run.sh $(BUILD)/mutants
+	NR_MUTANT_JOBS=$(JOBS) NR_MUTANT_REUSE=$(BUILD) dv/mutants/nr_mutant_run.sh $(BUILD)/mutants
 
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -129,8 +129,11 @@ as follows:
 
 1. The tracked and untracked, not ignored, files of the repository are copied
    into the output folder. Every later step works on copies of that folder.
-2. Every test that a row names is built once on the unmodified copy and run
-   once there. A test that does not pass judges no mutant, and its rows are
+2. Every test that a row names is run once on the unmodified copy. Its
+   testbench is taken from the build folder named by ``NR_MUTANT_REUSE``
+   (``make mutants`` names ``$(BUILD)``) when make finds it up to date there
+   and the caller supplies the compiler cache, and is otherwise built from
+   the copy. A test that does not pass judges no mutant, and its rows are
    reported as not judged.
 3. The old text is compared with its line. When the line has moved, the old
    text must occur exactly once in the file, and that line is used.
@@ -138,11 +141,20 @@ as follows:
 4. The mutated copy is built with the same Makefile target and the test is run
    once, with its seed, through the suite runner.
 
-Every build goes through ccache. A mutant changes one unit, so its build
-recompiles only the few objects that hold that unit's code, and a top-level
-mutant build takes about 75 seconds on an idle core, most of it in
-Verilator. ``.ci/run`` puts the cache in the build folder, so the mutant
-builds also reuse the objects of the CI build.
+The rows of top-level tests are started first, because their builds take
+longest. A mutant build is given the cores that the running rows leave
+free, shared among the rows that start at that moment, and at least one.
+
+Every build goes through ccache, and ``.ci/run`` puts the cache in the build
+folder, so the mutant builds reuse the objects of the CI build. A mutant that
+leaves the generated C++ headers unchanged recompiles only the few objects
+that hold its unit's code, and its top-level build takes about 75 seconds on
+an idle core, most of it in Verilator. Verilator inlines every unit into the
+engine class ``nr_top``, and every object of the top-level testbench includes
+that class header through the precompiled header and the symbol table. A
+mutant that lets Verilator fold a signal away (M18 and M23) removes members
+from the header and renumbers its temporaries, so its build misses the cache
+for every design object and compiles the whole testbench.
 
 A top-level run of a mutant gets a cycle watchdog of four times the cycles
 of the unmodified run plus 20,000, given as ``+watchdog``, so that a hang

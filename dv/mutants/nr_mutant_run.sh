@@ -5,6 +5,8 @@
 # =============================================================================
 # Usage: dv/mutants/nr_mutant_run.sh <out-dir> [id ...]   (from the repository root)
 # NR_MUTANT_JOBS rows run at once (default: the number of cores).
+# NR_MUTANT_REUSE names a build directory of this working tree whose
+# up-to-date testbenches serve as the baseline.
 set -u
 
 out=${1:?usage: nr_mutant_run.sh <out-dir> [id ...]}
@@ -21,6 +23,7 @@ command -v ccache >/dev/null || { echo "FAIL  ccache missing"; exit 1; }
 
 # A mutant changes one unit, so with a compiler cache shared by every copy
 # only the objects that hold that unit are compiled again
+cache_given=${CCACHE_DIR:+1}
 export OBJCACHE=ccache
 export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$out}
@@ -50,9 +53,9 @@ target_of() {
   fi
 }
 
-# Build one test in a tree: tree, build dir, test
+# Build one test in a tree: tree, build dir, test, jobs
 build_test() {
-  make -C "$1" BUILD="$2" JOBS=1 UNIT_JOBS=1 "$(target_of "$3" "$2")" >"$2.make.log" 2>&1
+  make -C "$1" BUILD="$2" JOBS="$4" UNIT_JOBS="$4" "$(target_of "$3" "$2")" >"$2.make.log" 2>&1
 }
 
 # Run one test and classify its log: tree, build dir, test, seed, wall-clock
@@ -112,8 +115,33 @@ done <"$table"
 keys=$(for id in "${ids[@]}"; do echo "${test[$id]}"; done | sort -u)
 targets=$(for key in $keys; do target_of "${key%%:*}" "$out/base"; done | sort -u)
 mkdir -p "$out/base"
+find "$out/base" -maxdepth 2 -type l -delete
+
+# Reuse of the main build
+# A testbench that make finds up to date in the working tree was built from
+# the same sources as the snapshot, so the baseline runs it in place. This
+# holds only with the caller's own compiler cache, because the mutant builds
+# find the unchanged objects there and not in a fresh cache.
+reuse=${NR_MUTANT_REUSE:-}
+if [ -n "$reuse" ] && [ -n "$cache_given" ] && [ -d "$reuse" ]; then
+  reuse=$(cd "$reuse" && pwd)
+  built=""
+  for target in $targets; do
+    part=$(dirname "${target#"$out/base/"}")
+    if make -q BUILD="$reuse" "$reuse/$part/$(basename "$target")" >/dev/null 2>&1; then
+      mkdir -p "$(dirname "$out/base/$part")"
+      rm -rf "${out:?}/base/$part"
+      ln -s "$reuse/$part" "$out/base/$part"
+      echo "BASE reuses $reuse/$part"
+    else
+      built+=" $target"
+    fi
+  done
+  targets=$built
+fi
+
 # shellcheck disable=SC2086
-if ! make -C "$out/src" BUILD="$out/base" -j "$jobs" JOBS="$jobs" UNIT_JOBS=1 $targets \
+if [ -n "$targets" ] && ! make -C "$out/src" BUILD="$out/base" -j "$jobs" JOBS="$jobs" UNIT_JOBS=1 $targets \
   >"$out/base.make.log" 2>&1; then
   echo "BASE build error (log $out/base.make.log), rows are judged against the targets that built"
 fi
@@ -159,9 +187,9 @@ done
 # Mutants
 # -----------------------------------------------------------------------------
 
-# One row: its result line goes to $out/<id>.result
+# One row, with its build jobs: its result line goes to $out/<id>.result
 judge() {
-  local id=$1 key=${test[$1]} name=${test[$1]%%:*} seed=${test[$1]##*:}
+  local id=$1 share=$2 key=${test[$1]} name=${test[$1]%%:*} seed=${test[$1]##*:}
   local path=$out/src/${file[$id]} result="" detail="" at=${line[$id]} matches tree verdict
 
   # Line check: the old text must be on its line, or once in the file
@@ -189,7 +217,7 @@ judge() {
     NR_LINE=$at NR_NEW=${new[$id]} awk '
       NR == ENVIRON["NR_LINE"] { print ENVIRON["NR_NEW"]; next }
       { print }' "$path" >"$tree/${file[$id]}"
-    if ! build_test "$tree" "$out/$id/build" "$name"; then
+    if ! build_test "$tree" "$out/$id/build" "$name" "$share"; then
       result="build-error" detail="log $out/$id/build.make.log"
     else
       verdict=$(run_test "$tree" "$out/$id/build" "$name" "$seed" "${base_limit[$key]}" "${base_args[$key]}")
@@ -207,9 +235,42 @@ judge() {
     >"$out/$id.result"
 }
 
+# Top-level rows start first, because their builds take longest. A build
+# gets its share of the cores that the running rows leave free, so that a
+# row started while few others run does not compile at one job.
+order=()
 for id in "${ids[@]}"; do
+  [ -f "$out/src/dv/unit/${test[$id]%%:*}/tb.f" ] || order+=("$id")
+done
+for id in "${ids[@]}"; do
+  [ ! -f "$out/src/dv/unit/${test[$id]%%:*}/tb.f" ] || order+=("$id")
+done
+
+declare -A held
+left=${#order[@]}
+for id in "${order[@]}"; do
   rm -f "$out/$id.result"
-  launch judge "$id"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+
+  # Jobs of this row
+  free=$jobs
+  for pid in "${!held[@]}"; do
+    if kill -0 "$pid" 2>/dev/null; then
+      free=$((free - held[$pid]))
+    else
+      unset "held[$pid]"
+    fi
+  done
+  starting=$((jobs - $(jobs -rp | wc -l)))
+  [ "$starting" -le "$left" ] || starting=$left
+  share=$(((free + starting - 1) / starting))
+  [ "$share" -ge 1 ] || share=1
+
+  judge "$id" "$share" &
+  held[$!]=$share
+  left=$((left - 1))
 done
 wait
 
