@@ -145,11 +145,12 @@ Known issues, never here.
 |---|---|---|
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
-| Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_timer_long_read`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_order`, `gather_read_error`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_sges`, `recv_too_small`, `remote_access_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, all seed 1 unless named | Pass | `make test` |
+| Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay`, `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
+| The same NAK figure on the ASAP7 macro build | 629 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
-| Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs the Read reaches its CQE in 390 cycles with 1 SGE and 402 with 16 (428 and 457 before) | `make test TEST=nr_rtx` (placement rate case) |
+| Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs and the write outcome of each placement the Read reaches its CQE in 391 cycles with 1 SGE and 404 with 16 | `make test TEST=nr_rtx` (placement rate case) |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
 | `nr_tmr` proof and cover after its RAM address registers, at 28 cycles because the wheel clears its entry words for 8 cycles after reset | Both pass (398 s and 515 s on a loaded host), cover events at steps 23 and 24 | `sby -f dv/formal/nr_tmr.sby bmc` and `cover` (the tasks of `make formal`) |
 | `nr_mpt` proof (14 cycles) and cover after its walk changes | Both pass | the `nr_mpt` tasks of `make formal` |
@@ -197,6 +198,9 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) are recovered only by retransmission. With slow placement writes the same drop can meet every pass, so a QP ends in RETRY_EXC_ERR on a good link or keeps resending (two engines with 2 % of answers lost or with unkind host timing, reported cases not yet reproduced by a suite test). One such run was probed: with host writes of 1,500 cycles the placement frees RX buffer rows at about one response every 94 cycles, so a Read's last response was dropped on engine a. Engine b then stopped taking request descriptors for every QP at cycle 90,906 (its COUNTERS[4] stayed near 600 while COUNTERS[14] and [15] rose to 2,733 and 1,889 by cycle 400,000), so engine a's restarted Read was never answered and 49 CQEs stayed owed. The point inside engine b where its receive path stops is not found (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line).
+- A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped while a restart of that Read was pending: the Read and the Compare and Swap behind it never complete and nothing is resent. The `nr_rtx` unit testbench case of that sequence keeps both records, keeps the ACK timer armed and restarts the Read, so the state of the report comes from a sequence the unit case does not build. The cause is not found.
+- `window_wait_flush`: a QP moved to Error while its Send waits behind an unanswered Read of 2^31 - 512 bytes flushes the Read but not the Send within 50,000 cycles, and raises no flush done. The Send is never granted. `nr_req` charges a Read its whole length against the grant quantum, which leaves the QP's SL about 2^31 bytes in debt, paid off at one quantum (8,192 bytes in the test) a round, about 262,000 cycles (reasoned from the code). The Send's doorbell queues the QP in that SL's list, and a MODIFY to Error leaves a queued QP in its list, so the flush grant waits for the debt too (probed: no grant, WQE read or record request of the QP after the Read's). Whether a flush should be granted outside the round robin, or a Read charged only its request, is not decided. The test therefore does not reach the 2^23 PSN window rule it was written for.
 
 - `make soak` (seed 1, 1,024 messages) does not complete its first round: engine a still owes 281 CQEs at cycle 2,041,111, the first a Send of QP 0x000200. The deadlock between `nr_rdat` and `nr_rsp` that stopped it before is fixed (`backpressure` seed 2 passes). The failure now is a livelock of engine a's retransmission path, seen in a flow table over cycles 900,002 to 911,890: the restart queue from `nr_rtx` to `nr_req` is held in 99.98 % of the cycles because `nr_req` takes a restart only while one of its eight restart walks is free, the walks resend through the retransmission lane whose `DMA_RD_RESTART` reads wait at `nr_dma` in 99.19 % of the cycles, and `nr_rtx` takes a response or a timer expiry only with restart room, so both are refused. `nr_ctx` then holds its RX output and `nr_pkt` drops the incoming ACKs that would have retired the records being resent, and their ACK timeouts start more restarts. A second fault was found in the same soak with QUERY_QP probes added: after the ACK of a Compare and Swap is lost, a sequence-error NAK at a later PSN restarts the QP at the NAK's PSN with the Atomic's record, so the Atomic is resent with a PSN inside a Send and the responder moves the QP to Error. The cause is in `nr_rtx_decide`: the sequence-error NAK path restarts at the NAK's PSN even when the pop of acknowledged records stops at an Atomic or Read whose response has not arrived. That fault is fixed: the restart now begins at the first missing response of that Read or Atomic, an assertion checks that every restart PSN lies inside its record, and `atomic_ack_lost_nak` and `read_rsp_lost_nak` test it. Both soak runs were made before the receive descriptor queue of `nr_pkt` was deepened and before that fix. On this tree the same soak fails the same way (290 CQEs of engine a owed after 2,000,000 cycles, the first the same Send of QP 0x000200); its flow table was not taken again, so the livelock above is the analysed cause of the earlier tree only.
 - `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles that the test reasons from the wake path of the architecture (placement write, two host reads, one packet and 400 cycles of pipeline). Every CQE and the wire order are correct. The cause of the extra time under loss is not analysed. Seed 2 passes.
@@ -205,7 +209,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 Targets missed, with the best figure:
 
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
-- 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
+- 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built. The ASAP7 macro build gives the same 7.00 cycles per packet (window of 64,505 cycles, `make test TEST=perf_small_writes@asap7` with the suite line's arguments in `NR_SIM_ARGS`).
 - Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case, before the placement queues were deepened), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
 
 Design items not built:
@@ -258,6 +262,7 @@ Weaknesses found by reading, by probes or by the models:
 
 Sign-off:
 
+- Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
 - CI runs `lint`, `elab`, the unit and top-level builds, every test and every mutant row. Coverage (about 100 minutes of builds and runs on a loaded host) and formal (53 minutes under load on an earlier tree) run outside CI, because with them the run would not fit the time that CI allows on two cores. The requirements ask for both in CI. Formal was not run as a whole on this tree; the `nr_tmr` proof and cover were run alone after its change.
 - Coverage was measured on the RTL of the tree before this build, so the changes of this build (pacing per packet, the descriptor queue, the `nr_tmr` address registers, the restart fix) are not in the figure. `nr_sched` has the lowest line figure (83.8 %): the wait for tracker records and its wake, the 2^23 outstanding-PSN hold, doorbell merging and a saturated pacing charge are not reached. 7 of the 117 cover bins are not hit: the RNR, invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs in other tests, so the cover module seems to miss them (not found why). `nr_rdat_reduced` seed 2 fails in the coverage build only (see above), so `make coverage` still reports a failure.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
@@ -269,6 +274,8 @@ Sign-off:
 
 Verification:
 
+- Every request with immediate data is checked on the wire against its WQE: the bytes must be in WQE byte order, and SE must equal the WR's solicited flag.
+- `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` pass with the host timing and loss of their issue cases, but the engine drops no received frame for room in them (COUNTERS[14] stays 0), so they do not reach the drops that cause the open failures listed above.
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
 - `nr_mpt` and `nr_dma` have unit testbenches of their own now: `nr_mpt` against an independent page-table model in each client's answer order, `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
 - Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
