@@ -8,13 +8,14 @@
 # -Os. A file holding an initial-block coroutine of more than 20,000 lines is
 # therefore compiled at -O0. The design code lies in other files and keeps
 # OPT_FAST. These files include the plain header, because the precompiled
-# one was built with OPT_FAST.
+# one was built with OPT_FAST. The coroutine lies in the root class, or in
+# the testbench module's own class once Verilator no longer inlines it.
 NR_UNIT_SEQ_LINES ?= 20000
 
 NR_UNIT_SEQ_OBJS := $(patsubst %.cpp,%.o,$(shell awk -v limit=$(NR_UNIT_SEQ_LINES) \
-  '/^VlCoroutine $(VM_PREFIX)___024root___eval_initial/ { start = FNR } \
+  '/^VlCoroutine $(VM_PREFIX)_[A-Za-z0-9_]*___eval_initial/ { start = FNR } \
    /^}/ && start { if (FNR - start > limit) print FILENAME; start = 0 }' \
-  $(wildcard $(VM_PREFIX)___024root__[0-9]*.cpp) /dev/null | sort -u))
+  $(filter-out %__Slow.cpp,$(wildcard $(VM_PREFIX)_*__[0-9]*.cpp)) /dev/null | sort -u))
 
 $(NR_UNIT_SEQ_OBJS): override OPT_FAST = -O0
 $(NR_UNIT_SEQ_OBJS): override VK_PCH_I_FAST = -include $(VM_PREFIX)__pch.h
