@@ -198,7 +198,7 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) are recovered only by retransmission. With slow placement writes the same drop can meet every pass, so a QP ends in RETRY_EXC_ERR on a good link or keeps resending (two engines with 2 % of answers lost or with unkind host timing, reported cases not yet reproduced by a suite test). One such run was probed: with host writes of 1,500 cycles the placement frees RX buffer rows at about one response every 94 cycles, so a Read's last response was dropped on engine a. Engine b then stopped taking request descriptors for every QP at cycle 90,906 (its COUNTERS[4] stayed near 600 while COUNTERS[14] and [15] rose to 2,733 and 1,889 by cycle 400,000), so engine a's restarted Read was never answered and 49 CQEs stayed owed. The point inside engine b where its receive path stops is not found (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line).
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) are recovered only by retransmission. With slow placement writes the same drop can meet every pass, so a QP ends in RETRY_EXC_ERR on a good link or keeps resending (two engines with 2 % of answers lost or with unkind host timing, reported cases not yet reproduced by a suite test). One such run was probed (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line), and engine a still owes 49 CQEs at cycle 400,000. With host writes of 1,500 cycles the placement of engine a frees RX buffer rows at about one response every 94 cycles, so a Read's last response is dropped and the QP restarts. From cycle 90,909 `nr_rtx` of engine b refuses every response descriptor, because it takes a response only with room in its restart queue to `nr_req`, and that queue is full: `nr_req` takes one restart every 4,000 to 50,000 cycles while its `DMA_RD_RESTART` reads wait at `nr_dma` (why they wait was not probed). The RX input of `nr_ctx` is in order, so the held response also stops every request to `nr_rsp` of engine b, which stays idle, and `nr_pkt` drops the rest (COUNTERS[14] and [15] reach 2,733 and 1,889), so engine a's restarted Read is never answered. It is a livelock, not a deadlock: each restart taken lets one descriptor through. It is the mechanism described for `make soak` above, seen on engine b. The mends in view are separate RX lanes for requests and responses in `nr_ctx`, and a restart-room gate in `nr_rtx` only for responses that can restart; neither is built.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped while a restart of that Read was pending: the Read and the Compare and Swap behind it never complete and nothing is resent. The `nr_rtx` unit testbench case of that sequence keeps both records, keeps the ACK timer armed and restarts the Read, so the state of the report comes from a sequence the unit case does not build. The cause is not found.
 - `window_wait_flush`: a QP moved to Error while its Send waits behind an unanswered Read of 2^31 - 512 bytes flushes the Read but not the Send within 50,000 cycles, and raises no flush done. The Send is never granted. `nr_req` charges a Read its whole length against the grant quantum, which leaves the QP's SL about 2^31 bytes in debt, paid off at one quantum (8,192 bytes in the test) a round, about 262,000 cycles (reasoned from the code). The Send's doorbell queues the QP in that SL's list, and a MODIFY to Error leaves a queued QP in its list, so the flush grant waits for the debt too (probed: no grant, WQE read or record request of the QP after the Read's). Whether a flush should be granted outside the round robin, or a Read charged only its request, is not decided. The test therefore does not reach the 2^23 PSN window rule it was written for.
 
