@@ -256,9 +256,10 @@ place of ``send_basic``, which never fills a CQ.
 The table below gives the run of ``make mutants`` in a whole ``.ci/run`` on a
 clean clone of this tree, six rows at once: 28 of the 30 rows killed, 2
 survived (M26 ``known`` and M27 ``waived``), and no ``ci`` row left alive.
-The mutant stage took 52 minutes of that run. Two top-level mutant builds
-(M18 and M23) missed the cache for most design objects and compiled for
-about 30 minutes each at one job. Seen gives what stopped the run.
+The mutant stage took about 20 minutes of that run, which took 50.6 minutes
+in all. The two top-level mutant builds that change the header of the
+inlined engine class (M18 and M23) still compile the whole testbench. Seen
+gives what stopped the run.
 
 =====  ========  ===========================  ========  ========  ======================================
 Row    Unit      Test                         Status    Result    Seen

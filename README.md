@@ -113,7 +113,12 @@ make mutants
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 repository, builds it, runs the row's test and prints the count of each
 result (`doc/mutants.rst`). It fails if a row in CI is not killed. Its builds
-go through ccache, so a mutant build recompiles only the objects of its unit.
+go through ccache, so a mutant build recompiles only the objects of its unit,
+except a mutant that changes the header of the inlined engine class (M18,
+M23), which recompiles the whole top-level testbench. The rows of top-level
+tests start first, each build gets a share of the cores left free by the
+running rows, and the unmodified baseline runs on the main build's
+testbenches when make finds them up to date.
 
 `make test TEST=name SEED=n` runs one test. `make model` runs the rumur
 models, `make formal` the proofs, `make soak` a long run of 50,000 messages
@@ -158,9 +163,9 @@ Known issues, never here.
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row) | 28 of 30 killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived); 0 rows in CI left alive | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
-| Suite of this tree, six tests at once | 131 passed, 0 failed, 3 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1); the runs took 1,762 s of CPU time in all | `make test` |
-| Whole CI run (`lint`, `elab`, unit and top builds, every test, every mutant row) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 2-7 .ci/run`), with other jobs on the machine | Passed in 76.2 minutes: 131 passed, 0 failed, 3 known failures, 28 of 30 mutants killed. The builds took 17 minutes, the tests 7 (1,762 s of CPU time) and the mutant rows 52, two of whose builds compiled most of the design again at one job each | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. The tree before took 64.7 minutes without the mutants, beside other jobs | `.ci/run` |
+| Suite of this tree, six tests at once, in the CI run below | 153 passed, 0 failed, 4 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `window_wait_flush`) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, every mutant row) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 0-5 .ci/run`), with two light jobs beside it | Passed in 50.6 minutes (175.7 minutes of user CPU time): 153 passed, 0 failed, 4 known failures, 28 of 30 mutants killed, no CI row alive. The builds and tests took about 30 minutes and the mutant rows about 20 | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. Its 175.7 minutes of user CPU time on six cores suggest well over 60 minutes on two | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
