@@ -243,6 +243,15 @@ after the last response, with ``error`` set if either response was
 ``SLVERR`` or ``DECERR``. Each client may have 32 writes waiting for
 completion.
 
+A client that sources its writes from the RX buffer must know when the data
+has left the buffer, which is long before the write response. The W engine
+therefore pulses ``wr_read_valid`` of the client, with the write's tag on
+``wr_read_tag``, one cycle after the last W engine step of a write, by
+which time every source beat of the write has been taken. The pulses of one client come in issue order, one per write (atomics
+give none), and a write's pulse always comes before its ``wr_done``. The
+placement clients release their RX buffer rows on it (``nr_rtx`` datasheet,
+section 2.3, ``nr_rsp`` datasheet, section 4.3).
+
 4 Atomics
 =========
 

@@ -16,14 +16,13 @@ memory. It is built from six blocks.
   each slot.
 * ``nr_rsp_check`` is the combinational check and next-state logic of stage S2.
 * ``nr_rsp_place`` is the placement queue. Every packet that leaves the
-  pipeline takes one entry, in pipeline order, and keeps it until its RX
-  buffer span is freed.
+  pipeline takes one entry, in pipeline order, and keeps it until its
+  completion stage has finished with it.
 * ``nr_rsp_queues`` holds the translation, Read/Atomic and receive WQE
   queues beside the placement queue and issues the receive WQE reads.
 * ``nr_rsp_xlat`` captures receive WQEs and sends the translation requests of
   the placement queue to ``nr_mpt``.
-* ``nr_rsp_done`` writes the receive completions and frees the RX buffer
-  spans of the placement queue.
+* ``nr_rsp_done`` writes the receive completions of the placement queue.
 
 Every response obligation (ACK, NAK, Read, Atomic, duplicates) leaves on
 ``rsp_op`` in placement-queue order, which is pipeline order, so the
@@ -259,11 +258,12 @@ move to Error flushes it.
 4.1 Placement queue
 -------------------
 
-The placement queue has 64 entries. Three pointers walk it in order:
-the translation stage, the acknowledgement stage (A1, A2) and the completion
-stage (C1, C2). Entry state that is updated out of order (translation
-requests outstanding, payload writes outstanding, error, poison) is kept in
-flops per entry.
+The placement queue has 64 entries. Four pointers walk it in order:
+the translation stage, the RX buffer release, the acknowledgement stage (A1,
+A2) and the completion stage (C1, C2). Entry state that is updated out of
+order (translation requests outstanding, payload writes outstanding, writes
+whose data is still in the RX buffer, error, poison, released) is kept in
+flops per entry, with the entry's RX span.
 
 Receive WQE reads are issued at allocation, through a 4-entry queue and a
 two-stage 64-bit address add, so many are in flight. The WQE is read at
@@ -345,10 +345,36 @@ never changes under stall.
 C1 takes the oldest entry once it is acknowledged, which implies that every
 payload write of it and of the entries before it has its write response. C2 writes the receive CQE of
 the last packet of a Send (``WC_OP_RECV``) or of a Write with Immediate
-(``WC_OP_RECV_RDMA_IMM``) and frees the packet's RX span. An entry with a
+(``WC_OP_RECV_RDMA_IMM``). An entry with a
 placement error and a receive WQE completes with ``WC_LOC_PROT_ERR`` or
-``WC_LOC_LEN_ERR``. Every RX span is freed exactly once, also for dropped
-packets and for packets without payload.
+``WC_LOC_LEN_ERR``.
+
+RX spans are freed by a release pointer that runs ahead of the
+acknowledgement pointer, also in queue order. It passes an entry once every
+translation of the entry has answered and ``nr_dma`` has reported the data of
+every payload write of it read out of the RX buffer (``wr_read_valid``,
+``nr_dma`` datasheet, section 3.3), and frees the entry's span as it passes.
+The span is therefore not held for the host write latency. A write error
+response that comes later still turns the entry's response into a NAK,
+because the response obligation is decided at A2 from the write responses.
+C1 takes an entry only after the release pointer has passed it. Every RX
+span is freed exactly once, also for dropped packets and for packets without
+payload, which the release pointer passes as soon as they are queued.
+
+The following table gives the hold times of RX buffer rows measured with the
+testbench row probe in ``unkind_host_timing`` (seed 3, 24 recovery messages,
+host writes answered after 1,500 cycles, engine a, the windows of 10,000
+cycles that end at cycles 50,000 to 80,000). Hold is from the descriptor reaching
+``nr_ctx`` to the release, and the last column is from the last placement
+read of the span to the release. The first row was measured with the spans
+freed by C2.
+
+=========================== ==================== =========================
+Release point               Hold (cycles)        After the read (cycles)
+=========================== ==================== =========================
+C2 (write responses)        2,542 to 5,380       1,516 to 3,426
+Data read by ``nr_dma``     917 to 2,608         28 to 50
+=========================== ==================== =========================
 
 ``hold[slot]`` is set
 in the cycle a request or RQ doorbell is accepted, and when a MODIFY hands
@@ -501,8 +527,6 @@ Loading state was added, seeds 1 to 3 of this testbench pass.
 * The placement queue retires in order across QPs, so a slow translation or
   write response of one QP delays the acknowledgements and completions of
   others.
-* RX spans are freed after the write responses rather than when the writes
-  are issued.
 * A write error on a Send's payload is not reached by the testbench, so the
   ``WC_LOC_QP_OP_ERR`` completion is checked by reading only.
 * The flush completion of a stopped packet entry that consumed a WQE is not

@@ -215,8 +215,17 @@ latency of the top-level testbench, reasoned). With eight entries the RX
 buffer of ``nr_pkt`` overflowed in ``ack_timer_long_read`` (seed 1, 913
 frames dropped for buffer space in the first 100,000 cycles).
 
-The RX buffer span is released and the Read is marked done after the write
-completions of the job return. A job enters the answer stage when its SGE
+The Read is marked done after the write completions of the job return. The
+RX buffer span of the job is released earlier, once ``nr_dma`` has read the
+data of every write of the job out of the buffer (``wr_read_valid``,
+``nr_dma`` datasheet, section 3.3). The read pulses come in issue order, so a
+count of them is matched against the write count of each job in turn, as the
+completions are, and a job with no writes releases its span as soon as it
+leaves the answer stage. The spans go to ``nr_pkt`` on the unit's one release
+port, taking turns with the spans of responses that were not placed. The
+outcome of the writes still decides the completion status, and a failed
+write needs no data from the buffer, because the WR ends in error. A job
+enters the answer stage when its SGE
 walk starts, and its request count follows at the last SGE. Answers are taken while the
 walk still issues requests, so every request issued to ``nr_mpt`` has a place
 for its answer even while the four-entry translation queue is full. A
@@ -225,6 +234,24 @@ with ``WC_LOC_PROT_ERR`` when it reaches the head of the list. That pop
 raises ``UEV_QP_ERROR``, halts the QP and cancels the ACK timer, and it ends
 the acknowledge pass, so WRs behind it complete with ``WC_WR_FLUSH_ERR`` in
 the flush that follows the move to Error, even when their ACKs have come in.
+
+The following table gives the hold times of RX buffer rows measured with the
+testbench row probe in ``unkind_host_timing`` (seed 3, 24 recovery messages,
+host writes answered after 1,500 cycles, engine a, the windows of 10,000
+cycles that end at cycles 50,000 to 80,000). Hold is from the descriptor reaching
+``nr_ctx`` to the release, and the last column is from the last placement
+read of the span to the release. The first row was measured with the release
+at the write completions.
+
+=========================== ==================== =========================
+Release point               Hold (cycles)        After the read (cycles)
+=========================== ==================== =========================
+Write completions           2,030 to 2,938       1,520 to 2,352
+Data read by ``nr_dma``     550 to 1,232         8 to 40
+=========================== ==================== =========================
+
+Jobs still spend one host write latency in the completion stage, so the
+placement rate limit of 16 jobs per write latency given above is unchanged.
 
 A placement write whose completion reports an error (``SLVERR`` or
 ``DECERR``) is handled in the same way, with ``WC_LOC_QP_OP_ERR``. Write
@@ -644,7 +671,8 @@ cycles apart (reasoned from the issue rule, not probed).
 The testbench (``dv/unit/nr_rtx``) drives the reduced build with a model of
 one QP written from this datasheet. Like ``nr_req``, it reports one sent
 packet for each Read or Atomic request. ``nr_mpt`` is modelled as the identity
-translation cut at 4 KB, ``nr_dma`` as in-order write completions after a
+translation cut at 4 KB, ``nr_dma`` as in-order data reads 2 to 4 cycles
+after each write and in-order write completions after a
 random delay, and the timer as expiries the cases inject. A model of the
 ``nr_req`` restart walk reads the records of every restart from the named
 record through its successors. Every case runs twice, with and without 30%
@@ -726,6 +754,10 @@ Record reuse        Records popped before the restart walk reads them are
 Long read           A 40-packet Read across the PSN wrap answered back to
                     back completes with every placement, so the placed
                     responses retire while the job queue is full.
+Rows before         With every write response held, the three responses
+response            of a Read free their RX spans once their writes are
+                    read, and the Read completes only after the responses
+                    are let through.
 Timeout mid Read    An ACK timeout after two of five responses restarts
                     the Read at its third response, and the resent
                     responses complete it.

@@ -300,6 +300,11 @@ module nr_top
   nr_dma_wr_data_t    [NUM_DMA_WR-1:0] dma_wr_data;
   logic               [NUM_DMA_WR-1:0] dma_wr_done_valid;
   nr_dma_wr_done_t    [NUM_DMA_WR-1:0] dma_wr_done;
+  // Only the placement clients take the read pulses
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [NUM_DMA_WR-1:0] dma_wr_read_valid;
+  nr_tag_t            [NUM_DMA_WR-1:0] dma_wr_read_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                atomic_req_valid;
   logic                                atomic_req_ready;
   nr_dma_atomic_req_t                  atomic_req;
@@ -662,6 +667,7 @@ module nr_top
       .place_wr_data       (dma_wr_data[DMA_WR_RPLACE]),
       .place_wr_done_valid (dma_wr_done_valid[DMA_WR_RPLACE]),
       .place_wr_done       (dma_wr_done[DMA_WR_RPLACE]),
+      .place_wr_read_valid (dma_wr_read_valid[DMA_WR_RPLACE]),
       .rxb_free_valid      (rxb_free_valid[RXB_FREE_RTX]),
       .rxb_free_ready      (rxb_free_ready[RXB_FREE_RTX]),
       .rxb_free            (rxb_free[RXB_FREE_RTX]),
@@ -733,6 +739,8 @@ module nr_top
       .place_wr_req        (dma_wr_req[DMA_WR_PLACE]),
       .place_wr_done_valid (dma_wr_done_valid[DMA_WR_PLACE]),
       .place_wr_done       (dma_wr_done[DMA_WR_PLACE]),
+      .place_wr_read_valid (dma_wr_read_valid[DMA_WR_PLACE]),
+      .place_wr_read_tag   (dma_wr_read_tag[DMA_WR_PLACE]),
       .rxb_free_valid      (rxb_free_valid[RXB_FREE_RSP]),
       .rxb_free_ready      (rxb_free_ready[RXB_FREE_RSP]),
       .rxb_free            (rxb_free[RXB_FREE_RSP]),
@@ -868,6 +876,8 @@ module nr_top
       .wr_data          (dma_wr_data),
       .wr_done_valid    (dma_wr_done_valid),
       .wr_done          (dma_wr_done),
+      .wr_read_valid    (dma_wr_read_valid),
+      .wr_read_tag      (dma_wr_read_tag),
       .atomic_req_valid (atomic_req_valid),
       .atomic_req_ready (atomic_req_ready),
       .atomic_req       (atomic_req),

@@ -35,6 +35,8 @@ module nr_dma
     input  wr_data_t [NUM_DMA_WR-1:0] wr_data,
     output logic     [NUM_DMA_WR-1:0] wr_done_valid,
     output wr_done_t [NUM_DMA_WR-1:0] wr_done,
+    output logic     [NUM_DMA_WR-1:0] wr_read_valid,
+    output nr_tag_t  [NUM_DMA_WR-1:0] wr_read_tag,
 
     // Atomics
     input  logic        atomic_req_valid,
@@ -256,6 +258,8 @@ module nr_dma
       .wr_data          (wr_data),
       .wr_done_valid    (wr_done_valid),
       .wr_done          (wr_done),
+      .wr_read_valid    (wr_read_valid),
+      .wr_read_tag      (wr_read_tag),
       .atomic_req_valid (atomic_req_valid),
       .atomic_req_ready (atomic_req_ready),
       .atomic_req       (atomic_req),

@@ -25,6 +25,8 @@ module nr_dma_wr
     input  wr_data_t [NUM_DMA_WR-1:0] wr_data,
     output logic     [NUM_DMA_WR-1:0] wr_done_valid,
     output wr_done_t [NUM_DMA_WR-1:0] wr_done,
+    output logic     [NUM_DMA_WR-1:0] wr_read_valid,
+    output nr_tag_t  [NUM_DMA_WR-1:0] wr_read_tag,
 
     // Atomics and their read data
     input  logic        atomic_req_valid,
@@ -453,6 +455,20 @@ module nr_dma_wr
     if (op_fire && op_consumes) begin
       previous_q      <= source_data;
       previous_keep_q <= source_keep;
+    end
+  end
+
+  // Source data of a write read out, one pulse per write in issue order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_read_valid <= '0;
+      wr_read_tag   <= '0;
+    end else begin
+      wr_read_valid <= '0;
+      if (head_pop && !head.job.atomic) begin
+        wr_read_valid[head.port] <= 1'b1;
+        wr_read_tag[head.port]   <= head.job.tag;
+      end
     end
   end
 

@@ -61,6 +61,8 @@ module nr_rsp
     output nr_dma_wr_req_t  place_wr_req,
     input  logic            place_wr_done_valid,
     input  nr_dma_wr_done_t place_wr_done,
+    input  logic            place_wr_read_valid,
+    input  nr_tag_t         place_wr_read_tag,
 
     // RX buffer release
     output logic         rxb_free_valid,
@@ -290,6 +292,8 @@ module nr_rsp
       .place_wr_req        (place_wr_req),
       .place_wr_done_valid (place_wr_done_valid),
       .place_wr_done       (place_wr_done),
+      .place_wr_read_valid (place_wr_read_valid),
+      .place_wr_read_tag   (place_wr_read_tag),
       .rxb_free_valid      (rxb_free_valid),
       .rxb_free_ready      (rxb_free_ready),
       .rxb_free            (rxb_free),

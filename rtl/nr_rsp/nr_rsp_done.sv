@@ -1,6 +1,6 @@
 // =============================================================================
 // nr_rsp_done.sv
-// Responder receive completions and RX buffer release
+// Responder receive completions
 // =============================================================================
 
 module nr_rsp_done
@@ -38,10 +38,6 @@ module nr_rsp_done
     input  logic    cq_ready,
     output cq_req_t cq,
 
-    output logic         rxb_free_valid,
-    input  logic         rxb_free_ready,
-    output nr_rxb_span_t rxb_free,
-
     output logic     done_valid,
     output nr_slot_t done_slot
 );
@@ -51,22 +47,19 @@ module nr_rsp_done
   typedef logic [IndexW-1:0] nr_rsp_index_t;
 
   typedef struct packed {
-    nr_slot_t              slot;
-    nr_qpn_t               qpn;
-    nr_qpn_t               src_qp;
-    logic [15:0]           rcq;
-    logic                  has_wqe;
-    logic                  flush;
-    logic                  consumes_wqe;
-    logic                  free_rxb;
-    logic                  need_cqe;
-    logic                  cqe_rdma_imm;
-    logic                  imm_valid;
-    logic [31:0]           imm;
-    logic [31:0]           byte_len;
-    nr_idx_t               wqe_index;
-    logic [RXB_ADDR_W-1:0] rxb_addr;
-    logic [PLEN_W-1:0]     pay_len;
+    nr_slot_t    slot;
+    nr_qpn_t     qpn;
+    nr_qpn_t     src_qp;
+    logic [15:0] rcq;
+    logic        has_wqe;
+    logic        flush;
+    logic        consumes_wqe;
+    logic        need_cqe;
+    logic        cqe_rdma_imm;
+    logic        imm_valid;
+    logic [31:0] imm;
+    logic [31:0] byte_len;
+    nr_idx_t     wqe_index;
   } nr_rsp_done_info_t;
 
   // ---------------------------------------------------------------------------
@@ -87,15 +80,12 @@ module nr_rsp_done
     info_wdata.has_wqe      = work.need_rwqe;
     info_wdata.flush        = work.flush;
     info_wdata.consumes_wqe = work.consumes_wqe;
-    info_wdata.free_rxb     = work.free_rxb;
     info_wdata.need_cqe     = work.need_cqe;
     info_wdata.cqe_rdma_imm = work.cqe_rdma_imm;
     info_wdata.imm_valid    = work.imm_valid;
     info_wdata.imm          = work.imm;
     info_wdata.byte_len     = work.byte_len;
     info_wdata.wqe_index    = work.wqe_index;
-    info_wdata.rxb_addr     = work.rxb_addr;
-    info_wdata.pay_len      = work.pay_len;
   end
 
   nr_ram_1r1w #(
@@ -133,7 +123,6 @@ module nr_rsp_done
   logic          c2_valid_q;
   nr_rsp_index_t c2_index_q;
   logic          c2_cq_sent_q;
-  logic          c2_free_sent_q;
   nr_rsp_index_t head_index_q;
   logic          c2_finish;
   logic          c2_send_cqe;
@@ -143,31 +132,25 @@ module nr_rsp_done
   // An entry stopped by an earlier error still completes the receive WQE it
   // consumed, with a flush error.
   assign c2_send_cqe = poisoned ? info.consumes_wqe : failed ? info.has_wqe : info.need_cqe;
-  assign c2_finish = c2_valid_q && (!c2_send_cqe || c2_cq_sent_q || cq_ready) &&
-      (!info.free_rxb || c2_free_sent_q || rxb_free_ready);
+  assign c2_finish = c2_valid_q && (!c2_send_cqe || c2_cq_sent_q || cq_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c2_valid_q     <= 1'b0;
-      c2_index_q     <= '0;
-      c2_cq_sent_q   <= 1'b0;
-      c2_free_sent_q <= 1'b0;
-      head_index_q   <= '0;
+      c2_valid_q   <= 1'b0;
+      c2_index_q   <= '0;
+      c2_cq_sent_q <= 1'b0;
+      head_index_q <= '0;
     end else begin
       if (c1_read) begin
-        head_index_q   <= head_index_q + 1'b1;
-        c2_valid_q     <= 1'b1;
-        c2_index_q     <= head_index_q;
-        c2_cq_sent_q   <= 1'b0;
-        c2_free_sent_q <= 1'b0;
+        head_index_q <= head_index_q + 1'b1;
+        c2_valid_q   <= 1'b1;
+        c2_index_q   <= head_index_q;
+        c2_cq_sent_q <= 1'b0;
       end else if (c2_finish) begin
         c2_valid_q <= 1'b0;
       end else begin
         if (cq_valid && cq_ready) begin
           c2_cq_sent_q <= 1'b1;
-        end
-        if (rxb_free_valid && rxb_free_ready) begin
-          c2_free_sent_q <= 1'b1;
         end
       end
     end
@@ -177,7 +160,7 @@ module nr_rsp_done
   assign index = c2_index_q;
 
   // ---------------------------------------------------------------------------
-  // Receive CQE and RX span
+  // Receive CQE
   // ---------------------------------------------------------------------------
 
   always_comb begin
@@ -197,12 +180,9 @@ module nr_rsp_done
     end
   end
 
-  assign cq_valid       = c2_valid_q && c2_send_cqe && !c2_cq_sent_q;
-  assign rxb_free_valid = c2_valid_q && info.free_rxb && !c2_free_sent_q;
-  assign rxb_free.addr  = info.rxb_addr;
-  assign rxb_free.len   = info.pay_len;
-  assign done_valid     = c2_finish;
-  assign done_slot      = info.slot;
+  assign cq_valid   = c2_valid_q && c2_send_cqe && !c2_cq_sent_q;
+  assign done_valid = c2_finish;
+  assign done_slot  = info.slot;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -218,13 +198,6 @@ module nr_rsp_done
       cq
   ))
   else $error("nr_rsp_done cq changed under stall");
-
-  rxb_free_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rxb_free_valid && !rxb_free_ready |=> rxb_free_valid && $stable(
-      rxb_free
-  ))
-  else $error("nr_rsp_done RX span changed under stall");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -48,6 +48,8 @@ module nr_rsp_place
     output nr_dma_wr_req_t  place_wr_req,
     input  logic            place_wr_done_valid,
     input  nr_dma_wr_done_t place_wr_done,
+    input  logic            place_wr_read_valid,
+    input  nr_tag_t         place_wr_read_tag,
 
     output logic         rxb_free_valid,
     input  logic         rxb_free_ready,
@@ -133,6 +135,11 @@ module nr_rsp_place
   nr_slot_t          [Entries-1:0]                 slot_q;
   logic              [Entries-1:0][           5:0] xlat_out_q;
   logic              [Entries-1:0][           6:0] write_out_q;
+  logic              [Entries-1:0][           6:0] read_out_q;
+  logic              [Entries-1:0]                 released_q;
+  logic              [Entries-1:0]                 free_rxb_q;
+  nr_rxb_span_t      [Entries-1:0]                 span_q;
+  nr_rsp_index_t                                   release_q;
   nr_rsp_place_err_e [Entries-1:0]                 error_q;
   logic              [Entries-1:0][RXB_ADDR_W-1:0] rxb_next_q;
   nr_rsp_index_t                                   tail_q;
@@ -415,7 +422,8 @@ module nr_rsp_place
   logic          done_failed;
   nr_wc_status_e done_status;
 
-  assign head_ready = valid_q[head_index] && acked_q[head_index] && (write_out_q[head_index] == '0);
+  assign head_ready = valid_q[head_index] && acked_q[head_index] && released_q[head_index] &&
+      (write_out_q[head_index] == '0);
   assign done_failed = (error_q[done_index] != PLACE_OK);
 
   always_comb begin
@@ -432,29 +440,44 @@ module nr_rsp_place
       .cq_req_t(cq_req_t),
       .work_t  (work_t)
   ) u_done (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .work_valid    (work_valid),
-      .work          (work),
-      .tail          (tail_q),
-      .wr_id_we      (wr_id_we),
-      .wr_id_index   (wr_id_index),
-      .wr_id_wdata   (wr_id_wdata),
-      .head          (head_index),
-      .head_ready    (head_ready),
-      .index         (done_index),
-      .failed        (done_failed),
-      .status        (done_status),
-      .poisoned      (poison_q[done_index]),
-      .cq_valid      (cq_valid),
-      .cq_ready      (cq_ready),
-      .cq            (cq),
-      .rxb_free_valid(rxb_free_valid),
-      .rxb_free_ready(rxb_free_ready),
-      .rxb_free      (rxb_free),
-      .done_valid    (done_valid),
-      .done_slot     (done_slot)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .work_valid (work_valid),
+      .work       (work),
+      .tail       (tail_q),
+      .wr_id_we   (wr_id_we),
+      .wr_id_index(wr_id_index),
+      .wr_id_wdata(wr_id_wdata),
+      .head       (head_index),
+      .head_ready (head_ready),
+      .index      (done_index),
+      .failed     (done_failed),
+      .status     (done_status),
+      .poisoned   (poison_q[done_index]),
+      .cq_valid   (cq_valid),
+      .cq_ready   (cq_ready),
+      .cq         (cq),
+      .done_valid (done_valid),
+      .done_slot  (done_slot)
   );
+
+  // ---------------------------------------------------------------------------
+  // RX buffer release
+  // ---------------------------------------------------------------------------
+
+  // Rows go back in queue order once an entry has issued all its writes and
+  // nr_dma has read their data, ahead of the write responses, so the RX
+  // buffer is not held for the host write latency. The entry completes only
+  // after its release.
+  logic release_ready;
+  logic release_fire;
+
+  assign release_ready = valid_q[release_q] && !released_q[release_q] &&
+      xlat_done_q[release_q] && (xlat_out_q[release_q] == '0) &&
+      (read_out_q[release_q] == '0);
+  assign rxb_free_valid = release_ready && free_rxb_q[release_q];
+  assign rxb_free = span_q[release_q];
+  assign release_fire = release_ready && (!free_rxb_q[release_q] || rxb_free_ready);
 
   // ---------------------------------------------------------------------------
   // Entry bookkeeping
@@ -526,6 +549,11 @@ module nr_rsp_place
       slot_q           <= '0;
       xlat_out_q       <= '0;
       write_out_q      <= '0;
+      read_out_q       <= '0;
+      released_q       <= '0;
+      free_rxb_q       <= '0;
+      span_q           <= '0;
+      release_q        <= '0;
       error_q          <= {Entries{PLACE_OK}};
       rxb_next_q       <= '0;
       tail_q           <= '0;
@@ -561,6 +589,24 @@ module nr_rsp_place
         end else if (down && !up) begin
           write_out_q[e] <= write_out_q[e] - 1'b1;
         end
+      end
+
+      // Writes whose data is still in the RX buffer
+      for (int e = 0; e < Entries; e++) begin
+        logic up;
+        logic down;
+        up   = piece_fire && piece_ok && (piece_index == nr_rsp_index_t'(e));
+        down = place_wr_read_valid && (place_wr_read_tag == TAG_W'(e));
+        if (up && !down) begin
+          read_out_q[e] <= read_out_q[e] + 1'b1;
+        end else if (down && !up) begin
+          read_out_q[e] <= read_out_q[e] - 1'b1;
+        end
+      end
+
+      if (release_fire) begin
+        released_q[release_q] <= 1'b1;
+        release_q             <= release_q + 1'b1;
       end
 
       if (piece_fire && piece_ok) begin
@@ -600,6 +646,9 @@ module nr_rsp_place
         slot_q[tail_q]      <= work.slot;
         error_q[tail_q]     <= PLACE_OK;
         rxb_next_q[tail_q]  <= work.rxb_addr;
+        released_q[tail_q]  <= 1'b0;
+        free_rxb_q[tail_q]  <= work.free_rxb;
+        span_q[tail_q]      <= '{addr: work.rxb_addr, len: work.pay_len};
       end
 
       if (work_valid && !done_valid) begin
@@ -645,6 +694,23 @@ module nr_rsp_place
       place_wr_done_valid |-> valid_q[place_wr_done.tag[IndexW-1:0]] &&
       write_out_q[place_wr_done.tag[IndexW-1:0]] != '0)
   else $error("nr_rsp_place write response without a write");
+
+  read_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      place_wr_read_valid |-> read_out_q[place_wr_read_tag[IndexW-1:0]] != '0)
+  else $error("nr_rsp_place data read without a write");
+
+  // Rows are released before the entry's write responses can complete it
+  rows_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> released_q[done_index])
+  else $error("nr_rsp_place entry completed with its RX rows held");
+
+  rxb_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxb_free_valid && !rxb_free_ready |=> rxb_free_valid && $stable(
+      rxb_free
+  ))
+  else $error("nr_rsp_place RX span changed under stall");
 
   rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

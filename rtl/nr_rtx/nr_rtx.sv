@@ -93,6 +93,7 @@ module nr_rtx
     output nr_dma_wr_data_t place_wr_data,
     input  logic            place_wr_done_valid,
     input  nr_dma_wr_done_t place_wr_done,
+    input  logic            place_wr_read_valid,
 
     // RX buffer release
     output logic         rxb_free_valid,
@@ -228,6 +229,14 @@ module nr_rtx
   logic                            uevent_space;
   logic                            rsp_space;
   logic                            rxb_space;
+  logic                            drop_free_valid;
+  logic                            drop_free_ready;
+  nr_rxb_span_t                    drop_free;
+  logic                            place_free_valid;
+  logic                            place_free_ready;
+  nr_rxb_span_t                    place_free;
+  logic                            free_turn_q;
+  logic                            free_take_place;
   logic                            loop_space;
   logic                            wake_room;
 
@@ -301,9 +310,9 @@ module nr_rtx
       .rec_alloc_rsp_valid(rec_alloc_rsp_valid),
       .rec_alloc_rsp_ready(rec_alloc_rsp_ready),
       .rec_alloc_rsp      (rec_alloc_rsp),
-      .rxb_free_valid     (rxb_free_valid),
-      .rxb_free_ready     (rxb_free_ready),
-      .rxb_free           (rxb_free),
+      .rxb_free_valid     (drop_free_valid),
+      .rxb_free_ready     (drop_free_ready),
+      .rxb_free           (drop_free),
       .loop_head_valid    (loop_head_valid),
       .loop_pop           (loop_pop),
       .loop_head          (loop_head),
@@ -370,11 +379,9 @@ module nr_rtx
   logic                                      placed_valid;
   nr_slot_t                                  placed_slot;
   rec_t                                      placed_rec;
-  nr_rxb_span_t                              placed_span;
   logic                                      placed_read_done;
   logic                                      placed_error;
   logic                                      placed_write_error;
-  logic                                      placed_inline;
 
   // ---------------------------------------------------------------------------
   // Issue and stages 0 and 1
@@ -579,13 +586,15 @@ module nr_rtx
       .wr_data           (place_wr_data),
       .wr_done_valid     (place_wr_done_valid),
       .wr_done           (place_wr_done),
+      .wr_read_valid     (place_wr_read_valid),
+      .free_valid        (place_free_valid),
+      .free_ready        (place_free_ready),
+      .free_span         (place_free),
       .placed_valid      (placed_valid),
       .placed_ready      (src_pop[SRC_PLACED]),
       .placed_slot       (placed_slot),
       .placed_rec        (placed_rec),
-      .placed_span       (placed_span),
       .placed_read_done  (placed_read_done),
-      .placed_inline     (placed_inline),
       .placed_error      (placed_error),
       .placed_write_error(placed_write_error)
   );
@@ -604,6 +613,21 @@ module nr_rtx
     end else begin
       rx_span.addr = rx_head.desc.rxb_addr;
       rx_span.len  = rx_head.desc.pay_len;
+    end
+  end
+
+  // RX buffer release: unplaced responses and placed ones take turns
+  assign free_take_place  = place_free_valid && (!drop_free_valid || free_turn_q);
+  assign rxb_free_valid   = drop_free_valid || place_free_valid;
+  assign rxb_free         = free_take_place ? place_free : drop_free;
+  assign place_free_ready = rxb_free_ready && free_take_place;
+  assign drop_free_ready  = rxb_free_ready && !free_take_place;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_turn_q <= 1'b0;
+    end else if (rxb_free_valid && rxb_free_ready) begin
+      free_turn_q <= !free_take_place;
     end
   end
 
@@ -662,10 +686,8 @@ module nr_rtx
       .alloc_head      (alloc_head),
       .alloc_waiting   (alloc_waiting),
       .placed_rec      (placed_rec),
-      .placed_span     (placed_span),
       .placed_read_done(placed_read_done),
       .placed_error    (placed_error),
-      .placed_inline   (placed_inline),
       .rec_pool_valid  (rec_pool_valid),
       .rec_pool_index  (rec_pool_index),
       .sge_available   (sge_available),

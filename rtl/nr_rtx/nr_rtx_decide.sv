@@ -51,10 +51,8 @@ module nr_rtx_decide
     // verilator lint_on UNUSEDSIGNAL
     input logic                                        alloc_waiting,
     input logic          [$clog2(Cfg.num_records)-1:0] placed_rec,
-    input nr_rxb_span_t                                placed_span,
     input logic                                        placed_read_done,
     input logic                                        placed_error,
-    input logic                                        placed_inline,
 
     // Pools
     input logic                               rec_pool_valid,
@@ -632,8 +630,6 @@ module nr_rtx_decide
 
         // -------------------------------------------------------------------
         SRC_PLACED: begin
-          rxb_push         = !placed_inline;
-          rxb_data         = placed_span;
           ns.place_pending = s.place_pending - 1'b1;
           if (s.dropping && !s.flushing) begin
             // Released records wait for the last placement of the slot

@@ -56,17 +56,21 @@ module nr_rtx_place
     // verilator lint_off UNUSEDSIGNAL
     input  nr_dma_wr_done_t wr_done,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic            wr_read_valid,
+
+    // RX buffer rows of placed responses
+    output logic         free_valid,
+    input  logic         free_ready,
+    output nr_rxb_span_t free_span,
 
     // Placed responses, in job order
-    output logic                                       done_valid,
-    input  logic                                       done_ready,
-    output nr_slot_t                                   done_slot,
-    output logic         [$clog2(Cfg.num_records)-1:0] done_rec,
-    output nr_rxb_span_t                               done_span,
-    output logic                                       done_read_done,
-    output logic                                       done_inline,
-    output logic                                       done_error,
-    output logic                                       done_write_error
+    output logic                                   done_valid,
+    input  logic                                   done_ready,
+    output nr_slot_t                               done_slot,
+    output logic     [$clog2(Cfg.num_records)-1:0] done_rec,
+    output logic                                   done_read_done,
+    output logic                                   done_error,
+    output logic                                   done_write_error
 );
 
   localparam int unsigned RecW = $clog2(Cfg.num_records);
@@ -76,6 +80,7 @@ module nr_rtx_place
   localparam int unsigned PositionDepth = 8;
   localparam int unsigned PositionW = $clog2(PositionDepth);
   localparam int unsigned SgeW = $clog2(Cfg.num_sges);
+  localparam int unsigned ReadW = CountW + $clog2(JobDepth + 1);
 
   typedef logic [SgeW-1:0] sge_t;
 
@@ -357,6 +362,8 @@ module nr_rtx_place
   logic                  mid_started_q;
   logic                  tail_push;
   logic                  tail_ready;
+  logic                  tail_fifo_ready;
+  logic                  read_push_ready;
   logic                  piece_fire;
   logic                  piece_write;
   logic                  data_room;
@@ -500,6 +507,8 @@ module nr_rtx_place
     tail_writes   = writes_q + CountW'(piece_fire && piece_write);
   end
 
+  assign tail_ready = tail_fifo_ready && read_push_ready;
+
   nr_fifo #(
       .T    (tail_t),
       .Depth(JobDepth)
@@ -507,7 +516,7 @@ module nr_rtx_place
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(tail_push),
-      .push_ready(tail_ready),
+      .push_ready(tail_fifo_ready),
       .push_data (tail_in),
       .pop_valid (tail_valid),
       .pop_ready (tail_pop),
@@ -597,11 +606,68 @@ module nr_rtx_place
   assign tail_pop         = done_valid && done_ready;
   assign done_slot        = tail_head.job.slot;
   assign done_rec         = tail_head.job.rec;
-  assign done_span        = tail_head.job.span;
   assign done_read_done   = tail_head.job.read_done;
-  assign done_inline      = tail_head.job.inline_data;
   assign done_error       = tail_head.error;
   assign done_write_error = outcome_error;
+
+  // ---------------------------------------------------------------------------
+  // RX buffer release
+  // ---------------------------------------------------------------------------
+
+  // The rows of a job go back to nr_pkt once nr_dma has read the data of
+  // every write of the job. Waiting for the write responses instead would
+  // hold the rows for the host write latency and starve the RX buffer.
+  // Read pulses arrive in issue order and are counted ahead of their job,
+  // like the completions.
+  typedef struct packed {
+    nr_rxb_span_t      span;
+    logic              inline_data;
+    logic [CountW-1:0] writes;
+  } read_t;
+
+  logic              read_valid;
+  read_t             read_head;
+  read_t             read_in;
+  logic              read_pop;
+  logic              read_complete;
+  logic  [ReadW-1:0] reads_q;
+
+  always_comb begin
+    read_in.span        = mid_job.span;
+    read_in.inline_data = mid_job.inline_data;
+    read_in.writes      = tail_writes;
+  end
+
+  nr_fifo #(
+      .T    (read_t),
+      .Depth(JobDepth)
+  ) u_read_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tail_push),
+      .push_ready(read_push_ready),
+      .push_data (read_in),
+      .pop_valid (read_valid),
+      .pop_ready (read_pop),
+      .pop_data  (read_head),
+      // The occupancy of this queue is not needed.
+      // verilator lint_off PINCONNECTEMPTY
+      .count     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign read_complete = read_valid && (reads_q >= ReadW'(read_head.writes));
+  assign read_pop      = read_complete && (read_head.inline_data || free_ready);
+  assign free_valid    = read_complete && !read_head.inline_data;
+  assign free_span     = read_head.span;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + ReadW'(wr_read_valid) - (read_pop ? ReadW'(read_head.writes) : '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -645,6 +711,10 @@ module nr_rtx_place
   assert property (@(posedge clk) disable iff (!rst_n)
       (tail_push |-> cursor_push_ready) and (cursor_done |-> outcome_push_ready))
   else $error("nr_rtx_place write completion queues overflow");
+
+  read_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_read_valid |-> reads_q != '1)
+  else $error("nr_rtx_place read count overflow");
 
   outcome_with_job :
   assert property (@(posedge clk) disable iff (!rst_n) outcome_valid |-> tail_valid)

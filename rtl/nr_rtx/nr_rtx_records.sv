@@ -84,17 +84,21 @@ module nr_rtx_records
     output nr_dma_wr_data_t wr_data,
     input  logic            wr_done_valid,
     input  nr_dma_wr_done_t wr_done,
+    input  logic            wr_read_valid,
+
+    // RX buffer rows of placed responses
+    output logic         free_valid,
+    input  logic         free_ready,
+    output nr_rxb_span_t free_span,
 
     // Placed responses
-    output logic                                       placed_valid,
-    input  logic                                       placed_ready,
-    output nr_slot_t                                   placed_slot,
-    output logic         [$clog2(Cfg.num_records)-1:0] placed_rec,
-    output nr_rxb_span_t                               placed_span,
-    output logic                                       placed_read_done,
-    output logic                                       placed_inline,
-    output logic                                       placed_error,
-    output logic                                       placed_write_error
+    output logic                                   placed_valid,
+    input  logic                                   placed_ready,
+    output nr_slot_t                               placed_slot,
+    output logic     [$clog2(Cfg.num_records)-1:0] placed_rec,
+    output logic                                   placed_read_done,
+    output logic                                   placed_error,
+    output logic                                   placed_write_error
 );
 
   localparam int unsigned NumRecords = Cfg.num_records;
@@ -290,13 +294,15 @@ module nr_rtx_records
       .wr_data         (wr_data),
       .wr_done_valid   (wr_done_valid),
       .wr_done         (wr_done),
+      .wr_read_valid   (wr_read_valid),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free_span       (free_span),
       .done_valid      (placed_valid),
       .done_ready      (placed_ready),
       .done_slot       (placed_slot),
       .done_rec        (placed_rec),
-      .done_span       (placed_span),
       .done_read_done  (placed_read_done),
-      .done_inline     (placed_inline),
       .done_error      (placed_error),
       .done_write_error(placed_write_error)
   );

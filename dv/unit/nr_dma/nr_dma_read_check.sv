@@ -118,6 +118,8 @@ module nr_dma_read_check
       .wr_data          ('0),
       .wr_done_valid    (),
       .wr_done          (),
+      .wr_read_valid    (),
+      .wr_read_tag      (),
       .atomic_req_valid (1'b0),
       .atomic_req_ready (),
       .atomic_req       ('0),

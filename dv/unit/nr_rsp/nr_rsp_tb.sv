@@ -85,6 +85,8 @@ module nr_rsp_tb;
   nr_dma_wr_req_t                                   wr_req;
   logic                                             wr_done_valid;
   nr_dma_wr_done_t                                  wr_done;
+  logic                                             wr_read_valid;
+  nr_tag_t                                          wr_read_tag;
   logic                                             rxb_free_valid;
   logic                                             rxb_free_ready;
   nr_rxb_span_t                                     rxb_free;
@@ -136,6 +138,8 @@ module nr_rsp_tb;
       .place_wr_req        (wr_req),
       .place_wr_done_valid (wr_done_valid),
       .place_wr_done       (wr_done),
+      .place_wr_read_valid (wr_read_valid),
+      .place_wr_read_tag   (wr_read_tag),
       .rxb_free_valid      (rxb_free_valid),
       .rxb_free_ready      (rxb_free_ready),
       .rxb_free            (rxb_free),
@@ -1240,6 +1244,14 @@ module nr_rsp_tb;
       key = {rxb_free.addr, rxb_free.len};
       if (!exp_free.exists(key) || exp_free[key] == 0) fail("RX span freed twice or unknown");
       else exp_free[key]--;
+      // No write may still read from a span once it is freed
+      foreach (reads_pending[i]) begin
+        if (reads_pending[i].addr < 32'(rxb_free.addr) + 32'(rxb_free.len) &&
+            reads_pending[i].addr + reads_pending[i].len > 32'(rxb_free.addr)) begin
+          fail($sformatf("RX span %h freed before the write from %h was read", rxb_free.addr,
+                         reads_pending[i].addr));
+        end
+      end
     end
   end
 
@@ -1470,6 +1482,34 @@ module nr_rsp_tb;
           rwqe_rd_data_valid <= 1'b1;
           rwqe_rd_data       <= beat;
         end
+      end
+    end
+  end
+
+  // Source data of accepted writes, read out in issue order two cycles
+  // after acceptance, always ahead of the write response
+  typedef struct {
+    nr_tag_t         tag;
+    int unsigned     addr;
+    int unsigned     len;
+    longint unsigned due;
+  } pending_read_t;
+
+  pending_read_t reads_pending[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_read_valid <= 1'b0;
+      reads_pending.delete();
+    end else begin
+      wr_read_valid <= 1'b0;
+      if (reads_pending.size() != 0 && reads_pending[0].due <= cycle) begin
+        wr_read_valid <= 1'b1;
+        wr_read_tag   <= reads_pending[0].tag;
+        void'(reads_pending.pop_front());
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        reads_pending.push_back('{wr_req.tag, 32'(wr_req.rxb_addr), 32'(wr_req.len), cycle + 2});
       end
     end
   end

@@ -84,6 +84,7 @@ module nr_rtx_tb;
   nr_dma_wr_data_t                                   wr_data;
   logic                                              wr_done_valid;
   nr_dma_wr_done_t                                   wr_done;
+  logic                                              wr_read_valid;
   logic                                              rxb_free_valid;
   logic                                              rxb_free_ready;
   nr_rxb_span_t                                      rxb_free;
@@ -156,6 +157,7 @@ module nr_rtx_tb;
       .place_wr_data       (wr_data),
       .place_wr_done_valid (wr_done_valid),
       .place_wr_done       (wr_done),
+      .place_wr_read_valid (wr_read_valid),
       .rxb_free_valid      (rxb_free_valid),
       .rxb_free_ready      (rxb_free_ready),
       .rxb_free            (rxb_free),
@@ -193,6 +195,7 @@ module nr_rtx_tb;
   bit                xlat_hold;
   bit                writes_slow;
   bit                writes_fail;
+  bit                writes_held;
   bit                sges_held;
   int unsigned       packet_bytes;
   int unsigned       rate_cycles     [2];
@@ -259,6 +262,7 @@ module nr_rtx_tb;
   nr_dma_wr_data_t expected_data  [$];
   nr_xlat_rsp_t    pieces         [$];
   longint          done_due       [$];
+  longint          read_due       [$];
   logic            done_error     [$];
   logic            xlat_rsp_fired;
   logic            wr_req_fired;
@@ -363,10 +367,18 @@ module nr_rtx_tb;
       delay = next_random() % 40 + (writes_slow ? 300 : 0);
       done_due.push_back(cycle + 5 + longint'(delay));
       done_error.push_back(writes_fail);
+      read_due.push_back(cycle + 2 + longint'(next_random() % 3));
+    end
+
+    // The source data of each write is read out before its response
+    wr_read_valid = 1'b0;
+    if (read_due.size() > 0 && read_due[0] <= cycle) begin
+      void'(read_due.pop_front());
+      wr_read_valid = 1'b1;
     end
     wr_done_valid = 1'b0;
     wr_done       = '0;
-    if (done_due.size() > 0 && done_due[0] <= cycle) begin
+    if (done_due.size() > 0 && done_due[0] <= cycle && !writes_held) begin
       void'(done_due.pop_front());
       wr_done_valid = 1'b1;
       wr_done.error = done_error.pop_front();
@@ -937,7 +949,7 @@ module nr_rtx_tb;
     check(seen_rsp.size() == 0, $sformatf("%s: extra allocation responses", name));
     check(seen_rxb.size() == expected_rxb.size(), $sformatf(
           "%s: %0d RX spans freed, expected %0d", name, seen_rxb.size(), expected_rxb.size()));
-    // Spans of placed responses are freed after their writes, so the
+    // Spans of placed responses are freed once their writes are read, so the
     // order differs from arrival.
     foreach (expected_rxb[index]) begin
       int where[$];
@@ -1340,6 +1352,34 @@ module nr_rtx_tb;
 
   // A long Read answered back to back: placements retire while the job
   // queue is full, so the responses behind them are never stuck
+  // Response rows go back once their data is read, while the host still
+  // holds every write response
+  task automatic case_rows_before_response(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h004400, 3, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    writes_held = 1'b1;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    settle(300);
+    check(done_due.size() != 0 && expected_wr.size() == 0, "rows case: writes not all issued");
+    check(seen_rxb.size() == 3, $sformatf(
+          "rows case: %0d of 3 RX spans freed with the write responses held", seen_rxb.size()));
+    check(seen_cq.size() == 0, "rows case: Read completed before its write responses");
+    writes_held = 1'b0;
+    settle(200);
+    expect_completions(1);
+    expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("rows before response");
+  endtask
+
   task automatic case_long_read(nr_slot_t slot);
     nr_rec_t rec;
     nr_psn_t first;
@@ -2870,6 +2910,7 @@ module nr_rtx_tb;
     pieces.delete();
     done_due.delete();
     done_error.delete();
+    read_due.delete();
     walk_queue.delete();
     rst_n = 1'b1;
     do @(negedge clk); while (!slice_req_ready_seen);
@@ -3078,6 +3119,7 @@ module nr_rtx_tb;
     xlat_refuse      = 1'b0;
     writes_slow      = 1'b0;
     writes_fail      = 1'b0;
+    writes_held      = 1'b0;
     sges_held        = 1'b0;
     packet_bytes     = 1024;
     mtu_code         = MTU_1024;
@@ -3147,6 +3189,7 @@ module nr_rtx_tb;
       case_two_reads(nr_slot_t'(36 + pass));
       case_error_record(nr_slot_t'(48 + pass));
       case_long_read(nr_slot_t'(52 + pass));
+      case_rows_before_response(nr_slot_t'(52 + pass));
       case_timeout_mid_read(nr_slot_t'(54 + pass));
       case_sqd_drain(nr_slot_t'(56 + pass));
       case_read_prot(nr_slot_t'(58 + pass));
