@@ -535,6 +535,16 @@ Test                           What it checks
                                stay held at the 2^23 PSN window for 6,000 cycles. After a move
                                to Error the Read and then the Send complete with
                                ``WR_FLUSH_ERR`` and flush done follows, within 50,000 cycles
+``window_hold_flush``          The case of ``window_wait_flush`` with an ``SL_QUANTUM`` of 0 on
+                               the QP's SL, so that the SL keeps no debt from the Read and the
+                               Send is offered and held at the 2^23 PSN window. The same checks
+``credit_wait_flush``          QP A with max_rd_atomic 1 has a Read whose request is lost and,
+                               behind it, a second Read or (by seed) a fenced Send that must
+                               stay held for a Read credit. QP X on the same SL then sends a
+                               lost Read of 2^31 - 512 bytes, which leaves the SL about 2^31
+                               bytes in debt. Both QPs are moved to Error, and every WR of both
+                               completes with ``WR_FLUSH_ERR`` in posting order and flush done
+                               follows for each, within 50,000 cycles
 =============================  =================================================================
 
 A suite line whose name ends in ``@asap7`` (for example
@@ -594,8 +604,11 @@ Test                               Fixed values                    Reason
                                    1, signal-all                   A must give up soon after the cut
 ``post_after_reset``               100-byte Sends of two SGEs,     The case under test
                                    host read latency 20 to 60
-``window_wait_flush``              PMTU 256, ACK timeout code 0,   The Read must take 2^23 - 2 PSNs
-                                   one SGE                         and stay outstanding
+``window_wait_flush``,             PMTU 256, ACK timeout code 0,   The Read must take 2^23 - 2 PSNs
+``window_hold_flush``              one SGE                         and stay outstanding
+``credit_wait_flush``              PMTU 256, ACK timeout code 0,   The long Read must take 2^23 - 2
+                                   one SGE, max_rd_atomic 1 on A   PSNs, and A's second WR must
+                                                                   wait for a credit
 =================================  ==============================  ===================================
 
 The ``fence_*`` tests share one check at engine A's stream ports. The PSNs of

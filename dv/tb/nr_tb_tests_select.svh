@@ -83,6 +83,8 @@
       "recv_flush_cut_send":        test_recv_flush_cut_send();
       "post_after_reset":           test_post_after_reset();
       "window_wait_flush":          test_window_wait_flush();
+      "window_hold_flush":          test_window_hold_flush();
+      "credit_wait_flush":          test_credit_wait_flush();
       default:                      found = 1'b0;
     endcase
   endtask

@@ -12,12 +12,13 @@
   // ---------------------------------------------------------------------------
 
   // Keeps the header fields of every frame, and drops the A-to-B frames
-  // toward drop_qpn (of opcode drop_opcode when it is set) once pass_left
-  // of them have gone through
+  // toward drop_qpn or also_qpn (of opcode drop_opcode when it is set) once
+  // pass_left of them have gone through
   class state_filter extends nr_tb_link_filter;
     nr_tb_frame_info  frames     [$];
     nr_tb_direction_e directions [$];
     int               drop_qpn    = -1;
+    int               also_qpn    = -1;
     int               drop_opcode = -1;
     int               pass_left   = 0;
     int unsigned      dropped;
@@ -25,7 +26,8 @@
     virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
       frames.push_back(info);
       directions.push_back(direction);
-      if (direction != A_TO_B || int'(info.dest_qpn) != drop_qpn) return 1'b0;
+      if (direction != A_TO_B) return 1'b0;
+      if (int'(info.dest_qpn) != drop_qpn && int'(info.dest_qpn) != also_qpn) return 1'b0;
       if (drop_opcode >= 0 && int'(info.opcode) != drop_opcode) return 1'b0;
       if (pass_left > 0) begin
         pass_left--;
@@ -811,4 +813,140 @@
       fail(outcome);
     end
     env.finish("window wait");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // window_hold_flush and credit_wait_flush
+  // ---------------------------------------------------------------------------
+
+  // Posts and rings a signaled Read of 2^31 - 512 bytes from qa into a new
+  // region of 1 GB pages. At PMTU 256 it takes 2^23 - 2 PSNs.
+  task automatic long_read(nr_tb_qp qa);
+    nr_tb_buffer target;
+    nr_tb_wr wr;
+    longint unsigned length;
+    length = (64'd1 << 31) - 512;
+    huge_buffer(qa.engine, length, target);
+    wr = new;
+    wr.opcode = WqeRead;
+    wr.flags = WqeFlagSignaled;
+    wr_count++;
+    wr.wr_id = {16'(qa.engine), 16'(qa.qpn), 32'(wr_count)};
+    wr.add_sge(target.va, 32'(length), target.key);
+    wr.raddr = 64'h0000_007f_0000_0000;
+    wr.rkey = 32'h0000_1234;
+    env.drivers[qa.engine].post_send(qa, wr);
+    env.drivers[qa.engine].ring_sq(qa);
+  endtask
+
+  // Moves the QPs of A to Error, then waits until every send WR of engine A
+  // has completed as the model predicts and flush done was raised for each
+  task automatic flush_held(nr_tb_qp qps[$], string what);
+    longint unsigned limit;
+    int found;
+    int missing;
+    string outcome;
+    foreach (qps[i]) begin
+      $display("[test] %s: moving QP %h to Error at cycle %0d", what, qps[i].qpn,
+               engines[0].cycle());
+      env.drivers[0].to_error(qps[i]);
+    end
+    nr_ref_run();
+    limit = engines[0].cycle() + FlushDoneLimit;
+    do begin
+      engines[0].wait_cycles(64);
+      env.drivers[0].poll_all(found);
+      env.drivers[0].drain_events();
+      missing = 0;
+      foreach (qps[i]) if (!event_seen(0, EventFlushDone, qps[i].qpn)) missing++;
+    end while ((nr_ref_pending(0) != 0 || missing != 0) && engines[0].cycle() < limit);
+    if (nr_ref_pending(0) != 0 || missing != 0) begin
+      outcome = $sformatf("%s: %0d cycles after the move to Error, %0d flush CQEs owed", what,
+                          FlushDoneLimit, nr_ref_pending(0));
+      if (nr_ref_pending(0) != 0) outcome = {outcome, " (first: ", nr_ref_pending_text(0), ")"};
+      outcome = {outcome, $sformatf(", flush done missing for %0d of %0d QPs", missing,
+                                    qps.size())};
+      fail(outcome);
+    end
+  endtask
+
+  // As window_wait_flush, with a quantum of 0 for the SL of the QP, which
+  // takes one message per grant and keeps no debt from the long Read
+  // (interface specification, section 7.3). The Send is therefore offered
+  // and must be held at the 2^23 PSN window (section 9.2) for 6,000 cycles.
+  // After the move to Error the Read and then the Send complete with
+  // WR_FLUSH_ERR (section 4.3), and flush done follows (section 8).
+  task automatic test_window_hold_flush();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_qp held[$];
+    int sends;
+    start_states();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, 1, env.rng.chance(500), 1, 1'b0, pick_psn(), 7, 7, 0);
+    env.drivers[0].write_reg(RegSlQuantum + 20'(4 * qa.sl), 32'd0);
+    states.drop_qpn = qb.qpn;
+    states.drop_opcode = OpReadRequest;
+    long_read(qa);
+    wait_frames(A_TO_B, qb.qpn, OpReadRequest, 1, 20000, "long Read");
+    message(qa, qb, WqeSend, 3 * 256 - env.rng.below(200), 1, 1'b1);
+
+    engines[0].wait_cycles(6000);
+    sends = 0;
+    for (int op = OpSendFirst; op <= OpSendOnlyImm; op++) sends += states.count(A_TO_B, qb.qpn, op);
+    if (sends != 0) fail($sformatf("%0d Send packets left past the 2^23 PSN window", sends));
+    $display("[test] Send held back at the PSN window");
+    held.push_back(qa);
+    flush_held(held, "window wait");
+    env.finish("window wait");
+  endtask
+
+  // QP A has max_rd_atomic 1 and a Read whose request is lost, so the WR
+  // behind it (a Read, or a fenced Send) waits for a Read credit. QP X,
+  // also on SL 0, then sends a Read of 2^31 - 512 bytes, also lost, which
+  // leaves the SL about 2^31 bytes in debt (section 7.3). Both QPs are moved
+  // to Error. Every WR of both must complete with WR_FLUSH_ERR in posting
+  // order (section 4.3) and flush done must follow for each (section 8),
+  // without waiting for the debt to be paid off.
+  task automatic test_credit_wait_flush();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_qp xa;
+    nr_tb_qp xb;
+    nr_tb_qp held[$];
+    bit fenced;
+    int sends;
+    start_states();
+    env.create_cqs(3, 4);
+    make_pair(qa, qb, 1, env.rng.chance(500), 1, 1'b0, pick_psn(), 7, 7, 0, 1);
+    make_pair(xa, xb, 1, env.rng.chance(500), 1, 1'b0, pick_psn(), 7, 7, 0);
+    states.drop_qpn = qb.qpn;
+    states.also_qpn = xb.qpn;
+    states.drop_opcode = OpReadRequest;
+
+    fenced = env.rng.chance(500);
+    message(qa, qb, WqeRead, env.rng.range(256, 4096), 1, 1'b1, 0, 1'b1, 1'b0);
+    if (fenced) begin
+      message(qa, qb, WqeSend, env.rng.range(1, 1024), 1, 1'b1, 0, 1'b1, 1'b1, null, null,
+              WqeFlagFence);
+    end else begin
+      message(qa, qb, WqeRead, env.rng.range(256, 4096), 1, 1'b1);
+    end
+    wait_frames(A_TO_B, qb.qpn, OpReadRequest, 1, 20000, "first Read");
+    engines[0].wait_cycles(2000);
+    long_read(xa);
+    wait_frames(A_TO_B, xb.qpn, OpReadRequest, 1, 20000, "long Read");
+
+    engines[0].wait_cycles(3000);
+    sends = 0;
+    for (int op = OpSendFirst; op <= OpSendOnlyImm; op++) sends += states.count(A_TO_B, qb.qpn, op);
+    if (sends != 0 || states.count(A_TO_B, qb.qpn, OpReadRequest) != 1) begin
+      fail($sformatf("the %s behind the first Read left with max_rd_atomic 1",
+                     fenced ? "fenced Send" : "second Read"));
+    end
+    $display("[test] %s held for a Read credit", fenced ? "fenced Send" : "second Read");
+    held.push_back(qa);
+    held.push_back(xa);
+    flush_held(held, "credit wait");
+    env.finish("credit wait");
   endtask
