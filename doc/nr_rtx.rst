@@ -100,7 +100,9 @@ Status             Condition
                    Atomic outstanding sends the wake.
 ``REC_PSN_WINDOW`` The message would take the PSNs outstanding from the oldest
                    unacknowledged one past 2^23. ``WAKE_WINDOW`` follows the
-                   next acknowledge that makes progress.
+                   next acknowledge that makes progress. A move to SQ Error or
+                   Error clears the window-wait flag when its flush starts,
+                   and the scheduler queues the waiting QP for its flush.
 ``REC_OK``         The record is linked at the tail and its SGEs are stored.
 ================== ===========================================================
 

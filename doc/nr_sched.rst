@@ -121,8 +121,8 @@ Reason               Outcome
 
 The other reasons also queue the QP when its RNR wake flag is set, so the
 grant that collects the RNR wait is issued. In SQ Error or Error a QP is
-queued while its producer index differs from the fetch index, so ``nr_req``
-can flush every posted WQE. In SQD a ``GRANT_RNR_WAIT`` return parks the QP
+queued on the restart list while its producer index differs from the fetch
+index, so ``nr_req`` can flush every posted WQE. In SQD a ``GRANT_RNR_WAIT`` return parks the QP
 as in RTS, because the backoff outlasts the state, and a return with
 ``msg_open`` set queues it, so a paced message finishes before the QP stops
 (DR-27). In any other state the QP goes idle.
@@ -135,7 +135,12 @@ SQD.
 
 A MODIFY into SQ Error or Error queues an idle QP even when its producer
 index equals the last returned fetch index, and so does a MODIFY into RTS of
-an idle QP whose RNR wake flag is set.
+an idle QP whose RNR wake flag is set. The same MODIFY ends every wait of
+the QP. A QP waiting for a credit (the Read/Atomic limit or a fence), for
+the PSN window or for its RNR backoff is queued at once, and the QP waiting
+for records is queued by the record drain that the MODIFY starts. Every QP
+queued in SQ Error or Error goes to the restart list (section 1.6), and so
+does one whose calendar bucket comes due in those states.
 
 Every return carries ``quantum_left``, the grant's quantum less the bytes of
 the messages it accepted (each charged at least 64 bytes). It is negative
@@ -232,7 +237,18 @@ A QP with a restart pending is queued on an eighteenth list, the restart
 list, which is popped ahead of the SL lists and outside the round robin
 (DR-30). Such a grant carries the quantum of the QP's SL, its overrun is
 charged to that SL as a debt, and it is not counted among the SL's grants
-out. A QP that a MODIFY moved to another SL while it was on a list is not
+out. A QP in SQ Error or Error is queued on the same list, and its flush
+grants are not paced and charge no debt, so a flush never waits for the
+debt of its SL.
+
+A QP that is already on an SL list when a MODIFY moves it to SQ Error or
+Error cannot be unlinked from it. The MODIFY marks the slot instead and
+counts the mark against the SL of the slice, and an SL with a marked QP
+listed is popped even while it is in debt. Other QPs popped from it in
+that time are granted and charged as usual, so their overruns add to the
+debt. The mark is cleared and the count drops when the slot is popped from
+any list. A MODIFY that meets the pop of its own slot in the same cycle
+sets no mark, because the QP is then already on its way to its grant. A QP that a MODIFY moved to another SL while it was on a list is not
 granted from the old list. Stage 2 of the grant pipeline compares the SL
 copy with the list it was popped from and puts the QP in the calendar at
 the next bucket instead, and the due event appends it to the list of its
@@ -308,6 +324,7 @@ Grant start         2,048 x 32    1r1w    1 write per grant, 1 read per pop or
 Grant charge        2,048 x 32    1r1w    1 write per return or FILL, 1 read
                                           per pop or sweep step
 List links          2,048 x 11    1r1w    1 write per append, 1 read per pop
+Flush mark SL       2,048 x 4     1r1w    1 write per mark, 1 read per pop
 Calendar links      2,048 x 11    1r1w    1 write per insert, 1 read per due slot
 =================== ============= ======= ==========================================
 
@@ -343,7 +360,8 @@ input queues, which costs four slot compares per queue. Each writer of these
 flops addresses one slot by its index, so no logic runs over all 2,048 slots
 in a cycle and ``hold`` is the OR of two flop vectors. The passed bits of
 section 1.7 are one more flop per slot, read by index in stage 1 of the
-grant pipeline. Synthesis of this structure has not finished.
+grant pipeline, and the flush marks of section 1.6 are another, read by
+index at the pop and at the MODIFY. Synthesis of this structure has not finished.
 
 4 Measured
 ==========
@@ -405,6 +423,14 @@ duplicates and delays            an ACK, so the next ACK covers the loss
 ``perf_small_writes``            Fails its target as before: 7.00 cycles
                                  per packet against 3
 ``sqd_drain``                    Passes
+``window_wait_flush``,           Pass with the flush of a QP in SQ Error or
+``window_hold_flush`` and        Error granted ahead of the SL lists, and a
+``credit_wait_flush`` seeds 1    listed QP's SL popped past its debt. Before
+and 6                            that change ``window_wait_flush`` and
+                                 ``credit_wait_flush`` failed (the held WR
+                                 was never flushed and no flush done was
+                                 raised in 50,000 cycles), and
+                                 ``window_hold_flush`` passed
 ``rnr_retry``,                   Pass
 ``rnr_infinite_modify_error``,
 ``rnr_flush_in_flight``,
@@ -428,9 +454,14 @@ and 2, ``loss_random`` seed 1
   ``GRANT_NO_RECORD``, ``GRANT_PSN_WINDOW``) includes the messages accepted
   after the refused one, which ``nr_req`` fetches again. The charge is then
   larger than the bytes sent.
-* A MODIFY to SQ Error or Error leaves a queued QP on its list. It is granted
-  in flush mode when it reaches the head, which ``nr_req`` needs to flush the
-  send queue.
+* A QP that waits in the calendar when it is moved to SQ Error or Error is
+  granted only when its bucket comes due, at most 63 ticks of ``PACE_TICK``
+  later, because a calendar bucket cannot be unlinked either.
+* A QP marked for its flush on an SL list is counted against the SL of its
+  slice. If a MODIFY moved the QP to another SL while it was listed, the
+  count exempts the new SL, and the old list is popped only once its debt
+  is paid. The count drops two cycles after the pop, so an SL can be popped
+  up to twice more past its debt after the marked QP leaves it.
 * ``LOOKUP_BUSY`` and ``LOOKUP_INVALID`` answers drop the doorbell.
 * A paced packet is charged its payload rounded up to 64 bytes plus one
   64-byte block for its headers. That covers the headers of a middle packet

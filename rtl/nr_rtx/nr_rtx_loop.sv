@@ -403,6 +403,7 @@ module nr_rtx_loop
           ns.restart_pending = 1'b0;
           ns.exc_wait        = 1'b0;
           ns.halted          = 1'b0;
+          ns.window_wait     = 1'b0;
           loop_continue      = 1'b1;
           loop_next          = lp;
           loop_next.mode     = LOOP_FLUSH;

@@ -211,6 +211,8 @@ module nr_sched
   nr_sched_phase_e        phase_new;
   logic                   append_valid;
   logic            [ 4:0] append_list;
+  logic                   exempt_valid;
+  logic            [ 3:0] exempt_sl;
   logic                   row_wr_valid;
   nr_idx_t                row_wr_pi;
   nr_sched_mode_e         row_wr_mode;
@@ -263,6 +265,8 @@ module nr_sched
       .phase_new      (phase_new),
       .append_valid   (append_valid),
       .append_list    (append_list),
+      .exempt_valid   (exempt_valid),
+      .exempt_sl      (exempt_sl),
       .row_wr_valid   (row_wr_valid),
       .row_wr_pi      (row_wr_pi),
       .row_wr_mode    (row_wr_mode),
@@ -381,6 +385,9 @@ module nr_sched
       .append_valid  (list_append_valid),
       .append_list   (list_append_list),
       .append_slot   (list_append_slot),
+      .exempt_valid  (exempt_valid),
+      .exempt_slot   (u1_slot),
+      .exempt_sl     (exempt_sl),
       .row_wr_valid  (row_wr_valid),
       .row_wr_slot   (u1_slot),
       .row_wr_pi     (row_wr_pi),

@@ -24,6 +24,11 @@ module nr_sched_grant
     input logic     [4:0] append_list,
     input nr_slot_t       append_slot,
 
+    // A listed QP moved to SQ Error or Error, and the SL of its list
+    input logic           exempt_valid,
+    input nr_slot_t       exempt_slot,
+    input logic     [3:0] exempt_sl,
+
     // Copy of the producer index, grant mode, rate code and SL for the grant
     // read
     input logic                 row_wr_valid,
@@ -179,9 +184,11 @@ module nr_sched_grant
 
   assign room = 32'(out_count) + 32'(g1_valid_q) + 32'(g2_valid_q) < OutDepth;
 
+  logic [NumSls-1:0][CountW-1:0] exempt_count_q;
+
   always_comb begin
     for (int s = 0; s < NumSls; s++) begin
-      eligible[s] = nonempty[s] && !indebted_q[s];
+      eligible[s] = nonempty[s] && (!indebted_q[s] || exempt_count_q[s] != '0);
       active[s]   = nonempty[s] || (out_q[s] != '0);
     end
   end
@@ -584,6 +591,61 @@ module nr_sched_grant
   );
 
   // ---------------------------------------------------------------------------
+  // Flush exemptions
+  // ---------------------------------------------------------------------------
+
+  // A QP moved to SQ Error or Error while listed stays linked in its SL
+  // list, so that SL is popped past its debt until the QP leaves the list.
+  // Other QPs popped meanwhile are granted and charged as usual. The mark
+  // is skipped when the QP is popped in the same cycle. The mark is read in
+  // stage 1 and the SL of the mark in stage 2, where the count drops, so an
+  // SL may be popped twice more past its debt after its marked QP.
+  logic [NumSlots-1:0] exempt_q;
+  logic                exempt_take;
+  logic                g1_exempt;
+  logic                g2_exempt_q;
+  logic [         3:0] exempt_sl_rdata;
+
+  assign exempt_take = exempt_valid && !exempt_q[SlotIdxW'(exempt_slot)] &&
+      !(popped_valid && popped_slot == exempt_slot);
+
+  nr_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(4)
+  ) u_exempt_sl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (exempt_take),
+      .waddr(SlotIdxW'(exempt_slot)),
+      .wdata(exempt_sl),
+      .re   (g1_exempt),
+      .raddr(SlotIdxW'(g1_slot_q)),
+      .rdata(exempt_sl_rdata)
+  );
+
+  assign g1_exempt = g1_valid_q && exempt_q[SlotIdxW'(g1_slot_q)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exempt_q       <= '0;
+      exempt_count_q <= '0;
+      g2_exempt_q    <= 1'b0;
+    end else begin
+      g2_exempt_q <= g1_exempt;
+      if (g1_exempt) begin
+        exempt_q[SlotIdxW'(g1_slot_q)] <= 1'b0;
+      end
+      if (exempt_take) begin
+        exempt_q[SlotIdxW'(exempt_slot)] <= 1'b1;
+      end
+      for (int s = 0; s < NumSls; s++) begin
+        exempt_count_q[s] <= exempt_count_q[s] + CountW'(exempt_take && exempt_sl == 4'(s)) -
+            CountW'(g2_exempt_q && exempt_sl_rdata == 4'(s));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Calendar
   // ---------------------------------------------------------------------------
 
@@ -637,8 +699,13 @@ module nr_sched_grant
 
   pop_without_debt :
   assert property (@(posedge clk) disable iff (!rst_n) grant_pop |->
-      (debt_q[sl_index][33] || debt_q[sl_index] == '0))
+      (debt_q[sl_index][33] || debt_q[sl_index] == '0 || exempt_count_q[sl_index] != '0))
   else $error("nr_sched_grant SL %0d popped in debt", sl_index);
+
+  exempt_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      g2_exempt_q |-> exempt_count_q[exempt_sl_rdata] != '0)
+  else $error("nr_sched_grant exemption of SL %0d released twice", exempt_sl_rdata);
 
   out_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_dec |-> out_q[out_dec_sl] != '0)

@@ -52,6 +52,10 @@ module nr_sched_update
     output logic       append_valid,
     output logic [4:0] append_list,
 
+    // A listed QP moved to SQ Error or Error, and the SL of its list
+    output logic       exempt_valid,
+    output logic [3:0] exempt_sl,
+
     output logic                 row_wr_valid,
     output nr_idx_t              row_wr_pi,
     output nr_sched_mode_e       row_wr_mode,
@@ -284,6 +288,8 @@ module nr_sched_update
     record_wake     = 1'b0;
     slice_rsp_valid = 1'b0;
     slice_rsp       = '0;
+    exempt_valid    = 1'b0;
+    exempt_sl       = row_in.sl;
     return_valid    = 1'b0;
     return_clear    = 1'b0;
     queue_now       = 1'b0;
@@ -352,6 +358,11 @@ module nr_sched_update
               end else if (phase == PHASE_WAITING) begin
                 // Re-examine the QPs waiting for records
                 record_wake = u1_op_q.set_state;
+              end else if (phase == PHASE_QUEUED) begin
+                // A listed QP cannot be unlinked, so its SL is served past
+                // its debt until the QP is popped
+                exempt_valid = u1_op_q.set_state && mode == SCHED_FLUSH &&
+                    mode_of(row_in.state) != SCHED_FLUSH;
               end
               append_list = 5'(row_out.sl);
             end
@@ -520,15 +531,23 @@ module nr_sched_update
           append_valid = !row_in.rnr_parked;
           phase_we     = row_in.rnr_parked;
           phase_new    = PHASE_IDLE;
+          if (mode == SCHED_FLUSH) begin
+            append_list = RestartList;
+          end
         end
       endcase
 
+      // A flush is granted ahead of the SL lists, so it never waits for
+      // the debt of its SL
       if (queue_now) begin
         row_we                  = 1'b1;
         row_out.restart_pending = 1'b0;
         append_valid            = 1'b1;
         phase_we                = 1'b1;
         phase_new               = PHASE_QUEUED;
+        if (mode == SCHED_FLUSH) begin
+          append_list = RestartList;
+        end
       end else if (wait_now) begin
         row_out.wait_kind = wait_kind;
         phase_we          = 1'b1;
