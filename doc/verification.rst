@@ -497,6 +497,23 @@ Test                           What it checks
                                and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
                                cycles, read data interleaved between IDs and the MAC's TX held
                                for 3,000 cycles in every 20,000, on both engines
+``ack_past_room_drop``         At PMTU 4096 one QP sends a 64 KB Read, a Read of 2 responses,
+                               a Compare and Swap, a Send and a 14,884-byte Write with one
+                               doorbell while A's host holds every write response for 24,000
+                               cycles. The first Read's responses fill A's RX buffer, so A
+                               drops the second Read's responses for room, while the atomic
+                               acknowledge and the ACKs, which take no row, cover that Read.
+                               Responses of the second Read must have reached A and
+                               ``COUNTERS[14]`` of A must have counted drops during the hold.
+                               Every WR must then complete with ``SUCCESS``
+``atomic_replay_room_drop``    The same with a Fetch and Add and a Send, a Write and a Send
+                               behind it, 2 % of A's requests lost and the first copy of the
+                               last Send lost
+``read_replay_room_drop``      The same with a Fetch and Add, a 14,884-byte Write, a one-packet
+                               Read and a Send behind the held Read on a perfect link, AR, AW
+                               and W ready 60 % of the cycles and read data interleaved on both
+                               engines, and the R and B holds of ``unkind_host_timing`` on B's
+                               host and its MAC holds on both engines
 ``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
                                Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
                                solicited, then an unsolicited Write and Send with Immediate.

@@ -615,3 +615,150 @@
     env.finish("unkind host timing");
     report_room_drops("unkind host timing");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // ack_past_room_drop
+  // ---------------------------------------------------------------------------
+
+  // Read responses toward a QP at PSNs first to first + count - 1 that
+  // reached the receive port of the log's engine
+  function automatic int read_responses_received(nr_tb_port_log log, int qpn, int unsigned first,
+                                                 int unsigned count);
+    int total;
+    total = 0;
+    foreach (log.received[i]) begin
+      if (int'(log.received[i].dest_qpn) != qpn || !is_read_response(log.received[i].opcode))
+        continue;
+      if (((log.received[i].psn - first) & 32'h00ff_ffff) < count) total++;
+    end
+    return total;
+  endfunction
+
+  // Write responses of a host stay held until released. A host may take as
+  // long as it likes, so this is legal, and rows of the RX buffer stay in use.
+  function automatic void hold_write_responses(int engine, bit hold);
+    int unsigned cycles;
+    cycles = hold ? 32'hffff_ffff : 0;
+    if (engine == 0) nr_tb_top.u_node_a.u_mem.set_holds(0, cycles, cycles);
+    else nr_tb_top.u_node_b.u_mem.set_holds(0, cycles, cycles);
+  endfunction
+
+  // Drops the first copy of one request of A toward a QP
+  class request_drop_once extends nr_tb_link_filter;
+    int unsigned qpn;
+    int unsigned psn;
+    bit          done;
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      if (done || direction != A_TO_B || info.dest_qpn != qpn || !is_request(info.opcode))
+        return 1'b0;
+      if (info.psn != psn) return 1'b0;
+      done = 1'b1;
+      return 1'b1;
+    endfunction
+  endclass
+
+  localparam int unsigned RoomFillBytes = 65536;
+  localparam int unsigned RoomReadBytes = 8192;
+
+  // At PMTU 4096 one QP of A sends a 64 KB Read, a Read of 2 responses, an
+  // atomic and the later WRs with one doorbell, while the write responses
+  // of A's host are held. The first Read's responses take every row of A's
+  // RX buffer, so A drops the second Read's responses for room each time B
+  // sends them, while the atomic acknowledge and the ACKs, which take no
+  // row, are taken and cover the second Read. The hold ends after hold
+  // cycles, fewer than the retry count's worth of ACK timeouts, so every WR
+  // must then complete with SUCCESS. A lost request of A is the first copy
+  // of the later WR numbered lose (none when negative), and share_loss
+  // drops that share of A's requests at random.
+  task automatic room_drop_round(int atomic, int later[$], int lose, int unsigned hold,
+                                 int unsigned share_loss_per_mille, string what);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_port_log log;
+    nr_tb_buffer source;
+    request_drop_once lost;
+    share_loss loss;
+    logic [31:0] drops;
+    int unsigned read_psn;
+    int unsigned psn;
+    int answered;
+    start_env();
+    env.create_cqs(3, 4);
+    log = new(0);
+    add_port_observer(log);
+    make_pair(qa, qb, 5, env.rng.chance(500), 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16);
+    read_psn = (qa.sq_psn + packets_of(RoomFillBytes, 4096)) & 32'h00ff_ffff;
+    psn = read_psn + packets_of(RoomReadBytes, 4096) + 1;
+    if (share_loss_per_mille != 0) begin
+      loss = new(A_TO_B, 1'b1, share_loss_per_mille);
+      link.add_filter(loss);
+    end
+
+    buffer(1, RoomFillBytes, AccRemoteRead, source, qb.pd, 1'b1);
+    message(qa, qb, WqeRead, RoomFillBytes, 1, 1'b1, 0, 1'b1, 1'b0, null, source);
+    message(qa, qb, WqeRead, RoomReadBytes, 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, atomic, 8, 1, 1'b1, 0, 1'b1, 1'b0);
+    foreach (later[i]) begin
+      if (i == lose) begin
+        lost = new;
+        lost.qpn = qb.qpn;
+        lost.psn = psn & 32'h00ff_ffff;
+        link.add_filter(lost);
+      end
+      message(qa, qb, later[i], later[i] == WqeWrite ? 14884 : 100, 1, 1'b1, 0, 1'b1, 1'b0);
+      psn += packets_of(later[i] == WqeWrite ? 14884 : 100, 4096);
+    end
+    hold_write_responses(0, 1'b1);
+    env.drivers[0].ring_sq(qa);
+    engines[0].wait_cycles(hold);
+
+    // Stimulus reached
+    answered = read_responses_received(log, qa.qpn, read_psn, packets_of(RoomReadBytes, 4096));
+    env.drivers[0].read_counter(RxRoomDropCounter, drops);
+    $display("[test] %s: hold ends at cycle %0d, %0d responses of the Read at PSN %06x received, COUNTERS[%0d] %0d on A",
+             what, engines[0].cycle(), answered, read_psn, RxRoomDropCounter, drops);
+    hold_write_responses(0, 1'b0);
+    if (answered == 0) fail($sformatf("%s: no response of the second Read reached A during the hold", what));
+    if (drops == 0) fail($sformatf("%s: A dropped no frame for RX buffer room during the hold", what));
+    if (lost != null && !lost.done) fail($sformatf("%s: the chosen request was never sent", what));
+
+    env.finish(what);
+    $display("[test] %s: %0d restarts, %0d responses of the Read at PSN %06x received in all",
+             what, retry_check.restarts,
+             read_responses_received(log, qa.qpn, read_psn, packets_of(RoomReadBytes, 4096)),
+             read_psn);
+  endtask
+
+  // A Compare and Swap, a Send and a 14,884-byte Write behind the dropped
+  // Read, held for 24,000 cycles (under four ACK timeouts)
+  task automatic test_ack_past_room_drop();
+    room_drop_round(WqeCmpSwap, {WqeSend, WqeWrite}, int'(plusarg_int("room_lose", 0)) - 1,
+                    int'(plusarg_int("room_hold", 24000)), 0, "ACK past a Read dropped for room");
+  endtask
+
+  // A Fetch and Add and three WRs behind the dropped Read, with 2 % of A's
+  // requests lost and the first copy of the last WR lost
+  task automatic test_atomic_replay_room_drop();
+    room_drop_round(WqeFetchAdd, {WqeSend, WqeWrite, WqeSend},
+                    int'(plusarg_int("room_lose", 3)) - 1, int'(plusarg_int("room_hold", 24000)),
+                    int'(plusarg_int("room_share_loss", 20)), "atomic replay after a room drop");
+  endtask
+
+  // A Fetch and Add, a 14,884-byte Write, a Read and a Send behind the
+  // dropped Read on a perfect link. AR, AW and W are ready 60 % of the
+  // cycles and read data interleaves on both engines, B's host and both
+  // MACs keep the holds of unkind_host_timing, and A's write responses are
+  // held as above.
+  task automatic test_read_replay_room_drop();
+    nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
+    nr_tb_top.u_node_b.u_mem.set_request_stall_per_mille(400);
+    nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
+    nr_tb_top.u_node_b.u_mem.set_interleave(1'b1);
+    nr_tb_top.u_node_b.u_mem.set_holds(2000, 2500, 20000);
+    nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
+    nr_tb_top.u_node_b.u_mac.set_tx_hold(3000, 20000);
+    room_drop_round(WqeFetchAdd, {WqeWrite, WqeRead, WqeSend},
+                    int'(plusarg_int("room_lose", 0)) - 1, int'(plusarg_int("room_hold", 24000)),
+                    0, "Read replay after a room drop");
+  endtask

@@ -77,6 +77,9 @@
       "ack_past_dropped_read":      test_ack_past_dropped_read();
       "request_loss_replay":        test_request_loss_replay();
       "unkind_host_timing":         test_unkind_host_timing();
+      "ack_past_room_drop":         test_ack_past_room_drop();
+      "atomic_replay_room_drop":    test_atomic_replay_room_drop();
+      "read_replay_room_drop":      test_read_replay_room_drop();
       "imm_wire_order":             test_imm_wire_order();
       "reset_reuse_qp":             test_reset_reuse_qp();
       "flush_done_fetched":         test_flush_done_fetched();
