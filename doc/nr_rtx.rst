@@ -263,14 +263,24 @@ The rules of *Protocol Models*, section 5.1, apply as follows.
 * Restart-pending ends when the oldest unacknowledged PSN reaches the
   recovery PSN, or when an RNR NAK or a fatal NAK is processed. An ACK that
   makes progress short of the recovery PSN leaves it set.
-* While restart-pending is set, sequence-error NAKs and implicit NAKs retire
-  what they acknowledge but neither restart nor count. Only the ACK timer
-  restarts a QP while restart-pending is set.
+* While restart-pending is set, a sequence-error NAK or implicit NAK whose
+  PSN lies before the recovery PSN retires what it acknowledges but neither
+  restarts nor counts, because it may answer a packet sent before the
+  restart. Only the ACK timer restarts the QP on such answers.
+* A sequence-error NAK, response gap or ACK at or past the recovery PSN
+  answers a packet first sent after the restart. It restarts and counts as it
+  would with no restart pending. An ACK past a Read or Atomic still owed
+  responses is such an implicit NAK, so a Read whose resent responses were
+  dropped is asked for again without waiting for the timer.
 * The retry counter counts every ACK timeout, sequence-error NAK and
   implicit NAK that restarts the QP. The RNR counter counts every RNR NAK
-  acted on, except with ``rnr_retry`` 7. Both reload whenever the oldest
-  unacknowledged PSN advances or a response of the oldest Read is taken at
-  its expected PSN, before the event's own count is taken.
+  acted on, except with ``rnr_retry`` 7. Both reload, before the event's own
+  count is taken, whenever the oldest unacknowledged PSN advances, a response
+  of the oldest Read is taken at its expected PSN, or an ACK or
+  sequence-error NAK acknowledges a PSN newer than every PSN acknowledged
+  before. The last holds also when the pops stop at a Read or Atomic still
+  owed responses. An ACK that repeats an acknowledged PSN reloads nothing, so
+  passes whose only answers repeat earlier ACKs run the count out.
 
 When a counter is already zero, the event raises ``UEV_RETRY_EXC`` instead,
 and the QP waits without retransmitting. A MODIFY that sets the migration
@@ -353,7 +363,7 @@ timer is armed as follows.
   armed. The first packet of a go-back resend arms it again, so a timeout
   shorter than the resend's host read does not count a retry for a resend
   that has not left yet.
-* An acknowledge pass that advances the oldest unacknowledged PSN, and a read
+* An acknowledge pass that reloads the counters (section 2.4), and a read
   response or atomic acknowledge taken at the expected PSN of the oldest Read,
   arm it again while a sent PSN is still unacknowledged. Otherwise they
   cancel it, even while records still have packets to send (a paced
@@ -364,6 +374,14 @@ It is cancelled by the first drop pass of an RNR rewind, by a halt and by a
 move to SQE or Error. A Read whose responses take longer than the timeout
 therefore completes without a restart, and a Read whose responses stop
 restarts one timeout after the last response taken.
+
+A record allocated but not yet sent neither arms nor holds the timer, so it
+never stops the timer of a Read or Atomic ahead of it. Two assertions check
+the rule: the
+oldest unacknowledged PSN never passes the oldest Read or Atomic still owed
+responses, and every acknowledge pass ends with the timer armed while a sent
+PSN is unacknowledged, outside an RNR wait, a halt, a flush and an exhausted
+count.
 
 Timer requests pass a staging register and an eight-entry queue. An arm whose
 timer has only arms with the same code waiting in the queue is merged into
@@ -813,6 +831,29 @@ restart             atomic acknowledge behind them restarts it, and an
                     ACK covers both while the restart is pending. No
                     completion, the timer stays armed with a record
                     waiting to be sent, and its expiry restarts the Read.
+ACK past pending    A restart of a Read by the ACK timer is pending, the
+Read                resent Read and the Compare and Swap behind it get no
+                    answers, and an ACK of a Send first sent after the
+                    restart covers both while the next WR is allocated but
+                    not sent. No completion, the timer is not cancelled,
+                    and the ACK restarts the Read and takes one retry. The
+                    answers then complete every WR sent, and the timer is
+                    cancelled until the last WR is sent.
+NAK past recovery   While a restart is pending, a sequence-error NAK inside
+                    a Write first sent after the restart, and a gap in the
+                    responses of a Read first sent after the restart, each
+                    restart at once and take one retry.
+Atomic ACK lost     A Fetch and Add whose acknowledge is lost on every
+                    pass, with retry counts 3 and 4. The first ACK past it
+                    reloads the count and restarts nothing, its repeats do
+                    neither, and the timeout after the retry count of
+                    restarts without progress raises ``UEV_RETRY_EXC``. The
+                    flush gives ``WC_RETRY_EXC_ERR`` to the atomic and
+                    ``WC_WR_FLUSH_ERR`` to the two WRs behind it.
+Atomic replayed     The same with retry count 7, and the acknowledge that
+                    the peer replays from its saved value arrives on the
+                    third pass. The atomic and both WRs behind it complete
+                    with success, and no retry event is raised.
 Write error         The first placement write of a two-response Read, or
                     the write of an Atomic's original value, fails, with a
                     Send ahead and an acknowledged Write behind. The Read or
@@ -853,7 +894,11 @@ record before its first-SGE pointer was read (Pool low in seed 3, later cases
 in seeds 1 and 2). ACK behind Reads fails on the tracker whose placed pass
 began at the PSN before the oldest unacknowledged one (three CQEs missing),
 and Fatal NAK behind a Read on the tracker that gave the NAK's status to the
-head record, on seeds 1 to 3. Answers lost in restart passes on both. On the
+head record, on seeds 1 to 3. Answers lost in restart passes on both. ACK
+past pending Read, NAK past recovery and Atomic ACK lost fail on the tracker
+before the recovery PSN rule and the reload on new acknowledged PSNs of
+section 2.4 (seed 1): the ACK, the NAK and the gap restart nothing, and the
+count runs out one restart early. Atomic replayed passes on it. On the
 tracker before the SGE flag of section 2.8 and the write outcome of section
 2.3, Write error stops on the assertion that placement writes never fail,
 Late SGEs reads back SGEs that two records share, and Post at reset stops on

@@ -372,7 +372,12 @@ at the same load. It found no error and hit every cover property in 567 s,
 with 6,429,904 states and 22,378,558 rules fired, the counts of an earlier
 run that finished in 161 s on a less loaded host. ``nr_rsp_pipe`` is
 unchanged and finished with no error in 258 s and 3,007,728 states in that
-earlier run. It was not run again without the limit. Every variant
+earlier run. It was not run again without the limit. With rule 5 of section 5.1
+as it stands, which lets a sequence-error or implicit NAK at or past the
+recovery PSN act, ``nr_retry`` was built and run alone with two threads. It
+found no error and hit every cover property, that rule's own included, in
+244 s with 6,433,410 states and 22,392,410 rules fired. The variants and
+``retry_fatal`` were not run again. Every variant
 runs with a fault budget of two to keep it short. The unit testbenches of
 ``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
 directed test.
@@ -399,9 +404,13 @@ covers the same incomplete Read restarts the QP again.
 
 The shipped rule keeps restart-pending until the oldest unacknowledged PSN
 reaches the recovery PSN, which is the next new PSN at the time of the restart.
-Until then everything the requester receives was sent before or during the
-resend, so no sequence-error or implicit NAK carries news that the ACK timer
-would not also catch.
+Until then a sequence-error or implicit NAK before the recovery PSN may answer
+a packet sent before the resend, and carries no news that the ACK timer would
+not also catch. One at or past the recovery PSN answers a packet that had not
+been sent when the restart was decided, so it acts. This matters when a Read
+or Atomic whose resent answers are lost keeps the oldest unacknowledged PSN
+from moving, because only such an answer then ends the wait before the
+timeout.
 
 4.2 RNR NAKs end restart-pending
 --------------------------------
@@ -522,9 +531,10 @@ timeout counts a retry. A fatal NAK is therefore processed in every state.
 4. A restart resends from P, the oldest unacknowledged PSN, sets
    restart-pending and records the recovery PSN, which is the next new PSN at
    that moment.
-5. While restart-pending is set, sequence-error NAKs and implicit NAKs still
-   retire what they acknowledge but neither restart nor count. Only the ACK
-   timer restarts a QP while restart-pending is set.
+5. While restart-pending is set, sequence-error NAKs and implicit NAKs whose
+   PSN lies before the recovery PSN still retire what they acknowledge but
+   neither restart nor count, and only the ACK timer restarts the QP on them.
+   One at or past the recovery PSN restarts and counts.
 6. Restart-pending ends when the oldest unacknowledged PSN reaches the recovery
    PSN, or when an RNR NAK or a fatal NAK is processed. RNR NAKs and fatal NAKs
    are always processed.

@@ -489,12 +489,16 @@ begin
   end;
 
   -- While a restart is pending, sequence-error and implicit NAKs only
-  -- acknowledge, because go-back-N resends those PSNs.
+  -- acknowledge, because go-back-N resends those PSNs. One at or past the
+  -- recovery PSN answers a packet first sent after the restart and acts.
   if blocked | m.kind = NAK_SEQUENCE then
     cover blocked & m.kind = ACK "implicit NAK from an ACK";
     cover blocked & m.kind = READ_RESPONSE "implicit NAK from a read-response gap";
     cover restart_pending "NAK dropped while a restart is pending";
     if !restart_pending then
+      RetryFailure();
+    elsif PENDING_RULE = 0 & m.psn >= recovery_psn then
+      cover true "NAK past the recovery PSN during a restart";
       RetryFailure();
     end;
   elsif m.kind = NAK_RNR then

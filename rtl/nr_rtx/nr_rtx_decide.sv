@@ -221,7 +221,9 @@ module nr_rtx_decide
   assign rx_psn = rx_head.desc.psn;
   assign aeth_type = rx_head.desc.syndrome[6:5];
   assign aeth_code = rx_head.desc.syndrome[4:0];
-  assign quiet = s.restart_pending || s.rnr_wait;
+  // An answer at or past the recovery PSN names a packet first sent after
+  // the restart, so it is never left over from before it and acts in full.
+  assign quiet = s.rnr_wait || (s.restart_pending && !psn_ge(rx_psn, s.recovery_psn));
   assign resend_start = s.rnr_wait && alloc_head.first_psn == s.restart_psn &&
       alloc_head.wqe_index == s.rnr_index;
   // In SQD only messages sent before the move are taken again after an RNR
@@ -546,6 +548,9 @@ module nr_rtx_decide
                 if (psn_ge(rx_psn, s.acked_psn)) begin
                   ns.acked_psn = rx_psn;
                 end
+                // Only PSNs not acknowledged before are progress, also where
+                // the pops stop at a Read or Atomic still owed its answers
+                loop_data.progress = rx_psn != s.acked_psn && psn_ge(rx_psn, s.acked_psn);
               end
               AETH_TYPE_RNR: begin
                 count_up[CntRnrNaks] = 1'b1;
@@ -569,6 +574,8 @@ module nr_rtx_decide
                   if (psn_ge(rx_psn - 1'b1, s.acked_psn)) begin
                     ns.acked_psn = rx_psn - 1'b1;
                   end
+                  loop_data.progress = rx_psn - 1'b1 != s.acked_psn &&
+                      psn_ge(rx_psn - 1'b1, s.acked_psn);
                 end else if (aeth_code == NAK_INVALID_REQUEST ||
                              aeth_code == NAK_INVALID_RD_REQUEST) begin
                   start_loop(LOOP_ACK, rx_psn - 1'b1, END_FATAL, rx_psn, WC_REM_INV_REQ_ERR);
@@ -834,6 +841,15 @@ module nr_rtx_decide
       valid && s.valid && !(op.src == SRC_SLICE && slice_head.op == SLICE_FILL) |->
       s.rd_out <= 5'd16)
   else $error("nr_rtx_decide more than 16 Reads outstanding");
+
+  logic una_behind_read;
+  assign una_behind_read = psn_ge(rd_meta.first, ns.una);
+
+  una_behind_owed_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && op.src != SRC_SLICE && s.rd_valid && ns.rd_valid && ns.rd_rec == s.rd_rec &&
+      ns.list_valid |-> una_behind_read)
+  else $error("nr_rtx_decide acknowledge passed a Read or Atomic still owed responses");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -77,6 +77,11 @@ module nr_rtx_loop
   assign rd_expected   = s.rd_fresh ? rd_first : s.rd_epsn;
   assign head_failed   = s.err_pending && s.list_valid && m.wqe_index == s.err_index;
 
+  // An acknowledge at or past the recovery PSN answers a packet first sent
+  // after the restart
+  logic ack_past_recovery;
+  assign ack_past_recovery = psn_ge(lp.ack_psn, s.recovery_psn);
+
   // ---------------------------------------------------------------------------
   // Record pop and timers
   // ---------------------------------------------------------------------------
@@ -223,8 +228,10 @@ module nr_rtx_loop
 
     // An acknowledge past a Read still missing responses means they were lost.
     // A Read with all its responses in may still be waiting on its writes.
+    // While a restart is pending, only an acknowledge at or past its recovery
+    // PSN is known to follow the resend of the Read.
     if (s.list_valid && head_is_read && s.rd_valid && s.rd_rec == s.head && head_covered &&
-        action == END_NONE && !ns.restart_pending && !s.rnr_wait) begin
+        action == END_NONE && (!ns.restart_pending || ack_past_recovery) && !s.rnr_wait) begin
       action                = END_RESTART;
       action_psn            = rd_expected;
       counted               = EXC_RETRY;
@@ -511,6 +518,18 @@ module nr_rtx_loop
       ns.una, s.una
   ))
   else $error("nr_rtx_loop oldest unacknowledged PSN moved back");
+
+  // A Read or Atomic owed responses keeps the oldest unacknowledged PSN at or
+  // before its request, so this also covers the records waiting for answers.
+  logic sent_unacknowledged;
+  assign sent_unacknowledged = ns.list_valid && psn_ge(ns.sent_psn, ns.una);
+
+  ack_timer_while_unacknowledged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && lp.mode == LOOP_ACK && !loop_continue && !loop_push && sent_unacknowledged &&
+      !ns.rnr_wait && !ns.exc_wait && !ns.halted && !ns.flushing && !ns.dropping &&
+      s.timeout != '0 |-> ns.ack_armed)
+  else $error("nr_rtx_loop ACK timer idle with a sent PSN unacknowledged");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -2432,6 +2432,248 @@ module nr_rtx_tb;
     expect_quiet("restart answers lost");
   endtask
 
+  // The last ACK timer request of the slot in the monitor arms the timer
+  function automatic logic ack_timer_left_armed(nr_slot_t slot);
+    logic armed;
+    armed = 1'b1;
+    foreach (seen_tmr[index]) begin
+      if (seen_tmr[index].slot == slot && seen_tmr[index].kind == TMR_ACK) begin
+        armed = !seen_tmr[index].cancel;
+      end
+    end
+    return armed;
+  endfunction
+
+  // A restart from a Read is pending, the resent Read and the Compare and
+  // Swap behind it get no answers, and the peer acknowledges a Send first
+  // sent after the restart, with the next WR allocated but not sent. The
+  // Read and the Compare and Swap stay unretired, the ACK timer stays armed
+  // and the ACK restarts the Read as an implicit NAK.
+  task automatic case_ack_past_pending_read(nr_slot_t slot);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_psn_t          later;
+    nr_rx_slot_desc_t desc;
+    int unsigned      retries;
+    fill(slot, 24'he4eec5, 7, 3, 4);
+    post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_CMP_SWAP, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+    first = posted[0].first;
+
+    // The timer restarts the Read and the resend meets the same loss
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first);
+    retries = counters[0];
+    send_all(slot);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    later = posted[3].first;
+    drive_sent(slot, later);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    settle();
+    seen_tmr.delete();
+
+    // The ACK of the later Send covers both unanswered records
+    ack(slot, later);
+    settle();
+    check(seen_cq.size() == 0, "completion past a Read and an Atomic never answered");
+    check(ack_timer_left_armed(slot), "ACK timer cancelled with a Read and an Atomic unanswered");
+    expect_restart(slot, first);
+    check(counters[0] == retries + 1, "implicit NAK past the pending restart not counted once");
+    seen_tmr.delete();
+
+    // Answers to the second resend complete every WR sent
+    for (int unsigned index = 0; index < 4; index++) drive_sent(slot, posted[index].first);
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, first + 2, 8'd0);
+    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+    expect_placement(first + 2, '0, 8, 1'b1, desc.desc.swap_add);
+    drive_rx(desc);
+    ack(slot, later);
+    settle();
+    expect_completions(4);
+    check(!ack_timer_left_armed(slot), "ACK timer armed with no sent PSN unacknowledged");
+    seen_tmr.delete();
+    drive_sent(slot, posted[0].first);
+    ack(slot, posted[0].first);
+    settle();
+    expect_completions(1);
+    seen_tmr.delete();
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("ack past pending read");
+  endtask
+
+  // A sequence-error NAK and a response gap at or past the recovery PSN come
+  // from packets first sent after the restart, so they restart at once and
+  // count a retry, while a restart is still pending.
+  task automatic case_nak_past_recovery(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_psn_t     first;
+    int unsigned retries;
+    fill(slot, 24'hfffffe, 7, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first);
+    seen_tmr.delete();
+
+    // The resent Read keeps its first response only
+    send_all(slot);
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    settle();
+    seen_tmr.delete();
+
+    // A Write sent after the restart loses its second packet
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    drive_sent(slot, posted[1].first);
+    drive_sent(slot, posted[1].first + 1);
+    drive_sent(slot, posted[1].first + 2);
+    settle();
+    seen_tmr.delete();
+    retries = counters[0];
+    nak(slot, posted[1].first + 1, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
+    settle();
+    expect_restart(slot, first + 1);
+    check(counters[0] == retries + 1, "NAK past the recovery PSN not counted");
+    seen_tmr.delete();
+    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    settle();
+    expect_completions(1);
+    seen_tmr.delete();
+    ack(slot, posted[0].first + 2);
+    settle();
+    expect_completions(1);
+    seen_tmr.delete();
+
+    // A Read sent after the restart of a Write loses its first response
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, posted[0].first);
+    drive_sent(slot, posted[0].first);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 1);
+    drive_sent(slot, posted[1].first);
+    settle();
+    seen_tmr.delete();
+    retries = counters[0];
+    read_response(slot, posted[1].first + 1, OP_READ_RSP_MIDDLE, 1'b0);
+    settle();
+    expect_completions(1);
+    expect_restart(slot, posted[0].first);
+    check(counters[0] == retries + 1, "response gap past the recovery PSN not counted");
+    seen_tmr.delete();
+    first = posted[0].first;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    settle();
+    expect_completions(1);
+    seen_tmr.delete();
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet("nak past recovery");
+  endtask
+
+  // The atomic acknowledge of a Fetch and Add is lost on every pass, and
+  // the peer acknowledges everything behind it again each time. The first
+  // ACK of those PSNs is progress and restarts the atomic, the repeats are
+  // not, so the QP reaches RETRY_EXC_ERR after exactly the retry count of
+  // restarts without progress. With replay set, the replayed acknowledge
+  // arrives on the third pass and completes the atomic and every WR behind
+  // it.
+  task automatic case_atomic_ack_lost(nr_slot_t slot, int unsigned retry, logic replay);
+    nr_rec_t          rec;
+    nr_psn_t          first;
+    nr_psn_t          last;
+    nr_rx_slot_desc_t desc;
+    int unsigned      restarts;
+    fill(slot, 24'h0000b9, retry, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack(slot, posted[0].first + 1);
+    settle();
+    expect_completions(1);
+    expect_rearms(slot);
+    first = posted[0].first;
+    last  = posted[2].first + 1;
+
+    // A timeout first, then the first ACK past the atomic: progress, and no
+    // implicit NAK while the restart is pending
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, first);
+    restarts = 1;
+    send_all(slot);
+    ack(slot, last);
+    settle();
+    check(seen_restart.size() == 0, "ACK short of the recovery PSN restarted the atomic");
+    check(seen_cq.size() == 0, "completion past an atomic never answered");
+    seen_tmr.delete();
+
+    // Passes whose only answers repeat the ACK
+    for (int unsigned attempt = 0; attempt < retry; attempt++) begin
+      drive_expiry(slot, TMR_ACK);
+      settle();
+      expect_restart(slot, first);
+      restarts++;
+      send_all(slot);
+      if (replay && attempt == 1) begin
+        desc = aeth_desc(slot, OP_ATOMIC_ACK, first, 8'd0);
+        desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+        expect_placement(first, '0, 8, 1'b1, desc.desc.swap_add);
+        drive_rx(desc);
+      end
+      ack(slot, last);
+      settle();
+      if (replay && attempt == 1) break;
+      check(seen_restart.size() == 0, "repeated ACK restarted the atomic");
+      check(ack_timer_left_armed(slot), "ACK timer cancelled with an atomic unanswered");
+      seen_tmr.delete();
+    end
+
+    if (replay) begin
+      expect_completions(3);
+      check(!ack_timer_left_armed(slot), "ACK timer armed with every sent PSN acknowledged");
+      seen_tmr.delete();
+      check(seen_uevent.size() == 0, "retry count ran out while answers arrived");
+    end else begin
+      check(restarts == retry + 1, $sformatf("%0d restarts before the last timeout", restarts));
+      drive_expiry(slot, TMR_ACK);
+      settle();
+      check(seen_restart.size() == 0, "restart after the retry count ran out");
+      expect_uevent(slot, UEV_RETRY_EXC);
+      seen_tmr.delete();
+      modify_state(slot, QPS_ERR);
+      settle();
+      expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+      expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+      expect_completions(1, WC_RETRY_EXC_ERR);
+      expect_completions(2, WC_WR_FLUSH_ERR);
+    end
+    check(!hold[slot[5:0]], "hold set with nothing outstanding");
+    expect_quiet(replay ? "atomic ack replayed" : "atomic ack lost");
+  endtask
+
   // A sequence-error NAK past an Atomic or Read whose responses are missing
   // acknowledges the Write before it and restarts at the first missing
   // response, inside that record.
@@ -3164,6 +3406,10 @@ module nr_rtx_tb;
       case_ack_timer(nr_slot_t'(3 + pass));
       case_ack_behind_reads(nr_slot_t'(7 + pass));
       case_restart_answers_lost(nr_slot_t'(15 + pass));
+      case_ack_past_pending_read(nr_slot_t'(17 + pass));
+      case_nak_past_recovery(nr_slot_t'(19 + pass));
+      case_atomic_ack_lost(nr_slot_t'(21 + pass), 3 + pass, 1'b0);
+      case_atomic_ack_lost(nr_slot_t'(21 + pass), 7, 1'b1);
       case_fatal_behind_read(nr_slot_t'(13 + pass), 2, NAK_REMOTE_ACCESS, WC_REM_ACCESS_ERR);
       case_fatal_behind_read(nr_slot_t'(13 + pass), 0, NAK_INVALID_REQUEST, WC_REM_INV_REQ_ERR);
       case_fatal_behind_read(nr_slot_t'(13 + pass), 1, NAK_REMOTE_OP, WC_REM_OP_ERR);
