@@ -377,11 +377,10 @@ restarts one timeout after the last response taken.
 
 A record allocated but not yet sent neither arms nor holds the timer, so it
 never stops the timer of a Read or Atomic ahead of it. Two assertions check
-the rule: the
-oldest unacknowledged PSN never passes the oldest Read or Atomic still owed
-responses, and every acknowledge pass ends with the timer armed while a sent
-PSN is unacknowledged, outside an RNR wait, a halt, a flush and an exhausted
-count.
+the rule: the oldest unacknowledged PSN never passes the oldest Read or
+Atomic still owed responses, and every acknowledge pass ends with the timer
+armed while a sent PSN is unacknowledged, outside an RNR wait, a halt, a
+flush and an exhausted count.
 
 Timer requests pass a staging register and an eight-entry queue. An arm whose
 timer has only arms with the same code waiting in the queue is merged into
