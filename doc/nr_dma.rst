@@ -51,8 +51,8 @@ Client             IDs   First Reason
 ``DMA_RD_MPT``     3     3     Page-table lines, 16 walks in flight
 ``DMA_RD_WQE``     22    6     One 64-byte WQE read per packet at target 2
 ``DMA_RD_GATHER``  22    28    Payload reads at targets 1 and 2
-``DMA_RD_RESTART`` 2     50    Restart gathers
-``DMA_RD_RWQE``    4     52    Receive WQE reads
+``DMA_RD_RESTART`` 3     50    Restart gathers, 32 in flight
+``DMA_RD_RWQE``    3     53    Receive WQE reads
 ``DMA_RD_RDAT``    6     56    Responder Read payload (up to 4 KB each)
 ``DMA_RD_RING``    1     62    Read/Atomic ring reads
 ================== ===== ===== =====================================================
@@ -60,7 +60,9 @@ Client             IDs   First Reason
 With fewer IDs (``Cfg.axi_ids``) every client keeps one ID and the rest are
 shared out in proportion. An ID has at most 12 reads in flight and the order
 queues of the WQE and gather clients hold 256 reads, so each of them can keep
-256 reads outstanding.
+256 reads outstanding. The restart order queue holds 32 reads, one for each
+packet the retransmission lane of ``nr_req`` can have in its 8 KB buffer
+(32 packets of 256 bytes), and its three IDs carry 36.
 
 2.2 Arbitration and reservation
 -------------------------------
@@ -534,6 +536,30 @@ pass: ``write_basic``, ``send_write_sweep`` (seeds 1 and 2),
 ``cqe_write_error``, ``dereg_queued_writes``, ``dereg_in_flight``,
 ``backpressure`` and ``loss_random``. ``make lint`` is clean and ``make elab``
 reports no problem. The rest of the suite was not run.
+
+8.4 Restart reads
+-----------------
+
+A restart walk of ``nr_req`` resends through the retransmission lane, which
+reserves its buffer rows for a packet before it asks for the packet's
+payload. With an order queue of four entries, the restart client had four
+payload reads in flight, so a walk sent about four packets per host read
+round trip whatever the lane buffer held. The queue now has 32 entries and
+the client three IDs, so every packet that fits the lane buffer can have
+its read in flight.
+
+The read-path testbench checks this with a burst at the end of each run.
+With every other client idle, the restart client asks for reads of 256 bytes
+back to back, and every one of them must be on AR before the first returns.
+The results are given in the following table.
+
+=============================================== ================ ===============
+Run (``make test TEST=nr_dma``)                 Four entries     This revision
+=============================================== ================ ===============
+Shipped size, 32 reads, seed 1                  4 on AR, fail    32, pass
+Reduced size (one restart ID), 12 reads, seed 1 4 on AR, fail    12, pass
+Seeds 2 and 3                                   not run          pass
+=============================================== ================ ===============
 
 9 Limits
 ========

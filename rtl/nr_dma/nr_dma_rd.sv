@@ -69,8 +69,8 @@ module nr_dma_rd
       DMA_RD_MPT:     return 3;
       DMA_RD_WQE:     return 22;
       DMA_RD_GATHER:  return 22;
-      DMA_RD_RESTART: return 2;
-      DMA_RD_RWQE:    return 4;
+      DMA_RD_RESTART: return 3;
+      DMA_RD_RWQE:    return 3;
       DMA_RD_RDAT:    return 6;
       default:        return 1;
     endcase

@@ -72,7 +72,7 @@ module nr_dma_rob
       DMA_RD_MPT:     return 16;
       DMA_RD_WQE:     return 256;
       DMA_RD_GATHER:  return 256;
-      DMA_RD_RESTART: return 4;
+      DMA_RD_RESTART: return 32;
       DMA_RD_RWQE:    return 32;
       DMA_RD_RDAT:    return 64;
       default:        return 8;

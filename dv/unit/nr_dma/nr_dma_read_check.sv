@@ -13,7 +13,8 @@ module nr_dma_read_check
     parameter int unsigned RunCycles   = 60000,
     parameter int unsigned StallStart  = 20000,
     parameter int unsigned StallCycles = 20000,
-    parameter int unsigned DrainCycles = 30000
+    parameter int unsigned DrainCycles = 30000,
+    parameter int unsigned BurstReads  = 32
 ) (
     input  logic        clk,
     input  int unsigned seed,
@@ -211,6 +212,8 @@ module nr_dma_read_check
       end
       arready <= ($urandom_range(99, 0) < 90);
 
+      if (bursting && !burst_returned && arvalid && arready) burst_ar++;
+      if (bursting && rvalid && rready) burst_returned = 1'b1;
       if (rvalid && rready) begin
         bursts[rid][0].sent++;
         if (bursts[rid][0].sent == bursts[rid][0].beats) void'(bursts[rid].pop_front());
@@ -255,6 +258,10 @@ module nr_dma_read_check
   int unsigned beat     [NUM_DMA_RD];
   logic        issuing;
   logic        stalling;
+  logic        bursting;
+  int unsigned burst_issued;
+  int unsigned burst_ar;
+  logic        burst_returned;
 
   assign issuing  = cycle < RunCycles;
   assign stalling = cycle >= StallStart && cycle < StallStart + StallCycles;
@@ -282,7 +289,17 @@ module nr_dma_read_check
         end
         if (!rd_req_valid[client] || rd_req_ready[client]) begin
           rd_req_valid[client] <= 1'b0;
-          if (issuing && !(answered && xlat_client(
+          if (bursting && client == DMA_RD_RESTART && burst_issued < BurstReads) begin
+            xlat_answer[XLAT_RESTART] <= 1'b1;
+            xlat_answer_len <= PLEN_W'(256);
+            rd_req_valid[client] <= 1'b1;
+            rd_req[client].addr <= {44'h0, 8'(client), 12'h0} + 64'(256 * burst_issued);
+            rd_req[client].len <= PLEN_W'(256);
+            rd_req[client].epoch <= 1'b0;
+            rd_req[client].tag <= next_tag[client];
+            next_tag[client] <= next_tag[client] + 1'b1;
+            burst_issued++;
+          end else if (issuing && !(answered && xlat_client(
                   client
               ) >= 0) && $urandom_range(
                   999, 0
@@ -307,7 +324,7 @@ module nr_dma_read_check
             next_tag[client] <= next_tag[client] + 1'b1;
           end
         end
-        rd_data_ready[client] <= !(stalling && client == StallClient) && ($urandom_range(
+        rd_data_ready[client] <= !(stalling && client == StallClient) && (bursting || $urandom_range(
             99, 0
         ) < 80);
       end
@@ -378,8 +395,9 @@ module nr_dma_read_check
   endfunction
 
   initial begin
-    done   = 1'b0;
-    errors = 0;
+    done     = 1'b0;
+    errors   = 0;
+    bursting = 1'b0;
     cycle  = 0;
     rst_n  = 1'b0;
     void'($urandom(seed));
@@ -414,6 +432,29 @@ module nr_dma_read_check
              ));
       end
     end
+
+    // Restart burst: with every other client idle, the restart client issues
+    // BurstReads reads of 256 bytes at once, and all of them must be on AR
+    // before the first of them returns.
+    burst_issued   = 0;
+    burst_ar       = 0;
+    burst_returned = 1'b0;
+    bursting       = 1'b1;
+    repeat (Latency + Jitter + 2000) begin
+      @(posedge clk);
+      cycle++;
+    end
+    $display("[%s] restart burst: %0d of %0d reads on AR before the first returned", Name,
+             burst_ar, BurstReads);
+    if (burst_issued != BurstReads || burst_ar < BurstReads) begin
+      fail($sformatf("restart burst: %0d of %0d reads on AR before the first returned", burst_ar,
+                     BurstReads));
+    end
+    if (expected[DMA_RD_RESTART].size() != 0) begin
+      fail($sformatf("restart burst: %0d reads never finished", expected[DMA_RD_RESTART].size()));
+    end
+    bursting = 1'b0;
+
     if (counters[2] != STAT_W'(ar_count)) begin
       fail($sformatf("AR counter %0d, slave saw %0d", counters[2], ar_count));
     end

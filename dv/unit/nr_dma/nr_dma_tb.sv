@@ -40,8 +40,9 @@ module nr_dma_tb;
   );
 
   nr_dma_read_check #(
-      .Cfg (NR_CFG_REDUCED),
-      .Name("reduced")
+      .Cfg       (NR_CFG_REDUCED),
+      .Name      ("reduced"),
+      .BurstReads(12)
   ) u_reduced (
       .clk   (clk),
       .seed  (seed + 1),
