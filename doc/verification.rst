@@ -256,6 +256,12 @@ Test                           What it checks
                                NAK must acknowledge exactly 16 records. At most 200 cycles plus
                                one host read from the NAK's last beat on A's ``s_axis_rx`` to
                                the first beat of the resent frame on ``m_axis_tx`` (DR-08)
+``perf_resend_burst``          64 one-packet Writes of 256 bytes at PMTU 256 from one aligned
+                               source, request 9 lost once. The 32 resent packets from the
+                               NAKed PSN fill the 8 KB retransmission lane and need one host
+                               read each, so the 32nd must leave within 200 cycles plus one
+                               host read plus 31 frame times of 6 cycles after the NAK's last
+                               beat on A's ``s_axis_rx``
 ``perf_read_64k``              RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
                                responses as a share of bus capacity, a stated figure with no
                                target. The ACK timeout code is the smallest that gives at least

@@ -283,7 +283,8 @@ module nr_tb_flow
   // Occupancy derived at the unit ports
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned Gauges = 6 + NUM_XLAT;
+  localparam int unsigned Restart = 6 + NUM_XLAT;
+  localparam int unsigned Gauges = Restart + 5;
   localparam int unsigned Holders = NUM_HOLDERS;
 
   longint gauge[Gauges];
@@ -296,6 +297,11 @@ module nr_tb_flow
       3: return "nr_req payload beats (gather in, req/rtx data out)";
       4: return "nr_rdat payload beats (rdat data in, rsp data out)";
       5: return "page-table reads in flight (mpt req-data)";
+      Restart:     return "restart reads admitted, not delivered";
+      Restart + 1: return "restart read waits for order entry (share)";
+      Restart + 2: return "restart read waits for its ID (share)";
+      Restart + 3: return "restart read waits for ROB room (share)";
+      Restart + 4: return "retransmission lane rows free";
       default: return {"translation requests less answers ", xlat_name(index - 6)};
     endcase
   endfunction
@@ -376,6 +382,7 @@ module nr_tb_flow
         if (xlat_req_valid[c] && xlat_req_ready[c]) gauge[6+c] += 1;
         if (xlat_rsp_valid[c] && xlat_rsp_ready[c]) gauge[6+c] -= 1;
       end
+      restart_probe();
       for (int g = 0; g < Gauges; g++) begin
         gauge_sum[g] += longint'(gauge[g]);
         if (gauge[g] > gauge_peak[g]) gauge_peak[g] = gauge[g];
@@ -384,6 +391,23 @@ module nr_tb_flow
       if (recording && cycles % 64'(period) == 0) snapshot();
     end
   end
+
+  // Restart reads at the nr_dma arbiter and the rows of the retransmission
+  // lane, reached by name below nr_top because no unit port carries them
+  function automatic void restart_probe();
+    logic waiting;
+    if (u_dma.u_rd.job_take[DMA_RD_RESTART]) gauge[Restart] += 1;
+    if (u_dma.rd_data_valid[DMA_RD_RESTART] && u_dma.rd_data_ready[DMA_RD_RESTART] &&
+        u_dma.rd_data[DMA_RD_RESTART].last)
+      gauge[Restart] -= 1;
+    waiting = u_dma.u_rd.job_valid[DMA_RD_RESTART] && !u_dma.u_rd.eligible[DMA_RD_RESTART];
+    gauge[Restart+1] = longint'(waiting && !u_dma.u_rd.desc_room[DMA_RD_RESTART]);
+    gauge[Restart+2] = longint'(waiting &&
+                                !u_dma.u_rd.id_room[u_dma.u_rd.client_id[DMA_RD_RESTART]]);
+    gauge[Restart+3] = longint'(waiting && (32'(u_dma.u_rd.job[DMA_RD_RESTART].host_beats) >
+                                            32'(u_dma.u_rd.room[DMA_RD_RESTART])));
+    gauge[Restart+4] = longint'(u_req.u_lanes.u_rtx.rows_free_q);
+  endfunction
 
   // The hold vectors are counted only at a snapshot, not every cycle
   function automatic void snapshot();

@@ -1189,6 +1189,81 @@ module nr_tb_test;
                   $sformatf(" records acknowledged by the NAK %0d", acked_by_nak));
   endtask
 
+  // A resend of short packets: 64 one-packet Writes of 256 bytes on one QP,
+  // each from the same page-aligned source so that its resend takes one host
+  // read, and request 9 lost once. The NAK restarts the QP at that PSN and
+  // the retransmission lane resends the 56 packets from it. The 32 packets of
+  // 256 bytes that fill the lane's 8 KB buffer need one host read each, all
+  // issued after the restart, so the last of them leaves within the NAK
+  // budget plus the wire time of the packets before it.
+  task automatic test_perf_resend_burst();
+    localparam int unsigned Messages = 64;
+    localparam int unsigned Burst = 32;
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer source;
+    nr_tb_buffer target;
+    nr_tb_port_log log;
+    nr_tb_nak_filter filter;
+    longint unsigned nak_cycle;
+    longint unsigned resent[Burst];
+    longint unsigned limit;
+    longint unsigned frame;
+    int unsigned lost;
+    int unsigned found;
+    int unsigned distance;
+    start_env();
+    env.create_cqs(3, 4);
+    pair(qa, qb, 1, 1'b0, 1, 1'b0);
+    buffer(0, 256, AccLocalWrite, source, 7, 1'b1);
+    buffer(1, 256, AccRemoteWrite, target, 7, 1'b1);
+    lost = (qa.sq_psn + 8) & 32'h00ff_ffff;
+    filter = new(lost, 0);
+    link.add_filter(filter);
+    log = new(0);
+    add_port_observer(log);
+    for (int m = 0; m < int'(Messages); m++) begin
+      message(qa, qb, WqeWrite, 256, 1, m == int'(Messages) - 1, 0, 1'b1, 1'b0, source, target);
+    end
+    flow_start();
+    env.drivers[0].ring_sq(qa);
+    env.finish("perf_resend_burst");
+
+    // NAK of the lost PSN, then the first resend of each PSN from it
+    nak_cycle = 0;
+    foreach (log.received[i]) begin
+      if (log.received[i].opcode == 8'h11 && log.received[i].syndrome == 8'h60 &&
+          log.received[i].psn == lost) begin
+        nak_cycle = log.received[i].last_cycle;
+        break;
+      end
+    end
+    foreach (resent[k]) resent[k] = 0;
+    found = 0;
+    foreach (log.sent[i]) begin
+      if (nak_cycle == 0 || log.sent[i].first_cycle <= nak_cycle) continue;
+      if (!is_request(log.sent[i].opcode)) continue;
+      distance = (log.sent[i].psn - lost) & 32'h00ff_ffff;
+      if (distance < Burst && resent[distance] == 0) begin
+        resent[distance] = log.sent[i].first_cycle;
+        found++;
+      end
+    end
+    if (log.sent.size() != 0) flow_report("perf_resend_burst", nak_cycle, engines[0].cycle());
+    if (!filter.lost_dropped || nak_cycle == 0 || found != Burst) begin
+      fail($sformatf("perf_resend_burst: NAK of PSN %h seen at %0d, %0d of %0d resends seen",
+                     lost, nak_cycle, found, Burst));
+    end
+
+    // A frame of 256 bytes with its headers, FCS, preamble and gap takes six
+    // cycles at the port rate.
+    frame = 6;
+    limit = 200 + plusarg_int("mem_read_latency", 480) + (Burst - 1) * frame;
+    report_figure("perf_resend_burst", real'(resent[Burst-1] - nak_cycle), "cycles", $sformatf(
+                  "%0d", limit), resent[Burst-1] - nak_cycle, resent[Burst-1] - nak_cycle <= limit,
+                  $sformatf(" first resend after %0d cycles", resent[0] - nak_cycle));
+  endtask
+
   // Smallest ACK timeout code whose timeout, as the driver loads the table,
   // is at least the given number of cycles
   function automatic int ack_timeout_code(longint unsigned cycles);
@@ -1255,11 +1330,11 @@ module nr_tb_test;
   // buffers by role, so that no message reads bytes an earlier message of
   // another role may still be writing.
   // Flow tables of both engines over the 12,000 cycles from the given cycle
-  task automatic soak_flow_window(longint unsigned first);
+  task automatic flow_window(string title, longint unsigned first);
     while (engines[0].cycle() < first) engines[0].wait_cycles(256);
     flow_start();
     engines[0].wait_cycles(12000);
-    flow_report("soak", first, engines[0].cycle());
+    flow_report(title, first, engines[0].cycle());
   endtask
 
   task automatic test_soak();
@@ -1313,7 +1388,7 @@ module nr_tb_test;
     posted = 0;
     if (plusarg_int("soak_flow_cycle", 0) != 0) begin
       fork
-        soak_flow_window(plusarg_int("soak_flow_cycle", 0));
+        flow_window("soak", plusarg_int("soak_flow_cycle", 0));
       join_none
     end
     while (posted < total) begin
@@ -1418,6 +1493,7 @@ module nr_tb_test;
       "perf_write_4k":              test_perf_write_4k();
       "perf_small_writes":          test_perf_small_writes();
       "perf_nak_restart":           test_perf_nak_restart();
+      "perf_resend_burst":          test_perf_resend_burst();
       "perf_read_64k":              test_perf_read_64k();
       "soak":                       test_soak();
       default: begin

@@ -611,6 +611,11 @@
     nr_tb_top.u_node_b.u_mem.set_holds(2000, 2500, 20000);
     nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
     nr_tb_top.u_node_b.u_mac.set_tx_hold(3000, 20000);
+    if (plusarg_int("flow_cycle", 0) != 0) begin
+      fork
+        flow_window("unkind host timing", plusarg_int("flow_cycle", 0));
+      join_none
+    end
     six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
     env.finish("unkind host timing");
     report_room_drops("unkind host timing");
