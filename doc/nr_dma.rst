@@ -548,6 +548,31 @@ round trip whatever the lane buffer held. The queue now has 32 entries and
 the client three IDs, so every packet that fits the lane buffer can have
 its read in flight.
 
+The flow probe of ``unkind_host_timing`` seed 3 with
+``+recovery_messages=24 +mem_write_latency=1500 +flow_cycle=150000`` (not a
+suite line, four-entry queue) shows why the restart reads waited. Its figures
+for engine A over cycles 150,095 to 162,066 are given in the following table,
+as percentages of the cycles in the window. Engine B gives the same to
+within 0.3 points.
+
+=============================================== ===============
+Figure                                          Engine A
+=============================================== ===============
+``restart`` from ``nr_rtx`` to ``nr_req`` held  100.00
+``dma_rd_req restart`` held                     99.30
+Restart read waits for an order-queue entry     99
+Restart read waits for its ID                   0
+Restart read waits for reorder-buffer room      0
+Restart reads taken                             84 (one per 143 cycles)
+Restart reads admitted and not delivered        4.02 on average, peak 5
+Retransmission lane rows free, of 64            53.13 on average
+=============================================== ===============
+
+The lane buffer was therefore mostly empty, and neither the reorder buffer
+nor the TX rows held the walks back. In ``perf_resend_burst`` seed 1 on the
+same build the 32nd resent packet left 4,007 cycles after the NAK, against a
+bound of 866, and the restart read waited only for an order-queue entry.
+
 The read-path testbench checks this with a burst at the end of each run.
 With every other client idle, the restart client asks for reads of 256 bytes
 back to back, and every one of them must be on AR before the first returns.
