@@ -573,6 +573,12 @@ nor the TX rows held the walks back. In ``perf_resend_burst`` seed 1 on the
 same build the 32nd resent packet left 4,007 cycles after the NAK, against a
 bound of 866, and the restart read waited only for an order-queue entry.
 
+With 32 entries, ``perf_resend_burst`` seed 1 measures 900 cycles against
+866 (4,007 before). Every restart read is admitted at once, up to 32 are in
+flight, and the first resent packet still leaves after 558 cycles
+(``perf_nak_restart`` is unchanged at 629 cycles). The remaining gap is in
+``nr_req``, which issues the restart reads about 11 cycles apart.
+
 The read-path testbench checks this with a burst at the end of each run.
 With every other client idle, the restart client asks for reads of 256 bytes
 back to back, and every one of them must be on AR before the first returns.
