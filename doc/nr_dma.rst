@@ -579,6 +579,16 @@ flight, and the first resent packet still leaves after 558 cycles
 (``perf_nak_restart`` is unchanged at 629 cycles). The remaining gap is in
 ``nr_req``, which issues the restart reads about 11 cycles apart.
 
+The same ``unkind_host_timing`` run with 32 entries takes 521 restart reads
+on engine A in the window (84 before), holds the restart request at the port
+in 0.03 % of the cycles, and keeps 25.65 restart reads in flight on average.
+The retransmission lane now has 3.54 of its 64 rows free on average, so the
+lane buffer sets the pace of the walks. The restart queue from ``nr_rtx`` is
+still held in 99.98 % of the cycles, because a walk resends the whole rest
+of its QP, and the run does not pass. It now stops at cycle 442,583, where
+the retry check finds QP 0x001204 of engine B in RETRY_EXC_ERR after two
+restarts without progress. That outcome was not analysed.
+
 The read-path testbench checks this with a burst at the end of each run.
 With every other client idle, the restart client asks for reads of 256 bytes
 back to back, and every one of them must be on AR before the first returns.
