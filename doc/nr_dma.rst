@@ -51,8 +51,8 @@ Client             IDs   First Reason
 ``DMA_RD_MPT``     3     3     Page-table lines, 16 walks in flight
 ``DMA_RD_WQE``     22    6     One 64-byte WQE read per packet at target 2
 ``DMA_RD_GATHER``  22    28    Payload reads at targets 1 and 2
-``DMA_RD_RESTART`` 2     50    Restart gathers
-``DMA_RD_RWQE``    4     52    Receive WQE reads
+``DMA_RD_RESTART`` 3     50    Restart gathers, 32 in flight
+``DMA_RD_RWQE``    3     53    Receive WQE reads
 ``DMA_RD_RDAT``    6     56    Responder Read payload (up to 4 KB each)
 ``DMA_RD_RING``    1     62    Read/Atomic ring reads
 ================== ===== ===== =====================================================
@@ -60,7 +60,9 @@ Client             IDs   First Reason
 With fewer IDs (``Cfg.axi_ids``) every client keeps one ID and the rest are
 shared out in proportion. An ID has at most 12 reads in flight and the order
 queues of the WQE and gather clients hold 256 reads, so each of them can keep
-256 reads outstanding.
+256 reads outstanding. The restart order queue holds 32 reads, one for each
+packet the retransmission lane of ``nr_req`` can have in its 8 KB buffer
+(32 packets of 256 bytes), and its three IDs carry 36.
 
 2.2 Arbitration and reservation
 -------------------------------
@@ -543,6 +545,71 @@ pass: ``write_basic``, ``send_write_sweep`` (seeds 1 and 2),
 ``cqe_write_error``, ``dereg_queued_writes``, ``dereg_in_flight``,
 ``backpressure`` and ``loss_random``. ``make lint`` is clean and ``make elab``
 reports no problem. The rest of the suite was not run.
+
+8.4 Restart reads
+-----------------
+
+A restart walk of ``nr_req`` resends through the retransmission lane, which
+reserves its buffer rows for a packet before it asks for the packet's
+payload. With an order queue of four entries, the restart client had four
+payload reads in flight, so a walk sent about four packets per host read
+round trip whatever the lane buffer held. The queue now has 32 entries and
+the client three IDs, so every packet that fits the lane buffer can have
+its read in flight.
+
+The flow probe of ``unkind_host_timing`` seed 3 with
+``+recovery_messages=24 +mem_write_latency=1500 +flow_cycle=150000`` (not a
+suite line, four-entry queue) shows why the restart reads waited. Its figures
+for engine A over cycles 150,095 to 162,066 are given in the following table,
+as percentages of the cycles in the window. Engine B gives the same to
+within 0.3 points.
+
+=============================================== ===============
+Figure                                          Engine A
+=============================================== ===============
+``restart`` from ``nr_rtx`` to ``nr_req`` held  100.00
+``dma_rd_req restart`` held                     99.30
+Restart read waits for an order-queue entry     99
+Restart read waits for its ID                   0
+Restart read waits for reorder-buffer room      0
+Restart reads taken                             84 (one per 143 cycles)
+Restart reads admitted and not delivered        4.02 on average, peak 5
+Retransmission lane rows free, of 64            53.13 on average
+=============================================== ===============
+
+The lane buffer was therefore mostly empty, and neither the reorder buffer
+nor the TX rows held the walks back. In ``perf_resend_burst`` seed 1 on the
+same build the 32nd resent packet left 4,007 cycles after the NAK, against a
+bound of 866, and the restart read waited only for an order-queue entry.
+
+With 32 entries, ``perf_resend_burst`` seed 1 measures 900 cycles against
+866 (4,007 before). Every restart read is admitted at once, up to 32 are in
+flight, and the first resent packet still leaves after 558 cycles
+(``perf_nak_restart`` is unchanged at 629 cycles). The remaining gap is in
+``nr_req``, which issues the restart reads about 11 cycles apart.
+
+The same ``unkind_host_timing`` run with 32 entries takes 521 restart reads
+on engine A in the window (84 before), holds the restart request at the port
+in 0.03 % of the cycles, and keeps 25.65 restart reads in flight on average.
+The retransmission lane now has 3.54 of its 64 rows free on average, so the
+lane buffer sets the pace of the walks. The restart queue from ``nr_rtx`` is
+still held in 99.98 % of the cycles, because a walk resends the whole rest
+of its QP, and the run does not pass. It now stops at cycle 442,583, where
+the retry check finds QP 0x001204 of engine B in RETRY_EXC_ERR after two
+restarts without progress. That outcome was not analysed.
+
+The read-path testbench checks this with a burst at the end of each run.
+With every other client idle, the restart client asks for reads of 256 bytes
+back to back, and every one of them must be on AR before the first returns.
+The results are given in the following table.
+
+=============================================== ================ ===============
+Run (``make test TEST=nr_dma``)                 Four entries     This revision
+=============================================== ================ ===============
+Shipped size, 32 reads, seed 1                  4 on AR, fail    32, pass
+Reduced size (one restart ID), 12 reads, seed 1 4 on AR, fail    12, pass
+Seeds 2 and 3                                   not run          pass
+=============================================== ================ ===============
 
 9 Limits
 ========
