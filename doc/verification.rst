@@ -178,7 +178,8 @@ that a CQ holds only so many CQEs (overrun) or none (CQE write error).
 A QP can be declared aborted for the reset tests. Its WRs may then complete
 with success in order until one fails with ``RETRY_EXC_ERR``, after which
 the rest must flush, and the memory they target is excluded from the
-comparison.
+comparison. The filler QPs of ``held_flush_records`` are aborted in the same
+way with ``WR_FLUSH_ERR`` as the ending status.
 
 4. Tests
 ========
@@ -535,6 +536,25 @@ Test                           What it checks
                                stay held at the 2^23 PSN window for 6,000 cycles. After a move
                                to Error the Read and then the Send complete with
                                ``WR_FLUSH_ERR`` and flush done follows, within 50,000 cycles
+``held_flush_debt``            A Read of 2^31 - 512 bytes at PMTU 4096 whose request is lost
+                               leaves its SL, with a quantum of 64 bytes, in debt. A Send and
+                               a Write rung behind it stay held
+``held_flush_window``          The Read of ``window_wait_flush`` on an SL with a quantum of 0,
+                               with a three-packet Send and a Write held at the 2^23 PSN window
+``held_flush_read_limit``      max_rd_atomic (1 to 4) unanswered Reads, then a Read or atomic
+                               held for a credit, a Send and a Write
+``held_flush_fence``           One or two unanswered Reads or atomics, then a held fenced Send,
+                               Write or Read, a Send and a Write
+``held_flush_paced``           A Write of 4 to 8 packets on a QP paced at 65,535 cycles per 64
+                               bytes, stopped after its first packets, then a Send and a Write
+``held_flush_rnr``             A Send answered with an RNR NAK under endless RNR retry and a
+                               6.4-million-cycle delay, then a Write and a Send rung during
+                               the wait
+``held_flush_records``         Two QPs hold the 4,096 SGEs of the tracker with 256 unanswered
+                               Writes of 16 SGEs, then a third QP's Write, Send and Write wait
+                               for a record
+``held_flush_sqd``             Four Writes rung and the QP moved to SQD after the first packet,
+                               then a Send and a Write rung in SQD
 =============================  =================================================================
 
 A suite line whose name ends in ``@asap7`` (for example
@@ -596,6 +616,18 @@ Test                               Fixed values                    Reason
                                    host read latency 20 to 60
 ``window_wait_flush``              PMTU 256, ACK timeout code 0,   The Read must take 2^23 - 2 PSNs
                                    one SGE                         and stay outstanding
+``held_flush_*``                   ACK timeout code 0 on A         Every unanswered request must
+                                                                   stay outstanding
+``held_flush_debt``                PMTU 4096, SL quantum 64        The SL must stay in debt far
+                                                                   longer than the flush bound
+``held_flush_window``              PMTU 256, SL quantum 0          As ``window_wait_flush``, without
+                                                                   SL debt
+``held_flush_paced``               PMTU 256, ``RATE_TABLE`` entry  The next packet must be due long
+                                   65,535                          after the flush bound
+``held_flush_rnr``                 RNR retry 7, A's RNR delay      The wait must outlast the test
+                                   100,000 ticks
+``held_flush_records``             16 SGEs on the filler QPs       The fillers must take the whole
+                                                                   SGE pool
 =================================  ==============================  ===================================
 
 The ``fence_*`` tests share one check at engine A's stream ports. The PSNs of
@@ -616,6 +648,21 @@ frame already on the wire. A fenced Send or Write adds the translation and
 the payload read of its gather and a second packet of beats. At the default
 latencies of 480 and 100 cycles the bound is 1,524 cycles for a Read or
 Atomic and 2,548 cycles for a Send or Write.
+
+The ``held_flush_*`` tests bring a QP of A into one state in which the
+interface specification holds its next message back, with further WRs rung
+behind it. The link drops every frame from A toward the peer (except in
+``held_flush_rnr``), so no request is answered. The held message must not
+have started 4,000 cycles after its doorbell. The QP is then moved to Error,
+and the model predicts a ``WR_FLUSH_ERR`` completion for each of its WRs in
+posting order. Flush done must be raised within a bound, and must not be read
+from the event FIFO before every one of those CQEs is in the CQ. The bound
+allows, one after another, a WQE read and a CQE write for every WR and one
+more host read, and 2,000 cycles for the pipelines and the event read. At
+the default latencies of 480 and 100 cycles that is 4,320 cycles for three
+WRs. The move to SQ Error is not tested, because no transition of section
+4.3 of the interface specification leads to it and no error in section 10
+enters it, so the testbench cannot reach that state.
 
 The measuring tests take their figures at the stream ports. The MAC model
 records, for each frame, the cycle of its first and last transmitted beat, or

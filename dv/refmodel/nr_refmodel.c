@@ -1276,6 +1276,22 @@ int nr_ref_pending(int engine) {
   return count;
 }
 
+/* Send CQEs of one QP still owed, counting each WR left of an aborted QP */
+int nr_ref_pending_qp(int engine, int qpn) {
+  engine_t *e = engines[engine];
+  qp_t *qp = e->qps[qpn & (NUM_QPS - 1)];
+  int count = 0;
+  int i;
+  for (i = 0; i < e->cqe_count; i++) {
+    cqe_t *c = &e->cqes[i];
+    if (!c->seen && !c->receive && c->qpn == (qpn & (NUM_QPS - 1))) count++;
+  }
+  if (qp != NULL && qp->aborted && qp->sq_next < qp->sq_count) {
+    count += qp->sq_count - qp->sq_next;
+  }
+  return count;
+}
+
 int nr_ref_events_pending(int engine) {
   int count = 0;
   int i;

@@ -78,6 +78,7 @@ int nr_ref_check_cqe(int engine, int cqn, long long wr_id, int byte_len, int imm
 int nr_ref_check_immediate(int engine, int dest_qpn, int write, int wire, int solicited);
 int nr_ref_check_event(int engine, int type, int number);
 int nr_ref_pending(int engine);
+int nr_ref_pending_qp(int engine, int qpn);
 int nr_ref_events_pending(int engine);
 const char *nr_ref_pending_text(int engine);
 const char *nr_ref_message(void);

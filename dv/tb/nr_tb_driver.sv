@@ -192,6 +192,10 @@ package nr_tb_drv_pkg;
     int number
   );
   import "DPI-C" function int nr_ref_pending(int engine);
+  import "DPI-C" function int nr_ref_pending_qp(
+    int engine,
+    int qpn
+  );
   import "DPI-C" function int nr_ref_events_pending(int engine);
   import "DPI-C" function string nr_ref_pending_text(int engine);
   import "DPI-C" function string nr_ref_message();

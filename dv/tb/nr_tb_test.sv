@@ -1379,6 +1379,7 @@ module nr_tb_test;
   `include "nr_tb_tests_fence.svh"
   `include "nr_tb_tests_recovery.svh"
   `include "nr_tb_tests_state.svh"
+  `include "nr_tb_tests_held.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

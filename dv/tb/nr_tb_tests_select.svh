@@ -83,6 +83,14 @@
       "recv_flush_cut_send":        test_recv_flush_cut_send();
       "post_after_reset":           test_post_after_reset();
       "window_wait_flush":          test_window_wait_flush();
+      "held_flush_debt":            test_held_flush_debt();
+      "held_flush_window":          test_held_flush_window();
+      "held_flush_read_limit":      test_held_flush_read_limit();
+      "held_flush_fence":           test_held_flush_fence();
+      "held_flush_paced":           test_held_flush_paced();
+      "held_flush_rnr":             test_held_flush_rnr();
+      "held_flush_records":         test_held_flush_records();
+      "held_flush_sqd":             test_held_flush_sqd();
       default:                      found = 1'b0;
     endcase
   endtask
