@@ -179,7 +179,8 @@ A QP can be declared aborted for the reset tests. Its WRs may then complete
 with success in order until one fails with ``RETRY_EXC_ERR``, after which
 the rest must flush, and the memory they target is excluded from the
 comparison. The filler QPs of ``held_flush_records`` are aborted in the same
-way with ``WR_FLUSH_ERR`` as the ending status.
+way with ``WR_FLUSH_ERR`` as the ending status, which leaves their peers in
+RTS.
 
 4. Tests
 ========
