@@ -57,6 +57,9 @@ by the async events each engine has raised. It is meant for a
 failing run. Note that the probe can fetch the QP into the cache, so the run
 after it may differ from a run without it.
 
+A run that reaches the completion limit prints the non-zero ``COUNTERS`` of
+both engines before it fails.
+
 A run passes only if it prints exactly one ``RESULT: PASS`` line and exits
 with status 0, and the packet check then passes on its pcap. Any failed
 assertion, either in the design or in the models, fails the run.
@@ -700,8 +703,14 @@ moment the access or frame is seen, and not only at the end.
   fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR`` must do so after
   exactly the programmed number of restarts or resends after RNR NAKs, the
   latter with an RNR NAK after the last resend. A QPN that is created again
-  starts with fresh counts. A path migration starts both counts again, as the
-  specification requires. It is seen at the ports as the first request of the
+  starts with fresh counts. A test whose link loses none of an engine's
+  requests and none of the answers to them, with every peer QP in RTS, marks
+  that engine, and a ``RETRY_EXC_ERR`` there fails whatever the count,
+  because a frame that either engine drops for want of room must be
+  recovered by the resends (interface specification, sections 2.2 and 10).
+  ``unkind_host_timing`` marks both engines, ``ack_past_dropped_read``
+  marks A, and ``request_loss_replay`` marks B. A path migration starts
+  both counts again, as the specification requires. It is seen at the ports as the first request of the
   QP with MigReq set after requests without it, and that resend on the new
   path is not counted as a restart.
 - Immediate data. Every request with ImmDt that an engine sends is matched

@@ -78,6 +78,12 @@ package nr_tb_chk_pkg;
   // may pass its limit, and a WR that fails with RETRY_EXC_ERR or
   // RNR_RETRY_EXC_ERR must find its count at the limit.
   //
+  // A test whose link loses none of an engine's requests and none of the
+  // answers toward it, with every peer QP in RTS, sets answers_kept for that
+  // engine. Whatever either engine drops inside for want of room must then
+  // be recovered by the resends, so a RETRY_EXC_ERR at that engine fails
+  // whatever the count.
+  //
   // A migration starts both counts again. It shows at the ports as the first
   // request of the QP with MigReq set after requests without it, and that
   // request, the resend on the new path, is not a restart. The path migrated
@@ -88,6 +94,7 @@ package nr_tb_chk_pkg;
     int unsigned        rnr_resends;
     int unsigned        exhausted;
     int unsigned        migrations;
+    bit                 answers_kept[2];
     local retry_state   states    [2][int unsigned];
 
     function new(nr_tb_env env);
@@ -302,6 +309,14 @@ package nr_tb_chk_pkg;
       if (status == StatusRetryExceeded) begin
         exhausted++;
         s.done = 1'b1;
+        if (answers_kept[engine]) begin
+          fail($sformatf(
+               "engine %s QP %h: RETRY_EXC_ERR after %0d restarts counted, with none of its requests or answers lost on the link",
+               env.drivers[engine].name(),
+               qpn,
+               s.retries
+               ));
+        end
         if (s.retries != qp.retry) begin
           fail($sformatf(
                "engine %s QP %h: RETRY_EXC_ERR after %0d restarts without progress, retry count %0d",

@@ -1197,27 +1197,31 @@ package nr_tb_drv_pkg;
       join
     endtask
 
-    // Polls both engines until the model has no CQE outstanding
+    // Non-zero counters of both engines
+    task print_counters(string tag);
+      logic [31:0] value;
+      for (int e = 0; e < 2; e++) begin
+        for (int c = 0; c <= 52; c++) begin
+          drivers[e].read_counter(c, value);
+          if (value != 0) begin
+            $display("[%s] cycle %0d engine %s counter %0d = %0d", tag, drivers[0].engine.cycle(),
+                     drivers[e].name(), c, value);
+          end
+        end
+      end
+    endtask
+
     // Prints the context of one QP and of its peer, and the events each
     // engine raised so far, for a stall seen in a failing run. QUERY_QP can
     // fetch the QP into the cache, so a probe may change what follows it.
     task probe_qp(int engine, int qpn);
       nr_tb_bytes_t image;
-      logic [31:0] value;
       int status;
       int side;
       int number;
 
       // Counters first, because they do not wait on the command queue
-      for (int e = 0; e < 2; e++) begin
-        for (int c = 0; c <= 52; c++) begin
-          drivers[e].read_counter(c, value);
-          if (value != 0) begin
-            $display("[probe] cycle %0d engine %s counter %0d = %0d", drivers[0].engine.cycle(),
-                     drivers[e].name(), c, value);
-          end
-        end
-      end
+      print_counters("probe");
 
       for (int k = 0; k < 2; k++) begin
         side   = k == 0 ? engine : 1 - engine;
@@ -1254,6 +1258,7 @@ package nr_tb_drv_pkg;
       end
     endtask
 
+    // Polls both engines until the model has no CQE outstanding
     task wait_completions(string what = "");
       longint unsigned start;
       longint unsigned probe_at;
@@ -1276,6 +1281,7 @@ package nr_tb_drv_pkg;
         drivers[1].poll_all(found);
         if (nr_ref_pending(0) == 0 && nr_ref_pending(1) == 0) break;
         if (drivers[0].engine.cycle() - start > completion_limit) begin
+          print_counters("env");
           for (int e = 0; e < 2; e++) begin
             if (nr_ref_pending(e) != 0) begin
               fail($sformatf(

@@ -578,6 +578,7 @@
     env.create_cqs(3, 4);
     loss = new(A_TO_B, requests, int'(plusarg_int("recovery_loss_per_mille", 20)));
     link.add_filter(loss);
+    retry_check.answers_kept[requests ? 1 : 0] = 1'b1;
     six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
     env.finish(what);
     $display("[test] %s: %0d %s of A dropped", what, loss.dropped,
@@ -600,9 +601,7 @@
   // for 2,000 cycles and B for 2,500 in every 20,000, AR, AW and W ready 60 %
   // of the cycles, read data interleaved between IDs, and the MAC's TX held
   // for 3,000 cycles in every 20,000.
-  task automatic test_unkind_host_timing();
-    start_env();
-    env.create_cqs(3, 4);
+  function automatic void unkind_host();
     nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
     nr_tb_top.u_node_b.u_mem.set_request_stall_per_mille(400);
     nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
@@ -611,6 +610,13 @@
     nr_tb_top.u_node_b.u_mem.set_holds(2000, 2500, 20000);
     nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
     nr_tb_top.u_node_b.u_mac.set_tx_hold(3000, 20000);
+  endfunction
+
+  task automatic test_unkind_host_timing();
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    retry_check.answers_kept = '{1'b1, 1'b1};
     six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
     env.finish("unkind host timing");
     report_room_drops("unkind host timing");
