@@ -500,6 +500,16 @@ Test                           What it checks
                                and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
                                cycles, read data interleaved between IDs and the MAC's TX held
                                for 3,000 cycles in every 20,000, on both engines
+``rx_room_host_timing``        The traffic and host timing of ``unkind_host_timing`` with host
+                               write responses after 1,100 cycles on both engines, so that
+                               the placement writes hold receive buffer rows and the engines
+                               drop received frames for room (``COUNTERS[14]``). The link
+                               loses nothing, so every WR must complete and a
+                               ``RETRY_EXC_ERR`` on either engine fails the run
+``rx_room_lost_answers``       The host timing of ``rx_room_host_timing`` with 2 % of A's
+                               answers lost on the link, so that none of A's requests and none
+                               of the answers to them is lost. Every WR must complete, and a
+                               ``RETRY_EXC_ERR`` on A fails the run
 ``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
                                Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
                                solicited, then an unsolicited Write and Send with Immediate.
@@ -708,11 +718,12 @@ moment the access or frame is seen, and not only at the end.
   that engine, and a ``RETRY_EXC_ERR`` there fails whatever the count,
   because a frame that either engine drops for want of room must be
   recovered by the resends (interface specification, sections 2.2 and 10).
-  ``unkind_host_timing`` marks both engines, ``ack_past_dropped_read``
-  marks A, and ``request_loss_replay`` marks B. A path migration starts
-  both counts again, as the specification requires. It is seen at the ports as the first request of the
-  QP with MigReq set after requests without it, and that resend on the new
-  path is not counted as a restart.
+  ``unkind_host_timing`` and ``rx_room_host_timing`` mark both engines,
+  ``ack_past_dropped_read`` and ``rx_room_lost_answers`` mark A, and
+  ``request_loss_replay`` marks B. A path migration starts both counts
+  again, as the specification requires. It is seen at the ports as the
+  first request of the QP with MigReq set after requests without it, and
+  that resend on the new path is not counted as a restart.
 - Immediate data. Every request with ImmDt that an engine sends is matched
   with a Send or Write with Immediate posted on its QP. The four ImmDt bytes
   must be WQE bytes 4 to 7 in that order, and the SE bit must equal the WR's

@@ -621,3 +621,56 @@
     env.finish("unkind host timing");
     report_room_drops("unkind host timing");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Answers dropped for receive buffer room
+  // ---------------------------------------------------------------------------
+
+  // Host write responses after 1,100 cycles on both engines unless
+  // mem_write_latency says otherwise, a legal host latency. The placement
+  // writes then hold receive buffer rows long enough for the engines to drop
+  // received frames for room (COUNTERS[14]).
+  localparam int unsigned SlowWriteCycles = 1100;
+
+  function automatic void slow_host_writes();
+    for (int e = 0; e < 2; e++) begin
+      engines[e].mem_set_latency(int'(plusarg_int("mem_read_latency", 480)),
+                                 int'(plusarg_int("mem_write_latency", SlowWriteCycles)));
+    end
+  endfunction
+
+  // The traffic of unkind_host_timing with slow host writes, on a perfect
+  // link. Every WR must complete.
+  task automatic test_rx_room_host_timing();
+    string what;
+    what = "room drops, unkind host timing";
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    slow_host_writes();
+    retry_check.answers_kept = '{1'b1, 1'b1};
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish(what);
+    report_room_drops(what);
+  endtask
+
+  // The same host timing with 2 % of A's answers to B's requests lost, so
+  // that none of A's requests and none of the answers to them is lost.
+  // Every WR must complete.
+  task automatic test_rx_room_lost_answers();
+    share_loss loss;
+    string what;
+    what = "room drops, A's answers lost";
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    slow_host_writes();
+    loss = new(A_TO_B, 1'b0, int'(plusarg_int("recovery_loss_per_mille", 20)));
+    link.add_filter(loss);
+    retry_check.answers_kept[0] = 1'b1;
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish(what);
+    $display("[test] %s: %0d answers of A dropped", what, loss.dropped);
+    report_room_drops(what);
+    if (loss.dropped == 0) fail($sformatf("%s: no frame was dropped", what));
+  endtask

@@ -77,6 +77,8 @@
       "ack_past_dropped_read":      test_ack_past_dropped_read();
       "request_loss_replay":        test_request_loss_replay();
       "unkind_host_timing":         test_unkind_host_timing();
+      "rx_room_host_timing":        test_rx_room_host_timing();
+      "rx_room_lost_answers":       test_rx_room_lost_answers();
       "imm_wire_order":             test_imm_wire_order();
       "reset_reuse_qp":             test_reset_reuse_qp();
       "flush_done_fetched":         test_flush_done_fetched();
