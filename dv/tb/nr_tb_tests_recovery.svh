@@ -578,6 +578,7 @@
     env.create_cqs(3, 4);
     loss = new(A_TO_B, requests, int'(plusarg_int("recovery_loss_per_mille", 20)));
     link.add_filter(loss);
+    retry_check.answers_kept[requests ? 1 : 0] = 1'b1;
     six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
     env.finish(what);
     $display("[test] %s: %0d %s of A dropped", what, loss.dropped,
@@ -600,9 +601,7 @@
   // for 2,000 cycles and B for 2,500 in every 20,000, AR, AW and W ready 60 %
   // of the cycles, read data interleaved between IDs, and the MAC's TX held
   // for 3,000 cycles in every 20,000.
-  task automatic test_unkind_host_timing();
-    start_env();
-    env.create_cqs(3, 4);
+  function automatic void unkind_host();
     nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
     nr_tb_top.u_node_b.u_mem.set_request_stall_per_mille(400);
     nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
@@ -611,6 +610,13 @@
     nr_tb_top.u_node_b.u_mem.set_holds(2000, 2500, 20000);
     nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
     nr_tb_top.u_node_b.u_mac.set_tx_hold(3000, 20000);
+  endfunction
+
+  task automatic test_unkind_host_timing();
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    retry_check.answers_kept = '{1'b1, 1'b1};
     if (plusarg_int("flow_cycle", 0) != 0) begin
       fork
         flow_window("unkind host timing", plusarg_int("flow_cycle", 0));
@@ -766,4 +772,57 @@
     room_drop_round(WqeFetchAdd, {WqeWrite, WqeRead, WqeSend},
                     int'(plusarg_int("room_lose", 0)) - 1, int'(plusarg_int("room_hold", 24000)),
                     0, "Read replay after a room drop");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Answers dropped for receive buffer room
+  // ---------------------------------------------------------------------------
+
+  // Host write responses after 1,100 cycles on both engines unless
+  // mem_write_latency says otherwise, a legal host latency. The placement
+  // writes then hold receive buffer rows long enough for the engines to drop
+  // received frames for room (COUNTERS[14]).
+  localparam int unsigned SlowWriteCycles = 1100;
+
+  function automatic void slow_host_writes();
+    for (int e = 0; e < 2; e++) begin
+      engines[e].mem_set_latency(int'(plusarg_int("mem_read_latency", 480)),
+                                 int'(plusarg_int("mem_write_latency", SlowWriteCycles)));
+    end
+  endfunction
+
+  // The traffic of unkind_host_timing with slow host writes, on a perfect
+  // link. Every WR must complete.
+  task automatic test_rx_room_host_timing();
+    string what;
+    what = "room drops, unkind host timing";
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    slow_host_writes();
+    retry_check.answers_kept = '{1'b1, 1'b1};
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish(what);
+    report_room_drops(what);
+  endtask
+
+  // The same host timing with 2 % of A's answers to B's requests lost, so
+  // that none of A's requests and none of the answers to them is lost.
+  // Every WR must complete.
+  task automatic test_rx_room_lost_answers();
+    share_loss loss;
+    string what;
+    what = "room drops, A's answers lost";
+    start_env();
+    env.create_cqs(3, 4);
+    unkind_host();
+    slow_host_writes();
+    loss = new(A_TO_B, 1'b0, int'(plusarg_int("recovery_loss_per_mille", 20)));
+    link.add_filter(loss);
+    retry_check.answers_kept[0] = 1'b1;
+    six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
+    env.finish(what);
+    $display("[test] %s: %0d answers of A dropped", what, loss.dropped);
+    report_room_drops(what);
+    if (loss.dropped == 0) fail($sformatf("%s: no frame was dropped", what));
   endtask

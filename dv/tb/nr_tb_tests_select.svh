@@ -80,6 +80,8 @@
       "ack_past_room_drop":         test_ack_past_room_drop();
       "atomic_replay_room_drop":    test_atomic_replay_room_drop();
       "read_replay_room_drop":      test_read_replay_room_drop();
+      "rx_room_host_timing":        test_rx_room_host_timing();
+      "rx_room_lost_answers":       test_rx_room_lost_answers();
       "imm_wire_order":             test_imm_wire_order();
       "reset_reuse_qp":             test_reset_reuse_qp();
       "flush_done_fetched":         test_flush_done_fetched();
