@@ -47,7 +47,7 @@ Plusarg                           Default         Effect
 ``probe_engine``                  0               Engine of the probed QP (0 for A)
 ``probe_qpn``                     0               Probed QPN, in decimal
 ``flow_period``                   256             Cycles between snapshots of the flow probe
-``soak_flow_cycle``               0               First cycle of a 12,000-cycle flow table in ``soak``
+``soak_flow_cycle``               0               First cycle of a 12,000-cycle flow table in any test
 ================================  ==============  ==========================================================
 
 A context probe prints the non-zero ``COUNTERS`` of both engines. It then
@@ -732,7 +732,7 @@ at the unit ports, and every ``flow_period`` cycles (256 by default) it stores
 a snapshot of all counts and the number of slots held by each unit. A test
 starts the history and prints a table for any window, which is taken at the
 snapshots inside it. The perf tests print one for their measurement window,
-``soak`` prints one from ``soak_flow_cycle`` on when that is set,
+every test prints one from ``soak_flow_cycle`` on when that is set,
 and ``rnr_record_starvation`` prints one for its completion phase, together
 with the write cycle of each send CQE of engine A and the number of earlier
 CQEs the driver had not yet read at that write. The counting costs two

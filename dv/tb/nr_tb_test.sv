@@ -153,6 +153,11 @@ module nr_tb_test;
     env = new;
     start_checks(env);
     env.setup();
+    if (plusarg_int("soak_flow_cycle", 0) != 0) begin
+      fork
+        soak_flow_window(plusarg_int("soak_flow_cycle", 0));
+      join_none
+    end
   endtask
 
   // A buffer at a random byte offset into a fresh VA range of the engine
@@ -1311,11 +1316,6 @@ module nr_tb_test;
     end
     receive_id = 64'hc000_0000_0000_0000;
     posted = 0;
-    if (plusarg_int("soak_flow_cycle", 0) != 0) begin
-      fork
-        soak_flow_window(plusarg_int("soak_flow_cycle", 0));
-      join_none
-    end
     while (posted < total) begin
       for (int r = 0; r < per_round && posted < total; r++) begin
         foreach (qa[i]) begin
