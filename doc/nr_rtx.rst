@@ -480,7 +480,8 @@ Waiter                      Waits for
 ``nr_req`` resume           Room in the WQE batch queue, which drains only as
                             WQEs become record requests
 ``nr_req`` restart walk     Record reads, and the sent reports of its packets
-``nr_rtx`` restart room     ``nr_req`` taking restarts and ending walks
+``nr_rtx`` owed restart     ``nr_req`` taking restarts and ending walks
+``nr_rtx`` RNR NAK          Restart room, which ``nr_req`` frees the same way
 ``nr_rtx`` allocation       Room in the allocation response queue, which
                             ``nr_req`` empties without condition
 Every ``nr_rtx`` source     A loop waiting at the head of the loop queue
@@ -490,24 +491,38 @@ except sent reports
 A loop pass never waits for restart room. A loop at the head holds every
 source but the sent reports, so a pass that waited on the restart queue would
 hold the allocations, and through them every restart ``nr_req`` could take,
-and the two units would stop each other. Restart room is claimed instead by
-the operations that can start a loop ending in a restart or a rewind, before
-they issue: a response, an ACK timer expiry and a MODIFY of the migration
-state. Each operation starts at most one loop, each loop sends at most one
-restart or rewind, and a source issues only while no loop is queued or
-running, so three free entries cover the operation and the two ahead of it.
-An error record starts its loop at the oldest unacknowledged PSN minus one,
-and a placed response at a PSN before the oldest Read still owed responses
-(section 2.2). Neither PSN covers a Read without all its responses, so those
-loops never restart, and the two sources claim no restart room.
+and the two units would stop each other. A go-back restart is therefore
+never refused. The pass that decides it writes it into the slot's entry of
+the owed-restart table, and the table moves it into the restart queue while
+the queue keeps three entries free and the walk table has room. The rules
+are the following.
 
-With this rule a waiting loop depends only on ``nr_cq``, ``nr_sched``,
-``nr_tmr``, ``nr_cmd`` and the release walk, none of which waits on
-``nr_req``. Allocations and sent reports, which ``nr_req`` needs in order to
-take restarts, never wait on the restart queue. A response or an expiry that
-waits for restart room holds only its own source. The order of the operations
-of one slot is unchanged, because loop passes still issue ahead of every
-other operation.
+* Each slot owes at most one go-back restart. A later one of the same slot
+  replaces it, because both start at the head record and ``nr_req`` would
+  discard the first at the second anyway. The retry count, the wake and the
+  timer arm are taken at each decision as before.
+* Owed slots are moved in the order they first became owed. The slot in
+  stage 2 is not moved in that cycle.
+* Any record release of the slot in stage 2 (a pop, a deferred pop, a flush
+  or an RNR release) drops its owed restart, because the release starts at
+  the record the restart names. The restart-pending flag stays set and the
+  ACK timer armed with the restart recovers what is still unacknowledged.
+* A rewind is never owed, because the RNR timer armed with it could wake the
+  QP before ``nr_req`` has rewound. It goes straight to the queue and drops
+  the slot's owed go-back. Only an RNR NAK ends in a rewind, so a response
+  that is an RNR NAK is the only operation that claims restart room (three
+  free entries in the restart queue and in the walk table) before it issues.
+  Each operation starts at most one loop and a source issues only while no
+  loop is queued or running, so three entries cover the operation and the
+  two ahead of it.
+
+An assertion checks that every owed restart stays in line until it is sent
+or dropped (``owed_never_lost``). With these rules a waiting loop depends
+only on ``nr_cq``, ``nr_sched``, ``nr_tmr``, ``nr_cmd`` and the release walk,
+none of which waits on ``nr_req``, and a full restart queue holds back no
+response (other than an RNR NAK), no expiry and no MODIFY. The order of the
+operations of one slot is unchanged, because loop passes still issue ahead of
+every other operation.
 
 3 Storage and accesses
 ======================
@@ -532,6 +547,9 @@ Release queue    16 x 15 bits     flops    1 push, 1 pop
 Placement jobs   16 x 557 bits    flops    job, answer, count and completion
                                            queues, 1 push and 1 pop each
 Walk table       16 x 11 bits     flops    compared with the stage 2 slot
+Owed restarts    2,048 x 34 bits  1r1w RAM 1 write (stage 2), 1 read (send)
+Owed line        2,048 x 11 bits  1r1w RAM 1 push, 1 pop
+Owed flags       2 x 2,048 bits   flops    owed and in line, 1 write each
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
 Record flags     4 x 1,024 bits   flops    response done, translation error,
                                            write error, SGEs not yet stored
@@ -565,17 +583,15 @@ The pipeline issues one operation per cycle. The following limits apply.
   entries (four for the wake queue), as the following table gives. Every
   source can end an SQ drain, so every source needs room for an event. A full
   allocation response queue therefore stops only allocations, and the sent
-  reports and loops that let ``nr_req`` take its head go on. Restart room
-  means three free entries in the restart queue and in the walk table.
+  reports and loops that let ``nr_req`` take its head go on.
 
   ============ ==========================================================
   Source       Queues that must have room
   ============ ==========================================================
-  Slice port   Wake, loop, event, and restart room for a MODIFY of the
-               migration state
-  Expiry       Wake, loop, event, and restart room for an ACK timeout
+  Slice port   Wake, loop, event
+  Expiry       Wake, loop, event
   Response     RX buffer release, timer requests, loop, event, restart
-               room (and the placement jobs)
+               room for an RNR NAK (and the placement jobs)
   Sent report  Timer requests, event
   Allocation   Allocation response, CQE, loop, event, SGE plan
   Placed       RX buffer release, loop, event
@@ -758,10 +774,17 @@ Responses held      ``rec_alloc_rsp_ready`` is held low until six responses
 Walk answers        The translation model takes no request while an answer
                     waits. One Read response overlaps seven SGEs, more than
                     the translation queue holds, and the Read completes.
-Restart held        With ``restart_ready`` held low, seven ACK timeouts give
-                    six restarts and a seventh that waits for room. A record
-                    request is still answered, and after the release all
-                    seven restarts follow in order and the WRs complete.
+Restart held        With ``restart_ready`` held low, seven ACK timeouts are
+                    taken at once with seven wakes and timer arms. Five
+                    restarts wait in the queue and the last two timeouts
+                    are owed as one. A record request is still answered,
+                    and after the release six restarts follow and the WRs
+                    complete.
+Restart owed        With ``restart_ready`` held low, six ACK timeouts fill
+                    the queue and owe one restart. An ACK is still taken
+                    and completes the Write, its release drops the owed
+                    restart, and after the release exactly the five queued
+                    restarts follow.
 Fatal NAK placing   An invalid-request NAK for the second of two Reads
                     while the first still writes its responses, and the
                     move to Error before those writes end: the first Read
@@ -859,7 +882,9 @@ tracker before the SGE flag of section 2.8 and the write outcome of section
 Late SGEs reads back SGEs that two records share, and Post at reset stops on
 ``no_free_in_init`` (seed 1). Window error passes on that tracker too. Seeds
 1 to 3 pass with random initial state (``--x-initial unique``,
-``+verilator+rand+reset+2``).
+``+verilator+rand+reset+2``). Restart owed fails on the tracker that claimed
+restart room for every response and expiry (the ACK is not taken while the
+queue is held, and six restarts follow instead of five, seed 1).
 
 6 Not built
 ===========

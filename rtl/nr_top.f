@@ -60,6 +60,7 @@ rtl/nr_rtx/nr_rtx_store.sv
 rtl/nr_rtx/nr_rtx_queues.sv
 rtl/nr_rtx/nr_rtx_timer.sv
 rtl/nr_rtx/nr_rtx_defer.sv
+rtl/nr_rtx/nr_rtx_owed.sv
 rtl/nr_rtx/nr_rtx_records.sv
 rtl/nr_rtx/nr_rtx_slots.sv
 rtl/nr_rtx/nr_rtx_pipe.sv

@@ -208,6 +208,13 @@ module nr_rtx
   tmr_req_t                        tmr_data;
   logic                            restart_push;
   restart_t                        restart_data;
+  logic                            decided_restart_push;
+  restart_t                        decided_restart;
+  logic                            rewind_push;
+  logic                            owed_cancel;
+  logic                            owed_send_valid;
+  logic                            owed_send_ready;
+  restart_t                        owed_send;
   logic                            uevent_push;
   nr_uevent_t                      uevent_data;
   logic                            rsp_push;
@@ -225,6 +232,7 @@ module nr_rtx
   logic                            cq_space;
   logic                            wake_space;
   logic                            restart_space;
+  logic                            restart_spare;
   logic                            uevent_space;
   logic                            rsp_space;
   logic                            rxb_space;
@@ -310,6 +318,7 @@ module nr_rtx
       .cq_space           (cq_space),
       .wake_space         (wake_space),
       .restart_space      (restart_space),
+      .restart_spare      (restart_spare),
       .uevent_space       (uevent_space),
       .rsp_space          (rsp_space),
       .rxb_space          (rxb_space),
@@ -386,8 +395,7 @@ module nr_rtx
   logic                                      tmr_space;
   logic                                      walk_space;
   logic                                      restart_room;
-  logic                                      slice_restarts;
-  logic                                      expiry_restarts;
+  logic                                      rx_rewinds;
   logic         [            NumSources-1:0] src_room;
   logic                                      loop_room;
   nr_slot_t     [            NumSources-1:0] src_slot;
@@ -425,22 +433,21 @@ module nr_rtx
   assign tmr_space = 32'(tmr_count) + 3 <= OutDepth;
   assign walk_space = 32'(walk_count) + 3 <= WalkDepth;
 
-  // Restart and walk room is claimed by the operations that can start a loop
-  // ending in a restart or rewind, never by the loop passes. A waiting loop
-  // holds the record requests back, and nr_req takes restarts only while its
-  // record requests are answered, so a pass waiting on the restart queue
-  // closes a cycle of waits between the two units. Each operation starts at
-  // most one loop, each loop sends at most one restart, and sources issue
-  // only while no loop is queued or running, so room for three is enough.
+  // A go-back restart never waits for the restart queue. The loop pass that
+  // decides it owes it in the slot's entry of u_owed, which sends it when
+  // the queue has room, so a full queue holds back no response or expiry.
+  // A rewind cannot be owed, because the RNR timer armed with it must not
+  // wake the QP before nr_req has rewound. Only an RNR NAK ends in a rewind,
+  // so it alone claims restart room at issue, never a loop pass. Each
+  // operation starts at most one loop and sources issue only while no loop
+  // is queued or running, so room for three is enough.
   assign restart_room = restart_space && walk_space;
-  assign slice_restarts = slice_head.op == SLICE_MODIFY && slice_head.mask[ATTR_PATH_MIG_STATE];
-  assign expiry_restarts = expiry_head.kind == TMR_ACK;
+  assign rx_rewinds = rx_head.desc.opcode == OP_ACK && rx_head.desc.syndrome[6:5] == AETH_TYPE_RNR;
 
-  assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space &&
-      (restart_room || !slice_restarts);
-  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space &&
-      (restart_room || !expiry_restarts);
-  assign src_room[SRC_RX] = rxb_space && tmr_space && loop_space && uevent_space && restart_room;
+  assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space;
+  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space;
+  assign src_room[SRC_RX] = rxb_space && tmr_space && loop_space && uevent_space &&
+      (restart_room || !rx_rewinds);
   assign src_room[SRC_SENT] = tmr_space && uevent_space;
   assign src_room[SRC_ALLOC] = rsp_space && cq_space && loop_space && uevent_space && plan_room;
   assign src_room[SRC_PLACED] = rxb_space && loop_space && uevent_space;
@@ -509,8 +516,42 @@ module nr_rtx
   // Record store and placement
   // ---------------------------------------------------------------------------
 
+  // ---------------------------------------------------------------------------
+  // Restarts toward nr_req
+  // ---------------------------------------------------------------------------
+
+  // A rewind goes straight to the queue on the room its source claimed, and
+  // replaces a go-back of the slot that is still owed. Any record release of
+  // a slot also drops its owed go-back, because the release starts at the
+  // record that restart names, and the ACK timer armed with it recovers the
+  // rest.
+  assign rewind_push = decided_restart_push && decided_restart.kind == RESTART_REWIND;
+  assign owed_send_ready = !rewind_push && restart_spare && 32'(walk_count) < WalkDepth;
+
+  nr_rtx_owed #(
+      .Cfg      (Cfg),
+      .restart_t(restart_t)
+  ) u_owed (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .owe_valid   (decided_restart_push && decided_restart.kind == RESTART_GO_BACK),
+      .owe_slot    (decided_restart.slot),
+      .owe_rec     (decided_restart.rec),
+      .owe_psn     (decided_restart.psn),
+      .cancel_valid(owed_cancel),
+      .cancel_slot (s2_q.slot),
+      .busy_valid  (s2_valid_q),
+      .busy_slot   (s2_q.slot),
+      .send_valid  (owed_send_valid),
+      .send_ready  (owed_send_ready),
+      .send        (owed_send)
+  );
+
+  assign restart_push = rewind_push || (owed_send_valid && owed_send_ready);
+  assign restart_data = rewind_push ? decided_restart : owed_send;
+
   // A rewind reads no record, so only a go-back restart starts a walk
-  assign walk_start = restart_push && restart_data.kind == RESTART_GO_BACK;
+  assign walk_start   = restart_push && restart_data.kind == RESTART_GO_BACK;
 
   nr_rtx_records #(
       .Cfg         (Cfg),
@@ -679,8 +720,8 @@ module nr_rtx
       .wake_data       (wake_data),
       .tmr_push        (tmr_push),
       .tmr_data        (tmr_data),
-      .restart_push    (restart_push),
-      .restart_data    (restart_data),
+      .restart_push    (decided_restart_push),
+      .restart_data    (decided_restart),
       .uevent_push     (uevent_push),
       .uevent_data     (uevent_data),
       .rsp_push        (rsp_push),
@@ -717,6 +758,10 @@ module nr_rtx
   );
 
   assign slice_wdata = ns;
+
+  // A halted, flushing or exhausted slot owes no restart (u_owed)
+  assign owed_cancel = s2_valid_q && (release_push || defer_push || rewind_push || ns.halted ||
+      ns.flushing || ns.exc_wait);
 
   // ---------------------------------------------------------------------------
   // Flags, holds and record waiters
@@ -829,6 +874,12 @@ module nr_rtx
       s2_valid_q
   ))
   else $error("nr_rtx slice response without a read");
+
+  // Restarts are decided for the slot in the decision stage only
+  restart_for_stage_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided_restart_push |-> s2_valid_q && decided_restart.slot == s2_q.slot)
+  else $error("nr_rtx restart decided for another slot");
 
   // A held response waits on a placement of its own slot
   rx_wait_on_placement :

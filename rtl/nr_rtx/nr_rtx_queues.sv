@@ -89,6 +89,7 @@ module nr_rtx_queues
     output logic cq_space,
     output logic wake_space,
     output logic restart_space,
+    output logic restart_spare,
     output logic uevent_space,
     output logic rsp_space,
     output logic rxb_space,
@@ -297,6 +298,9 @@ module nr_rtx_queues
   assign cq_space      = 32'(cq_count) + 3 <= OutDepth;
   assign wake_space    = 32'(wake_count) + 4 <= OutDepth;
   assign restart_space = 32'(restart_count) + 3 <= OutDepth;
+
+  // An owed restart is moved in only while the room of three stays free
+  assign restart_spare = 32'(restart_count) + 4 <= OutDepth;
   assign uevent_space  = 32'(uevent_count) + 3 <= OutDepth;
   assign rsp_space     = 32'(rsp_count) + 3 <= OutDepth;
   assign rxb_space     = 32'(rxb_count) + 3 <= OutDepth;

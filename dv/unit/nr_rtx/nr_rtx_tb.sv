@@ -2779,9 +2779,10 @@ module nr_rtx_tb;
     seen_slice.delete();
   endtask
 
-  // An allocation is answered while the restart queue is full. The timeout
-  // that finds no restart room waits at the expiry input, so no loop holds
-  // the pipeline on nr_req.
+  // An allocation is answered while nr_req takes no restart. Every timeout
+  // is decided at once. The restart queue keeps room for three of its eight
+  // entries, so five restarts wait in it and the last two timeouts are owed
+  // as one restart of the slot.
   task automatic case_restart_held(nr_slot_t slot);
     nr_rec_t rec;
     nr_psn_t first;
@@ -2803,7 +2804,7 @@ module nr_rtx_tb;
     restart_block = 1'b0;
     settle(100);
 
-    check(seen_restart.size() == 7, $sformatf("%0d restarts, expected 7", seen_restart.size()));
+    check(seen_restart.size() == 6, $sformatf("%0d restarts, expected 6", seen_restart.size()));
     while (seen_restart.size() > 0) begin
       nr_restart_t got;
       got = seen_restart.pop_front();
@@ -2811,6 +2812,8 @@ module nr_rtx_tb;
           got.slot == slot && got.kind == RESTART_GO_BACK && got.psn == first &&
                 got.rec == posted[0].rec,
           $sformatf("restart from %0h, expected %0h", got.psn, first));
+    end
+    for (int unsigned attempt = 0; attempt < 7; attempt++) begin
       expect_wake(slot, WAKE_RESTART);
       expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     end
@@ -2819,6 +2822,46 @@ module nr_rtx_tb;
     expect_completions(2);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_quiet("restart held");
+  endtask
+
+  // With the restart queue held full, an ACK must still be taken and
+  // complete its WR. Its record release drops the restart the slot owes,
+  // so only the five queued restarts reach nr_req.
+  task automatic case_restart_owed(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'h000900, 7, 3, 4);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first = posted[0].first;
+
+    restart_block = 1'b1;
+    for (int unsigned attempt = 0; attempt < 6; attempt++) begin
+      drive_expiry(slot, TMR_ACK);
+      settle();
+    end
+    ack(slot, first + 1);
+    settle();
+    check(seen_restart.size() == 0, "restart taken while the queue is held");
+    expect_completions(1);
+
+    restart_block = 1'b0;
+    settle(100);
+    check(seen_restart.size() == 5, $sformatf("%0d restarts, expected 5", seen_restart.size()));
+    while (seen_restart.size() > 0) begin
+      nr_restart_t got;
+      got = seen_restart.pop_front();
+      check(got.slot == slot && got.kind == RESTART_GO_BACK && got.psn == first, $sformatf(
+            "restart from %0h, expected %0h", got.psn, first));
+    end
+    for (int unsigned attempt = 0; attempt < 6; attempt++) begin
+      expect_wake(slot, WAKE_RESTART);
+      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    end
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_quiet("restart owed");
   endtask
 
   // Reset with records outstanding, a FILL presented through the reset and
@@ -3154,6 +3197,7 @@ module nr_rtx_tb;
       case_rsp_held(nr_slot_t'(0 + pass));
       case_walk_answers(nr_slot_t'(2 + 6 * pass));
       case_restart_held(nr_slot_t'(11 + 51 * pass));
+      case_restart_owed(nr_slot_t'(11 + 51 * pass));
       case_fatal_placing(nr_slot_t'(11 + 51 * pass));
       case_zero_sges(nr_slot_t'(2 + 6 * pass));
       case_fence(nr_slot_t'(30 + pass));
