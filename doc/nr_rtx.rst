@@ -501,6 +501,10 @@ are the following.
   replaces it, because both start at the head record and ``nr_req`` would
   discard the first at the second anyway. The retry count, the wake and the
   timer arm are taken at each decision as before.
+* An ACK timeout of a slot that owes a restart waits at the expiry input
+  until that restart is sent or dropped, so a retry is never counted for a
+  restart that has not reached ``nr_req``. Sequence-error and implicit NAKs
+  do not count while restart-pending is set (section 2.4).
 * Owed slots are moved in the order they first became owed. The slot in
   stage 2 is not moved in that cycle.
 * Any record release of the slot in stage 2 (a pop, a deferred pop, a flush
@@ -520,7 +524,8 @@ An assertion checks that every owed restart stays in line until it is sent
 or dropped (``owed_never_lost``). With these rules a waiting loop depends
 only on ``nr_cq``, ``nr_sched``, ``nr_tmr``, ``nr_cmd`` and the release walk,
 none of which waits on ``nr_req``, and a full restart queue holds back no
-response (other than an RNR NAK), no expiry and no MODIFY. The order of the
+response other than an RNR NAK, no MODIFY, and only the ACK timeouts of a
+slot that still owes its restart. The order of the
 operations of one slot is unchanged, because loop passes still issue ahead of
 every other operation.
 
@@ -774,12 +779,11 @@ Responses held      ``rec_alloc_rsp_ready`` is held low until six responses
 Walk answers        The translation model takes no request while an answer
                     waits. One Read response overlaps seven SGEs, more than
                     the translation queue holds, and the Read completes.
-Restart held        With ``restart_ready`` held low, seven ACK timeouts are
-                    taken at once with seven wakes and timer arms. Five
-                    restarts wait in the queue and the last two timeouts
-                    are owed as one. A record request is still answered,
-                    and after the release six restarts follow and the WRs
-                    complete.
+Restart held        With ``restart_ready`` held low, five ACK timeouts
+                    restart into the queue, the sixth is owed and the
+                    seventh waits for it. A record request is still
+                    answered, and after the release seven restarts, wakes
+                    and timer arms follow and the WRs complete.
 Restart owed        With ``restart_ready`` held low, six ACK timeouts fill
                     the queue and owe one restart. An ACK is still taken
                     and completes the Write, its release drops the owed

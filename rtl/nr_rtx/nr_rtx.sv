@@ -212,6 +212,7 @@ module nr_rtx
   restart_t                        decided_restart;
   logic                            rewind_push;
   logic                            owed_cancel;
+  logic                            expiry_owed;
   logic                            owed_send_valid;
   logic                            owed_send_ready;
   restart_t                        owed_send;
@@ -438,14 +439,17 @@ module nr_rtx
   // the queue has room, so a full queue holds back no response or expiry.
   // A rewind cannot be owed, because the RNR timer armed with it must not
   // wake the QP before nr_req has rewound. Only an RNR NAK ends in a rewind,
-  // so it alone claims restart room at issue, never a loop pass. Each
+  // so it alone claims restart room at issue, never a loop pass. An ACK
+  // timeout of a slot that still owes its restart waits, so that a retry is
+  // never counted for a restart that has not reached nr_req. Each
   // operation starts at most one loop and sources issue only while no loop
   // is queued or running, so room for three is enough.
   assign restart_room = restart_space && walk_space;
   assign rx_rewinds = rx_head.desc.opcode == OP_ACK && rx_head.desc.syndrome[6:5] == AETH_TYPE_RNR;
 
   assign src_room[SRC_SLICE] = wake_space && loop_space && uevent_space;
-  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space;
+  assign src_room[SRC_EXPIRY] = wake_space && loop_space && uevent_space &&
+      !(expiry_head.kind == TMR_ACK && expiry_owed);
   assign src_room[SRC_RX] = rxb_space && tmr_space && loop_space && uevent_space &&
       (restart_room || !rx_rewinds);
   assign src_room[SRC_SENT] = tmr_space && uevent_space;
@@ -538,6 +542,8 @@ module nr_rtx
       .owe_slot    (decided_restart.slot),
       .owe_rec     (decided_restart.rec),
       .owe_psn     (decided_restart.psn),
+      .query_slot  (expiry_head.slot),
+      .query_owed  (expiry_owed),
       .cancel_valid(owed_cancel),
       .cancel_slot (s2_q.slot),
       .busy_valid  (s2_valid_q),

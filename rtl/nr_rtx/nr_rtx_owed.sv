@@ -20,6 +20,10 @@ module nr_rtx_owed
     input logic     cancel_valid,
     input nr_slot_t cancel_slot,
 
+    // Whether a slot still owes its restart
+    input  nr_slot_t query_slot,
+    output logic     query_owed,
+
     // Slot in the decision stage, which a send must not overtake
     input logic     busy_valid,
     input nr_slot_t busy_slot,
@@ -72,6 +76,7 @@ module nr_rtx_owed
   assign owe_index    = SlotW'(owe_slot);
   assign cancel_index = SlotW'(cancel_slot);
   assign held_index   = SlotW'(held_slot_q);
+  assign query_owed   = owed_q[SlotW'(query_slot)];
   assign owe_data.rec = owe_rec;
   assign owe_data.psn = owe_psn;
 

@@ -2779,10 +2779,10 @@ module nr_rtx_tb;
     seen_slice.delete();
   endtask
 
-  // An allocation is answered while nr_req takes no restart. Every timeout
-  // is decided at once. The restart queue keeps room for three of its eight
-  // entries, so five restarts wait in it and the last two timeouts are owed
-  // as one restart of the slot.
+  // An allocation is answered while nr_req takes no restart. The restart
+  // queue keeps room for three of its eight entries, so five restarts wait
+  // in it, the sixth is owed, and the seventh timeout waits until the owed
+  // restart has been sent.
   task automatic case_restart_held(nr_slot_t slot);
     nr_rec_t rec;
     nr_psn_t first;
@@ -2804,7 +2804,7 @@ module nr_rtx_tb;
     restart_block = 1'b0;
     settle(100);
 
-    check(seen_restart.size() == 6, $sformatf("%0d restarts, expected 6", seen_restart.size()));
+    check(seen_restart.size() == 7, $sformatf("%0d restarts, expected 7", seen_restart.size()));
     while (seen_restart.size() > 0) begin
       nr_restart_t got;
       got = seen_restart.pop_front();
