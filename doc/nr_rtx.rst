@@ -890,6 +890,28 @@ Late SGEs reads back SGEs that two records share, and Post at reset stops on
 restart room for every response and expiry (the ACK is not taken while the
 queue is held, and six restarts follow instead of five, seed 1).
 
+The top-level test ``unkind_host_timing`` (seed 3, ``+recovery_messages=24``,
+``+mem_write_latency=1500``) failed with 49 CQEs of engine A still owed at
+cycle 400,000 while responses waited for restart room. With the owed-restart
+table it passes, the last CQE is written at cycle 238,709, and 28 restarts
+are counted. The flow probe over cycles 90,218 to 102,162 of that run gives
+the following figures (percent of the window's cycles, and restarts taken).
+
+=================================  ===========  ===========
+Interface                          Engine A     Engine B
+=================================  ===========  ===========
+``rx_rsp`` blocked (%)             23.30        1.31
+``rx_req`` blocked (%)             80.33        38.43
+RX input of ``nr_ctx`` blocked (%) 97.73        39.00
+Restarts taken by ``nr_req``       1            1
+Restart reads held at ``nr_dma``   98.95        50.76
+(%)
+=================================  ===========  ===========
+
+``nr_req`` still takes about one restart in 12,000 cycles, because its
+restart reads wait at ``nr_dma``. The responses that wait on engine A wait
+for placement, not for restart room.
+
 6 Not built
 ===========
 
