@@ -558,7 +558,7 @@ the client three IDs, so every packet that fits the lane buffer can have
 its read in flight.
 
 The flow probe of ``unkind_host_timing`` seed 3 with
-``+recovery_messages=24 +mem_write_latency=1500 +flow_cycle=150000`` (not a
+``+recovery_messages=24 +mem_write_latency=1500 +soak_flow_cycle=150000`` (not a
 suite line, four-entry queue) shows why the restart reads waited. Its figures
 for engine A over cycles 150,095 to 162,066 are given in the following table,
 as percentages of the cycles in the window. Engine B gives the same to

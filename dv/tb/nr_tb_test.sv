@@ -155,7 +155,7 @@ module nr_tb_test;
     env.setup();
     if (plusarg_int("soak_flow_cycle", 0) != 0) begin
       fork
-        soak_flow_window(plusarg_int("soak_flow_cycle", 0));
+        flow_window("run", plusarg_int("soak_flow_cycle", 0));
       join_none
     end
   endtask
@@ -1326,14 +1326,6 @@ module nr_tb_test;
              100.0 * share, window);
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Soak
-  // ---------------------------------------------------------------------------
-
-  // Sends, Writes, Reads and atomics from A over 64 QPs, in rounds that fit
-  // the queues, with the link faults of the plusargs. Each QP keeps its own
-  // buffers by role, so that no message reads bytes an earlier message of
-  // another role may still be writing.
   // Flow tables of both engines over the 12,000 cycles from the given cycle
   task automatic flow_window(string title, longint unsigned first);
     while (engines[0].cycle() < first) engines[0].wait_cycles(256);
@@ -1342,6 +1334,14 @@ module nr_tb_test;
     flow_report(title, first, engines[0].cycle());
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Soak
+  // ---------------------------------------------------------------------------
+
+  // Sends, Writes, Reads and atomics from A over 64 QPs, in rounds that fit
+  // the queues, with the link faults of the plusargs. Each QP keeps its own
+  // buffers by role, so that no message reads bytes an earlier message of
+  // another role may still be writing.
   task automatic test_soak();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];

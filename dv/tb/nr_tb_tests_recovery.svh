@@ -617,11 +617,6 @@
     env.create_cqs(3, 4);
     unkind_host();
     retry_check.answers_kept = '{1'b1, 1'b1};
-    if (plusarg_int("flow_cycle", 0) != 0) begin
-      fork
-        flow_window("unkind host timing", plusarg_int("flow_cycle", 0));
-      join_none
-    end
     six_pair_traffic(int'(plusarg_int("recovery_messages", 8)));
     env.finish("unkind host timing");
     report_room_drops("unkind host timing");
