@@ -524,10 +524,6 @@ module nr_rtx
   );
 
   // ---------------------------------------------------------------------------
-  // Record store and placement
-  // ---------------------------------------------------------------------------
-
-  // ---------------------------------------------------------------------------
   // Restarts toward nr_req
   // ---------------------------------------------------------------------------
 
@@ -562,6 +558,10 @@ module nr_rtx
 
   assign restart_push = rewind_push || (owed_send_valid && owed_send_ready);
   assign restart_data = rewind_push ? decided_restart : owed_send;
+
+  // ---------------------------------------------------------------------------
+  // Record store and placement
+  // ---------------------------------------------------------------------------
 
   // A rewind reads no record, so only a go-back restart starts a walk
   assign walk_start   = restart_push && restart_data.kind == RESTART_GO_BACK;
