@@ -616,6 +616,14 @@ from *n* times its quantum by less than one quantum plus one message. Each
 further grant of the SL that is out at the same time can add one quantum. An
 SL with a quantum of 0 takes one message per grant.
 
+A QP in SQ Error or Error is granted ahead of the round robin, and its grants
+are neither paced nor charged to its SL, so the flush of its send queue does
+not wait for the debt of its SL. When such a QP was already waiting in its
+SL's list at the move, that SL is served past its debt until the QP has been
+granted, and the grants of the SL's other QPs in that time are added to its
+debt. A QP that waits for its pacing time at the move is granted when its
+calendar bucket comes due, at most 63 ``PACE_TICK`` periods later.
+
 A QP whose static rate code selects a nonzero ``RATE_TABLE`` entry is paced
 per packet. Each of its grants takes one packet of a Send or Write, or one
 Read or atomic request. After a packet with *B* bytes of payload, counted as
@@ -734,15 +742,22 @@ until the expected PSN arrives again.
 A sequence-error NAK, a gap in read-response PSNs, or an ACK timeout restarts
 the QP from the oldest unacknowledged PSN, resending every later packet
 (go-back-N). A restart from a PSN inside a message resumes at the matching
-byte offset. While a restart is pending, repeated sequence-error NAKs for its
-PSN are ignored, and RNR and fatal NAKs are processed. The retry count
+byte offset. While a restart is pending, a sequence-error NAK, a gap in
+read-response PSNs and an ACK past a Read or Atomic still owed responses are
+ignored when their PSN lies before the recovery PSN, which is the next new PSN
+when the restart began, and act as usual at or past it. RNR and fatal NAKs are
+always processed. A restart is never lost for want of room toward the send
+path. It waits in a table with one entry per QP, a later restart of the QP
+replaces it, and an ACK timeout of a QP whose restart still waits there is
+held until it has left. The retry count
 limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
 acknowledged before. An acknowledgement of PSNs behind a Read or Atomic that
 is still writing its data counts as progress when it arrives, and the WRs it
-covers complete, in posting order, once that Read or Atomic retires. A read response at the next expected PSN of a Read in
-progress acknowledges that PSN. The responses to a Read reissued from a PSN
+covers complete, in posting order, once that Read or Atomic retires. An ACK
+that only repeats an acknowledged PSN is not progress. A read response at the
+next expected PSN of a Read in progress acknowledges that PSN. The responses to a Read reissued from a PSN
 inside it may start with a First or Only response, as an IBA responder sends
 them, or continue with Middle and Last. When a limit is reached the QP migrates to
 its alternate path if its migration state is Armed, and enters Error
@@ -751,7 +766,9 @@ otherwise.
 The ACK timer of a QP runs only while a sent PSN is unacknowledged. It is
 armed by the first packet sent while it is idle, armed again with its whole
 timeout by every progress, and cancelled when progress leaves no sent PSN
-unacknowledged, even while WRs still wait to be sent. A read response at the
+unacknowledged, even while WRs still wait to be sent. A Read or Atomic counts
+as unacknowledged until its answers have been written, so a WR allocated but
+not yet sent never stops the timer of one ahead of it. A read response at the
 next expected PSN of the oldest Read in progress counts as progress, so a
 Read whose transfer outlasts the timeout is not restarted while its
 responses keep arriving. A re-arm can be merged with one still queued for
