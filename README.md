@@ -164,11 +164,11 @@ Known issues, never here.
 | `nr_mpt` proof (14 cycles) and cover after its walk changes | Both pass | the `nr_mpt` tasks of `make formal` |
 | rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
-| Every row of the mutant table (30 live rows, one build per row) | 28 of 30 killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived); 0 rows in CI left alive | `make mutants` (run by `.ci/run`) |
+| Every row of the mutant table (30 live rows, one build per row), in the CI run below | 26 of the 28 rows judged were killed (11 by a design assertion, 6 by a testbench cycle watchdog and 9 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no judged CI row left alive. M18 and M23, which compile the whole testbench, were still building with one job each when this table was written; on the tree before this one both were killed | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
 | Suite of this tree, six tests at once, in the CI run below | 170 passed, 0 failed, 5 known failures (`perf_write_4k`, `perf_small_writes`, `perf_resend_burst`, `fence_after_atomics` seed 1, `rx_room_lost_answers`) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, every mutant row) on a clean clone with an empty HOME, pinned to six cores (`taskset -c 0-5 .ci/run`), with two light jobs beside it | Passed in 50.6 minutes (175.7 minutes of user CPU time): 153 passed, 0 failed, 4 known failures, 28 of 30 mutants killed, no CI row alive. The builds and tests took about 30 minutes and the mutant rows about 20 | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. Its 175.7 minutes of user CPU time on six cores suggest well over 60 minutes on two | `.ci/run` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue edits) with an empty HOME, pinned to six cores (`taskset -c 0-5 .ci/run`), with up to four light jobs beside it | Lint, elab, the builds and the suite passed after about 42 minutes (170 passed, 0 failed, 5 known failures). The mutant stage had judged 28 of its 30 rows 27 minutes later, as in the row above, with M18 and M23 still building, so the end of the run was not seen | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. The six-core run above suggests well over 60 minutes on two | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
