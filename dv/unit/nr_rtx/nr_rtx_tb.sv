@@ -3061,14 +3061,12 @@ module nr_rtx_tb;
     seen_slice.delete();
   endtask
 
-  // An allocation is answered while nr_req takes no restart. The restart
-  // queue keeps room for three of its eight entries, so five restarts wait
-  // in it, the sixth is owed, and the seventh timeout waits until the owed
-  // restart has been sent.
-  task automatic case_restart_held(nr_slot_t slot);
+  // A two-packet Write sent on a filled slot, then the given number of ACK
+  // timeouts while nr_req takes no restart
+  task automatic hold_restarts(nr_slot_t slot, nr_psn_t base, int unsigned timeouts,
+                               output nr_psn_t first);
     nr_rec_t rec;
-    nr_psn_t first;
-    fill(slot, 24'h000500, 7, 3, 4);
+    fill(slot, base, 7, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
     send_all(slot);
     settle();
@@ -3076,10 +3074,20 @@ module nr_rtx_tb;
     first = posted[0].first;
 
     restart_block = 1'b1;
-    for (int unsigned attempt = 0; attempt < 7; attempt++) begin
+    for (int unsigned attempt = 0; attempt < timeouts; attempt++) begin
       drive_expiry(slot, TMR_ACK);
       settle();
     end
+  endtask
+
+  // An allocation is answered while nr_req takes no restart. The restart
+  // queue keeps room for three of its eight entries, so five restarts wait
+  // in it, the sixth is owed, and the seventh timeout waits until the owed
+  // restart has been sent.
+  task automatic case_restart_held(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    hold_restarts(slot, 24'h000500, 7, first);
     check(seen_restart.size() == 0, "restart taken while the queue is held");
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     drive_sent(slot, posted[1].first);
@@ -3110,20 +3118,8 @@ module nr_rtx_tb;
   // complete its WR. Its record release drops the restart the slot owes,
   // so only the five queued restarts reach nr_req.
   task automatic case_restart_owed(nr_slot_t slot);
-    nr_rec_t rec;
     nr_psn_t first;
-    fill(slot, 24'h000900, 7, 3, 4);
-    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    first = posted[0].first;
-
-    restart_block = 1'b1;
-    for (int unsigned attempt = 0; attempt < 6; attempt++) begin
-      drive_expiry(slot, TMR_ACK);
-      settle();
-    end
+    hold_restarts(slot, 24'h000900, 6, first);
     ack(slot, first + 1);
     settle();
     check(seen_restart.size() == 0, "restart taken while the queue is held");
