@@ -157,6 +157,7 @@ Known issues, never here.
 | The same NAK figure on the ASAP7 macro build | 629 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 904 cycles, bound missed (4,007 cycles with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
+| Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 395,457, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 269 restarts, no retry limit reached. The link dropped 77 of 12,516 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (70 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
 | Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs and the write outcome of each placement the Read reaches its CQE in 391 cycles with 1 SGE and 404 with 16 | `make test TEST=nr_rtx` (placement rate case) |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
@@ -209,7 +210,6 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them and now fails on the retry check of the testbench, whose fault is analysed below. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. Left: the RX input of `nr_ctx` is in order, so a response held for placement still stops the requests behind it (separate lanes were tried and not kept, because the `nr_ctx` unit testbench failed seed 1 with them and the cause was not found), and `nr_pkt` has one descriptor queue and one RX buffer for both kinds, so a drop of an answer is still possible while requests fill the buffer.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
-- `make soak` (seed 1, 1,024 messages) does not complete its first round: engine a still owes 281 CQEs at cycle 2,041,111, the first a Send of QP 0x000200. The deadlock between `nr_rdat` and `nr_rsp` that stopped it before is fixed (`backpressure` seed 2 passes). The failure now is a livelock of engine a's retransmission path, seen in a flow table over cycles 900,002 to 911,890: the restart queue from `nr_rtx` to `nr_req` is held in 99.98 % of the cycles because `nr_req` takes a restart only while one of its eight restart walks is free, the walks resend through the retransmission lane whose `DMA_RD_RESTART` reads wait at `nr_dma` in 99.19 % of the cycles (for one of the four entries of their order queue, now 32), and `nr_rtx` took a response or a timer expiry only with restart room, so both were refused (a restart is now owed instead). `nr_ctx` then holds its RX output and `nr_pkt` drops the incoming ACKs that would have retired the records being resent, and their ACK timeouts start more restarts. A second fault was found in the same soak with QUERY_QP probes added: after the ACK of a Compare and Swap is lost, a sequence-error NAK at a later PSN restarts the QP at the NAK's PSN with the Atomic's record, so the Atomic is resent with a PSN inside a Send and the responder moves the QP to Error. The cause is in `nr_rtx_decide`: the sequence-error NAK path restarts at the NAK's PSN even when the pop of acknowledged records stops at an Atomic or Read whose response has not arrived. That fault is fixed: the restart now begins at the first missing response of that Read or Atomic, an assertion checks that every restart PSN lies inside its record, and `atomic_ack_lost_nak` and `read_rsp_lost_nak` test it. Both soak runs were made before the receive descriptor queue of `nr_pkt` was deepened and before that fix. On this tree the same soak fails the same way (290 CQEs of engine a owed after 2,000,000 cycles, the first the same Send of QP 0x000200); its flow table was not taken again, so the livelock above is the analysed cause of the earlier tree only. The soak has not been run on the tree with the owed restarts, the early row release and the deeper restart order queue.
 - `rx_room_lost_answers` (seed 1) fails on the running retry check of the testbench, not on the engine: after an ACK timeout restarts a QP from a Read whose responses were all taken and are still being written, the check takes its acknowledged PSN back and counts that Read as owed again, and it moves the PSN back at a restart but never forward. When the one new answer to that Read is lost on the link, the check discounts every later acknowledgement and counts 8 restarts without progress of engine b QP 0x1204, while the engine had retired the Read. The mend of the check (set the acknowledged PSN to the one before each restart, both ways) was only replayed over the run's capture, not run.
 - `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles that the test reasons from the wake path of the architecture (placement write, two host reads, one packet and 400 cycles of pipeline). Every CQE and the wire order are correct. The cause of the extra time under loss is not analysed. Seed 2 passes.
 - `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
@@ -281,7 +281,7 @@ Sign-off:
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
 - Synthesis covers eight units (table above), and `nr_tmr` now meets the clock before placement. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run. `make pnr UNITS=nr_cq` was started and stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23: placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
 - `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
-- `make soak` has not been run to its end, and its shortened run of 1,024 messages fails (see above).
+- `make soak` has not been run with its full 50,000 messages, nor with the full forms of `xlat_thrash` and `cache_churn`. Its shortened run of 1,024 messages passes (see the measured results).
 
 Verification:
 
