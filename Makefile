@@ -65,11 +65,14 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(UNIT_MK) $(shell find dv/unit 
 
 # Top-level testbench: both engines, link, host models, driver and reference model.
 # Verilator would otherwise join its output into JOBS files, which puts the
-# test sequences in one file with design code and compiles them at -O2.
+# test sequences in one file with design code and compiles them optimized.
 # top_asap7 is the same testbench on the ASAP7 macro build.
+# The design code is compiled at -O1, which GCC compiles about three times
+# faster than -O2 for a simulation about 13 % slower, to keep CI short on few
+# cores. TOP_OPT=-O2 gives the faster simulation for long runs.
 TOP_BIN       := $(BUILD)/top/Vnr_tb_top
 TOP_ASAP7_BIN := $(BUILD)/top_asap7/Vnr_tb_top
-TOP_OPT       ?= -O2
+TOP_OPT       ?= -O1
 
 $(TOP_ASAP7_BIN): TOP_DEFINES := +define+NR_ASAP7 $(shell cat $(ASAP7_F))
 $(TOP_ASAP7_BIN): $(ASAP7_F) $(shell cat $(ASAP7_F))

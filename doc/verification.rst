@@ -937,13 +937,20 @@ Top testbench                  820 s             Design and testbench files at `
 
 The test sequence of the ``nr_rtx`` unit testbench becomes two coroutines of
 about 104,000 and 41,000 lines, and its run at seed 1 takes 1 s of CPU time
-at ``-O0``. The top testbench keeps ``-O2`` for the design. A build at ``-O1`` costs about a
-third of the compile time per design file, but ``write_basic`` ran about
-18 % slower on it (40.3 s of CPU time against 34.2 s, run side by side), and
-the slower simulation weighs more than the shorter build in a suite whose
-longest tests are bound by the CPU limit. ``.ci/run`` builds the top, the
-unit testbenches, lint and elab in one ``make`` call, so the serial tail of
-the ``nr_rtx`` build is gone.
+at ``-O0``. The top testbench compiles its design at ``-O1``. A design file
+compiles about three times faster at ``-O1`` than at ``-O2`` (13 s against
+38 s of CPU time for ``nr_top__16.cpp`` of 2.3 MB, under load), and
+``xlat_thrash`` seed 1 runs 13 % slower (135 s of CPU time against 119 s,
+run side by side, with logs equal line for line). An earlier tree measured
+18 % on ``write_basic`` and kept ``-O2``, when the suite took about 4,800 s
+of CPU time. It now takes about 1,540 s, so the two top builds weigh more
+than the slower simulation. The test sequences of the top testbench form one
+coroutine of about 363,000 lines, which GCC compiles at ``-O0`` in about
+600 s of CPU time on a lightly loaded host, 430 s of it in the lowering of
+exception handling. Running each test in a fork of its own splits it into
+81 files, but with 2.4 times the code and more CPU time in all, so it was not
+kept. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
+``make`` call, so the serial tail of the ``nr_rtx`` build is gone.
 
 The simulation speed of the two-engine testbench was measured as follows.
 Before is the tree without the testbench changes of this section, and each
