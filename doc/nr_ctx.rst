@@ -494,7 +494,11 @@ QP must be delivered with a FILL that has ``sq_deferred`` set, and its way
 must come free when the request's hold ends. In the first set the holds end
 and the QP must be woken. In the second a request for a tenth QP evicts it
 first, and the loader must load it again. Either way ``nr_sched`` must get
-the deferred index. Then 30,000 cycles of random traffic follow (RX requests
+the deferred index. In a last set, ``nr_rtx`` stops taking responses, six
+responses of one QP are sent and then a request of another QP, which must
+be delivered within 400 cycles while ``nr_rtx`` still waits. The same is
+done with ``nr_rsp`` stopped, six requests and one response. Then 30,000
+cycles of random traffic follow (RX requests
 and responses, invalid QPNs and opcodes, SQ and RQ doorbells, CREATE, MODIFY,
 QUERY and DESTROY), and the bench waits until everything has drained. Half
 of the RX packets follow the previous packet's QP, so that several packets of

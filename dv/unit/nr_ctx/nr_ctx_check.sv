@@ -269,6 +269,8 @@ module nr_ctx_check
 
   // Directed requests, taken by the cycle process
   bit                      want_rx;
+  bit                      stall_req;
+  bit                      stall_rsp;
   int unsigned             want_rx_qpn;
   logic              [7:0] want_rx_opcode;
   bit                      want_db;
@@ -1560,6 +1562,66 @@ module nr_ctx_check
     wait_unheld(order);
   endtask
 
+  // One unit stops taking descriptors of one kind. A descriptor of the
+  // other kind that arrives behind more of the held kind than the output
+  // queue holds must still be delivered while the unit waits.
+  task automatic directed_held_lane(bit hold_responses);
+    int unsigned held_qpn;
+    int unsigned other_qpn;
+    int unsigned result;
+    int unsigned start_count;
+    int unsigned limit;
+    int unsigned sent;
+    string       what;
+    held_qpn  = qpn_of(7 % NumSets, 120);
+    other_qpn = qpn_of(7 % NumSets, 121);
+    what      = hold_responses ? "held nr_rtx" : "held nr_rsp";
+
+    // Load both QPs
+    directed_rx(held_qpn, result);
+    directed_rx(other_qpn, result);
+
+    // Six of the held kind, then one of the other
+    stall_rsp = hold_responses;
+    stall_req = !hold_responses;
+    @(negedge clk);
+    start_count = rx_resolved;
+    limit       = cycle + 400;
+    sent        = 0;
+    while (sent < 7 && cycle < limit) begin
+      if (!want_rx) begin
+        want_rx_qpn    = (sent < 6) ? held_qpn : other_qpn;
+        want_rx_opcode = ((sent < 6) == hold_responses) ? 8'h11 : 8'h04;
+        want_rx        = 1'b1;
+        sent++;
+      end
+      @(negedge clk);
+    end
+    while ((want_rx || rx_resolved == start_count) && cycle < limit) @(negedge clk);
+    if (want_rx || rx_resolved != start_count + 1 || rx_result_last != RxDelivered) begin
+      fail($sformatf("%s: descriptor of the other kind not delivered in 400 cycles", what));
+    end
+
+    // The held unit resumes
+    stall_rsp = 1'b0;
+    stall_req = 1'b0;
+    while (sent < 7) begin
+      if (!want_rx) begin
+        want_rx_qpn    = (sent < 6) ? held_qpn : other_qpn;
+        want_rx_opcode = ((sent < 6) == hold_responses) ? 8'h11 : 8'h04;
+        want_rx        = 1'b1;
+        sent++;
+      end
+      @(negedge clk);
+    end
+    limit = cycle + 2000;
+    while ((want_rx || rx_resolved < start_count + 7) && cycle < limit) @(negedge clk);
+    if (want_rx || rx_resolved != start_count + 7) begin
+      fail($sformatf("%s: held descriptors not delivered after the unit resumed", what));
+    end
+    wait_unheld('{held_qpn, other_qpn});
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1577,6 +1639,8 @@ module nr_ctx_check
     rxb_free_ready      = 1'b0;
     db_lookup_rsp_ready = 1'b0;
     want_rx             = 1'b0;
+    stall_req           = 1'b0;
+    stall_rsp           = 1'b0;
     want_db             = 1'b0;
     want_cmd            = 1'b0;
     cmd_busy            = 1'b0;
@@ -1613,8 +1677,8 @@ module nr_ctx_check
     fork
       forever begin
         @(posedge clk);
-        rx_req_ready        <= chance(80);
-        rx_rsp_ready        <= chance(80);
+        rx_req_ready        <= chance(80) && !stall_req;
+        rx_rsp_ready        <= chance(80) && !stall_rsp;
         rxb_free_ready      <= chance(80);
         db_lookup_rsp_ready <= chance(80);
       end
@@ -1628,6 +1692,8 @@ module nr_ctx_check
     directed_lru();
     directed_fetch_error();
     directed_writeback_error();
+    directed_held_lane(1'b1);
+    directed_held_lane(1'b0);
 
     random_on = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
