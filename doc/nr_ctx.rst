@@ -38,8 +38,7 @@ that waited on the entry are replayed.
 While ``rst_n`` is low no port takes or offers a transfer. The tag RAM and the
 pending-doorbell map hold no reset, so after reset every tag row and every map
 row is written empty (one row per cycle, 256 cycles in both builds) before the
-first lookup issues. Inputs that arrive meanwhile wait in the two-entry input
-buffers.
+first lookup issues. Inputs that arrive meanwhile wait in the input buffers.
 
 2 Interface
 ===========
@@ -119,8 +118,11 @@ Doorbell answers of one QPN leave in the order of their lookups. Answers of
 different QPNs may pass each other, because a hit is answered while an
 earlier miss waits for its fill, so ``nr_sched`` matches answers by the QPN
 they carry. Descriptors of one QP leave in arrival order on each of
-``rx_req`` and ``rx_rsp``. A response parks behind a parked request of its QP
-like any other descriptor.
+``rx_req`` and ``rx_rsp``. Requests and responses wait in separate input
+lanes, so a response may pass an earlier request and the reverse, also
+within one QP. The two kinds go to different units and share no context
+field. Once a descriptor has been looked up, a response parks behind a
+parked request of its QP like any other descriptor.
 
 2.3 Counters
 ------------
@@ -155,7 +157,8 @@ Stage     Work
 ========  ======================================================================
 Issue     Pick one operation in this order: parked RX replay, abort of a
           failed miss entry, command, doorbell replay, new doorbell, new RQ
-          doorbell, map load, new RX descriptor. An operation that may leave
+          doorbell, map load, new RX descriptor (the request and response
+          lanes take turns). An operation that may leave
           on an output queue is picked only while that queue has a place
           for it (section 5.1). Read the tag row of its set (valid bits,
           tags, stuck bits and LRU age matrix of all ways).
@@ -175,9 +178,9 @@ Module                Function
 ====================  =========================================================
 ``nr_ctx``            Tag RAM, stage registers, miss entries, park queue and
                       doorbell wait queue
-``nr_ctx_issue``      Input buffers, the issue choice and the issued
-                      operation, the places reserved for doorbells and the
-                      tag RAM clear after reset
+``nr_ctx_issue``      Input buffers and RX lanes, the issue choice and the
+                      issued operation, the places reserved for doorbells
+                      and the tag RAM clear after reset
 ``nr_ctx_decision``   Decision stage: resources, abort of failed entries, new
                       row and write log, event FIFO and counters
 ``nr_ctx_view``       Read stage and the view of the set at the decision:
@@ -360,6 +363,7 @@ Map summary        256 bits                    flops       read and written with
 Miss entries       16 entries                  flops       CAM on QPN and on set
 Write tracking     20 QPNs                     flops       CAM on the fetch head
 Doorbell wait      4 entries                   flops       1 push, 1 pop
+RX lanes           2 x 4 descriptors           flops       1 push, 1 pop
 Output queues      4 entries + 2 delay each    flops       CAM on set
 Fill image         256 bytes                   flops       one image in assembly
 Writeback image    256 bytes                   flops       one job at a time
@@ -398,9 +402,14 @@ The following conditions hold an operation back.
   the operations in the read and decision stages. RX descriptors, replays of
   parked descriptors and RQ doorbells (also as commands) take a place on the
   queue of their opcode, and doorbells and map loads one on the answer
-  queue. The RX input is in order, so a response that waits for ``rx_rsp``
-  also holds back the RX descriptors behind it, but not commands, doorbells
-  or replays of other lanes.
+  queue. New RX descriptors wait in a lane of four entries per kind, so a
+  response that waits for ``rx_rsp`` holds back only the responses behind
+  it until the response lane is full. From then on, the next descriptor of
+  ``nr_pkt`` waits at the port whatever its kind. The same holds for
+  requests and ``rx_req``.
+* A parked descriptor at the head of the park queue waits for a place on
+  the output queue of its kind and holds back the parked descriptors
+  behind it, of either kind.
 * The decision stage stalls while the writer queue, the tracking entries, the
   map queue, the fetch queue or the drop queue has no room, and an abort
   while the event FIFO is full.
@@ -441,12 +450,13 @@ Event FIFO (aborts only)           ``nr_cmd`` taking the unit event
 Slice bus (command engine, fills)  Every owner's slice request FIFO
 =================================  ==========================================
 
-A stalled ``nr_rtx`` stops only new RX descriptors, from the first response
-that finds ``rx_rsp`` full. Commands, doorbells, map loads and replays of
-requests still issue, so ``nr_cmd`` gets its answer unless the command itself
-needs a slice bus cycle or a writer READ while an owner has stopped taking
-slice requests. A command that is an RQ doorbell also needs a place on
-``rx_req``. Such a command waits as long as the owner does. An owner that
+A stalled ``nr_rtx`` stops new responses, and stops new requests only once
+four responses wait in the response lane and ``nr_pkt`` offers another.
+Parked requests replay unless a parked response is ahead of them.
+Commands, doorbells and map loads still issue, so ``nr_cmd`` gets its
+answer unless the command itself needs a slice bus cycle or a writer READ
+while an owner has stopped taking slice requests. A command that is an RQ
+doorbell also needs a place on ``rx_req``. Such a command waits as long as the owner does. An owner that
 stops taking slice requests for long was seen once, in an ``nr_rtx`` that
 waited on ``nr_req`` for restart room (nr_rtx unit document, section 2.10),
 and that wait is now removed.
@@ -462,6 +472,37 @@ context command without holding back either unit. The slice request FIFOs
 were checked only as far as their ready signals, which are the FIFOs' own
 push ready. What drains each owner's FIFO into its pipeline, and the paths
 through ``nr_sched`` and ``nr_req``, were not examined.
+
+5.2 Measured RX flow
+--------------------
+
+The flow probe of ``unkind_host_timing`` seed 3 with ``+recovery_messages=24
++mem_write_latency=1500 +soak_flow_cycle=90000`` (not a suite line) gives the
+figures below over cycles 90,218 to 102,162, with the single in-order RX
+input and with the two RX lanes. Blocked figures are percentages of the
+window's cycles. The totals are for the whole run.
+
+=====================================  ==========  ==========  ==========  ==========
+Figure                                 A, before   A, lanes    B, before   B, lanes
+=====================================  ==========  ==========  ==========  ==========
+RX input (``rx``) blocked              88.30       97.71       96.74       99.24
+``rx_req`` blocked                     74.23       80.88       97.20       99.35
+``rx_rsp`` blocked                     18.98       20.76       13.80       1.41
+Requests taken by ``nr_rsp``           238         214         332         78
+Responses taken by ``nr_rtx``          60          63          57          13
+COUNTERS[14] at the end                1,789       2,076       1,624       1,653
+=====================================  ==========  ==========  ==========  ==========
+
+Both runs pass. The last CQE is written at cycle 243,602 before and 243,567
+with the lanes, and the testbench counts 107 and 109 restarts. In this run
+the unit that stops taking descriptors is ``nr_rsp``, not ``nr_rtx``. With
+the lanes, ``nr_rsp`` of engine B waits for ``nr_rdat`` to take its response
+operations (``rsp_op`` blocked in 96.65 % of the window, 28.85 before), so
+the request lane stays full and the next request from ``nr_pkt`` holds the
+RX port with the responses behind it. Four places per lane cover short holds
+only. A hold that outlasts four more descriptors of the held kind still
+stops the other kind at the port, because ``nr_pkt`` offers both kinds on
+one queue.
 
 6 Verification
 ==============
@@ -562,6 +603,10 @@ high on the alternate path (host memory stub), fetch not held behind writes
 7 Not built and open points
 ===========================
 
+* ``nr_pkt`` offers requests and responses on one descriptor queue, so the
+  RX lanes keep a held unit from stopping the other kind for four
+  descriptors only (section 5.2). A parked response that waits for
+  ``rx_rsp`` also holds back the parked requests behind it.
 * Timing at 400 MHz has not been checked. The decision stage holds the row
   forward, the victim choice, the outcome decode and the queue updates in one
   cycle and is the likely critical path.

@@ -117,6 +117,7 @@ module nr_ctx
   localparam int unsigned Tracks = Misses + 4;
   localparam int unsigned WaitW = $clog2(ParkDepth + DbWaitDepth + 2);
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned RxLaneDepth = 4;
   localparam int unsigned OutDelay = 2;
 
   // A stuck way holds a QP whose writeback failed. It is never a victim.
@@ -305,7 +306,8 @@ module nr_ctx
       .NumSets        (NumSets),
       .Misses         (Misses),
       .ParkDepth      (ParkDepth),
-      .DbWaitDepth    (DbWaitDepth)
+      .DbWaitDepth    (DbWaitDepth),
+      .LaneDepth      (RxLaneDepth)
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),

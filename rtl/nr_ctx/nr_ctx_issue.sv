@@ -14,7 +14,8 @@ module nr_ctx_issue
     parameter int unsigned NumSets         = 256,
     parameter int unsigned Misses          = 16,
     parameter int unsigned ParkDepth       = 64,
-    parameter int unsigned DbWaitDepth     = 4
+    parameter int unsigned DbWaitDepth     = 4,
+    parameter int unsigned LaneDepth       = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,39 +86,72 @@ module nr_ctx_issue
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned DbWaitW = $clog2(DbWaitDepth + 1);
 
-  logic                         rx_in_valid;
-  rx_desc_t                     rx_in;
-  db_lookup_req_t               db_in;
-  nr_sq_db_t                    rq_in;
-  logic                         cmd_to_req;
-  logic                         pick_abort;
-  logic                         pick_db;
-  logic                         pick_rq;
-  logic                         pick_rx;
-  logic           [  MissW-1:0] abort_pick;
-  logic                         db_in_valid;
-  logic                         rq_in_valid;
-  logic                         clearing_q;
-  logic           [   SetW-1:0] clear_set_q;
-  logic                         abort_busy_q;
-  logic           [DbWaitW-1:0] db_reserved_q;
-  logic           [  ParkW-1:0] rq_reserved_q;
+  logic                                     rx_is_response;
+  logic                                     rx_req_ready;
+  logic                                     rx_rsp_ready;
+  logic                                     rx_req_in_valid;
+  logic                                     rx_rsp_in_valid;
+  rx_desc_t                                 rx_req_in;
+  rx_desc_t                                 rx_rsp_in;
+  rx_desc_t                                 rx_in;
+  logic                                     pick_rx_rsp;
+  logic                                     rsp_turn_q;
+  logic           [$clog2(LaneDepth+1)-1:0] unused_req_count;
+  logic           [$clog2(LaneDepth+1)-1:0] unused_rsp_count;
+  db_lookup_req_t                           db_in;
+  nr_sq_db_t                                rq_in;
+  logic                                     cmd_to_req;
+  logic                                     pick_abort;
+  logic                                     pick_db;
+  logic                                     pick_rq;
+  logic                                     pick_rx;
+  logic           [              MissW-1:0] abort_pick;
+  logic                                     db_in_valid;
+  logic                                     rq_in_valid;
+  logic                                     clearing_q;
+  logic           [               SetW-1:0] clear_set_q;
+  logic                                     abort_busy_q;
+  logic           [            DbWaitW-1:0] db_reserved_q;
+  logic           [              ParkW-1:0] rq_reserved_q;
 
   // ---------------------------------------------------------------------------
   // Input buffers
   // ---------------------------------------------------------------------------
 
-  nr_skid #(
-      .T(rx_desc_t)
-  ) u_rx_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rx_valid),
-      .in_ready (rx_ready),
-      .in_data  (rx_desc),
-      .out_valid(rx_in_valid),
-      .out_ready(fire && pick_rx),
-      .out_data (rx_in)
+  // RX descriptors wait in the lane of their kind, so a response held by
+  // nr_rtx stops new requests only once its own lane is full, and the
+  // reverse. Order is kept within each lane only.
+  assign rx_is_response = ctx_is_response(rx_desc.opcode);
+  assign rx_ready       = rx_is_response ? rx_rsp_ready : rx_req_ready;
+
+  nr_fifo #(
+      .T    (rx_desc_t),
+      .Depth(LaneDepth)
+  ) u_rx_req_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rx_valid && !rx_is_response),
+      .push_ready(rx_req_ready),
+      .push_data (rx_desc),
+      .pop_valid (rx_req_in_valid),
+      .pop_ready (fire && pick_rx && !pick_rx_rsp),
+      .pop_data  (rx_req_in),
+      .count     (unused_req_count)
+  );
+
+  nr_fifo #(
+      .T    (rx_desc_t),
+      .Depth(LaneDepth)
+  ) u_rx_rsp_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rx_valid && rx_is_response),
+      .push_ready(rx_rsp_ready),
+      .push_data (rx_desc),
+      .pop_valid (rx_rsp_in_valid),
+      .pop_ready (fire && pick_rx && pick_rx_rsp),
+      .pop_data  (rx_rsp_in),
+      .count     (unused_rsp_count)
   );
 
   nr_skid #(
@@ -226,10 +260,16 @@ module nr_ctx_issue
       pick_load = 1'b1;
       taken     = 1'b1;
     end
-    if (!taken && rx_in_valid && (ctx_is_response(rx_in.opcode) ? rsp_room : req_room)) begin
+    pick_rx_rsp = 1'b0;
+    if (!taken && rx_rsp_in_valid && rsp_room && (rsp_turn_q || !rx_req_in_valid || !req_room)) begin
+      pick_rx     = 1'b1;
+      pick_rx_rsp = 1'b1;
+    end else if (!taken && rx_req_in_valid && req_room) begin
       pick_rx = 1'b1;
     end
   end
+
+  assign rx_in = pick_rx_rsp ? rx_rsp_in : rx_req_in;
 
   assign fire = !clearing_q && stage_free && (pick_park || pick_abort || pick_cmd ||
       pick_db_replay || pick_db || pick_rq || pick_load || pick_rx);
@@ -288,7 +328,7 @@ module nr_ctx_issue
       op.invalid = (load_qpn < LQPN_W'(2)) || load_stale;
     end else if (pick_rx) begin
       op.kind = KIND_RX;
-      op.lane = ctx_is_response(rx_in.opcode) ? LANE_RSP : LANE_REQ;
+      op.lane = pick_rx_rsp ? LANE_RSP : LANE_REQ;
       op.qpn = rx_in.dest_qp[LQPN_W-1:0];
       op.invalid   = (rx_in.dest_qp[QPN_W-1:LQPN_W] != '0) ||
           (rx_in.dest_qp[LQPN_W-1:0] < LQPN_W'(2)) ||
@@ -306,7 +346,12 @@ module nr_ctx_issue
       abort_busy_q  <= 1'b0;
       db_reserved_q <= '0;
       rq_reserved_q <= '0;
+      rsp_turn_q    <= 1'b0;
     end else begin
+      // RX lanes take turns while both can issue
+      if (fire && pick_rx) begin
+        rsp_turn_q <= !pick_rx_rsp;
+      end
       if (fire && pick_abort) begin
         abort_busy_q <= 1'b1;
       end else if (decide_abort) begin
