@@ -211,7 +211,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 - `rx_room_lost_answers` (seed 1) fails on the running retry check of the testbench, not on the engine: after an ACK timeout restarts a QP from a Read whose responses were all taken and are still being written, the check takes its acknowledged PSN back and counts that Read as owed again, and it moves the PSN back at a restart but never forward. When the one new answer to that Read is lost on the link, the check discounts every later acknowledgement and counts 8 restarts without progress of engine b QP 0x1204, while the engine had retired the Read. The mend of the check (set the acknowledged PSN to the one before each restart, both ways) was only replayed over the run's capture, not run.
-- `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles that the test reasons from the wake path of the architecture (placement write, two host reads, one packet and 400 cycles of pipeline). Every CQE and the wire order are correct. The cause of the extra time under loss is not analysed. Seed 2 passes.
+- `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles. Every CQE and the wire order are correct. The bound counts one read of the fenced WQE, but the fenced Read has more than one SGE, so its WQE takes a second host read (interface specification, section 5.1), which would make its bound 2,004 cycles. A further 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
 - `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
 Targets missed, with the best figure:
@@ -251,7 +251,7 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
 - `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
-- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer.
+- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs and a second read of that WQE.
 - The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes but still drops 217 frames without payload for their share of the queue, and `nr_ctx` passes `nr_rtx` one response about every 64 cycles in its completion phase. Which receive-side condition of `nr_rtx` holds it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - An ACK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, and then restarts it as an implicit NAK, so such an ACK is progress once. The interface specification, section 9.4, counts as progress an acknowledgement of a PSN not acknowledged before and names the Read still writing its data, not the Read still owed its answers, so which reading holds for the latter is not settled.
