@@ -782,32 +782,36 @@ moment the access or frame is seen, and not only at the end.
   NAK and the QP's previous request. Every other resend is a restart and
   counts against the retry count. An RNR NAK that the engine dropped for want
   of room is therefore followed by a timeout restart that is counted as one.
-  The rule would misread such a restart if a WQE read of the QP for a WR
-  that then stays unsent fell between the dropped NAK and the restart.
-  Both counts are cleared when the oldest unacknowledged PSN advances: by a
-  read response at exactly the next PSN, or by an ACK, atomic acknowledge, RNR
-  NAK or sequence-error NAK that covers new PSNs. An ACK covers nothing at or
-  past the oldest Read whose responses have not all arrived, and a read
-  response out of order is not progress, because the requester drops both
-  while it restarts. A restart shows the requester's own oldest unacknowledged
-  PSN, so the check takes its count of acknowledged PSNs back to it when the
-  restart begins at or below the last PSN the check saw answered. The engine
-  may drop a received frame it cannot store, and such a frame is then counted
-  only when it arrives again. Neither count may pass its limit, and a WR that
-  fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR`` must do so after
-  exactly the programmed number of restarts or resends after RNR NAKs, the
-  latter with an RNR NAK after the last resend. A QPN that is created again
-  starts with fresh counts. A test whose link loses none of an engine's
-  requests and none of the answers to them, with every peer QP in RTS, marks
-  that engine, and a ``RETRY_EXC_ERR`` there fails whatever the count,
-  because a frame that either engine drops for want of room must be
-  recovered by the resends (interface specification, sections 2.2 and 10).
-  ``unkind_host_timing`` and ``rx_room_host_timing`` mark both engines,
-  ``ack_past_dropped_read`` and ``rx_room_lost_answers`` mark A, and
-  ``request_loss_replay`` marks B. A path migration starts both counts
-  again, as the specification requires. It is seen at the ports as the
-  first request of the QP with MigReq set after requests without it, and
-  that resend on the new path is not counted as a restart.
+  The rule would misread such a restart if a WQE read of the QP for a WR that
+  then stays unsent fell between the dropped NAK and the restart. Both counts
+  are cleared when the oldest unacknowledged PSN advances: by a read response
+  at exactly the next PSN, or by an ACK, atomic acknowledge, RNR NAK or
+  sequence-error NAK that covers new PSNs. An ACK covers nothing at or past
+  the oldest Read whose responses have not all arrived, and a read response
+  out of order is not progress, because the requester drops both while it
+  restarts. A restart begins where the requester has taken every answer before
+  it, so at each restart the check sets its acknowledged PSN to the PSN before
+  the restart and forgets the Reads at or below it. The PSN moves back when
+  the engine dropped a received frame it could not store, and such a frame is
+  then counted only when it arrives again. It moves forward when the engine
+  kept the responses of a Read taken before an earlier restart while the
+  resent ones were lost. A forward move clears both counts, because the
+  requester has acknowledged PSNs that the check still held open. A resend
+  after an RNR NAK leaves the acknowledged PSN as it is. Neither count may
+  pass its limit, and a WR that fails with ``RETRY_EXC_ERR`` or
+  ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed number of
+  restarts or resends after RNR NAKs, the latter with an RNR NAK after the
+  last resend. A QPN that is created again starts with fresh counts. A test
+  whose link loses none of an engine's requests and none of the answers to
+  them, with every peer QP in RTS, marks that engine, and a ``RETRY_EXC_ERR``
+  there fails whatever the count, because a frame that either engine drops for
+  want of room must be recovered by the resends (interface specification,
+  sections 2.2 and 10). ``unkind_host_timing`` and ``rx_room_host_timing``
+  mark both engines, ``ack_past_dropped_read`` and ``rx_room_lost_answers``
+  mark A, and ``request_loss_replay`` marks B. A path migration starts both
+  counts again, as the specification requires. It is seen at the ports as the
+  first request of the QP with MigReq set after requests without it, and that
+  resend on the new path is not counted as a restart.
 - Immediate data. Every request with ImmDt that an engine sends is matched
   with a Send or Write with Immediate posted on its QP. The four ImmDt bytes
   must be WQE bytes 4 to 7 in that order, and the SE bit must equal the WR's

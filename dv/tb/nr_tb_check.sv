@@ -74,8 +74,9 @@ package nr_tb_chk_pkg;
   // Coverage stops below the oldest Read whose responses have not all
   // arrived, because such an ACK means those responses were lost. Out-of-
   // order read responses are not progress, because the requester drops them
-  // while a restart is pending. Progress clears both counts. Neither count
-  // may pass its limit, and a WR that fails with RETRY_EXC_ERR or
+  // while a restart is pending. A restart that begins past the next PSN the
+  // check expects is progress as well. Progress clears both counts. Neither
+  // count may pass its limit, and a WR that fails with RETRY_EXC_ERR or
   // RNR_RETRY_EXC_ERR must find its count at the limit.
   //
   // A test whose link loses none of an engine's requests and none of the
@@ -129,6 +130,12 @@ package nr_tb_chk_pkg;
       return null;
     endfunction
 
+    local function void retire_reads(retry_state s);
+      while (s.reads.size() != 0 && !psn_before(s.acked, s.reads[0].last)) begin
+        void'(s.reads.pop_front());
+      end
+    endfunction
+
     local function void progress(retry_state s, int unsigned psn);
       int unsigned limit;
       limit = psn;
@@ -147,9 +154,7 @@ package nr_tb_chk_pkg;
       s.acked = limit;
       s.retries = 0;
       s.rnr_retries = 0;
-      while (s.reads.size() != 0 && !psn_before(s.acked, s.reads[0].last)) begin
-        void'(s.reads.pop_front());
-      end
+      retire_reads(s);
     endfunction
 
     // Keeps the PSN range of a Read that is not fully answered, in PSN order.
@@ -177,9 +182,7 @@ package nr_tb_chk_pkg;
       s.acked = psn;
       s.retries = 0;
       s.rnr_retries = 0;
-      while (s.reads.size() != 0 && !psn_before(s.acked, s.reads[0].last)) begin
-        void'(s.reads.pop_front());
-      end
+      retire_reads(s);
     endfunction
 
     local function void transmitted(int engine, nr_tb_frame_info info);
@@ -221,16 +224,26 @@ package nr_tb_chk_pkg;
           sq_read = host_check(engine).last_sq_read(qp.qpn);
           rnr_resend = s.rnr_pending && sq_read > s.rnr_cycle && sq_read > s.sent_cycle;
 
-          // A go-back-N restart begins at the requester's oldest
-          // unacknowledged PSN. Take it back to there when it is older than
-          // the PSN seen, because the engine may drop a received frame it
-          // cannot store. A resend after an RNR NAK begins at the first PSN
-          // of its message, which the NAK may already have acknowledged.
+          // A go-back-N restart begins where the requester has taken every
+          // answer before it, so the acknowledged PSN is set to the PSN
+          // before the restart. It moves back when the engine dropped
+          // answers it could not store, and forward when the engine kept
+          // answers taken before an earlier restart while the resent ones
+          // were lost. A forward move is progress, because the requester has
+          // acknowledged PSNs that the check still held open, and the Reads
+          // it passes are no longer owed. A resend after an RNR NAK begins at
+          // the first PSN of its message, which the NAK may already have
+          // acknowledged, so it leaves the acknowledged PSN alone.
           if (rnr_resend) begin
             rnr_resends++;
             s.rnr_retries++;
           end else begin
-            if (!psn_before(s.acked, info.psn)) s.acked = (info.psn - 1) & 32'h00ff_ffff;
+            if (psn_before((s.acked + 1) & 32'h00ff_ffff, info.psn)) begin
+              s.retries = 0;
+              s.rnr_retries = 0;
+            end
+            s.acked = (info.psn - 1) & 32'h00ff_ffff;
+            retire_reads(s);
             restarts++;
             s.retries++;
           end
