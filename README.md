@@ -152,7 +152,7 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing`, `rx_room_lost_answers`, `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing`, `rx_room_lost_answers` (seeds 1 and 2), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 629 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 904 cycles, bound missed (4,007 cycles with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
@@ -207,10 +207,9 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them and now fails on the retry check of the testbench, whose fault is analysed below. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. Left: the RX input of `nr_ctx` is in order, so a response held for placement still stops the requests behind it (separate lanes were tried and not kept, because the `nr_ctx` unit testbench failed seed 1 with them and the cause was not found), and `nr_pkt` has one descriptor queue and one RX buffer for both kinds, so a drop of an answer is still possible while requests fill the buffer.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them, and passes after them and after a mend of the testbench's retry check, which took its acknowledged PSN back at a restart but never forward. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. Left: the RX input of `nr_ctx` is in order, so a response held for placement still stops the requests behind it (separate lanes were tried and not kept, because the `nr_ctx` unit testbench failed seed 1 with them and the cause was not found), and `nr_pkt` has one descriptor queue and one RX buffer for both kinds, so a drop of an answer is still possible while requests fill the buffer.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
-- `rx_room_lost_answers` (seed 1) fails on the running retry check of the testbench, not on the engine: after an ACK timeout restarts a QP from a Read whose responses were all taken and are still being written, the check takes its acknowledged PSN back and counts that Read as owed again, and it moves the PSN back at a restart but never forward. When the one new answer to that Read is lost on the link, the check discounts every later acknowledgement and counts 8 restarts without progress of engine b QP 0x1204, while the engine had retired the Read. The mend of the check (set the acknowledged PSN to the one before each restart, both ways) was only replayed over the run's capture, not run.
 - `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles. Every CQE and the wire order are correct. The bound counts one read of the fenced WQE, but the fenced Read has more than one SGE, so its WQE takes a second host read (interface specification, section 5.1), which would make its bound 2,004 cycles. A further 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
 - `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
@@ -256,7 +255,7 @@ Weaknesses found by reading, by probes or by the models:
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes but still drops 217 frames without payload for their share of the queue, and `nr_ctx` passes `nr_rtx` one response about every 64 cycles in its completion phase. Which receive-side condition of `nr_rtx` holds it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - An ACK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, and then restarts it as an implicit NAK, so such an ACK is progress once. The interface specification, section 9.4, counts as progress an acknowledgement of a PSN not acknowledged before and names the Read still writing its data, not the Read still owed its answers, so which reading holds for the latter is not settled.
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
-- The running retry check accepts a restart that begins at or below the last answered PSN as a drop by the requester, so a requester that restarts from too early a PSN would not be caught.
+- The running retry check sets its acknowledged PSN to the PSN before every restart. A requester that restarts from too early a PSN is therefore not caught there, and one that restarts past a PSN it has not had answered has its counts cleared. Such a restart is caught only by the restart checks of `read_cut_timeout` and `fence_read_restart`, the peer's sequence-error NAK and the reference model's CQEs and memory.
 
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
@@ -286,7 +285,7 @@ Sign-off:
 Verification:
 
 - Every request with immediate data is checked on the wire against its WQE: the bytes must be in WQE byte order, and SE must equal the WR's solicited flag.
-- `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` drop no received frame for room (COUNTERS[14] stays 0). `rx_room_host_timing` and `rx_room_lost_answers` run the same traffic with host write responses after 1,100 cycles and reach those drops. A test whose link loses none of an engine's requests or answers marks that engine, and any RETRY_EXC_ERR there fails. The retry check moves its acknowledged PSN back at every restart, so an ACK that repeats a PSN counts as progress there, and a QP that loops without RETRY_EXC_ERR is caught only by the completion limit. `request_loss_replay` seed 4 (and seeds 8, 10 and 12) ended a QP in RETRY_EXC_ERR after its peer had acknowledged every PSN on a tree with the recovery PSN rule but before the deeper restart order queue and the owed restarts; the QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. It passes on this tree; which of the two changes mends it was not analysed.
+- `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` drop no received frame for room (COUNTERS[14] stays 0). `rx_room_host_timing` and `rx_room_lost_answers` run the same traffic with host write responses after 1,100 cycles and reach those drops. A test whose link loses none of an engine's requests or answers marks that engine, and any RETRY_EXC_ERR there fails. The retry check sets its acknowledged PSN to the PSN before every restart, so an ACK that repeats a PSN counts as progress there, and a QP that loops without RETRY_EXC_ERR is caught only by the completion limit. `request_loss_replay` seed 4 (and seeds 8, 10 and 12) ended a QP in RETRY_EXC_ERR after its peer had acknowledged every PSN on a tree with the recovery PSN rule but before the deeper restart order queue and the owed restarts; the QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. It passes on this tree; which of the two changes mends it was not analysed.
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
 - `nr_mpt` and `nr_dma` have unit testbenches of their own now: `nr_mpt` against an independent page-table model in each client's answer order, `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
 - Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
