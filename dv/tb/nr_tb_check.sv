@@ -41,7 +41,9 @@ package nr_tb_chk_pkg;
     int unsigned     highest;
     int unsigned     last;
     int unsigned     acked;
+    int unsigned     newest;
     int unsigned     retries;
+    int unsigned     stalled;
     int unsigned     rnr_retries;
     bit              rnr_pending;
     longint unsigned rnr_cycle;
@@ -75,8 +77,15 @@ package nr_tb_chk_pkg;
   // arrived, because such an ACK means those responses were lost. Out-of-
   // order read responses are not progress, because the requester drops them
   // while a restart is pending. Progress clears both counts. Neither count
-  // may pass its limit, and a WR that fails with RETRY_EXC_ERR or
-  // RNR_RETRY_EXC_ERR must find its count at the limit.
+  // may pass its limit, and a WR that fails with RNR_RETRY_EXC_ERR must find
+  // its count at the limit.
+  //
+  // The restarts are also counted since the newest PSN ever acknowledged at
+  // the port last advanced, which no restart takes back. An ACK that only
+  // repeats an acknowledged PSN is no progress there, so a WR that fails with
+  // RETRY_EXC_ERR must find at least the retry count of such restarts. That
+  // count can be higher than the engine's when the engine dropped the first
+  // copy of an acknowledgement for want of room.
   //
   // A test whose link loses none of an engine's requests and none of the
   // answers toward it, with every peer QP in RTS, sets answers_kept for that
@@ -110,6 +119,7 @@ package nr_tb_chk_pkg;
         s = new;
         s.owner = qp;
         s.acked = (qp.sq_psn - 1) & 32'h00ff_ffff;
+        s.newest = s.acked;
         states[engine][qpn] = s;
       end
       return states[engine][qpn];
@@ -129,8 +139,15 @@ package nr_tb_chk_pkg;
       return null;
     endfunction
 
+    local function void advance(retry_state s, int unsigned psn);
+      if (!psn_before(s.newest, psn)) return;
+      s.newest = psn;
+      s.stalled = 0;
+    endfunction
+
     local function void progress(retry_state s, int unsigned psn);
       int unsigned limit;
+      advance(s, psn);
       limit = psn;
       foreach (s.reads[i]) begin
         if (!psn_before(s.acked, s.reads[i].last)) continue;
@@ -173,6 +190,7 @@ package nr_tb_chk_pkg;
     endfunction
 
     local function void read_response(retry_state s, int unsigned psn);
+      if (psn == ((s.newest + 1) & 32'h00ff_ffff)) advance(s, psn);
       if (psn != ((s.acked + 1) & 32'h00ff_ffff)) return;
       s.acked = psn;
       s.retries = 0;
@@ -205,6 +223,7 @@ package nr_tb_chk_pkg;
       if (migrated) begin
         migrations++;
         s.retries = 0;
+        s.stalled = 0;
         s.rnr_retries = 0;
         s.rnr_pending = 1'b0;
       end
@@ -233,6 +252,7 @@ package nr_tb_chk_pkg;
             if (!psn_before(s.acked, info.psn)) s.acked = (info.psn - 1) & 32'h00ff_ffff;
             restarts++;
             s.retries++;
+            s.stalled++;
           end
           s.rnr_pending = 1'b0;
           if (s.retries > qp.retry) begin
@@ -317,12 +337,13 @@ package nr_tb_chk_pkg;
                s.retries
                ));
         end
-        if (s.retries != qp.retry) begin
+        if (s.stalled < qp.retry) begin
           fail($sformatf(
-               "engine %s QP %h: RETRY_EXC_ERR after %0d restarts without progress, retry count %0d",
+               "engine %s QP %h: RETRY_EXC_ERR after %0d restarts since PSN %h was first acknowledged, retry count %0d",
                env.drivers[engine].name(),
                qpn,
-               s.retries,
+               s.stalled,
+               s.newest,
                qp.retry
                ));
         end
