@@ -535,6 +535,24 @@ Test                           What it checks
                                answers lost on the link, so that none of A's requests and none
                                of the answers to them is lost. Every WR must complete, and a
                                ``RETRY_EXC_ERR`` on A fails the run
+``atomic_answer_lost``         A Write, an atomic, a Send, a 14,884-byte Write and a Send on
+                               one drawn pair with retry count 7, rung together. The atomic
+                               acknowledge is lost on the link a drawn 1 to 6 times while B
+                               acknowledges the later WRs. The atomic request must leave once
+                               more than its acknowledge was lost, and every WR must complete
+                               with the model's result, the atomic executed once. One round
+                               with a Fetch and Add and one with a Compare and Swap
+``atomic_answer_always_lost``  A Write, a Fetch and Add and three Writes on a pair with a
+                               drawn retry count of 1 to 7. Every copy of the atomic
+                               acknowledge is lost while B acknowledges the later Writes. The
+                               atomic must complete with ``RETRY_EXC_ERR`` and the Writes
+                               behind it with ``WR_FLUSH_ERR``, B must answer every copy, and
+                               B's target must hold the original value plus the add value.
+                               The atomic request must leave at least retry count plus one
+                               times, and at most retry count times after the last ACK of a
+                               PSN never acknowledged before. The interface specification
+                               does not say whether an ACK past an atomic still owed its
+                               acknowledge is progress, and the exact count depends on it
 ``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
                                Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
                                solicited, then an unsolicited Write and Send with Immediate.
@@ -794,9 +812,14 @@ moment the access or frame is seen, and not only at the end.
   restart begins at or below the last PSN the check saw answered. The engine
   may drop a received frame it cannot store, and such a frame is then counted
   only when it arrives again. Neither count may pass its limit, and a WR that
-  fails with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR`` must do so after
-  exactly the programmed number of restarts or resends after RNR NAKs, the
-  latter with an RNR NAK after the last resend. A QPN that is created again
+  fails with ``RNR_RETRY_EXC_ERR`` must do so after exactly the programmed
+  number of resends after RNR NAKs, with an RNR NAK after the last resend.
+  The restarts are also counted from the last time the newest PSN
+  acknowledged at the port advanced, which no restart takes back, so an ACK
+  that only repeats an acknowledged PSN is no progress there. A WR that fails
+  with ``RETRY_EXC_ERR`` must find at least the programmed number of such
+  restarts. The engine's own count can be lower when it dropped the first
+  copy of an acknowledgement for want of room. A QPN that is created again
   starts with fresh counts. A test whose link loses none of an engine's
   requests and none of the answers to them, with every peer QP in RTS, marks
   that engine, and a ``RETRY_EXC_ERR`` there fails whatever the count,

@@ -821,3 +821,206 @@
     report_room_drops(what);
     if (loss.dropped == 0) fail($sformatf("%s: no frame was dropped", what));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Atomic acknowledges lost on the link
+  // ---------------------------------------------------------------------------
+
+  // Drops the atomic acknowledge at one PSN toward a QP, its first limit
+  // copies, or every copy when limit is negative
+  class atomic_answer_drop extends nr_tb_link_filter;
+    int unsigned qpn;
+    int unsigned psn;
+    int          limit;
+    int unsigned dropped;
+    int unsigned passed;
+
+    virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+      if (direction != B_TO_A || info.dest_qpn != qpn || info.opcode != OpAtomicAck) return 1'b0;
+      if (info.psn != psn) return 1'b0;
+      if (limit >= 0 && dropped >= limit) begin
+        passed++;
+        return 1'b0;
+      end
+      dropped++;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Plain ACKs toward a QP whose PSN lies past a given PSN
+  function automatic int acks_past(int dest_qpn, int unsigned psn);
+    int total;
+    total = 0;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction != B_TO_A || int'(wires.frames[i].dest_qpn) != dest_qpn) continue;
+      if (wires.frames[i].opcode != OpAck || wires.frames[i].syndrome[6:5] != 2'b00) continue;
+      if (psn_before(psn, wires.frames[i].psn)) total++;
+    end
+    return total;
+  endfunction
+
+  // A Write, an atomic, then a Send, a 14,884-byte Write and a Send on one
+  // QP with one doorbell. The atomic acknowledge is lost on its first lost
+  // copies, fewer than the retry count, while B acknowledges the later WRs.
+  // Each loss costs one restart at the atomic, so the atomic request leaves
+  // lost + 1 times, and every WR then completes with the model's result,
+  // the atomic executed once.
+  task automatic atomic_answer_round(int opcode, string what);
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    atomic_answer_drop lose;
+    int sges;
+    int unsigned mtu;
+    int unsigned head;
+    int sends;
+    drawn_pair(qa, qb, sges);
+    mtu = qa.mtu_bytes();
+    head = env.rng.range(1, 3 * mtu);
+
+    lose = new;
+    lose.qpn = qa.qpn;
+    lose.psn = (qa.sq_psn + packets_of(head, mtu)) & 32'h00ff_ffff;
+    lose.limit = int'(env.rng.range(1, qa.retry - 1));
+    link.add_filter(lose);
+    $display("[test] %s: atomic at PSN %06x, acknowledge lost %0d times, retry count %0d", what,
+             lose.psn, lose.limit, qa.retry);
+
+    message(qa, qb, WqeWrite, head, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, opcode, 8, 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeSend, env.rng.range(1, mtu), 1, 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeWrite, 14884, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b1, 1'b0);
+    message(qa, qb, WqeSend, env.rng.range(1, mtu), 1, 1'b1, 0, 1'b1, 1'b0);
+    env.drivers[0].ring_sq(qa);
+    env.finish(what);
+
+    sends = wires.count(A_TO_B, qb.qpn, -1, int'(lose.psn));
+    $display("[test] %s: atomic sent %0d times, %0d acknowledges lost, %0d passed, %0d ACKs past it",
+             what, sends, lose.dropped, lose.passed, acks_past(qa.qpn, lose.psn));
+    if (lose.dropped != lose.limit) begin
+      fail($sformatf("%s: %0d atomic acknowledges lost, planned %0d", what, lose.dropped,
+                     lose.limit));
+    end
+    if (acks_past(qa.qpn, lose.psn) == 0) fail($sformatf("%s: no ACK past the atomic", what));
+    if (sends != lose.limit + 1) begin
+      fail($sformatf("%s: atomic sent %0d times with its acknowledge lost %0d times", what, sends,
+                     lose.limit));
+    end
+  endtask
+
+  task automatic test_atomic_answer_lost();
+    start_wires();
+    env.create_cqs(3, 4);
+    atomic_answer_round(WqeFetchAdd, "Fetch and Add answer lost");
+    atomic_answer_round(WqeCmpSwap, "Compare and Swap answer lost");
+  endtask
+
+  // Copies of the request at a PSN toward a QP that left after the last
+  // plain ACK toward its peer that acknowledged a PSN never acknowledged
+  // before
+  function automatic int sends_since_newest_ack(int dest_qpn, int peer_qpn, int unsigned psn,
+                                                int unsigned start_psn);
+    int unsigned newest;
+    int total;
+    newest = (start_psn - 1) & 32'h00ff_ffff;
+    total = 0;
+    foreach (wires.frames[i]) begin
+      if (wires.frames[i].direction == B_TO_A && int'(wires.frames[i].dest_qpn) == peer_qpn &&
+          wires.frames[i].opcode == OpAck && wires.frames[i].syndrome[6:5] == 2'b00 &&
+          psn_before(newest, wires.frames[i].psn)) begin
+        newest = wires.frames[i].psn;
+        total = 0;
+      end
+      if (wires.frames[i].direction == A_TO_B && int'(wires.frames[i].dest_qpn) == dest_qpn &&
+          wires.frames[i].psn == psn)
+        total++;
+    end
+    return total;
+  endfunction
+
+  // A Write, a Fetch and Add and three Writes on one QP with a drawn retry
+  // count. Every copy of the atomic acknowledge is lost while B acknowledges
+  // the later Writes, and the atomic then completes with RETRY_EXC_ERR, the
+  // Writes behind it flush, and B executes it once. Whether an ACK past an
+  // atomic still owed its acknowledge is progress is not settled, so only the
+  // bounds that hold either way are checked: the atomic leaves at least
+  // retry + 1 times, and at most retry times after the last ACK of a PSN
+  // never acknowledged before.
+  task automatic test_atomic_answer_always_lost();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_buffer local_buffer;
+    nr_tb_buffer target;
+    nr_tb_wr wr;
+    atomic_answer_drop lose;
+    int sges;
+    int unsigned mtu;
+    int unsigned head;
+    int atomic_index;
+    int sends;
+    int late_sends;
+    longint unsigned target_addr;
+    longint unsigned original;
+    longint unsigned result;
+    start_wires();
+    env.create_cqs(3, 4);
+    drawn_pair(qa, qb, sges, int'(env.rng.range(1, 7)));
+    mtu = qa.mtu_bytes();
+    head = env.rng.range(1, 3 * mtu);
+
+    lose = new;
+    lose.qpn = qa.qpn;
+    lose.psn = (qa.sq_psn + packets_of(head, mtu)) & 32'h00ff_ffff;
+    lose.limit = -1;
+    link.add_filter(lose);
+    $display("[test] atomic at PSN %06x, every acknowledge lost, retry count %0d", lose.psn,
+             qa.retry);
+
+    message(qa, qb, WqeWrite, head, int'(env.rng.range(1, sges)), 1'b1, 0, 1'b1, 1'b0);
+
+    // Fetch and Add with a known add value
+    buffer(0, 8, AccLocalWrite, local_buffer, qa.pd, 1'b1);
+    buffer(1, 8, AccRemoteAtomic, target, qb.pd, 1'b1);
+    target_addr = target.pages[0] + (target.va & 64'hfff);
+    original = env.drivers[1].engine.mem_read64(target_addr);
+    wr = new;
+    wr.opcode = WqeFetchAdd;
+    wr.flags = WqeFlagSignaled;
+    wr_count++;
+    wr.wr_id = {16'(qa.engine), 16'(qa.qpn), 32'(wr_count)};
+    split(wr, local_buffer.va, 8, local_buffer.key, 1);
+    wr.raddr = target.va;
+    wr.rkey = target.key;
+    wr.swap_add = env.rng.next();
+    atomic_index = int'(qa.sq_pi % 65536);
+    env.drivers[0].post_send(qa, wr);
+
+    for (int i = 0; i < 3; i++) begin
+      message(qa, qb, WqeWrite, env.rng.range(1, 3 * mtu), int'(env.rng.range(1, sges)), 1'b1, 0,
+              1'b1, 1'b0);
+    end
+    nr_ref_fail_wr(0, qa.qpn, atomic_index, WcRetryExcErr, 0);
+    env.drivers[0].ring_sq(qa);
+    env.finish("atomic answer always lost");
+
+    sends = wires.count(A_TO_B, qb.qpn, -1, int'(lose.psn));
+    late_sends = sends_since_newest_ack(qb.qpn, qa.qpn, lose.psn, qa.sq_psn);
+    result = env.drivers[1].engine.mem_read64(target_addr);
+    $display("[test] atomic sent %0d times, %0d after the newest ACK, retry count %0d, %0d acknowledges lost, %0d ACKs past it, target %h from %h",
+             sends, late_sends, qa.retry, lose.dropped, acks_past(qa.qpn, lose.psn), result,
+             original);
+    if (acks_past(qa.qpn, lose.psn) == 0) fail("no ACK past the atomic");
+    if (lose.dropped != sends) begin
+      fail($sformatf("B answered %0d of %0d copies of the atomic", lose.dropped, sends));
+    end
+    if (sends < qa.retry + 1) begin
+      fail($sformatf("atomic sent %0d times with retry count %0d", sends, qa.retry));
+    end
+    if (late_sends > qa.retry) begin
+      fail($sformatf("atomic sent %0d times after the last ACK of a new PSN, retry count %0d",
+                     late_sends, qa.retry));
+    end
+    if (result != original + wr.swap_add) begin
+      fail($sformatf("target %h after the run, %h + %h executed once gives %h", result, original,
+                     wr.swap_add, original + wr.swap_add));
+    end
+  endtask

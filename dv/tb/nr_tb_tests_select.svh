@@ -82,6 +82,8 @@
       "read_replay_room_drop":      test_read_replay_room_drop();
       "rx_room_host_timing":        test_rx_room_host_timing();
       "rx_room_lost_answers":       test_rx_room_lost_answers();
+      "atomic_answer_lost":         test_atomic_answer_lost();
+      "atomic_answer_always_lost":  test_atomic_answer_always_lost();
       "imm_wire_order":             test_imm_wire_order();
       "reset_reuse_qp":             test_reset_reuse_qp();
       "flush_done_fetched":         test_flush_done_fetched();
