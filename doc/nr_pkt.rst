@@ -440,6 +440,73 @@ report of the test) ``nr_ctx`` passes one response to ``nr_rtx`` about every
 the buffer of engine b was full or its head was held by a row in use
 (section 9) was not probed.
 
+Receive drops for room were counted by frame kind with the testbench probe
+``nr_tb_drops`` (``+drop_probe``), which prints at the end of a passing run
+how many frames each engine dropped with checks 10 and 11 and how many of
+them were answers to its own requests (read responses, ACKs and atomic
+acknowledges). The runs below use the suite plusargs, seed 1 unless stated.
+
+=================================  ======  ===============  ===============
+Test                               Engine  Check 10         Check 11
+                                           (answers)        (answers)
+=================================  ======  ===============  ===============
+``rx_room_host_timing``            a       344 (12)         0
+``rx_room_host_timing``            b       1,154 (144)      0
+``unkind_host_timing`` seed 3      a       1,789 (374)      95 (87)
+``unkind_host_timing`` seed 3      b       1,624 (126)      296 (283)
+``rnr_record_starvation``          b       240 (0)          0
+=================================  ======  ===============  ===============
+
+The seed 3 runs of ``unkind_host_timing`` add ``+mem_write_latency=1500``.
+Every answer dropped with check 10 was a read response, and those dropped
+with check 11 were ACKs and atomic acknowledges. Both engines of
+``unkind_host_timing`` seed 1 and ``request_loss_replay`` seeds 1 and 4, and
+engine a of ``rnr_record_starvation``, dropped nothing for room.
+``rx_room_lost_answers`` stops on its retry check before the counts are
+printed.
+
+A reserve for answers was tried in a copy of the design that was not
+committed. The last 32 free rows (one read response at PMTU 4096) and the
+last 32 entries of the share without payload were kept for answers, using a
+count of free rows beside the use map and the answer flag of the parse. The
+results were as follows.
+
+====================================  =======================================
+Test                                  Result with the reserve
+====================================  =======================================
+``rx_room_host_timing``               Pass. Check 10 dropped 372 frames (9
+                                      answers) at engine a and 1,094 (78) at
+                                      engine b. Check 11 dropped 33 (32 ACKs)
+                                      at engine a and 9 (no answer) at
+                                      engine b
+``unkind_host_timing`` seed 3         Fail. Engine b QP 0x1202 ends in
+                                      RETRY_EXC_ERR at about cycle 175,700 on
+                                      a link that lost nothing
+``rnr_record_starvation``             Pass, 274 requests dropped with check
+                                      10 at engine b
+``unkind_host_timing``                Pass, no drop for room
+``request_loss_replay`` seeds 1, 4    Pass, no drop for room
+``packet_filters`` seeds 1, 2         Pass
+``backpressure`` seeds 1, 2           Pass
+``loss_random``                       Pass
+``reset_mid_traffic``                 Pass
+``tx_gapless_lanes``                  Pass
+``perf_read_64k``                     93.86 % of bus capacity, as before
+``perf_write_4k``                     67.71 % of bus capacity, as before
+``perf_small_writes``                 7.00 cycles per packet, as before
+====================================  =======================================
+
+The reserve halved the read responses dropped in ``rx_room_host_timing`` but
+did not remove them. A reserve counted in rows does not give an answer
+contiguous room at the head, so an answer still fails where the head meets a
+row in use (inferred, the free count at each drop was not probed). In the
+failing run, engine a answered QP 0x1202 of engine b up to PSN 0xc297d8 at
+cycle 75,891 and sent nothing more toward it, while engine b resent PSNs
+0xc297d9 to 0xc29801 four times. Without the reserve engine a answered the
+same Send at PSN 0xc297d9 at cycle 103,213. Engine a therefore dropped the
+peer's requests on every resend instead of its own answers, most likely for
+the reserve, which was not probed. The reserve was not kept.
+
 9. Limits
 =========
 
