@@ -207,7 +207,7 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them, and passes after them and after a mend of the testbench's retry check, which took its acknowledged PSN back at a restart but never forward. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. Left: the RX input of `nr_ctx` is in order, so a response held for placement still stops the requests behind it (separate lanes were tried and not kept, because the `nr_ctx` unit testbench failed seed 1 with them and the cause was not found), and `nr_pkt` has one descriptor queue and one RX buffer for both kinds, so a drop of an answer is still possible while requests fill the buffer.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them, and passes after them and after a mend of the testbench's retry check, which took its acknowledged PSN back at a restart but never forward. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each, so a unit that stops taking one kind stops the other only after four more of its own kind have arrived. In `unkind_host_timing` seed 3 with 1,500-cycle writes the unit that holds its descriptors is `nr_rsp`, which waits for `nr_rdat`, and the lanes leave that run's flow and completion time unchanged (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 156 read responses in `rx_room_host_timing`, and 500 read responses plus 370 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 - `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles. Every CQE and the wire order are correct. The bound counts one read of the fenced WQE, but the fenced Read has more than one SGE, so its WQE takes a second host read (interface specification, section 5.1), which would make its bound 2,004 cycles. A further 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
@@ -252,7 +252,7 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_rdat` answers a duplicate Read whose PSN lies past everything its QP has queued at once, where the architecture (section 4.3) lets a duplicate wait until the QP's pool entries are freed. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
 - The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs and a second read of that WQE.
 - The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
-- The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes but still drops 217 frames without payload for their share of the queue, and `nr_ctx` passes `nr_rtx` one response about every 64 cycles in its completion phase. Which receive-side condition of `nr_rtx` holds it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
+- The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes and drops no frame for the share without payload, where an earlier tree dropped 217. Engine b drops 240 frames for buffer room, none of them answers. On the earlier tree `nr_ctx` passed `nr_rtx` one response about every 64 cycles in the test's completion phase, and which receive-side condition of `nr_rtx` held it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - An ACK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, and then restarts it as an implicit NAK, so such an ACK is progress once. The interface specification, section 9.4, counts as progress an acknowledgement of a PSN not acknowledged before and names the Read still writing its data, not the Read still owed its answers, so which reading holds for the latter is not settled.
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - The running retry check sets its acknowledged PSN to the PSN before every restart. A requester that restarts from too early a PSN is therefore not caught there, and one that restarts past a PSN it has not had answered has its counts cleared. Such a restart is caught only by the restart checks of `read_cut_timeout` and `fence_read_restart`, the peer's sequence-error NAK and the reference model's CQEs and memory.
