@@ -65,7 +65,9 @@ contiguous from bit 0, and every beat but the last is full. The transmit port
 holds ``m_axis_tx_tvalid`` from the first beat of a frame to ``tlast``, so a
 frame is started only when all of its bytes are on chip. The receive port
 keeps ``s_axis_rx_tready`` high after reset. A frame that cannot be stored is
-dropped whole and counted. ``s_axis_rx_tuser`` on the last beat marks a bad
+dropped whole and counted. Requests and answers share the receive buffer and
+descriptor queue, so while the peer's requests fill them an answer to one of
+the engine's own requests can be dropped too, and retransmission recovers it. ``s_axis_rx_tuser`` on the last beat marks a bad
 frame, which is dropped and counted.
 
 2.3 Reset
