@@ -308,10 +308,8 @@ The rules of *Protocol Models*, section 5.1, apply as follows.
   of the oldest Read is taken at its expected PSN, or an ACK or
   sequence-error NAK acknowledges a PSN newer than every PSN acknowledged
   before. The last holds also when the pops stop at a Read or Atomic still
-  owed responses, except while a restart is pending and the ACK or NAK lies
-  before the recovery PSN, where it is ignored and only the records it pops
-  reload. An ACK that repeats an acknowledged PSN reloads nothing, so passes
-  whose only answers repeat earlier ACKs run the count out.
+  owed responses. An ACK that repeats an acknowledged PSN reloads nothing, so
+  passes whose only answers repeat earlier ACKs run the count out.
 
 When a counter is already zero, the event raises ``UEV_RETRY_EXC`` instead,
 and the QP waits without retransmitting. A MODIFY that sets the migration

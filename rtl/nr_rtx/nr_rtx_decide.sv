@@ -547,11 +547,8 @@ module nr_rtx_decide
                   ns.acked_psn = rx_psn;
                 end
                 // Only PSNs not acknowledged before are progress, also where
-                // the pops stop at a Read or Atomic still owed its answers.
-                // While a restart is pending such an ACK before the recovery
-                // PSN is ignored, so only the records it pops count.
-                loop_data.progress = rx_psn != s.acked_psn && psn_ge(rx_psn, s.acked_psn) &&
-                    !(quiet && s.rd_valid && psn_ge(rx_psn, rd_meta.last));
+                // the pops stop at a Read or Atomic still owed its answers
+                loop_data.progress = rx_psn != s.acked_psn && psn_ge(rx_psn, s.acked_psn);
               end
               AETH_TYPE_RNR: begin
                 count_up[CntRnrNaks] = 1'b1;
@@ -576,8 +573,7 @@ module nr_rtx_decide
                     ns.acked_psn = rx_psn - 1'b1;
                   end
                   loop_data.progress = rx_psn - 1'b1 != s.acked_psn &&
-                      psn_ge(rx_psn - 1'b1, s.acked_psn) &&
-                      !(quiet && s.rd_valid && psn_ge(rx_psn - 1'b1, rd_meta.last));
+                      psn_ge(rx_psn - 1'b1, s.acked_psn);
                 end else if (aeth_code == NAK_INVALID_REQUEST ||
                              aeth_code == NAK_INVALID_RD_REQUEST) begin
                   start_loop(LOOP_ACK, rx_psn - 1'b1, END_FATAL, rx_psn, WC_REM_INV_REQ_ERR);
