@@ -758,7 +758,11 @@ limit). Progress is an ACK, NAK or response that acknowledges a PSN not
 acknowledged before. An acknowledgement of PSNs behind a Read or Atomic that
 is still writing its data counts as progress when it arrives, and the WRs it
 covers complete, in posting order, once that Read or Atomic retires. An ACK
-that only repeats an acknowledged PSN is not progress. A read response at the
+that only repeats an acknowledged PSN is not progress. An ACK or
+sequence-error NAK past a Read or Atomic still owed responses is progress
+when it acknowledges a PSN not acknowledged before, also while a restart is
+pending and its PSN lies before the recovery PSN, where it restarts nothing.
+A read response at the
 next expected PSN of a Read in progress acknowledges that PSN. The responses to a Read reissued from a PSN
 inside it may start with a First or Only response, as an IBA responder sends
 them, or continue with Middle and Last. When a limit is reached the QP migrates to

@@ -550,9 +550,10 @@ Test                           What it checks
                                B's target must hold the original value plus the add value.
                                The atomic request must leave at least retry count plus one
                                times, and at most retry count times after the last ACK of a
-                               PSN never acknowledged before. The interface specification
-                               does not say whether an ACK past an atomic still owed its
-                               acknowledge is progress, and the exact count depends on it
+                               PSN never acknowledged before, which is progress also past
+                               the owed atomic. A resend whose restart an earlier ACK past
+                               the atomic started, and that leaves after that last ACK, is
+                               not counted
 ``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
                                Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
                                solicited, then an unsolicited Write and Send with Immediate.

@@ -914,37 +914,48 @@
     atomic_answer_round(WqeCmpSwap, "Compare and Swap answer lost");
   endtask
 
-  // Copies of the request at a PSN toward a QP that left after the last
-  // plain ACK toward its peer that acknowledged a PSN never acknowledged
-  // before
+  // Sends of an atomic request since the newest plain ACK toward its peer
+  // that acknowledged a PSN never acknowledged before. A resend that an
+  // earlier ACK past the atomic started and that leaves after that newest
+  // ACK is not counted, because its restart was decided before the progress.
   function automatic int sends_since_newest_ack(int dest_qpn, int peer_qpn, int unsigned psn,
                                                 int unsigned start_psn);
     int unsigned newest;
     int total;
+    bit past;
+    bit resent;
+    bit early;
     newest = (start_psn - 1) & 32'h00ff_ffff;
     total = 0;
+    past = 1'b0;
+    resent = 1'b0;
+    early = 1'b0;
     foreach (wires.frames[i]) begin
       if (wires.frames[i].direction == B_TO_A && int'(wires.frames[i].dest_qpn) == peer_qpn &&
-          wires.frames[i].opcode == OpAck && wires.frames[i].syndrome[6:5] == 2'b00 &&
-          psn_before(newest, wires.frames[i].psn)) begin
-        newest = wires.frames[i].psn;
-        total = 0;
+          wires.frames[i].opcode == OpAck && wires.frames[i].syndrome[6:5] == 2'b00) begin
+        if (psn_before(newest, wires.frames[i].psn)) begin
+          newest = wires.frames[i].psn;
+          total = 0;
+          early = past && !resent;
+        end
+        if (!psn_before(wires.frames[i].psn, psn)) past = 1'b1;
       end
       if (wires.frames[i].direction == A_TO_B && int'(wires.frames[i].dest_qpn) == dest_qpn &&
-          wires.frames[i].psn == psn)
+          wires.frames[i].psn == psn) begin
         total++;
+        if (past) resent = 1'b1;
+      end
     end
-    return total;
+    return (early && total > 0) ? total - 1 : total;
   endfunction
 
   // A Write, a Fetch and Add and three Writes on one QP with a drawn retry
   // count. Every copy of the atomic acknowledge is lost while B acknowledges
   // the later Writes, and the atomic then completes with RETRY_EXC_ERR, the
-  // Writes behind it flush, and B executes it once. Whether an ACK past an
-  // atomic still owed its acknowledge is progress is not settled, so only the
-  // bounds that hold either way are checked: the atomic leaves at least
-  // retry + 1 times, and at most retry times after the last ACK of a PSN
-  // never acknowledged before.
+  // Writes behind it flush, and B executes it once. An ACK past the atomic
+  // that acknowledges a PSN never acknowledged before is progress, so the
+  // atomic leaves at least retry + 1 times, and at most retry times after the
+  // last such ACK, not counting a resend whose restart was decided before it.
   task automatic test_atomic_answer_always_lost();
     nr_tb_qp qa;
     nr_tb_qp qb;
