@@ -972,12 +972,16 @@ compiles about three times faster at ``-O1`` than at ``-O2`` (13 s against
 run side by side, with logs equal line for line). An earlier tree measured
 18 % on ``write_basic`` and kept ``-O2``, when the suite took about 4,800 s
 of CPU time. It now takes about 1,540 s, so the two top builds weigh more
-than the slower simulation. The test sequences of the top testbench form one
-coroutine of about 363,000 lines, which GCC compiles at ``-O0`` in about
-600 s of CPU time on a lightly loaded host, 430 s of it in the lowering of
-exception handling. Running each test in a fork of its own splits it into
-81 files, but with 2.4 times the code and more CPU time in all, so it was not
-kept. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
+than the slower simulation. The test sequences of the top testbench formed one
+coroutine, which GCC compiled without optimization in about 600 s of CPU
+time at 363,000 lines (430 s of it in the lowering of exception handling)
+and in over 1,800 s at 498,000 lines, because that pass grows faster than
+the function. Each test now runs in a fork of its own, so every test is a
+coroutine of its own and the sequences spread over 84 files of at most
+about 2.5 MB. They hold about twice the code, but with the precompiled
+header of the unoptimized objects the whole top build takes 3.3 minutes on
+six cores and about 12 minutes of CPU time with the design objects in the
+compiler cache. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
 ``make`` call, so the serial tail of the ``nr_rtx`` build is gone.
 
 The simulation speed of the two-engine testbench was measured as follows.

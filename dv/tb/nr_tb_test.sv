@@ -1467,36 +1467,42 @@ module nr_tb_test;
     name = plusarg_string("test", "reset_idle");
     #(ClockPeriodPs / 4);
     $display("[test] %s, seed %0d", name, seed());
+
+    // Every test runs in a fork of its own. Verilator inlines each task at
+    // its call, and the fork makes each test a coroutine of its own, which
+    // the build spreads over many files. One coroutine of every test took
+    // GCC over half an hour even at -O0, in passes that grow faster than
+    // the function.
     case (name)
-      "reset_idle":                 test_reset_idle();
-      "send_basic":                 test_send_basic();
-      "write_basic":                test_write_basic();
-      "read_basic":                 test_read_basic();
-      "send_imm":                   imm_sizes(WqeSendImm);
-      "write_imm":                  imm_sizes(WqeWriteImm);
-      "send_write_sweep":           test_send_write_sweep();
-      "loss_random":                test_loss_random();
-      "psn_wrap_mid_message":       test_psn_wrap_mid_message();
-      "write_unaligned_pages":      test_write_unaligned_pages();
-      "rnr_retry":                  test_rnr_retry();
-      "rnr_infinite_modify_error":  test_rnr_infinite_modify_error();
-      "retry_exhausted":            test_retry_exhausted();
-      "remote_access_error":        test_remote_access_error();
-      "atomics":                    test_atomics();
-      "atomic_dup_after_later":     test_atomic_dup_after_later();
-      "read_nak_mid_response":      test_read_nak_mid_response();
-      "dr24_read_posted":           test_dr24_read_posted();
-      "dr02_credit_wake_race":      test_dr02_credit_wake_race();
-      "dr01_doorbell_during_grant": test_dr01_doorbell_during_grant();
-      "backpressure":               test_backpressure();
-      "reset_first_cycle":          test_reset_first_cycle();
-      "reset_mid_traffic":          test_reset_mid_traffic();
-      "perf_write_4k":              test_perf_write_4k();
-      "perf_small_writes":          test_perf_small_writes();
-      "perf_nak_restart":           test_perf_nak_restart();
-      "perf_resend_burst":          test_perf_resend_burst();
-      "perf_read_64k":              test_perf_read_64k();
-      "soak":                       test_soak();
+      "reset_idle":                 fork test_reset_idle(); join
+      "send_basic":                 fork test_send_basic(); join
+      "write_basic":                fork test_write_basic(); join
+      "read_basic":                 fork test_read_basic(); join
+      "send_imm":                   fork imm_sizes(WqeSendImm); join
+      "write_imm":                  fork imm_sizes(WqeWriteImm); join
+      "send_write_sweep":           fork test_send_write_sweep(); join
+      "loss_random":                fork test_loss_random(); join
+      "psn_wrap_mid_message":       fork test_psn_wrap_mid_message(); join
+      "write_unaligned_pages":      fork test_write_unaligned_pages(); join
+      "rnr_retry":                  fork test_rnr_retry(); join
+      "rnr_infinite_modify_error":  fork test_rnr_infinite_modify_error(); join
+      "retry_exhausted":            fork test_retry_exhausted(); join
+      "remote_access_error":        fork test_remote_access_error(); join
+      "atomics":                    fork test_atomics(); join
+      "atomic_dup_after_later":     fork test_atomic_dup_after_later(); join
+      "read_nak_mid_response":      fork test_read_nak_mid_response(); join
+      "dr24_read_posted":           fork test_dr24_read_posted(); join
+      "dr02_credit_wake_race":      fork test_dr02_credit_wake_race(); join
+      "dr01_doorbell_during_grant": fork test_dr01_doorbell_during_grant(); join
+      "backpressure":               fork test_backpressure(); join
+      "reset_first_cycle":          fork test_reset_first_cycle(); join
+      "reset_mid_traffic":          fork test_reset_mid_traffic(); join
+      "perf_write_4k":              fork test_perf_write_4k(); join
+      "perf_small_writes":          fork test_perf_small_writes(); join
+      "perf_nak_restart":           fork test_perf_nak_restart(); join
+      "perf_resend_burst":          fork test_perf_resend_burst(); join
+      "perf_read_64k":              fork test_perf_read_64k(); join
+      "soak":                       fork test_soak(); join
       default: begin
         run_directed_test(name, found);
         if (!found) fail($sformatf("unknown test %s", name));

@@ -129,10 +129,12 @@ suite tests that CI runs shortened: `xlat_thrash` (1,024 pairs and both
 rounds, CI runs 512 pairs and the first round) and `cache_churn` (4,096 pairs
 in 256 sets, CI runs 2,176 pairs in 256 sets with one message each way). The
 test sequences of the top-level testbench and the longest unit testbench
-sequence are compiled at -O0 (`dv/tb/nr_tb_build.mk`,
-`dv/unit/nr_unit_build.mk`), because Verilator inlines them into one function
-that GCC takes most of an hour to optimize. The top rule passes
-`--output-groups 0` so that this split holds for any `JOBS`. `make top_asap7`
+sequence are compiled without optimization (`dv/tb/nr_tb_build.mk`,
+`dv/unit/nr_unit_build.mk`). Each top-level test runs in a fork of its own,
+so Verilator makes it a function of its own and the sequences spread over
+many small files, where one function of every test took GCC over half an
+hour. The top rule passes `--output-groups 0` so that the sequences never
+share a file with design code, and compiles the design code at -O1. `make top_asap7`
 builds the same testbench on the ASAP7 macro build (`NR_ASAP7` with the macro
 models), and a suite line whose name ends in `@asap7` runs its test there.
 `.ci/run` builds the top, the macro top, the unit testbenches, lint and elab
