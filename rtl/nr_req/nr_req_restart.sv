@@ -155,8 +155,7 @@ module nr_req_restart
 
   // SGEs of a later record go straight to the lane, so the next record read
   // can start while they are still arriving. Only the first record of a walk
-  // is held here for the offset search. A flushed record sends no message,
-  // so its SGEs are dropped like those of a Read or an atomic.
+  // is held here for the offset search.
   assign rec_sge_ready = forward_q ? (forward_drop_q || sge_ready) : (state_q == RS_SGES);
 
   // SGE search: every SGE whose end lies at or before the offset is passed
@@ -265,7 +264,7 @@ module nr_req_restart
             state_q      <= (rec_rd_rsp.hdr.num_sge == '0) ? RS_FIND : RS_SGES;
             // A later record is sent from its start, so it needs no search
             if (!first_q) begin
-              forward_drop_q <= !rsp_payload || rec_rd_rsp.hdr.flush;
+              forward_drop_q <= !rsp_payload;
               sge_count_q    <= rec_rd_rsp.hdr.num_sge;
               first_sge_q    <= '0;
               emit_q         <= '0;
