@@ -245,24 +245,10 @@ byte offset ``(psn - first_psn) << (7 + pmtu)``. The SGE holding the offset is
 found by comparing the offset with all SGE end offsets at once, and the first
 SGE sent starts inside it. A Read is reissued from the restart PSN with its
 address advanced and its length reduced by the offset. The engine follows
-``next`` through every later record and sends them whole on the retransmission
-lane (``XLAT_RESTART``, ``DMA_RD_RESTART``).
-
-A later record needs no search. Its message and commit are pushed as soon as
-its header arrives, and its SGEs pass from ``rec_sge`` straight to the staged
-SGEs of the lane, or are dropped for a Read or an atomic. The next ``rec_rd``
-is raised after the commit, while those SGEs may still be arriving, and
-``nr_rtx`` takes it once its record reader is idle. SGEs can therefore reach
-the lane after the commit of their message, which is safe because the lane
-takes the SGEs of a message only after its commit, in push order. The
-assertions ``forward_outside_first``
-and ``header_after_sges`` check that no SGE is forwarded inside the first
-record and that no header arrives before the SGEs of the record before it.
-The rates of the walk are given in section 3.
-
-Once the walk has pushed its last message, the engine is free for the next
-restart, and the walk waits in a table of eight entries until the lane has
-retired all of its messages. The
+``next`` through every later record, sends them whole on the retransmission
+lane (``XLAT_RESTART``, ``DMA_RD_RESTART``). Once the walk has pushed its last
+message, the engine is free for the next restart, and the walk waits in a
+table of eight entries until the lane has retired all of its messages. The
 lane reports each retired message with its slot, and a slot has at most one
 walk in the table, so the count is kept per entry. A finished walk resumes
 the parked grant of its slot in the slice pipeline. Restarts of different
@@ -537,44 +523,6 @@ now because ``nr_dma`` refuses ``DMA_RD_RESTART`` reads in 83.3 % of the
 cycles, so the reads of the retransmission lane are the limit. The NAK budget
 holds: ``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
 
-The pace of one walk is measured by ``perf_resend_burst`` (seed 1), in which
-32 one-packet Writes of 256 bytes, each with one SGE, are resent after a
-sequence-error NAK. A cycle trace of the restart path of engine A, from the
-restart taken by the engine to the last packet of the lane, gives the figures
-below. The walk reads 40 records. The first takes 11 cycles in both designs,
-and the figures are those of the records after it.
-
-====================================================== =============== ===============
-Quantity                                               Before          After
-====================================================== =============== ===============
-Cycles between ``rec_rd`` transfers                    11              6
-Cycles per record with ``rec_rd_ready`` and no request 5               0
-Cycles per record the walk waits for ``rec_rd_ready``  0               1
-Cycles between restart reads taken by ``nr_dma``       11              6 (one of 7)
-Cycles between resent packets on ``tx_rtx_desc``       11 (one of 12)  6 (two of 7)
-First resent packet after the NAK, cycles              562             562
-32nd resent packet after the NAK, cycles (bound 866)   904             750
-====================================================== =============== ===============
-
-Before the change, the record walk set the pace. Each record took eleven
-cycles in series: one for the read request, two for the header, three for the
-SGE, and one each for the SGE search, the offset adjust, the message, the SGE
-push and the commit. ``nr_rtx`` accepted every read in the cycle it was raised
-and was idle for the other five cycles, and every push to the lane was taken
-in its first cycle. Downstream, each translation request followed its commit
-by one cycle, each answer was cut into a read in the cycle it arrived,
-``nr_dma`` took every read at once, and the lane had rows free until the 32nd
-packet, so the gather was idle in ten cycles of every eleven. The translation
-answers that wait for ``nr_req`` in the flow probe are those of the last eight
-messages of the walk, which wait for rows of the lane once its 8 KB is full.
-
-After the change, a record costs the six cycles of the record reader of
-``nr_rtx`` (three for the header and three for the SGE), and the walk waits
-one cycle per record for it. The restart reads and the resent packets
-follow at that pace, which is the port rate for frames of 256 bytes.
-``perf_nak_restart`` (seed 1) measures 633 cycles against 680 on the same
-build, the figure of the build before the change.
-
 Flush mode is measured by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs
 below the producer index at the move, fourteen posted after). Before the read
 chains, the flush CQEs of WQEs 2 to 9 were written from cycle 6,725 on, one
@@ -631,10 +579,5 @@ build before.
   WQE, and, for a WQE with more than one SGE, a read of its tail.
 * A second restart or rewind of a QP waits for the resume of its first walk
   and holds the restart queue meanwhile, so restarts of other QPs wait too.
-* A restart walk reads at best one record every six cycles for one SGE, and
-  three cycles more for every further SGE, which is the pace of the record
-  reader of ``nr_rtx``. A resend of one-packet messages shorter than 256
-  bytes therefore runs below the port rate. The first record of a walk takes
-  11 cycles, because it waits for its SGEs before the offset search.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an
   epoch change can still leave.
