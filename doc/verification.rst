@@ -981,7 +981,11 @@ coroutine of its own and the sequences spread over 84 files of at most
 about 2.5 MB. They hold about twice the code, but with the precompiled
 header of the unoptimized objects the whole top build takes 3.3 minutes on
 six cores and about 12 minutes of CPU time with the design objects in the
-compiler cache. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
+compiler cache. On the tree before the forks, ``send_basic``,
+``write_basic``, ``read_basic``, ``atomics``, ``loss_random`` seed 3,
+``rnr_retry``, ``retry_exhausted``, ``path_migration``, ``fence_after_read``,
+``request_loss_replay``, ``backpressure`` seed 2 and ``qp_transitions`` gave
+logs equal line for line with and without them. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
 ``make`` call, so the serial tail of the ``nr_rtx`` build is gone.
 
 The simulation speed of the two-engine testbench was measured as follows.

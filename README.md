@@ -159,7 +159,7 @@ Known issues, never here.
 | The same NAK figure on the ASAP7 macro build | 629 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 904 cycles, bound missed (4,007 cycles with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
-| Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 395,457, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 269 restarts, no retry limit reached. The link dropped 77 of 12,516 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (70 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
+| Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
 | Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs and the write outcome of each placement the Read reaches its CQE in 391 cycles with 1 SGE and 404 with 16 | `make test TEST=nr_rtx` (placement rate case) |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
@@ -247,7 +247,7 @@ Weaknesses found by reading, by probes or by the models:
 - In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
 - A MODIFY_QP of a QP that `nr_req` stopped on its own is checked against Error and completes the move itself, raising the QP error event once. `modify_near_internal_error` passes, but on seed 1 every MODIFY ran after the internal move, so the case where the command wins the race is not covered.
 - The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
-- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client, so a restart walk is paced by the 8 KB buffer of the retransmission lane. `perf_resend_burst` measures 904 cycles against its bound of 866, because `nr_req` issues the restart reads about 11 cycles apart (inferred, not probed). The `nr_dma` bus writer's block-table lookup has not been timed. A restart walk that sends the SGEs of every record after the first straight to the lane gave 750 cycles in `perf_resend_burst` and was not kept: with it the first round of `make soak` (seed 1) ended engine a's QP 0x000204 in RETRY_EXC_ERR, after it resent PSNs 0xfca4cd to 0xfca4d0 five times and engine b answered none of them. Why engine b stayed silent was not analysed.
+- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client, so a restart walk is paced by the 8 KB buffer of the retransmission lane. `perf_resend_burst` measures 904 cycles against its bound of 866, because the record walk of `nr_req_restart` takes 11 cycles per record in series (a cycle trace of the restart path), so the restart reads leave about 11 cycles apart. The `nr_dma` bus writer's block-table lookup has not been timed. A restart walk that sends the SGEs of every record after the first straight to the lane gave 750 cycles in `perf_resend_burst` and was not kept: with it the first round of `make soak` (seed 1) ended engine a's QP 0x000204 in RETRY_EXC_ERR, after it resent PSNs 0xfca4cd to 0xfca4d0 five times and engine b answered none of them. Why engine b stayed silent was not analysed.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
