@@ -155,8 +155,8 @@ Known issues, never here.
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
 | Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1 to 3), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing`, `rx_room_lost_answers` (seeds 1 and 2), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
-| Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 629 cycles, met | `make test TEST=perf_nak_restart` |
-| The same NAK figure on the ASAP7 macro build | 629 cycles, met | `make test TEST=perf_nak_restart@asap7` |
+| Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, met | `make test TEST=perf_nak_restart` |
+| The same NAK figure on the ASAP7 macro build | 633 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 904 cycles, bound missed (4,007 cycles with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
@@ -168,7 +168,7 @@ Known issues, never here.
 | rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 26 of the 28 rows judged were killed (11 by a design assertion, 6 by a testbench cycle watchdog and 9 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no judged CI row left alive. M18 and M23, which compile the whole testbench, were still building with one job each when this table was written; on the tree before this one both were killed | `make mutants` (run by `.ci/run`) |
-| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE), with eight tests at once | About 3,600 cycles a CPU second (12 s), where it took 23.6 s on the tree before. The `nr_sched` slot phases are now written by index, and the testbench fills and compares host pages by 64-bit words | `make test TEST=write_basic` |
+| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 5,400 cycles a CPU second (8.8 s of CPU time) | `make test TEST=write_basic` |
 | Suite of this tree, six tests at once, in the CI run below | 170 passed, 0 failed, 5 known failures (`perf_write_4k`, `perf_small_writes`, `perf_resend_burst`, `fence_after_atomics` seed 1, `rx_room_lost_answers`) | `make test` |
 | Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue edits) with an empty HOME, pinned to six cores (`taskset -c 0-5 .ci/run`), with up to four light jobs beside it | Lint, elab, the builds and the suite passed after about 42 minutes (170 passed, 0 failed, 5 known failures). The mutant stage had judged 28 of its 30 rows 27 minutes later, as in the row above, with M18 and M23 still building, so the end of the run was not seen | `.ci/run` |
 | Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. The six-core run above suggests well over 60 minutes on two | `.ci/run` |
