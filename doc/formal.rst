@@ -242,66 +242,76 @@ twice.
 3. Results
 ==========
 
-The results of the last whole run of ``dv/formal/run.sh`` (``make formal``)
-are given in the table below. Run times are wall-clock seconds on one core,
-and under one second is given as 1. The machine was shared with about 30
-other jobs on 8 cores, so the times are several times those of an idle
-machine. ``abc pdr`` proves a property for every reachable state. A ``bmc``
-result holds for every trace of up to the stated number of cycles from reset
-and says nothing beyond it.
+The results of a whole run of ``make formal`` (``dv/formal/run.sh``) on this
+tree are given in the table below. Run times are the wall-clock seconds that
+the script reports for each task, and under one second is given as 1. The
+script ran at low priority on a machine shared with other jobs, at a load
+average of about 17 to 25 on 8 cores. ``abc pdr`` proves a property for every
+reachable state. A ``bmc`` result holds for every trace of up to the stated
+number of cycles from reset and says nothing beyond it.
 
 ====================  =================  ==================  ========  ========
 Task                  Engine             Mode and depth      Result    Time (s)
 ====================  =================  ==================  ========  ========
-nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      452
-nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      126
-nr_fifo, Depth 1      abc pdr            unbounded           Pass      3
-nr_fifo, Depth 2      abc pdr            unbounded           Pass      4
-nr_fifo, Depth 3      abc pdr            unbounded           Pass      6
-nr_fifo, Depth 4      abc pdr            unbounded           Pass      9
-nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      199
-nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      182
-nr_rr_arb, Width 2    abc pdr            unbounded           Pass      3
-nr_rr_arb, Width 3    abc pdr            unbounded           Pass      5
-nr_rr_arb, Width 4    abc pdr            unbounded           Pass      5
-nr_rr_arb, Width 5    abc pdr            unbounded           Pass      6
-nr_skid               abc pdr            unbounded           Pass      4
-nr_tmr, bmc           smtbmc bitwuzla    bmc, 28 cycles      Pass      123
-nr_tmr, cover         smtbmc bitwuzla    cover, 28 cycles    Pass       54
+nr_cq, bmc            smtbmc bitwuzla    bmc, 13 cycles      Pass      24
+nr_cq, cover          smtbmc bitwuzla    cover, 13 cycles    Pass      18
+nr_fifo, Depth 1      abc pdr            unbounded           Pass      1
+nr_fifo, Depth 2      abc pdr            unbounded           Pass      1
+nr_fifo, Depth 3      abc pdr            unbounded           Pass      1
+nr_fifo, Depth 4      abc pdr            unbounded           Pass      1
+nr_mpt, bmc           smtbmc bitwuzla    bmc, 14 cycles      Pass      15
+nr_mpt, cover         smtbmc bitwuzla    cover, 14 cycles    Pass      13
+nr_rr_arb, Width 2    abc pdr            unbounded           Pass      1
+nr_rr_arb, Width 3    abc pdr            unbounded           Pass      1
+nr_rr_arb, Width 4    abc pdr            unbounded           Pass      1
+nr_rr_arb, Width 5    abc pdr            unbounded           Pass      1
+nr_skid               abc pdr            unbounded           Pass      1
+nr_tmr, bmc           smtbmc bitwuzla    bmc, 28 cycles      Pass      32
+nr_tmr, cover         smtbmc bitwuzla    cover, 28 cycles    Pass      47
 ====================  =================  ==================  ========  ========
 
-The two ``nr_tmr`` rows come from a later run of those tasks alone, on a
-less loaded machine, after the timer wheel was restructured. The wheel now
-clears its entry words one per cycle after reset, 8 cycles at the proof's
-size, so the depth was raised from 20 to 28 and the cover events moved to
-later cycles.
+Every cover statement was reached. The cycles of the first trace that reaches
+each event are given in the following table, counted from the reset cycle.
+
+==========  ==========================================  =====
+Harness     Event                                       Cycle
+==========  ==========================================  =====
+nr_cq       Tracked CQE write request and data beat     7
+nr_cq       Overrun event taken                         9
+nr_cq       Beat with the owner bit clear               11
+nr_cq       CQE write error event taken                 12
+nr_cq       Tracked MSI-X request taken                 12
+nr_mpt      Last response to a marked request           11
+nr_mpt      Completed ``DEREG_MR``                      13
+nr_tmr      Expiry                                      23
+nr_tmr      Expiry of an entry armed twice              24
+==========  ==========================================  =====
+
+The answer to a marked request at cycle 11 shows that
+``no_translation_after_dereg`` is exercised within the depth of the
+``nr_mpt`` proof. The ``nr_tmr`` events come two cycles later than in the
+last run of those tasks, which was made before the RAM addresses of the wheel
+were registered per bank, and they lie 4 cycles inside the depth of 28.
 
 The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
 and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
-the RTL. The cover tasks reach their events at the following cycles:
-``nr_cq`` token request and beat 7, overrun 9, owner bit clear 11, MSI-X and
-write error event 12, ``nr_mpt`` answer to a marked request 11 and
-completed ``DEREG_MR`` 13, ``nr_tmr`` expiry 21 and expiry after a re-arm
-22. The answer to a marked request at cycle 11 shows that
-``no_translation_after_dereg`` is exercised within the depth of the
-``nr_mpt`` proof.
+the RTL.
 
 Before the cover tasks wrote their traces with the Yosys simulator, the
-``nr_mpt`` cover took 497 s under the same load, of which about 180 s was the
-search and the rest the trace of each event. With ``vcd_sim on`` it took
-92 s when run alone.
+``nr_mpt`` cover took 497 s on a machine loaded by about 30 jobs, of which
+about 180 s was the search and the rest the trace of each event.
 
 An unbounded proof of the ``nr_mpt`` harness with ``abc pdr`` was tried
-outside ``run.sh``. In 1,500 s it proved ``dereg_after_drain`` and
-``done_after_accept`` for every reachable state, and left
-``dereg_after_walks`` and ``no_translation_after_dereg`` undecided. The
-model has 11,162 state bits. Those two properties are therefore proved only
-to the 14 cycles of the bounded task.
+outside ``run.sh`` on an earlier tree. In 1,500 s it proved
+``dereg_after_drain`` and ``done_after_accept`` for every reachable state,
+and left ``dereg_after_walks`` and ``no_translation_after_dereg`` undecided.
+The model has 11,162 state bits. Those two properties are therefore proved
+only to the 14 cycles of the bounded task.
 
-Every harness builds in Verilator with ``--assert`` and ran 200,000 random
-cycles without an assertion failure in the same run of the script. The
-whole script, proofs and Verilator runs together, took 2,590 s and exited
-with status 0.
+Every harness was built in Verilator with ``--assert`` at the parameters of
+each task and ran 200,000 random cycles without an assertion failure in the
+same run of the script. The whole run of ``make formal``, proofs and
+Verilator runs together, took 281 s and exited with status 0.
 
 4. Failures
 ===========
@@ -372,7 +382,7 @@ the proof. The completion rule is still checked by ``dereg_after_walks``.
   bit is set is never chosen as a victim, and completion order in
   ``nr_rtx``, are not proved.
 * ``nr_tmr`` is proved at 2 levels of 4 buckets. With ticks of at least
-  four cycles, only timers of a few ticks fire within 20 cycles, so
+  four cycles, only timers of a few ticks fire within 28 cycles, so
   re-linking at a finer level and parking beyond the span are not reached.
   Expiry timing and ``hold`` are not checked.
 * The ``nr_cq``, ``nr_mpt`` and ``nr_tmr`` proofs are bounded, and progress

@@ -285,10 +285,11 @@ The model leaves out the following:
 3. Results
 ==========
 
-The following table gives the results of the last run of ``make model``,
-with two checker threads on a shared host whose load average stayed near 25
-throughout. State counts of the complete runs are exact. A variant stops at
-the first error it finds, so its count depends on thread timing, except
+The following table gives the results of a whole run of ``make model`` on this
+tree, with two checker threads at low priority on a shared host whose load
+average stayed between 17 and 25. Times are those that each checker reports.
+State counts of the complete runs are exact. A variant stops at the first
+error it finds, so its count depends on thread timing, except
 ``retry_wide_window``, which runs on past errors.
 
 .. list-table::
@@ -300,87 +301,81 @@ the first error it finds, so its count depends on thread timing, except
      - Rules fired
      - Time
    * - ``nr_retry``
-     - Stopped at the five-minute limit (FAIL)
-     - 1,630,000 explored
-     - 2,785,243
-     - 300 s
+     - No error, every cover property hit
+     - 6,433,410
+     - 22,392,410
+     - 37 s
    * - ``nr_rsp_pipe``
-     - Stopped at the five-minute limit (FAIL)
-     - 410,000 explored
-     - 611,294
-     - 300 s
+     - No error, every cover property hit
+     - 3,007,728
+     - 10,417,808
+     - 80 s
    * - ``retry_fatal``
-     - No error
-     - 394,443
-     - 1,132,893
-     - 47 s
+     - No error, every cover property hit
+     - 394,515
+     - 1,133,187
+     - 2 s
    * - ``retry_drop_rnr``
      - Retry counted without a fault
-     - 5,902
-     - 14,357
-     - 1 s
+     - 6,009
+     - 14,604
+     - 0 s
    * - ``retry_end_at_p``
      - Retry counted without a fault
-     - 114,544
-     - 311,867
-     - 18 s
+     - 111,410
+     - 302,817
+     - 0 s
    * - ``retry_end_on_ack``
      - Retry counted without a fault
-     - 21,099
-     - 50,960
-     - 2 s
+     - 20,037
+     - 48,444
+     - 0 s
    * - ``retry_rnr_timer``
      - Retry counted without a fault
-     - 233
-     - 358
+     - 204
+     - 322
      - 0 s
    * - ``retry_rnr_naks``
      - Retry counted without a fault
-     - 1,855
-     - 3,798
+     - 1,304
+     - 2,593
      - 0 s
    * - ``retry_wide_window``
      - Reissued Read classed as out of sequence
-     - 478,583
-     - 1,358,615
-     - 8 s
+     - 478,695
+     - 1,359,429
+     - 3 s
    * - ``retry_rnr_drops_fatal``
      - Retry counted after a fatal NAK arrived
-     - 15,420
-     - 36,714
+     - 16,031
+     - 38,162
      - 0 s
    * - ``pipe_no_issue_hold``
      - RAM read and written in the same cycle
-     - 163
-     - 208
+     - 566
+     - 801
      - 0 s
    * - ``pipe_no_s3_forward``
      - Pipeline response differs from the sequential responder
-     - 7,471
-     - 14,611
+     - 6,328
+     - 11,198
      - 0 s
    * - ``pipe_ack_before_write``
      - An ACK covers a payload write that failed
-     - 11,156
-     - 25,815
-     - 1 s
+     - 27,606
+     - 61,279
+     - 0 s
 
-The whole run took 35 min 19 s. ``nr_retry`` and ``nr_rsp_pipe`` did not
-finish within their five-minute limits at this load and count as failed. The
-``nr_retry`` checker built by that run was then run alone without the limit
-at the same load. It found no error and hit every cover property in 567 s,
-with 6,429,904 states and 22,378,558 rules fired, the counts of an earlier
-run that finished in 161 s on a less loaded host. ``nr_rsp_pipe`` is
-unchanged and finished with no error in 258 s and 3,007,728 states in that
-earlier run. It was not run again without the limit. With rule 5 of section 5.1
-as it stands, which lets a sequence-error or implicit NAK at or past the
-recovery PSN act, ``nr_retry`` was built and run alone with two threads. It
-found no error and hit every cover property, that rule's own included, in
-244 s with 6,433,410 states and 22,392,410 rules fired. The variants and
-``retry_fatal`` were not run again. Every variant
-runs with a fault budget of two to keep it short. The unit testbenches of
-``nr_rtx`` and ``nr_rsp`` must carry each failing case of section 4 as a
-directed test.
+The whole run took 2 min 48 s and exited with status 0, and both shipped
+models finished well inside the five-minute limit of the script. The checkers
+of ``nr_retry`` and ``nr_rsp_pipe`` were also built and run alone without the
+limit, with the options of the script, at the same load. They gave the same
+results and counts in 33 s and 67 s. An earlier run of ``make model`` at a
+load average near 25 stopped both shipped models at the limit.
+``retry_wide_window`` reported 45,888 errors in all, among them new
+requests read as duplicates (section 4.3). Every variant runs with a fault
+budget of two to keep it short. The unit testbenches of ``nr_rtx`` and
+``nr_rsp`` must carry each failing case of section 4 as a directed test.
 
 4. Findings
 ===========
