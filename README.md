@@ -102,12 +102,14 @@ in `doc/interface.rst`. The register header is `sw/nr_regs.h`.
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, tshark, ccache and
-Python with scapy. `.ci/run` installs tshark, ccache and scapy when they are
-missing, runs the test command and then every row of the mutant table:
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
+bitwuzla and ABC, tshark, ccache and Python with scapy. `.ci/run` installs
+tshark, ccache and scapy when they are missing, runs the test command, the
+proofs and then every row of the mutant table:
 
 ```
 make lint elab test
+make formal
 make mutants
 ```
 
@@ -121,10 +123,10 @@ tests start first, each build gets a share of the cores left free by the
 running rows, and the unmodified baseline runs on the main build's
 testbenches when make finds them up to date.
 
-`make test TEST=name SEED=n` runs one test. `make model` runs the rumur
-models, `make formal` the proofs, `make soak` a long run of 50,000 messages
-under link faults, and `make synth` and `make pnr` the physical flow. These
-last five run outside CI. `make soak` also runs the full forms of the two
+`make test TEST=name SEED=n` runs one test. `make formal` runs the proofs,
+in CI after the suite. `make model` runs the rumur models, `make soak` a long
+run of 50,000 messages under link faults, and `make synth` and `make pnr` the
+physical flow. These last four run outside CI. `make soak` also runs the full forms of the two
 suite tests that CI runs shortened: `xlat_thrash` (1,024 pairs and both
 rounds, CI runs 512 pairs and the first round) and `cache_churn` (4,096 pairs
 in 256 sets, CI runs 2,176 pairs in 256 sets with one message each way). The
@@ -162,10 +164,8 @@ Known issues, never here.
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
 | Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs and the write outcome of each placement the Read reaches its CQE in 391 cycles with 1 SGE and 404 with 16 | `make test TEST=nr_rtx` (placement rate case) |
-| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (20 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, on the tree before this build's changes, 53 minutes on a host with a load average of about 30 | `make formal` |
-| `nr_tmr` proof and cover after its RAM address registers, at 28 cycles because the wheel clears its entry words for 8 cycles after reset | Both pass (398 s and 515 s on a loaded host), cover events at steps 23 and 24 | `sby -f dv/formal/nr_tmr.sby bmc` and `cover` (the tasks of `make formal`) |
-| `nr_mpt` proof (14 cycles) and cover after its walk changes | Both pass | the `nr_mpt` tasks of `make formal` |
-| rumur retry-protocol model with the RNR wait and read-response progress, run without the script's time limit | No error, 6,429,904 states, 567 s | `make model` (the `nr_retry` model alone) |
+| Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (28 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, 281 s on a host with a load average of 17 to 25 | `make formal` |
+| rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 26 of the 28 rows judged were killed (11 by a design assertion, 6 by a testbench cycle watchdog and 9 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no judged CI row left alive. M18 and M23, which compile the whole testbench, were still building with one job each when this table was written; on the tree before this one both were killed | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 5,400 cycles a CPU second (8.8 s of CPU time) | `make test TEST=write_basic` |
@@ -275,10 +275,10 @@ Weaknesses found by reading, by probes or by the models:
 Sign-off:
 
 - Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test and every mutant row. Coverage (about 100 minutes of builds and runs on a loaded host) and formal (53 minutes under load on an earlier tree) run outside CI, because with them the run would not fit the time that CI allows on two cores. The requirements ask for both in CI. Formal was not run as a whole on this tree; the `nr_tmr` proof and cover were run alone after its change.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (about 100 minutes of builds and runs on a loaded host) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI.
 - Coverage was measured on the RTL of the tree before this build, so the changes of this build (pacing per packet, the descriptor queue, the `nr_tmr` address registers, the restart fix) are not in the figure. `nr_sched` has the lowest line figure (83.8 %): the wait for tracker records and its wake, the 2^23 outstanding-PSN hold, doorbell merging and a saturated pacing charge are not reached. 7 of the 117 cover bins are not hit: the RNR, invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs in other tests, so the cover module seems to miss them (not found why). `nr_rdat_reduced` seed 2 fails in the coverage build only (see above), so `make coverage` still reports a failure.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
-- `make model` as a whole reports both models as failed on a loaded host, because each reached the script's 5-minute limit. The retry model then passed alone without the limit. The responder-pipeline model has not been rerun since its last pass (3,007,728 states).
+- `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
 - Synthesis covers eight units (table above), and `nr_tmr` now meets the clock before placement. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run. `make pnr UNITS=nr_cq` was started and stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23: placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
 - `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
