@@ -16,8 +16,10 @@ jobs=${NR_TEST_JOBS:-$(nproc)}
 units=${NR_UNITS:-1}
 results=$build/results
 
+# A known-issue line names a test and seed (name:seed), or a test alone for
+# every seed
 is_known() {
-  [ -f "$known" ] && grep -qE "^$1([[:space:]]|$)" "$known"
+  [ -f "$known" ] && grep -qE "^($1|${1%%:*})([[:space:]]|$)" "$known"
 }
 
 # One run: log, command... Each run has a wall-clock and a CPU limit, and
@@ -48,7 +50,7 @@ tally() {
   times=$(printf '%-22s' "${times:-no time}")
   if [ "$ok" -eq 0 ]; then
     line="PASS  $times $name"
-  elif is_known "${name%%:*}"; then
+  elif is_known "$name"; then
     line="KNOWN $times $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'))"
   else
     line="FAIL  $times $name ($(grep -m1 '^RESULT:' "$log" || echo 'no result line'), log $log)"
