@@ -50,8 +50,15 @@ package nr_tb_pkg;
     pure virtual function string run();
   endclass
 
+  // Reports that a failing run prints before it stops, because final blocks
+  // do not run after $fatal
+  virtual class nr_tb_fail_report;
+    pure virtual function void report();
+  endclass
+
   bit result_given;
   nr_tb_final_check final_checks[$];
+  nr_tb_fail_report fail_reports[$];
 
   function automatic void add_final_check(nr_tb_final_check check);
     final_checks.push_back(check);
@@ -60,6 +67,7 @@ package nr_tb_pkg;
   function automatic void fail(string reason);
     if (result_given) return;
     result_given = 1'b1;
+    foreach (fail_reports[i]) fail_reports[i].report();
     $display("RESULT: FAIL %s", reason);
     $fflush();
     $fatal(1, "%s", reason);
