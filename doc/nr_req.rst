@@ -523,6 +523,19 @@ now because ``nr_dma`` refuses ``DMA_RD_RESTART`` reads in 83.3 % of the
 cycles, so the reads of the retransmission lane are the limit. The NAK budget
 holds: ``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
 
+The pace of one walk is measured by ``perf_resend_burst`` (seed 1), in which
+32 one-packet Writes of 256 bytes with one SGE each are resent after a
+sequence-error NAK. The first resent packet leaves 562 cycles after the NAK
+and the 32nd after 904 cycles, against a bound of 866 (``make test
+TEST=perf_resend_burst``). A cycle
+trace of the restart path shows that the walk sets this pace. Every record
+after the first takes eleven cycles in series: one for the read request, two
+for the header, three for the SGE, and one each for the SGE search, the offset
+adjust, the message, the SGE push and the commit. ``nr_rtx`` takes every
+record read in the cycle it is raised and ``nr_dma`` takes every restart read
+at once, so the resent packets leave eleven cycles apart where the port takes
+one every six.
+
 Flush mode is measured by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs
 below the producer index at the move, fourteen posted after). Before the read
 chains, the flush CQEs of WQEs 2 to 9 were written from cycle 6,725 on, one
@@ -579,5 +592,15 @@ build before.
   WQE, and, for a WQE with more than one SGE, a read of its tail.
 * A second restart or rewind of a QP waits for the resume of its first walk
   and holds the restart queue meanwhile, so restarts of other QPs wait too.
+* A later record of a walk needs no offset search but still waits for its
+  SGEs before its message is pushed, so the walk takes eleven cycles per
+  record where the record reader of ``nr_rtx`` delivers one every six. A walk
+  that passes the SGEs of later records straight to the lane gives 750
+  cycles in ``perf_resend_burst`` and resends every request exactly as it was
+  first sent, but it is not built. With it the first round of ``make soak``
+  (seed 1) ends a QP in ``RETRY_EXC_ERR``, because the peer drops every copy
+  of its 4 KB packets for RX buffer room while the execution stage of its
+  ``nr_rdat`` is taken up by duplicate Atomics. That stall lies in the
+  responder and is only met with the other timing of the faster walk.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an
   epoch change can still leave.
