@@ -15,6 +15,7 @@
     bit          fence;
     bit          never_sent;
     bit          may_stay;
+    int          sges;
     int unsigned first_psn;
     int unsigned last_psn;
     int unsigned index;
@@ -78,6 +79,9 @@
     item.opcode = opcode;
     item.fence = fence;
     item.index = plan.qa.sq_pi - 1;
+    item.sges = opcode == WqeCmpSwap || opcode == WqeFetchAdd ? 1 : sges;
+    if (item.sges > int'(length)) item.sges = int'(length);
+    if (item.sges < 1) item.sges = 1;
     item.local_buffer = local_buffer;
     span = opcode == WqeCmpSwap || opcode == WqeFetchAdd ? 1 :
         packets_of(length, plan.qa.mtu_bytes());
@@ -126,19 +130,21 @@
   endfunction
 
   // Largest delay from the last response of a Read or Atomic to the first
-  // packet of a fenced WR directly behind it (reasoned, see the test plan):
-  // the placement write and its response, two host reads (translation of
-  // the last placed page and the fenced WQE), one packet of payload beats,
-  // and 400 cycles of pipeline, wake, grant and a frame already on the
-  // wire. A Send or Write adds the translation and payload read of its
-  // gather and a second packet of beats.
-  function automatic longint unsigned fence_wake_bound(int opcode);
+  // packet of a fenced WR directly behind it (reasoned, see the test plan).
+  // The response ahead costs a page-table read and its placement writes. The
+  // fenced WQE costs one read of its first 64 bytes, which hold the first
+  // SGE, and a second read when it has more SGEs, because the interface
+  // specification (section 5.1) reads the rest only then. A Send or Write
+  // adds the translation and payload read of its gather and a second packet
+  // of beats. 400 cycles cover pipeline, wake, grant and a frame already on
+  // the wire.
+  function automatic longint unsigned fence_wake_bound(int opcode, int sges);
     longint unsigned reads;
     longint unsigned beats;
-    reads = reads_remote(opcode) ? 2 : 4;
+    reads = 2 + (sges > 1 ? 1 : 0) + (reads_remote(opcode) ? 0 : 2);
     beats = reads_remote(opcode) ? 64 : 128;
-    return reads * plusarg_int("mem_read_latency", 480) + plusarg_int("mem_write_latency", 100) +
-        beats + 400;
+    return reads * (plusarg_int("mem_read_latency", 480) + plusarg_int("mem_read_jitter", 0)) +
+        plusarg_int("mem_write_latency", 100) + plusarg_int("mem_write_jitter", 0) + beats + 400;
   endfunction
 
   // Every WR marked never_sent must not appear on the wire. Every other
@@ -193,16 +199,16 @@
         continue;
       end
       delay = left - latest;
-      $display("[test] %s: fenced WR %0d (%s, PSN %06x) left %0d cycles after the last response of WR %0d (%s)",
-               what, item.index, wqe_name(item.opcode), item.first_psn, delay, gate.index,
-               wqe_name(gate.opcode));
+      $display("[test] %s: fenced WR %0d (%s, PSN %06x, %0d SGEs) left %0d cycles after the last response of WR %0d (%s), bound %0d",
+               what, item.index, wqe_name(item.opcode), item.first_psn, item.sges, delay,
+               gate.index, wqe_name(gate.opcode), fence_wake_bound(item.opcode, item.sges));
       if (k == 0 || !reads_remote(plan.items[k-1].opcode)) continue;
       fence_delays.push_back(delay);
-      if (delay > fence_wake_bound(item.opcode) && fence_late == "") begin
+      if (delay > fence_wake_bound(item.opcode, item.sges) && fence_late == "") begin
         fence_late = $sformatf(
-            "%s: fenced WR %0d (%s) left %0d cycles after the last response of WR %0d (%s), over the reasoned wake bound of %0d",
-            what, item.index, wqe_name(item.opcode), delay, gate.index, wqe_name(gate.opcode),
-            fence_wake_bound(item.opcode));
+            "%s: fenced WR %0d (%s, %0d SGEs) left %0d cycles after the last response of WR %0d (%s), over the reasoned wake bound of %0d",
+            what, item.index, wqe_name(item.opcode), item.sges, delay, gate.index,
+            wqe_name(gate.opcode), fence_wake_bound(item.opcode, item.sges));
       end
     end
   endfunction
@@ -229,9 +235,10 @@
       if (fence_delays[i] > high) high = fence_delays[i];
       sum += fence_delays[i];
     end
-    $display("[perf] %s: fence wake %0d to %0d cycles, mean %0d over %0d fenced WRs, bound %0d for a Read or Atomic and %0d for a Send or Write (reasoned)",
+    $display("[perf] %s: fence wake %0d to %0d cycles, mean %0d over %0d fenced WRs, bound %0d for a Read or Atomic and %0d for a Send or Write of one SGE, %0d and %0d with more (reasoned)",
              test, low, high, sum / 64'(fence_delays.size()), fence_delays.size(),
-             fence_wake_bound(WqeRead), fence_wake_bound(WqeWrite));
+             fence_wake_bound(WqeRead, 1), fence_wake_bound(WqeWrite, 1),
+             fence_wake_bound(WqeRead, 2), fence_wake_bound(WqeWrite, 2));
     if (fence_late != "") fail(fence_late);
   endfunction
 
