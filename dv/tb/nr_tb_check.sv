@@ -14,6 +14,7 @@ package nr_tb_chk_pkg;
   localparam int unsigned StatusRetryExceeded = 12;
   localparam int unsigned StatusRnrRetryExceeded = 13;
   localparam int unsigned RnrRetryForever = 7;
+  localparam longint unsigned SendSlack = 1024;
 
   function automatic bit is_request(int unsigned opcode);
     return opcode <= 8'h0c || opcode == 8'h13 || opcode == 8'h14;
@@ -22,6 +23,238 @@ package nr_tb_chk_pkg;
   function automatic bit is_response(int unsigned opcode);
     return opcode >= 8'h0d && opcode <= 8'h12;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Restart PSNs
+  // ---------------------------------------------------------------------------
+
+  // A Read or Atomic whose answers have not all arrived, with the next PSN
+  // it expects
+  class owed_answer;
+    int unsigned first;
+    int unsigned last;
+    int unsigned next;
+    bit          atomic;
+  endclass
+
+  // A cycle at which the requester may decide a restart, with the range of
+  // PSNs that the restart may begin at
+  class restart_cause;
+    longint unsigned cycle;
+    int unsigned     low;
+    int unsigned     high;
+    string           kind;
+  endclass
+
+  // The oldest unacknowledged PSN of one requester QP under go-back-N, from
+  // the answers of one view (the receive port, or what the engine kept). An
+  // answer acknowledges up to its PSN but never past the next answer owed by
+  // the oldest Read or Atomic. A read response at the next PSN of a Read
+  // acknowledges that PSN, and acked takes it as covering every PSN before
+  // it too, while floor does not. The interface specification leaves that
+  // open, so a restart anywhere from floor + 1 to acked + 1 is accepted and
+  // counted apart.
+  class answer_view;
+    int unsigned     acked;
+    int unsigned     floor;
+    int unsigned     highest;
+    bit              idle;
+    longint unsigned armed;
+    owed_answer      owed    [$];
+    owed_answer      writing [$];
+    restart_cause    causes  [$];
+
+    function new(int unsigned start_psn);
+      acked = (start_psn - 1) & 32'h00ff_ffff;
+      floor = acked;
+      highest = acked;
+      idle = 1'b1;
+    endfunction
+
+    function int unsigned oldest();
+      return (acked + 1) & 32'h00ff_ffff;
+    endfunction
+
+    local function void add_cause(longint unsigned cycle, int unsigned low, int unsigned high,
+                                  string kind);
+      restart_cause cause;
+      cause = new;
+      cause.cycle = cycle;
+      cause.low = low;
+      cause.high = high;
+      cause.kind = kind;
+      causes.push_back(cause);
+      if (causes.size() > 256) void'(causes.pop_front());
+    endfunction
+
+    // A new request from first to last. The ACK timer starts with the first
+    // packet sent while nothing is outstanding.
+    function void sent(int unsigned first, int unsigned last, bit read, bit atomic,
+                       longint unsigned cycle);
+      owed_answer item;
+      if (!psn_before(highest, last)) return;
+      if (idle) begin
+        idle  = 1'b0;
+        armed = cycle;
+      end
+      highest = last;
+      if (!read && !atomic) return;
+      item = new;
+      item.first = first;
+      item.last = last;
+      item.next = first;
+      item.atomic = atomic;
+      owed.push_back(item);
+    endfunction
+
+    // The current stretch without progress closes. It is kept as a timeout
+    // cause when the ACK timer could have fired in it.
+    local function void moved(longint unsigned cycle, longint unsigned timeout,
+                              longint unsigned slack);
+      if (!idle && timeout != 0 && armed + timeout <= cycle + slack) begin
+        add_cause(armed + timeout > slack ? armed + timeout - slack : 0,
+                  (floor + 1) & 32'h00ff_ffff, oldest(), "ACK timeout");
+      end
+      armed = cycle;
+    endfunction
+
+    // A Read or Atomic with all its answers may still be writing its data,
+    // and it counts as unacknowledged until then (interface specification,
+    // section 9.4). The port does not show when the writes end, so a restart
+    // may also begin at its first PSN, and the ACK timer may run, until a
+    // restart begins past it.
+    local function void answered();
+      writing.push_back(owed.pop_front());
+      if (writing.size() > 64) void'(writing.pop_front());
+    endfunction
+
+    function void retire_writing(int unsigned psn);
+      while (writing.size() != 0 && psn_before(writing[0].first, psn)) void'(writing.pop_front());
+    endfunction
+
+    local function bit allowed(int unsigned psn, int unsigned low);
+      if (psn_before(oldest(), psn)) return 1'b0;
+      if (!psn_before(psn, low)) return 1'b1;
+      foreach (writing[i]) if (writing[i].first == psn) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    local function void acknowledge(int unsigned psn, bit cumulative_floor);
+      if (psn_before(acked, psn)) acked = psn;
+      if (cumulative_floor && psn_before(floor, psn)) floor = psn;
+      else if (psn == ((floor + 1) & 32'h00ff_ffff)) floor = psn;
+    endfunction
+
+    // Returns 1 when the answer is progress
+    function bit answer(int unsigned opcode, int unsigned psn, int unsigned syndrome,
+                        longint unsigned cycle, longint unsigned timeout,
+                        longint unsigned slack);
+      int unsigned previous;
+      int unsigned expected;
+      int unsigned reach;
+      bit read_response;
+      bit nak;
+      bit past;
+      previous = acked;
+      read_response = opcode >= 8'h0d && opcode <= 8'h10;
+
+      // Read responses
+      if (read_response) begin
+        if (owed.size() == 0) return 1'b0;
+        expected = owed[0].next;
+        if (psn == expected && !owed[0].atomic) begin
+          if (psn_before(acked, psn)) begin
+            moved(cycle, timeout, slack);
+            acknowledge(psn, 1'b0);
+          end
+          owed[0].next = (psn + 1) & 32'h00ff_ffff;
+          if (psn == owed[0].last) answered();
+          idle = !psn_before(acked, highest) && writing.size() == 0;
+          return 1'b1;
+        end
+        if (psn_before(expected, psn) && !psn_before(highest, psn)) begin
+          add_cause(cycle, (floor + 1) & 32'h00ff_ffff, expected, "read-response gap");
+        end
+        return 1'b0;
+      end
+
+      // ACKs, atomic acknowledges and NAKs
+      case (syndrome[7:5])
+        3'b000: reach = psn;
+        3'b001, 3'b011: reach = (psn - 1) & 32'h00ff_ffff;
+        default: return 1'b0;
+      endcase
+      nak = syndrome[7:5] == 3'b011;
+      if (nak && syndrome[4:0] != 5'd0) return 1'b0;
+      if (psn_before(highest, reach)) return 1'b0;
+      past = 1'b0;
+      if (opcode == 8'h12 && owed.size() != 0 && owed[0].atomic && psn == owed[0].first) begin
+        answered();
+      end else if (owed.size() != 0 && !psn_before(reach, owed[0].next)) begin
+        reach = (owed[0].next - 1) & 32'h00ff_ffff;
+        past = syndrome[7:5] == 3'b000;
+      end
+      if (psn_before(acked, reach)) begin
+        moved(cycle, timeout, slack);
+        acknowledge(reach, 1'b1);
+      end
+      if (past) begin
+        add_cause(cycle, (floor + 1) & 32'h00ff_ffff, oldest(),
+                  "answer past an owed Read or Atomic");
+      end
+      if (nak) add_cause(cycle, (floor + 1) & 32'h00ff_ffff, oldest(), "sequence-error NAK");
+      idle = !psn_before(acked, highest) && writing.size() == 0;
+      return acked != previous;
+    endfunction
+
+    // The earliest cause after the one the previous restart took and no
+    // later than cycle that allows a restart at psn, with a timeout of the
+    // current stretch as one more candidate, or null. A restart that waited
+    // may begin past the PSN of its cause, up to the current oldest
+    // unacknowledged PSN, because the specification does not say which of
+    // the two it takes.
+    function restart_cause find_cause(int unsigned psn, longint unsigned after,
+                                      longint unsigned cycle, longint unsigned timeout,
+                                      longint unsigned slack);
+      restart_cause found;
+      longint unsigned due;
+      found = null;
+      foreach (causes[i]) begin
+        if (causes[i].cycle <= after && after != 0) continue;
+        if (causes[i].cycle > cycle) continue;
+        if (!allowed(psn, causes[i].low)) continue;
+        found = causes[i];
+        break;
+      end
+      if (idle || timeout == 0) return found;
+      due = armed + timeout > slack ? armed + timeout - slack : 0;
+      if (due <= after) due = after + 1;
+      if (due > cycle || (found != null && found.cycle <= due)) return found;
+      if (!allowed(psn, (floor + 1) & 32'h00ff_ffff)) return found;
+      found = new;
+      found.cycle = due;
+      found.low = (floor + 1) & 32'h00ff_ffff;
+      found.high = oldest();
+      found.kind = "ACK timeout";
+      return found;
+    endfunction
+
+    function string describe(longint unsigned after);
+      string text;
+      text = $sformatf("oldest unacknowledged %06x", oldest());
+      if (floor != acked) begin
+        text = {text, $sformatf(" (%06x without read-response coverage)",
+                                (floor + 1) & 32'h00ff_ffff)};
+      end
+      if (!idle) text = {text, $sformatf(", ACK timer armed at %0d", armed)};
+      foreach (causes[i]) begin
+        if (causes[i].cycle <= after && after != 0) continue;
+        text = {text, $sformatf(", %s at %0d for %06x..%06x", causes[i].kind, causes[i].cycle,
+                                causes[i].low, causes[i].high)};
+      end
+      return text;
+    endfunction
+  endclass
 
   // ---------------------------------------------------------------------------
   // Retry counts
@@ -50,6 +283,12 @@ package nr_tb_chk_pkg;
     longint unsigned sent_cycle;
     bit              mig_req;
     read_range       reads       [$];
+    answer_view      port;
+    answer_view      kept;
+    longint unsigned restart_after;
+    bit              resending;
+    bit              overtaken;
+    int unsigned     resend_next;
   endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,12 +337,37 @@ package nr_tb_chk_pkg;
   // request of the QP with MigReq set after requests without it, and that
   // request, the resend on the new path, is not a restart. The path migrated
   // event is not used because the driver may read it after later restarts.
+  //
+  // Every restart must also begin at the oldest unacknowledged PSN
+  // (interface specification, section 9.4), taken from the answers that the
+  // engine passed on to its requester, so an answer dropped inside the
+  // engine for room is not counted. The first beat of the restart must
+  // follow a cause that allows its PSN: a sequence-error NAK, a gap in read
+  // responses, an ACK or atomic acknowledge past a Read or Atomic still owed
+  // answers, or the ACK timer, which may fire once a stretch without
+  // progress has lasted the QP's timeout. A stretch starts at the progress
+  // that began it, or at the first packet sent while nothing was
+  // outstanding, and SendSlack cycles are allowed for a packet between its
+  // send and its first beat at the port. A fired timer starts again with
+  // the restart's first packet. Causes are taken in order, each by one
+  // restart at most. Where the specification leaves the PSN open (a
+  // restart that waited, a Read or Atomic still writing its data, a read
+  // response that covers earlier PSNs) the restart is accepted and counted
+  // apart. Resends after an RNR NAK and on a migrated path are not restarts
+  // and are not held to this.
   class nr_tb_retry_check extends nr_tb_port_observer;
     nr_tb_env           env;
     int unsigned        restarts;
     int unsigned        rnr_resends;
     int unsigned        exhausted;
     int unsigned        migrations;
+    int unsigned        restart_checks;
+    int unsigned        timer_restarts;
+    int unsigned        dropped_restarts;
+    int unsigned        open_restarts;
+    int unsigned        wrong_restarts;
+    int unsigned        continued_resends;
+    string              first_wrong;
     bit                 answers_kept[2];
     local retry_state   states    [2][int unsigned];
 
@@ -121,6 +385,8 @@ package nr_tb_chk_pkg;
         s.owner = qp;
         s.acked = (qp.sq_psn - 1) & 32'h00ff_ffff;
         s.newest = s.acked;
+        s.port = new(qp.sq_psn);
+        s.kept = new(qp.sq_psn);
         states[engine][qpn] = s;
       end
       return states[engine][qpn];
@@ -138,6 +404,53 @@ package nr_tb_chk_pkg;
         end
       end
       return null;
+    endfunction
+
+    local function longint unsigned ack_timeout(int engine, nr_tb_qp qp);
+      longint unsigned ticks;
+      if (qp.timeout == 0) return 0;
+      ticks = (64'd1 << qp.timeout) >> 7;
+      if (ticks == 0) ticks = 1;
+      return ticks * 64'(env.drivers[engine].ack_tick);
+    endfunction
+
+    local function void check_restart(int engine, nr_tb_qp qp, retry_state s,
+                                      nr_tb_frame_info info);
+      restart_cause cause;
+      string text;
+      restart_checks++;
+      cause = s.kept.find_cause(info.psn, s.restart_after, info.first_cycle,
+                                ack_timeout(engine, qp), SendSlack);
+      if (cause != null) begin
+        s.restart_after = cause.cycle;
+        s.kept.retire_writing(info.psn);
+        if (cause.kind == "ACK timeout") begin
+          timer_restarts++;
+          s.kept.armed = info.first_cycle;
+        end
+        if (info.psn != cause.high) open_restarts++;
+        if (s.kept.oldest() != s.port.oldest()) dropped_restarts++;
+        return;
+      end
+      wrong_restarts++;
+      text = $sformatf(
+          "engine %s QP %h: restart from PSN %06x at cycle %0d, no cause allows it. Kept answers: %s. Receive port: %s",
+          env.drivers[engine].name(), qp.qpn, info.psn, info.first_cycle,
+          s.kept.describe(s.restart_after), s.port.describe(s.restart_after));
+      if (wrong_restarts <= 16) $display("[check] cycle %0d %s", info.last_cycle, text);
+      if (first_wrong == "") first_wrong = text;
+    endfunction
+
+    // Answers as the requester of engine took them
+    function void kept_answer(int engine, int unsigned opcode, int unsigned qpn, int unsigned psn,
+                              int unsigned syndrome, longint unsigned cycle);
+      nr_tb_qp qp;
+      retry_state s;
+      qp = find_qp(engine, qpn);
+      if (qp == null) return;
+      s = state(engine, qp);
+      if (s.done) return;
+      void'(s.kept.answer(opcode, psn, syndrome, cycle, ack_timeout(engine, qp), SendSlack));
     endfunction
 
     local function void retire_reads(retry_state s);
@@ -210,6 +523,8 @@ package nr_tb_chk_pkg;
       int unsigned stop;
       bit migrated;
       bit rnr_resend;
+      bit continued;
+      bit resent;
       longint unsigned sq_read;
       peer = find_qp(1 - engine, info.dest_qpn);
       if (peer != null) begin
@@ -235,11 +550,23 @@ package nr_tb_chk_pkg;
         stop = (info.psn + (info.dma_length + qp.mtu_bytes() - 1) / qp.mtu_bytes() - 1)
             & 32'h00ff_ffff;
       end
+      s.port.sent(info.psn, stop, info.opcode == 8'h0c, info.opcode inside {8'h13, 8'h14},
+                  info.first_cycle);
+      s.kept.sent(info.psn, stop, info.opcode == 8'h0c, info.opcode inside {8'h13, 8'h14},
+                  info.first_cycle);
+      // A new request can leave inside a resend, and the resend then goes on
+      // where it stopped. The specification does not order the two, so the
+      // rest of the resend is taken as part of it, not as a new restart.
+      continued = s.resending && s.overtaken && info.psn == s.resend_next;
+      if (continued) continued_resends++;
+      resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
+        if (s.resending) s.overtaken = 1'b1;
         s.started = 1'b1;
         s.highest = stop;
       end else begin
-        if (!psn_before(s.last, info.psn) && !migrated) begin
+        if (!psn_before(s.last, info.psn) && !migrated && !continued) begin
+          resent = 1'b1;
           sq_read = host_check(engine).last_sq_read(qp.qpn);
           rnr_resend = s.rnr_pending && sq_read > s.rnr_cycle && sq_read > s.sent_cycle;
 
@@ -261,6 +588,7 @@ package nr_tb_chk_pkg;
               s.retries = 0;
               s.rnr_retries = 0;
             end
+            check_restart(engine, qp, s, info);
             s.acked = (info.psn - 1) & 32'h00ff_ffff;
             retire_reads(s);
             restarts++;
@@ -289,8 +617,20 @@ package nr_tb_chk_pkg;
                  ));
           end
         end
+        // A jump forward inside the PSNs already sent skips PSNs that a
+        // restart must resend, so it is held to the restart rule too
+        if (psn_before(s.last, info.psn) && info.psn != ((s.last + 1) & 32'h00ff_ffff) && !migrated)
+          check_restart(engine, qp, s, info);
         if (psn_before(s.highest, stop)) s.highest = stop;
       end
+      if (resent) begin
+        s.resending = 1'b1;
+        s.overtaken = 1'b0;
+      end
+      if (resent || (s.resending && info.psn == s.resend_next)) begin
+        s.resend_next = (stop + 1) & 32'h00ff_ffff;
+      end
+      if (psn_before(s.highest, s.resend_next)) s.resending = 1'b0;
       if (info.opcode == 8'h0c) note_read(s, info.psn, stop);
       s.last = stop;
       s.sent_cycle = info.last_cycle;
@@ -304,6 +644,8 @@ package nr_tb_chk_pkg;
       if (qp == null) return;
       s = state(engine, qp);
       if (s.done) return;
+      void'(s.port.answer(info.opcode, info.psn, info.syndrome, info.last_cycle,
+                          ack_timeout(engine, qp), SendSlack));
       if (info.opcode >= 8'h0d && info.opcode <= 8'h10) begin
         read_response(s, info.psn);
         return;
@@ -415,6 +757,21 @@ package nr_tb_chk_pkg;
     endfunction
   endclass
 
+  class nr_tb_answer_link extends nr_tb_answer_observer;
+    nr_tb_retry_check retry;
+
+    function new(nr_tb_retry_check retry);
+      this.retry = retry;
+    endfunction
+
+    virtual function void answer(int engine, int unsigned opcode, int unsigned qpn,
+                                 int unsigned psn, int unsigned syndrome, longint unsigned cycle);
+      if (opcode >= 8'h0d && opcode <= 8'h12) begin
+        retry.kept_answer(engine, opcode, qpn, psn, syndrome, cycle);
+      end
+    endfunction
+  endclass
+
   class nr_tb_cqe_link extends nr_tb_cqe_observer;
     nr_tb_retry_check retry;
 
@@ -442,8 +799,16 @@ package nr_tb_chk_pkg;
       $display(
           "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
           retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
+      $display(
+          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request",
+          retry.restart_checks, retry.timer_restarts, retry.dropped_restarts, retry.open_restarts,
+          retry.wrong_restarts, retry.continued_resends);
       $display("[check] %0d requests with immediate data checked, %0d mismatches",
                immediate.checked, immediate.mismatches);
+      if (retry.wrong_restarts != 0) begin
+        return $sformatf("%0d restarts that no cause allows at their PSN and cycle, first: %s",
+                         retry.wrong_restarts, retry.first_wrong);
+      end
       if (immediate.mismatches != 0) begin
         return $sformatf("%0d requests with wrong immediate data or SE, first: %s",
                          immediate.mismatches, immediate.first_mismatch);
@@ -457,6 +822,7 @@ package nr_tb_chk_pkg;
 
   function automatic void start_checks(nr_tb_env env);
     nr_tb_cqe_link cqe_link;
+    nr_tb_answer_link answer_link;
     nr_tb_check_summary summary;
     if (retry_check != null) begin
       retry_check.env = env;
@@ -468,6 +834,8 @@ package nr_tb_chk_pkg;
     add_port_observer(immediate_check);
     cqe_link = new(retry_check);
     cqe_observers.push_back(cqe_link);
+    answer_link = new(retry_check);
+    answer_observers.push_back(answer_link);
     summary = new(retry_check, immediate_check);
     add_final_check(summary);
   endfunction

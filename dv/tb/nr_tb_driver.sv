@@ -455,6 +455,7 @@ package nr_tb_drv_pkg;
     int unsigned            next_key;
     bit                     check_events;
     logic            [31:0] mailbox[int];
+    int unsigned            ack_tick;
 
     // Posted commands
     bit                     posting;
@@ -485,6 +486,7 @@ package nr_tb_drv_pkg;
       logic [1:0] resp;
       engine.write32(addr, data, resp);
       if (resp != 2'b00) fail($sformatf("engine %s: write of %h answered %0d", name(), addr, resp));
+      if (addr == RegAckTick) ack_tick = data;
     endtask
 
     task read_reg(logic [19:0] addr, output logic [31:0] data);

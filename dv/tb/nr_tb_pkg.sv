@@ -353,6 +353,23 @@ package nr_tb_pkg;
     foreach (port_observers[i]) port_observers[i].port_frame(engine, transmit, frame, info);
   endfunction
 
+  // The answers that an engine passes from its context lookup to its
+  // requester, after every drop inside the engine
+  virtual class nr_tb_answer_observer;
+    pure virtual function void answer(int engine, int unsigned opcode, int unsigned qpn,
+                                      int unsigned psn, int unsigned syndrome,
+                                      longint unsigned cycle);
+  endclass
+
+  nr_tb_answer_observer answer_observers[$];
+
+  function automatic void report_answer(int engine, int unsigned opcode, int unsigned qpn,
+                                        int unsigned psn, int unsigned syndrome);
+    foreach (answer_observers[i]) begin
+      answer_observers[i].answer(engine, opcode, qpn, psn, syndrome, now_cycle());
+    end
+  endfunction
+
   virtual class nr_tb_frame_observer;
     pure virtual function void observe(nr_tb_direction_e direction, longint unsigned cycle,
                                        int unsigned number, nr_tb_bytes_t frame);
