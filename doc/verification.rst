@@ -713,10 +713,13 @@ write of the last response and its write response, two host reads (the
 translation of the last placed page, and a new read of the fenced WQE, for
 which no tracker record exists while the fence waits), one packet of payload
 beats, and 400 cycles for the receive pipeline, the wake, the grant and a
-frame already on the wire. A fenced Send or Write adds the translation and
-the payload read of its gather and a second packet of beats. At the default
-latencies of 480 and 100 cycles the bound is 1,524 cycles for a Read or
-Atomic and 2,548 cycles for a Send or Write.
+frame already on the wire. A fenced WQE with more than one SGE takes one more
+host read for its SGEs past the first 64 bytes (interface specification,
+section 5.1). A fenced Send or Write adds the translation and the payload
+read of its gather and a second packet of beats. At the default latencies of
+480 and 100 cycles the bound is 1,524 cycles for a Read or Atomic and 2,548
+cycles for a Send or Write, and 2,004 and 3,028 cycles with more than one
+SGE.
 
 The ``held_flush_*`` tests bring a QP of A into one state in which the
 interface specification holds its next message back, with further WRs rung
@@ -836,6 +839,23 @@ moment the access or frame is seen, and not only at the end.
   as the specification requires. It is seen at the ports as the first request
   of the QP with MigReq set after requests without it, and that resend on the
   new path is not counted as a restart.
+- Restart PSNs. The probe ``nr_tb_answers``, bound into ``nr_top``, reports
+  every answer that ``nr_ctx`` passes to ``nr_rtx``, so the answers that the
+  engine dropped for room or at lookup are left out. From them the check
+  keeps for each requester QP the oldest unacknowledged PSN, which never
+  passes the next answer owed by the oldest Read or Atomic. The first PSN of
+  every restart must follow a cause that allows it: a sequence-error NAK, a
+  read-response gap, an ACK or atomic acknowledge past an owed Read or
+  Atomic, or an ACK timeout once the QP has gone its timeout without
+  progress, with 1,024 cycles allowed from the decision to the first beat.
+  Each cause allows one restart. The cases that the interface specification
+  leaves open are accepted and counted apart: a restart that waited may begin
+  at its cause's PSN or at the oldest unacknowledged PSN when it leaves, a
+  restart may begin at a Read or Atomic that has all its answers but is still
+  writing its data, and a new request may leave inside a resend. Resends
+  after an RNR NAK and on a migrated path are not checked. A mismatch is
+  printed with both views (answers taken and answers at the receive port)
+  and fails the run at its end.
 - Immediate data. Every request with ImmDt that an engine sends is matched
   with a Send or Write with Immediate posted on its QP. The four ImmDt bytes
   must be WQE bytes 4 to 7 in that order, and the SE bit must equal the WR's

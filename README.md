@@ -212,7 +212,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Three mends make the drops recoverable, and `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before them with a QP in RETRY_EXC_ERR on a link that lost none of its exchange and passes after them. `rx_room_lost_answers` (the same with 2 % of A's answers lost) failed the same way before them, and passes after them and after a mend of the testbench's retry check, which took its acknowledged PSN back at a restart but never forward. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data (a read pulse per write), not at the write response, which held rows for the host write latency (1,516 to 3,426 cycles after the last read in a probe with 1,500-cycle writes, under 50 after). `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP and sent when room appears, and an ACK timeout of a QP whose restart is still owed waits for it. The restart reads of `nr_req` waited for one of four entries of their order queue in `nr_dma`, which now has 32, so a restart walk is paced by the 8 KB buffer of the retransmission lane (521 restart reads in a 12,000-cycle window where there were 84). With the three, `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before, completes every WR. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each, so a unit that stops taking one kind stops the other only after four more of its own kind have arrived. In `unkind_host_timing` seed 3 with 1,500-cycle writes the unit that holds its descriptors is `nr_rsp`, which waits for `nr_rdat`, and the lanes leave that run's flow and completion time unchanged (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 156 read responses in `rx_room_host_timing`, and 500 read responses plus 370 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
-- `fence_after_atomics` (seed 1): a fenced Read left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 1,524 cycles. Every CQE and the wire order are correct. The bound counts one read of the fenced WQE, but the fenced Read has more than one SGE, so its WQE takes a second host read (interface specification, section 5.1), which would make its bound 2,004 cycles. A further 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
+- `fence_after_atomics` (seed 1): a fenced Read with five SGEs left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). Every CQE and the wire order are correct. 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
 - `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
 Targets missed, with the best figure:
@@ -257,7 +257,7 @@ Weaknesses found by reading, by probes or by the models:
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes and drops no frame for the share without payload, where an earlier tree dropped 217. Engine b drops 240 frames for buffer room, none of them answers. On the earlier tree `nr_ctx` passed `nr_rtx` one response about every 64 cycles in the test's completion phase, and which receive-side condition of `nr_rtx` held it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
-- The running retry check sets its acknowledged PSN to the PSN before every restart. A requester that restarts from too early a PSN is therefore not caught there, and one that restarts past a PSN it has not had answered has its counts cleared. Such a restart is caught only by the restart checks of `read_cut_timeout` and `fence_read_restart`, the peer's sequence-error NAK and the reference model's CQEs and memory.
+- The running retry check sets its acknowledged PSN to the PSN before every restart, so a restart past a PSN that was not answered has its counts cleared there. The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that `nr_ctx` passes to `nr_rtx` (so a drop inside `nr_rtx` itself is not seen), but it accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), its causes are not bounded in time, and resends after an RNR NAK and on a migrated path are not checked.
 
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
