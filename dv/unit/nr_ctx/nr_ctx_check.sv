@@ -1562,6 +1562,17 @@ module nr_ctx_check
     wait_unheld(order);
   endtask
 
+  // Next descriptor of the held-lane case, once the last one was taken
+  task automatic offer_held_lane(int unsigned held_qpn, int unsigned other_qpn, bit hold_responses,
+                                 inout int unsigned sent);
+    if (!want_rx) begin
+      want_rx_qpn    = (sent < 6) ? held_qpn : other_qpn;
+      want_rx_opcode = ((sent < 6) == hold_responses) ? 8'h11 : 8'h04;
+      want_rx        = 1'b1;
+      sent++;
+    end
+  endtask
+
   // One unit stops taking descriptors of one kind. A descriptor of the
   // other kind that arrives behind more of the held kind than the output
   // queue holds must still be delivered while the unit waits.
@@ -1589,12 +1600,7 @@ module nr_ctx_check
     limit       = cycle + 400;
     sent        = 0;
     while (sent < 7 && cycle < limit) begin
-      if (!want_rx) begin
-        want_rx_qpn    = (sent < 6) ? held_qpn : other_qpn;
-        want_rx_opcode = ((sent < 6) == hold_responses) ? 8'h11 : 8'h04;
-        want_rx        = 1'b1;
-        sent++;
-      end
+      offer_held_lane(held_qpn, other_qpn, hold_responses, sent);
       @(negedge clk);
     end
     while ((want_rx || rx_resolved == start_count) && cycle < limit) @(negedge clk);
@@ -1606,12 +1612,7 @@ module nr_ctx_check
     stall_rsp = 1'b0;
     stall_req = 1'b0;
     while (sent < 7) begin
-      if (!want_rx) begin
-        want_rx_qpn    = (sent < 6) ? held_qpn : other_qpn;
-        want_rx_opcode = ((sent < 6) == hold_responses) ? 8'h11 : 8'h04;
-        want_rx        = 1'b1;
-        sent++;
-      end
+      offer_held_lane(held_qpn, other_qpn, hold_responses, sent);
       @(negedge clk);
     end
     limit = cycle + 2000;

@@ -691,6 +691,24 @@ module nr_rtx_tb;
     expected_rxb.push_back('{addr: desc.desc.rxb_addr, len: desc.desc.pay_len});
   endtask
 
+  // Responses of a Read in order from its first packet
+  task automatic answer_read(nr_slot_t slot, nr_psn_t psn, int unsigned packets);
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      read_response(slot, psn + nr_psn_t'(packet),
+                    (packet == 0) ? OP_READ_RSP_FIRST :
+                    (packet == packets - 1) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
+    end
+  endtask
+
+  // Atomic acknowledge with a random original value
+  task automatic atomic_ack(nr_slot_t slot, nr_psn_t psn);
+    nr_rx_slot_desc_t desc;
+    desc = aeth_desc(slot, OP_ATOMIC_ACK, psn, 8'd0);
+    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
+    expect_placement(psn, '0, 8, 1'b1, desc.desc.swap_add);
+    drive_rx(desc);
+  endtask
+
   // Writes of one response: the SGEs it overlaps, cut at 4 KB boundaries
   task automatic expect_placement(nr_psn_t psn, logic [RXB_ADDR_W-1:0] rxb_addr,
                                   int unsigned length, logic inline_data = 1'b0,
@@ -970,6 +988,55 @@ module nr_rtx_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Common steps
+  // ---------------------------------------------------------------------------
+
+  task automatic send_armed(nr_slot_t slot);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+  endtask
+
+  // Completions, then the ACK timer cancel
+  task automatic expect_retired(nr_slot_t slot, int unsigned count, logic rearmed = 1'b0,
+                                int unsigned cycles = Settle);
+    settle(cycles);
+    expect_completions(count);
+    if (rearmed) expect_rearms(slot);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+  endtask
+
+  task automatic ack_timeout(nr_slot_t slot, nr_psn_t psn);
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    expect_restart(slot, psn);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+  endtask
+
+  // RNR NAK that releases every WR and starts the RNR wait
+  task automatic rnr_rewind(nr_slot_t slot, nr_psn_t psn, logic [4:0] code);
+    nak(slot, psn, AETH_TYPE_RNR, code);
+    settle();
+    release_from(0);
+    expect_rewind(slot);
+    expect_timer(slot, TMR_RNR, 1'b0, code);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+  endtask
+
+  task automatic rnr_expire(nr_slot_t slot);
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    expect_wake(slot, WAKE_RNR_EXPIRED);
+  endtask
+
+  task automatic move_to_error(nr_slot_t slot);
+    modify_state(slot, QPS_ERR);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
 
@@ -981,9 +1048,7 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 3, 1'b0, REC_OK, rec);
     post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 4, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     check(hold[slot[5:0]], "hold low with records outstanding");
 
     // Coalesced ACK covering the first three messages (PSN wraps inside)
@@ -1003,9 +1068,7 @@ module nr_rtx_tb;
     settle();
 
     ack(slot, posted[0].first + 3);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("coalesced");
   endtask
@@ -1018,9 +1081,7 @@ module nr_rtx_tb;
     fill(slot, 24'h000100, 3, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_READ, 5, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[1].first;
 
     // First response also acknowledges the Write
@@ -1050,10 +1111,7 @@ module nr_rtx_tb;
     read_response(slot, first + 2, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 3, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 4, OP_READ_RSP_LAST);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1);
     expect_quiet("read gap");
   endtask
 
@@ -1065,9 +1123,7 @@ module nr_rtx_tb;
     post(slot, WQE_SEND, 1, 1'b0, REC_OK, rec);
     post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // NAK at the second message acknowledges the first
     nak(slot, posted[1].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
@@ -1080,10 +1136,7 @@ module nr_rtx_tb;
 
     // Timeouts: retry - 1 more restarts, then the counter is out
     for (int unsigned attempt = 1; attempt < retry; attempt++) begin
-      drive_expiry(slot, TMR_ACK);
-      settle();
-      expect_restart(slot, posted[0].first);
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      ack_timeout(slot, posted[0].first);
     end
     drive_expiry(slot, TMR_ACK);
     settle();
@@ -1096,20 +1149,14 @@ module nr_rtx_tb;
     expect_restart(slot, posted[0].first);
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     for (int unsigned attempt = 0; attempt < retry; attempt++) begin
-      drive_expiry(slot, TMR_ACK);
-      settle();
-      expect_restart(slot, posted[0].first);
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      ack_timeout(slot, posted[0].first);
     end
     drive_expiry(slot, TMR_ACK);
     settle();
     expect_uevent(slot, UEV_RETRY_EXC);
 
     // No alternate path left: Error, first WR with the retry status
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_RETRY_EXC_ERR);
     expect_completions(1, WC_WR_FLUSH_ERR);
     check(!hold[slot[5:0]], "hold set after the flush");
@@ -1125,9 +1172,7 @@ module nr_rtx_tb;
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 2, 1'b0, REC_OK, rec);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     for (int unsigned round = 0; round < 12; round++) begin
       nak(slot, posted[0].first, AETH_TYPE_RNR, 5'(round + 3));
       settle();
@@ -1139,25 +1184,13 @@ module nr_rtx_tb;
       check(hold[slot[5:0]], "hold low during the RNR wait");
       // An ACK timeout during the backoff is ignored
       if (round == 2) drive_expiry(slot, TMR_ACK);
-      drive_expiry(slot, TMR_RNR);
-      settle();
-      expect_wake(slot, WAKE_RNR_EXPIRED);
+      rnr_expire(slot);
       repost_released(slot);
-      send_all(slot);
-      settle();
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      send_armed(slot);
     end
     check(seen_uevent.size() == 0, "RNR retry 7 ran out");
-    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd9);
-    settle();
-    release_from(0);
-    expect_rewind(slot);
-    expect_timer(slot, TMR_RNR, 1'b0, 5'd9);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    rnr_rewind(slot, posted[0].first, 5'd9);
+    move_to_error(slot);
     check(seen_cq.size() == 0, "released records completed by the tracker");
     flush_released(slot, WC_WR_FLUSH_ERR);
     // The late RNR expiry is dropped
@@ -1179,12 +1212,9 @@ module nr_rtx_tb;
     fill(slot, 24'h000300, 3, 3, 1);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_NO_CREDIT, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    answer_read(slot, first, 2);
     settle();
     expect_wake(slot, WAKE_CREDIT);
     expect_completions(1);
@@ -1193,29 +1223,13 @@ module nr_rtx_tb;
 
     // Retirement before the request: no refusal and no wake
     post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    begin
-      nr_rx_slot_desc_t desc;
-      desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[0].first, 8'd0);
-      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-      expect_placement(posted[0].first, '0, 8, 1'b1, desc.desc.swap_add);
-      drive_rx(desc);
-    end
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    send_armed(slot);
+    atomic_ack(slot, posted[0].first);
+    expect_retired(slot, 1, 1'b1);
     post(slot, WQE_READ, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1);
     expect_quiet("credit");
   endtask
 
@@ -1232,9 +1246,7 @@ module nr_rtx_tb;
     header.fence = 1'b1;
     drive_alloc(header, wr.sges);
     wait_for_rsp(slot, REC_NO_CREDIT, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // One retirement of two: no wake yet
     read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
@@ -1242,13 +1254,7 @@ module nr_rtx_tb;
     expect_completions(1);
     expect_rearms(slot);
     check(seen_wake.size() == 0, "fenced WR woken with an Atomic outstanding");
-    begin
-      nr_rx_slot_desc_t desc;
-      desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[0].first, 8'd0);
-      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-      expect_placement(posted[0].first, '0, 8, 1'b1, desc.desc.swap_add);
-      drive_rx(desc);
-    end
+    atomic_ack(slot, posted[0].first);
     settle();
     expect_wake(slot, WAKE_CREDIT);
     expect_completions(1);
@@ -1267,13 +1273,9 @@ module nr_rtx_tb;
       posted.push_back(wr);
       next_psn = next_psn + 1;
     end
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[1].first);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     expect_quiet("fence");
   endtask
 
@@ -1284,19 +1286,14 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     nak(slot, posted[1].first, AETH_TYPE_NAK, NAK_REMOTE_ACCESS);
     settle();
     expect_completions(1);
     expect_completions(1, WC_REM_ACCESS_ERR);
     expect_uevent(slot, UEV_QP_ERROR);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_WR_FLUSH_ERR);
     expect_quiet("fatal");
   endtask
@@ -1311,9 +1308,7 @@ module nr_rtx_tb;
     fill(slot, 24'h000e00, 3, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     failed.wr_id     = 64'h0e11_0000_0000_0077;
     failed.wqe_index = 16'd9;
@@ -1333,19 +1328,14 @@ module nr_rtx_tb;
           "error record completed ahead of the records before it");
 
     ack(slot, posted[1].first);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     wait_for_rsp(slot, REC_OK, rec);
     expect_cqe(failed, WC_LOC_PROT_ERR);
     expect_uevent(slot, UEV_QP_ERROR);
 
     // Later WRs wait for the move to Error
     post(slot, WQE_WRITE, 1, 1'b1, REC_STOPPED, rec);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     check(!hold[slot[5:0]], "hold set after the flush");
     expect_quiet("error record");
   endtask
@@ -1359,24 +1349,17 @@ module nr_rtx_tb;
     nr_psn_t first;
     fill(slot, 24'h004400, 3, 3, 4);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first       = posted[0].first;
     writes_held = 1'b1;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
-    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    answer_read(slot, first, 3);
     settle(300);
     check(done_due.size() != 0 && expected_wr.size() == 0, "rows case: writes not all issued");
     check(seen_rxb.size() == 3, $sformatf(
           "rows case: %0d of 3 RX spans freed with the write responses held", seen_rxb.size()));
     check(seen_cq.size() == 0, "rows case: Read completed before its write responses");
     writes_held = 1'b0;
-    settle(200);
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1, 200);
     expect_quiet("rows before response");
   endtask
 
@@ -1385,19 +1368,10 @@ module nr_rtx_tb;
     nr_psn_t first;
     fill(slot, 24'hffffea, 3, 3, 4);
     post(slot, WQE_READ, 40, 1'b1, REC_OK, rec, 1);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
-    for (int unsigned index = 0; index < 40; index++) begin
-      read_response(
-          slot, first + nr_psn_t'(index),
-          (index == 0) ? OP_READ_RSP_FIRST : (index == 39) ? OP_READ_RSP_LAST : OP_READ_RSP_MIDDLE);
-    end
-    settle(400);
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    answer_read(slot, first, 40);
+    expect_retired(slot, 1, 1'b1, 400);
     check(!hold[slot[5:0]], "hold set after the long Read");
     expect_quiet("long read");
   endtask
@@ -1409,9 +1383,7 @@ module nr_rtx_tb;
     nr_psn_t first;
     fill(slot, 24'h000f00, 3, 3, 4);
     post(slot, WQE_READ, 5, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     read_response(slot, first, OP_READ_RSP_FIRST);
     read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
@@ -1423,10 +1395,7 @@ module nr_rtx_tb;
     read_response(slot, first + 2, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 3, OP_READ_RSP_MIDDLE);
     read_response(slot, first + 4, OP_READ_RSP_LAST);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1);
     expect_quiet("timeout mid read");
   endtask
 
@@ -1440,15 +1409,11 @@ module nr_rtx_tb;
     expect_uevent(slot, UEV_SQ_DRAINED);
     modify_state(slot, QPS_RTS);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     // One message that alone would take the outstanding PSNs past the window
     post(slot, WQE_WRITE, 32'h800010, 1'b1, REC_PSN_WINDOW, rec);
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_wake(slot, WAKE_WINDOW);
     expect_quiet("refusals");
   endtask
@@ -1460,9 +1425,7 @@ module nr_rtx_tb;
     fill(slot, 24'h001000, 3, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     modify_state(slot, QPS_SQD);
     post(slot, WQE_WRITE, 1, 1'b1, REC_STOPPED, rec);
     settle();
@@ -1474,9 +1437,7 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     check(seen_uevent.size() == 0, "SQ drained with a record outstanding");
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_uevent(slot, UEV_SQ_DRAINED);
 
     // SQD to SQD raises nothing, and RTS takes new messages again
@@ -1484,13 +1445,9 @@ module nr_rtx_tb;
     settle();
     modify_state(slot, QPS_RTS);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_quiet("sqd drain");
   endtask
 
@@ -1504,9 +1461,7 @@ module nr_rtx_tb;
     fill(slot, 24'h001100, 3, 3, 4);
     post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     request     = '0;
     request.key = posted[0].sges[0].lkey;
@@ -1527,10 +1482,7 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_cq.size() == 0, "Write behind the failed Read completed before the flush");
 
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_WR_FLUSH_ERR);
     expect_quiet("read protection");
   endtask
@@ -1572,10 +1524,7 @@ module nr_rtx_tb;
     expect_uevent(slot, UEV_QP_ERROR);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
 
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     check(!hold[slot[5:0]], "hold set after the flush");
     expect_quiet("gather error");
   endtask
@@ -1589,9 +1538,7 @@ module nr_rtx_tb;
     end
     post(slot, WQE_WRITE, 1, 1'b0, REC_NO_RECORD, rec);
     post(slot, WQE_WRITE, 1, 1'b0, REC_NO_RECORD, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // Read one record back for retransmission
     rec_read_back(slot, posted[5]);
@@ -1602,9 +1549,7 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     expect_wake(slot, WAKE_RECORD);
     ack(slot, posted[posted.size()-1].first);
-    settle(Settle + 12 * Cfg.num_records);
-    expect_completions(posted.size());
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, posted.size(), 1'b0, Settle + 12 * Cfg.num_records);
     expect_quiet("pool");
   endtask
 
@@ -1621,9 +1566,7 @@ module nr_rtx_tb;
     for (int unsigned taken = 8; taken < Cfg.num_records; taken++) begin
       post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 1);
     end
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     for (int unsigned round = 0; round < 3; round++) begin
       ack(slot, posted[7].first + posted[7].count - 1);
       for (int unsigned index = 0; index < 8; index++) begin
@@ -1641,9 +1584,7 @@ module nr_rtx_tb;
       end
     end
     ack(slot, posted[posted.size()-1].first);
-    settle(Settle + 12 * Cfg.num_records);
-    expect_completions(posted.size());
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, posted.size(), 1'b0, Settle + 12 * Cfg.num_records);
     expect_pool_full("pool low");
     check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
           "pool low: %0d SGEs free, expected %0d", u_dut.sge_available, Cfg.num_sges));
@@ -1659,9 +1600,7 @@ module nr_rtx_tb;
     fill(slot, 24'h000d80, 3, 7, 4);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     read_response(slot, first, OP_READ_RSP_FIRST);
     nak(slot, posted[1].first, AETH_TYPE_RNR, 5'd6);
@@ -1673,13 +1612,8 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_cq.size() == 0, "completion for a record released by the RNR NAK");
     expect_pool_full("rnr placing");
-    drive_expiry(slot, TMR_RNR);
-    settle();
-    expect_wake(slot, WAKE_RNR_EXPIRED);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    rnr_expire(slot);
+    move_to_error(slot);
     flush_released(slot, WC_WR_FLUSH_ERR);
     check(!hold[slot[5:0]], "hold set after the flush");
     expect_quiet("rnr placing");
@@ -1700,9 +1634,7 @@ module nr_rtx_tb;
       for (int unsigned taken = 0; taken < count; taken++) begin
         post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec, sges);
       end
-      send_all(slot);
-      settle();
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+      send_armed(slot);
       ack(slot, posted[count-1].first);
       start = cycle;
       while (seen_cq.size() < int'(count) && cycle < start + 2000) @(negedge clk);
@@ -1825,9 +1757,7 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     retries = counters[0];
 
     nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
@@ -1847,21 +1777,15 @@ module nr_rtx_tb;
 
     // Reaching the recovery PSN ends it, and the next NAK restarts again
     ack(slot, posted[1].first + 1);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle();
     expect_restart(slot, posted[0].first);
     check(counters[0] == retries + 2, "retry not counted after the recovery PSN");
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_quiet("recovery");
   endtask
 
@@ -1872,9 +1796,7 @@ module nr_rtx_tb;
     nr_psn_t first;
     fill(slot, 24'h000a00, 1, 3, 4);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     read_response(slot, first + 1, OP_READ_RSP_MIDDLE, 1'b0);
     settle();
@@ -1883,10 +1805,7 @@ module nr_rtx_tb;
     settle();
     check(seen_restart.size() == 0, "restart after the implicit NAK used the last retry");
     expect_uevent(slot, UEV_RETRY_EXC);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_RETRY_EXC_ERR);
     expect_quiet("implicit counted");
   endtask
@@ -1900,9 +1819,7 @@ module nr_rtx_tb;
     fill(slot, 24'h000f00, 3, 3, 4);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first   = posted[0].first;
     retries = counters[0];
     read_response(slot, first, OP_READ_RSP_FIRST);
@@ -1919,9 +1836,7 @@ module nr_rtx_tb;
     expect_completions(1);
     expect_rearms(slot);
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_quiet("second ack");
   endtask
 
@@ -1936,9 +1851,7 @@ module nr_rtx_tb;
     fill(slot, 24'ha0895a, 3, 3, 4);
     post(slot, WQE_READ, 5, 1'b1, REC_OK, rec);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first   = posted[0].first;
     second  = posted[1].first;
     ignored = counters[5];
@@ -1959,12 +1872,8 @@ module nr_rtx_tb;
     settle();
     expect_completions(1);
     expect_rearms(slot);
-    read_response(slot, second, OP_READ_RSP_FIRST);
-    read_response(slot, second + 1, OP_READ_RSP_LAST);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    answer_read(slot, second, 2);
+    expect_retired(slot, 1, 1'b1);
     check(seen_restart.size() == 0, "restart after both Reads completed");
     check(counters[5] == ignored, "response of the second Read counted as unexpected");
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
@@ -1982,17 +1891,10 @@ module nr_rtx_tb;
     fill(slot, 24'h000b00, 1, 3, 4);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     retries = counters[0];
     ignored = counters[5];
-    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd5);
-    settle();
-    release_from(0);
-    expect_rewind(slot);
-    expect_timer(slot, TMR_RNR, 1'b0, 5'd5);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    rnr_rewind(slot, posted[0].first, 5'd5);
 
     // Packets already in flight draw a sequence-error NAK, a repeated RNR
     // NAK and an ACK. A late sent report and the allocation of a WQE fetched
@@ -2020,29 +1922,20 @@ module nr_rtx_tb;
     check(counters[0] == retries, "retry counted during the RNR wait");
     check(counters[5] == ignored, "response during the RNR wait counted as unexpected");
     seen_tmr.delete();
-    drive_expiry(slot, TMR_RNR);
-    settle();
-    expect_wake(slot, WAKE_RNR_EXPIRED);
+    rnr_expire(slot);
     // A second expiry before the resend wakes nothing
     drive_expiry(slot, TMR_RNR);
     settle();
     check(seen_wake.size() == 0, "second wake before the resend");
     repost_released(slot);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // The retry is still there for the ACK timer
-    drive_expiry(slot, TMR_ACK);
-    settle();
-    expect_restart(slot, posted[0].first);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack_timeout(slot, posted[0].first);
     check(seen_uevent.size() == 0, "retry count ran out during the RNR wait");
     check(counters[0] == retries + 1, "retries counted around the RNR wait");
     ack(slot, posted[1].first);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     expect_quiet("rnr quiet");
   endtask
 
@@ -2055,9 +1948,7 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // The RNR NAK on the Send acknowledges the Write before it
     nak(slot, posted[1].first, AETH_TYPE_RNR, 5'd4);
@@ -2070,13 +1961,9 @@ module nr_rtx_tb;
     nak(slot, released[0].first, AETH_TYPE_RNR, 5'd4);
     settle();
     check(seen_uevent.size() == 0 && seen_tmr.size() == 0, "repeated RNR NAK counted");
-    drive_expiry(slot, TMR_RNR);
-    settle();
-    expect_wake(slot, WAKE_RNR_EXPIRED);
+    rnr_expire(slot);
     repost_released(slot);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd4);
     settle();
@@ -2085,10 +1972,7 @@ module nr_rtx_tb;
     expect_rewind(slot);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     expect_pool_full("rnr exhaust");
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     flush_released(slot, WC_RNR_RETRY_EXC_ERR);
     check(!hold[slot[5:0]], "hold set after the flush");
     expect_quiet("rnr exhaust");
@@ -2101,25 +1985,15 @@ module nr_rtx_tb;
     fill(slot, 24'h000c00, 3, 7, 4);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 2, 1'b0, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    nak(slot, posted[0].first, AETH_TYPE_RNR, 5'd7);
-    settle();
-    release_from(0);
-    expect_rewind(slot);
-    expect_timer(slot, TMR_RNR, 1'b0, 5'd7);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    send_armed(slot);
+    rnr_rewind(slot, posted[0].first, 5'd7);
     nak(slot, released[0].first, AETH_TYPE_NAK, NAK_REMOTE_ACCESS);
     settle();
     expect_uevent(slot, UEV_QP_ERROR);
     drive_expiry(slot, TMR_RNR);
     settle();
     check(seen_wake.size() == 0, "RNR expiry woke a stopped QP");
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     flush_released(slot, WC_REM_ACCESS_ERR);
     check(!hold[slot[5:0]], "hold set after the flush");
     expect_quiet("rnr fatal");
@@ -2132,9 +2006,7 @@ module nr_rtx_tb;
     int unsigned ignored;
     fill(slot, 24'h000002, 3, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first   = posted[0].first;
     ignored = counters[5];
     ack(slot, first - 1);
@@ -2147,9 +2019,7 @@ module nr_rtx_tb;
           "%0d responses counted as unexpected, expected 3", counters[5] - ignored));
     check(seen_restart.size() == 0 && seen_cq.size() == 0, "stale or unexpected response acted on");
     ack(slot, first + 1);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_quiet("classify");
   endtask
 
@@ -2180,14 +2050,9 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
 
     // An expiry after the requests went out acts
-    drive_expiry(slot, TMR_ACK);
-    settle();
-    expect_restart(slot, posted[0].first);
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    ack_timeout(slot, posted[0].first);
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     expect_quiet("stale expiry");
   endtask
 
@@ -2205,17 +2070,13 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle();
     expect_restart(slot, posted[0].first);
     first_qp = posted;
     ack(slot, posted[2].first + 1);
-    settle();
-    expect_completions(3);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 3);
 
     // Another QP takes every record it can get
     fill(other, 24'h000e00, 3, 3, 16);
@@ -2285,15 +2146,11 @@ module nr_rtx_tb;
     check(32'(u_dut.u_queues.rsp_count) == 6, $sformatf(
           "%0d allocation responses held, expected 6", u_dut.u_queues.rsp_count));
 
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     // Every sent PSN is acknowledged, so the records not yet sent leave the
     // timer cancelled until their first packet
     ack(slot, posted[1].first);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
 
     rsp_block = 1'b0;
     foreach (held[index]) begin
@@ -2301,9 +2158,7 @@ module nr_rtx_tb;
       held[index].rec = rec;
       posted.push_back(held[index]);
     end
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[posted.size()-1].first);
     settle();
     expect_completions(held.size());
@@ -2318,16 +2173,10 @@ module nr_rtx_tb;
     nr_rec_t rec;
     fill(slot, 24'h001200, 3, 3, 4);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 12);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     xlat_hold = 1'b1;
-    read_response(slot, posted[0].first, OP_READ_RSP_FIRST);
-    read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
-    settle(600);
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    answer_read(slot, posted[0].first, 2);
+    expect_retired(slot, 1, 1'b1, 600);
     xlat_hold = 1'b0;
     expect_quiet("walk answers");
   endtask
@@ -2343,13 +2192,10 @@ module nr_rtx_tb;
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 3);
     post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first       = posted[0].first;
     writes_slow = 1'b1;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    answer_read(slot, first, 2);
     nak(slot, posted[1].first, AETH_TYPE_NAK, NAK_INVALID_REQUEST);
     settle();
     check(seen_cq.size() == 0, "completion while the Read ahead of the NAK still writes");
@@ -2380,9 +2226,7 @@ module nr_rtx_tb;
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     for (int unsigned index = 0; index < answered; index++) begin
       read_response(slot, first + nr_psn_t'(index),
@@ -2396,10 +2240,7 @@ module nr_rtx_tb;
     check(seen_cq.size() == 0, "completion before the move to Error");
     expect_uevent(slot, UEV_QP_ERROR);
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_WR_FLUSH_ERR);
     expect_completions(1, status);
     expect_completions(1, WC_WR_FLUSH_ERR);
@@ -2421,9 +2262,7 @@ module nr_rtx_tb;
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_CMP_SWAP, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[1].first;
     ack(slot, posted[0].first + 1);
     settle();
@@ -2460,8 +2299,7 @@ module nr_rtx_tb;
     seen_tmr.delete();
     send_all(slot);
     settle();
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    answer_read(slot, first, 2);
     expect_placement(first + 2, '0, 8, 1'b1, value);
     drive_rx(desc);
     ack(slot, posted[3].first);
@@ -2490,19 +2328,16 @@ module nr_rtx_tb;
   // Read and the Compare and Swap stay unretired, the ACK timer stays armed
   // and the ACK restarts the Read as an implicit NAK.
   task automatic case_ack_past_pending_read(nr_slot_t slot);
-    nr_rec_t          rec;
-    nr_psn_t          first;
-    nr_psn_t          later;
-    nr_rx_slot_desc_t desc;
-    int unsigned      retries;
+    nr_rec_t     rec;
+    nr_psn_t     first;
+    nr_psn_t     later;
+    int unsigned retries;
     fill(slot, 24'he4eec5, 7, 3, 4);
     post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_CMP_SWAP, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[0].first + 1);
     settle();
     expect_completions(1);
@@ -2533,12 +2368,8 @@ module nr_rtx_tb;
 
     // Answers to the second resend complete every WR sent
     for (int unsigned index = 0; index < 4; index++) drive_sent(slot, posted[index].first);
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
-    desc = aeth_desc(slot, OP_ATOMIC_ACK, first + 2, 8'd0);
-    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-    expect_placement(first + 2, '0, 8, 1'b1, desc.desc.swap_add);
-    drive_rx(desc);
+    answer_read(slot, first, 2);
+    atomic_ack(slot, first + 2);
     ack(slot, later);
     settle();
     expect_completions(4);
@@ -2562,9 +2393,7 @@ module nr_rtx_tb;
     int unsigned retries;
     fill(slot, 24'hfffffe, 7, 3, 4);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     drive_expiry(slot, TMR_ACK);
     settle();
@@ -2619,9 +2448,7 @@ module nr_rtx_tb;
     check(counters[0] == retries + 1, "response gap past the recovery PSN not counted");
     seen_tmr.delete();
     first = posted[0].first;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
-    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    answer_read(slot, first, 3);
     settle();
     expect_completions(1);
     seen_tmr.delete();
@@ -2637,19 +2464,16 @@ module nr_rtx_tb;
   // arrives on the third pass and completes the atomic and every WR behind
   // it.
   task automatic case_atomic_ack_lost(nr_slot_t slot, int unsigned retry, logic replay);
-    nr_rec_t          rec;
-    nr_psn_t          first;
-    nr_psn_t          last;
-    nr_rx_slot_desc_t desc;
-    int unsigned      restarts;
+    nr_rec_t     rec;
+    nr_psn_t     first;
+    nr_psn_t     last;
+    int unsigned restarts;
     fill(slot, 24'h0000b9, retry, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
     post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[0].first + 1);
     settle();
     expect_completions(1);
@@ -2678,10 +2502,7 @@ module nr_rtx_tb;
       restarts++;
       send_all(slot);
       if (replay && attempt == 1) begin
-        desc = aeth_desc(slot, OP_ATOMIC_ACK, first, 8'd0);
-        desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-        expect_placement(first, '0, 8, 1'b1, desc.desc.swap_add);
-        drive_rx(desc);
+        atomic_ack(slot, first);
       end
       ack(slot, last);
       settle();
@@ -2703,10 +2524,7 @@ module nr_rtx_tb;
       check(seen_restart.size() == 0, "restart after the retry count ran out");
       expect_uevent(slot, UEV_RETRY_EXC);
       seen_tmr.delete();
-      modify_state(slot, QPS_ERR);
-      settle();
-      expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-      expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+      move_to_error(slot);
       expect_completions(1, WC_RETRY_EXC_ERR);
       expect_completions(2, WC_WR_FLUSH_ERR);
     end
@@ -2729,9 +2547,7 @@ module nr_rtx_tb;
     end
     post(slot, WQE_SEND, 1, 1'b0, REC_OK, rec);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[1].first;
 
     // The Read keeps its first response, the Atomic loses its only one
@@ -2750,11 +2566,7 @@ module nr_rtx_tb;
 
     // Responses to the resent request complete it
     if (atomic) begin
-      nr_rx_slot_desc_t desc;
-      desc = aeth_desc(slot, OP_ATOMIC_ACK, first, 8'd0);
-      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-      expect_placement(first, '0, 8, 1'b1, desc.desc.swap_add);
-      drive_rx(desc);
+      atomic_ack(slot, first);
     end else begin
       read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
       read_response(slot, first + 2, OP_READ_RSP_LAST);
@@ -2765,9 +2577,7 @@ module nr_rtx_tb;
 
     // The resent Send and Write are acknowledged
     ack(slot, posted[1].first + 1);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     expect_quiet(atomic ? "NAK past an Atomic" : "NAK past a Read");
   endtask
 
@@ -2782,14 +2592,11 @@ module nr_rtx_tb;
     fill(slot, 24'hfffffd, 3, 3, 4);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first       = posted[0].first;
     retries     = counters[0];
     writes_slow = 1'b1;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    answer_read(slot, first, 2);
     nak(slot, posted[1].first + 1, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle(40);
     check(seen_restart.size() == 0, "restart while the Read ahead of the NAK still writes");
@@ -2800,16 +2607,12 @@ module nr_rtx_tb;
     expect_restart(slot, posted[0].first + 1);
     check(counters[0] == retries + 1, "NAK behind a placing Read not counted once");
     ack(slot, posted[0].first + 2);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
 
     // Gap in the responses of the second of two Reads
     post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first       = posted[0].first;
     second      = posted[1].first;
     writes_slow = 1'b1;
@@ -2822,13 +2625,8 @@ module nr_rtx_tb;
     expect_completions(1);
     expect_rearms(slot);
     expect_restart(slot, second);
-    read_response(slot, second, OP_READ_RSP_FIRST);
-    read_response(slot, second + 1, OP_READ_RSP_MIDDLE);
-    read_response(slot, second + 2, OP_READ_RSP_LAST);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    answer_read(slot, second, 3);
+    expect_retired(slot, 1, 1'b1);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("nak placing");
   endtask
@@ -2841,13 +2639,10 @@ module nr_rtx_tb;
     fill(slot, 24'h003000, 3, 3, 4);
     post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 3);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first       = posted[0].first;
     writes_slow = 1'b1;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_LAST);
+    answer_read(slot, first, 2);
     ack(slot, posted[1].first + 1);
     settle(540);
     writes_slow = 1'b0;
@@ -2862,37 +2657,24 @@ module nr_rtx_tb;
   // writing their responses completes the Write between them, and every WR
   // completes with no restart.
   task automatic case_ack_behind_reads(nr_slot_t slot);
-    nr_rec_t          rec;
-    nr_psn_t          first;
-    nr_rx_slot_desc_t desc;
+    nr_rec_t rec;
+    nr_psn_t first;
     fill(slot, 24'h000036, 7, 3, 4);
     post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_FETCH_ADD, 1, 1'b1, REC_OK, rec, 1);
     post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
     post(slot, WQE_READ, 4, 1'b1, REC_OK, rec, 2);
     post(slot, WQE_READ, 8, 1'b1, REC_OK, rec, 3);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     writes_slow = 1'b1;
 
     // Responses in order, the ACK of the Write coalesced into the next Read's
     first = posted[0].first;
-    read_response(slot, first, OP_READ_RSP_FIRST);
-    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
-    read_response(slot, first + 2, OP_READ_RSP_LAST);
-    desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
-    desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-    expect_placement(posted[1].first, '0, 8, 1'b1, desc.desc.swap_add);
-    drive_rx(desc);
+    answer_read(slot, first, 3);
+    atomic_ack(slot, posted[1].first);
     for (int unsigned index = 3; index < 5; index++) begin
       first = posted[index].first;
-      for (int unsigned packet = 0; packet < posted[index].count; packet++) begin
-        read_response(slot, first + nr_psn_t'(packet),
-                      (packet == 0) ? OP_READ_RSP_FIRST :
-                      (packet == posted[index].count - 1) ? OP_READ_RSP_LAST :
-                      OP_READ_RSP_MIDDLE);
-      end
+      answer_read(slot, first, posted[index].count);
     end
     ack(slot, posted[4].first + 7);
     settle(200);
@@ -2932,15 +2714,11 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     check(seen_tmr.size() == 0, "second packet armed the ACK timer again");
     ack(slot, first + 3);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
 
     // Responses of a Read, one at a time
     post(slot, WQE_READ, 6, 1'b1, REC_OK, rec, 2);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     for (int unsigned index = 0; index < 6; index++) begin
       read_response(
@@ -2957,10 +2735,7 @@ module nr_rtx_tb;
         check(seen_tmr.size() == 0, "duplicate response moved the ACK timer");
       end
     end
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1);
     check(!hold[slot[5:0]], "hold set with nothing outstanding");
     expect_quiet("ack timer");
   endtask
@@ -2989,15 +2764,9 @@ module nr_rtx_tb;
     wr.rec = rec;
     posted.push_back(wr);
     next_psn = next_psn + 2;
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    read_response(slot, posted[0].first, OP_READ_RSP_FIRST);
-    read_response(slot, posted[0].first + 1, OP_READ_RSP_LAST);
-    settle(300);
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    send_armed(slot);
+    answer_read(slot, posted[0].first, 2);
+    expect_retired(slot, 1, 1'b1, 300);
     expect_quiet("zero-length SGEs");
   endtask
 
@@ -3014,9 +2783,7 @@ module nr_rtx_tb;
     mtu_code     = MTU_256;
     fill(slot, 24'h001500, 3, 3, 4);
     post(slot, WQE_READ, 64, 1'b1, REC_OK, rec, sge_count);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
     start = cycle;
     for (int unsigned index = 0; index < 64; index++) begin
@@ -3029,10 +2796,7 @@ module nr_rtx_tb;
     cycles = int'(taken[48] - taken[16]);
     $display("nr_rtx_tb: PMTU 256, %0d SGEs: 32 responses taken in %0d cycles, 64 placed in %0d",
              sge_count, cycles, cycle - start);
-    settle();
-    expect_completions(1);
-    expect_rearms(slot);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1, 1'b1);
     packet_bytes = 1024;
     mtu_code     = MTU_1024;
     expect_quiet("placement rate");
@@ -3068,9 +2832,7 @@ module nr_rtx_tb;
     nr_rec_t rec;
     fill(slot, base, 7, 3, 4);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     first = posted[0].first;
 
     restart_block = 1'b1;
@@ -3108,9 +2870,7 @@ module nr_rtx_tb;
       expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     end
     ack(slot, posted[1].first);
-    settle();
-    expect_completions(2);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 2);
     expect_quiet("restart held");
   endtask
 
@@ -3203,13 +2963,9 @@ module nr_rtx_tb;
     // The pools refill before records are taken again
     settle(Cfg.num_sges + 20);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     ack(slot, posted[0].first);
-    settle();
-    expect_completions(1);
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, 1);
     check(seen_tmr.size() == 0, "timer requests left after reset");
     expect_quiet("reset");
   endtask
@@ -3218,9 +2974,8 @@ module nr_rtx_tb;
   // LOC_QP_OP_ERR after the WRs ahead of it and moves the QP to Error, so
   // the Write behind flushes although its ACK came in.
   task automatic case_write_error(nr_slot_t slot, logic atomic);
-    nr_rec_t          rec;
-    nr_rx_slot_desc_t desc;
-    int unsigned      writes_before;
+    nr_rec_t     rec;
+    int unsigned writes_before;
     fill(slot, 24'h001300, 3, 3, 4);
     post(slot, WQE_SEND, 1, 1'b0, REC_OK, rec);
     if (atomic) begin
@@ -3229,18 +2984,13 @@ module nr_rtx_tb;
       post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
     end
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
 
     // The first write of the Read or the Atomic fails
     writes_before = writes_seen;
     writes_fail   = 1'b1;
     if (atomic) begin
-      desc = aeth_desc(slot, OP_ATOMIC_ACK, posted[1].first, 8'd0);
-      desc.desc.swap_add = {32'(next_random()), 32'(next_random())};
-      expect_placement(posted[1].first, '0, 8, 1'b1, desc.desc.swap_add);
-      drive_rx(desc);
+      atomic_ack(slot, posted[1].first);
     end else begin
       read_response(slot, posted[1].first, OP_READ_RSP_FIRST);
     end
@@ -3256,10 +3006,7 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
     check(seen_cq.size() == 0, "Write behind the failed placement completed before the flush");
 
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_WR_FLUSH_ERR);
     expect_pool_full(atomic ? "atomic write error" : "read write error");
     expect_quiet(atomic ? "atomic write error" : "read write error");
@@ -3274,18 +3021,13 @@ module nr_rtx_tb;
     wr_t         held;
     fill(slot, 24'h001400, 3, 3, 4);
     post(slot, WQE_READ, 32'h7ffffe, 1'b1, REC_OK, rec, 1);
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     make_wr(slot, WQE_SEND, 3, 1'b1, 1, header, held);
     drive_alloc(header, held.sges);
     wait_for_rsp(slot, REC_PSN_WINDOW, rec);
     settle();
 
-    modify_state(slot, QPS_ERR);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
-    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    move_to_error(slot);
     expect_completions(1, WC_WR_FLUSH_ERR);
     drive_wr(slot, held, 1'b1);
     wait_for_rsp(slot, REC_OK, rec);
@@ -3322,16 +3064,12 @@ module nr_rtx_tb;
     for (int unsigned taken = 0; taken < Cfg.num_sges / 16; taken++) begin
       post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec, 16);
     end
-    send_all(slot);
-    settle();
-    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    send_armed(slot);
     for (int unsigned index = 0; index + 1 < posted.size(); index++) begin
       rec_read_back(slot, posted[index]);
     end
     ack(slot, posted[posted.size()-1].first);
-    settle(Settle + Cfg.num_sges);
-    expect_completions(posted.size());
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_retired(slot, posted.size(), 1'b0, Settle + Cfg.num_sges);
     expect_pool_full("late SGEs");
     check(32'(u_dut.sge_available) == Cfg.num_sges, $sformatf(
           "late SGEs: %0d SGEs free at the end, expected %0d", u_dut.sge_available, Cfg.num_sges));
