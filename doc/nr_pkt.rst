@@ -450,10 +450,12 @@ acknowledges). The runs below use the suite plusargs, seed 1 unless stated.
 Test                               Engine  Check 10         Check 11
                                            (answers)        (answers)
 =================================  ======  ===============  ===============
-``rx_room_host_timing``            a       344 (12)         0
-``rx_room_host_timing``            b       1,154 (144)      0
-``unkind_host_timing`` seed 3      a       1,789 (374)      95 (87)
-``unkind_host_timing`` seed 3      b       1,624 (126)      296 (283)
+``rx_room_host_timing``            a       642 (39)         0
+``rx_room_host_timing``            b       1,165 (163)      0
+``rx_room_lost_answers``           a       1,168 (72)       25 (16)
+``rx_room_lost_answers``           b       1,586 (169)      0
+``unkind_host_timing`` seed 3      a       2,076 (367)      241 (197)
+``unkind_host_timing`` seed 3      b       1,653 (179)      297 (269)
 ``rnr_record_starvation``          b       240 (0)          0
 =================================  ======  ===============  ===============
 
@@ -506,6 +508,45 @@ cycle 75,891 and sent nothing more toward it, while engine b resent PSNs
 same Send at PSN 0xc297d9 at cycle 103,213. Engine a therefore dropped the
 peer's requests on every resend instead of its own answers, most likely for
 the reserve, which was not probed. The reserve was not kept.
+
+Rings of their own for answers were then tried, in copies of the design that
+were not committed. The parse marked each frame as an answer (opcodes 0x0D to
+0x12) or a request, each ring had its own head, a frame that would run past
+the end of its ring started at the ring's first row, and requests and answers
+without payload each had a share of 128 entries (a queue of 768). Layout A
+split the buffer into two rings of 32 KB. Layouts B and C kept 8 KB for
+answers, 8 KB for requests and 48 KB shared, B trying a frame's own ring
+first and C the shared one. The results (seed 1 unless stated, drops as in
+the table above) are given in the following table.
+
+==============================  ====================  ====================  ====================
+Test                            A                     B                     C
+==============================  ====================  ====================  ====================
+``rx_room_host_timing`` a / b   329 (0) / 902 (0)     63 (1) / 261 (36)     470 (25) / 1,232 (96)
+``rx_room_lost_answers`` a / b  860 (20) / 1,268 (10) 467 (5) / 332 (42)    1,061 (16) / 1,095 (55)
+``unkind_host_timing`` seed 3   Fail                  Fail                  Pass
+``perf_read_64k``               93.86 %, 598 dropped  78.95 %, 201 dropped  93.86 %, no drop
+                                responses, 31
+                                restarts
+``perf_write_4k``               77.89 %, 20 restarts  78.14 %, 23 restarts  67.71 %, no restart
+==============================  ====================  ====================  ====================
+
+With host reads of 480 cycles, ``perf_write_4k`` needs the whole buffer for
+requests and ``perf_read_64k`` needs it for answers: neither drops a frame at
+64 KB, and both drop at 56 KB or 32 KB, so room kept for answers inside the
+64 KB costs one of them. The higher ``perf_write_4k`` figures of A and B come
+from resent frames, and with A half of the QPs finished later than today. In
+``unkind_host_timing`` seed 3, B ended a QP of engine b in RETRY_EXC_ERR
+because engine a's rows were all held by b's requests for 5,000 to 7,000
+cycles, and A stopped engine b on the ``nr_rdat`` assertion
+``patch_unsent`` (a rewrite of a pool entry already sent) at about cycle
+199,155, a fault of ``nr_rdat`` that the other drop pattern brings out and
+whose cause was not found. C kept both figures but its 8 KB answer ring
+halved the answers dropped in two runs and raised them in
+``rx_room_lost_answers`` seed 2. Answers also wait behind requests in the
+descriptor queue, because ``nr_ctx`` takes descriptors in frame order, so a
+request held at the head of the queue holds every answer behind it. None of
+the layouts was kept.
 
 9. Limits
 =========
