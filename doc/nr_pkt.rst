@@ -452,8 +452,6 @@ Test                               Engine  Check 10         Check 11
 =================================  ======  ===============  ===============
 ``rx_room_host_timing``            a       642 (39)         0
 ``rx_room_host_timing``            b       1,165 (163)      0
-``rx_room_lost_answers``           a       1,168 (72)       25 (16)
-``rx_room_lost_answers``           b       1,586 (169)      0
 ``unkind_host_timing`` seed 3      a       2,076 (367)      241 (197)
 ``unkind_host_timing`` seed 3      b       1,653 (179)      297 (269)
 ``rnr_record_starvation``          b       240 (0)          0
@@ -464,8 +462,8 @@ Every answer dropped with check 10 was a read response, and those dropped
 with check 11 were ACKs and atomic acknowledges. Both engines of
 ``unkind_host_timing`` seed 1 and ``request_loss_replay`` seeds 1 and 4, and
 engine a of ``rnr_record_starvation``, dropped nothing for room.
-``rx_room_lost_answers`` stops on its retry check before the counts are
-printed.
+The probe also prints its counts when a run fails, and ``+drop_probe_qpn=n``
+prints every drop of a frame toward QPN n.
 
 A reserve for answers was tried in a copy of the design that was not
 committed. The last 32 free rows (one read response at PMTU 4096) and the
