@@ -253,17 +253,13 @@ that cut lies before its own PSN, and runs in its own entry. A duplicate
 inside another Read while a cut is set is handled as the last case below,
 and a Read under a cut is not restarted in place.
 
-A duplicate Read whose PSN follows the end PSN of the QP's last pool entry
-runs at once from its own PSN and RETH, behind that entry. Its responses
-cannot pass a response of the QP, and a Read reads no ring. A per-slot RAM
-keeps the end PSN of each slot's last entry for this compare. This case
-arises when a requester restarts inside a long Read and resends the shorter
-Reads behind it, which have already finished here. Waiting for the long Read
-to drain would hold the execution stage, and with it the next duplicate that
-could cut the long Read, for longer than the requester's ACK timeout.
-
-Any other duplicate Read waits until no pool entry of the QP is left and
-then runs again from its own PSN and RETH.
+Any other duplicate Read runs at once from its own PSN and RETH in a pool
+entry of its own, behind every entry of the QP allocated before it. The lane
+sends in pool order, so its responses leave after every earlier response of
+the QP, and a Read reads no ring. A wait for the QP's entries to be freed
+would give the same order on the wire, but the execution stage serves every
+QP, so the wait would hold the obligations of every QP behind it (section
+3.10).
 
 3.8 Read/Atomic ring
 --------------------
@@ -276,10 +272,14 @@ Atomic, the original value) is written as one 16-byte write. Up to four ring
 writes are open at a time. A Read or Atomic that ends in a NAK writes no
 entry.
 
-A duplicate Atomic waits until no pool entry of the QP is left, so its ring
-read follows every ring write of the QP (ordering rule 8). It then reads the
-whole ring (256 bytes) and compares the first PSN of every valid atomic
-entry among the ``ring_count`` entries written before ``ring_index``. Only
+A duplicate Atomic waits until no new Read or Atomic of the QP is left in
+the pool, so its ring read follows every ring write of the QP (ordering rule
+8). A per-slot flag, set when a new Read or Atomic takes an entry and cleared
+when the slot's last such entry is freed, gives this. Other entries of the
+QP write no ring, and the replay leaves behind them in pool order, so the
+duplicate does not wait for them. It then reads the whole ring (256 bytes)
+and compares the first PSN of every valid atomic entry among the
+``ring_count`` entries written before ``ring_index``. Only
 that window counts, so an entry left by an earlier QP with the same QPN, or
 written before a reset of this one, never matches. A match is answered with
 ``OP_ATOMIC_ACK`` and the saved original value, and nothing is executed
@@ -314,6 +314,39 @@ run inside the new connection. The cancelled entries leave the pool in
 pool order, so the slot is held, and DESTROY_QP waits, until the entries of
 other QPs allocated before them have been sent.
 
+3.10 Waits and the receive path
+-------------------------------
+
+The execution stage serves every QP, and ``nr_rsp`` passes the obligations
+of all QPs on one port in order. An obligation that waits in the stage
+therefore fills the response queue, and ``nr_rsp`` then takes no packet of
+any QP, Writes and Sends included, until ``nr_pkt`` drops arriving packets
+for RX buffer room. For this reason only a duplicate Atomic waits, and only
+for the QP's new Reads and Atomics (section 3.8).
+
+The figures below were taken in ``make test TEST=rx_room_lost_answers
+SEED=8`` (suite plusargs) with a temporary probe of the execution states of
+engine b, on a design in which every duplicate Read that restarted no Read
+waited for all entries of its QP, and a duplicate Atomic did the same.
+
+==========================================  ==========================
+Quantity                                    Value
+==========================================  ==========================
+Cycles waiting, cycles 112,000 to 124,000   9,711 of 12,000
+Cycles of ring reads in the same window     2,237
+Duplicate Atomics over the run              67, waiting 54,644 cycles
+                                            (at most 8,577)
+Ring read per duplicate Atomic              about 570 cycles
+Duplicate Reads over the run                52, waiting 17,877 cycles
+                                            (at most 9,363)
+Outcome                                     QP 0x000204 of engine a in
+                                            RETRY_EXC_ERR at cycle
+                                            186,123
+==========================================  ==========================
+
+Most of the waits of the duplicate Atomics were for duplicate Reads and
+replays of the same QP ahead of them in the pool, which write no ring.
+
 4. Storage and rates
 ====================
 
@@ -329,6 +362,8 @@ Tail                num_slots x 5 bits     1r1w RAM     One read per new Read or
                                                         Atomic, one write per retire
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
+Last new Read or    num_slots x            1r1w RAM     Written per new Read or
+Atomic              log2(rdat_entries)                  Atomic, read per free
 Response queue      8 obligations and      Flops        One push, one pop
                     cancel flags
 Intake              rdat_entries x         1r1w RAM     One write per allocation or
@@ -337,8 +372,6 @@ Intake order        rdat_entries indices   Flops        One push, one read, a
                                                         return
 Restart index       rdat_entries indices   1r1w RAM     One write per Read, one read
                                                         per duplicate Read
-Last end PSN        num_slots x 24 bits    1r1w RAM     One write per allocation, one
-                                                        read per obligation
 Keys                rdat_entries x 76      1r1w RAM     One write per allocation or
                     bits                                restart, one read per
                                                         duplicate Read
@@ -349,9 +382,9 @@ Host reads open     176 pieces             Flops        One push, one pop
 Rows to write       8 rows                 Flops        One push, one pop
 Packets written     16 packets             Flops        One push, one pop
 Ring write queue    4 entries              Flops        One push, one pop
-Per-slot flags      7 x num_slots bits     Flops        Queued, ACK held, pool held,
-                                                        stopped, failed, cancelled,
-                                                        fatal NAK
+Per-slot flags      8 x num_slots bits     Flops        Queued, ACK held, pool held,
+                                                        ring held, stopped, failed,
+                                                        cancelled, fatal NAK
 ==================  =====================  ===========  ==============================
 
 The payload buffer holds 40 KB (``rspbuf_bytes``), two beats a row because
@@ -493,6 +526,12 @@ a host read, an atomic or a release.
      - A 12-packet Read and a NAK remote access error of one QP are queued
        when the QP moves to Error. The Read is answered in full and the NAK
        follows it.
+   * - Duplicate beside another QP
+     - With ring write responses delayed by 3,000 cycles, a two-packet Read
+       of one QP is answered, a duplicate of it follows, and then a Read of
+       another QP. The other QP's response must arrive within 1,500 cycles
+       of the duplicate, both answers of the first QP are checked, and the
+       other QP's Read is answered in full.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench held the placement-busy
@@ -502,19 +541,58 @@ test TEST=backpressure SEED=2``), which stopped in that deadlock, passes, as
 do ``backpressure`` seed 1, ``loss_random`` seeds 1 and 2, ``atomics`` and
 ``atomic_dup_after_later``. The faults once applied to copies of the earlier
 design were not applied again to this one. Random traffic over many QPs is
-not part of this testbench, and neither are the restart of a queued Read in
-place nor a duplicate Read past the QP's queued responses. Those two reach
-this unit only in the top-level tests with Read resends (``read_duplicates``,
-``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
-duplicates took them.
+not part of this testbench, and neither is the restart of a queued Read in
+place. It reaches this unit only in the top-level tests with Read resends
+(``read_duplicates``, ``read_sweep``, ``perf_read_64k``), where no probe has
+confirmed which duplicates took it. The case of a duplicate beside another
+QP fails on the design of section 3.10, where the other QP was answered
+about 3,100 cycles after the duplicate (seeds 1 and 2).
+
+With the waits of section 3.10 removed, the top-level runs below pass
+(``make test TEST=name SEED=n``, with the suite plusargs of each line). The
+run of seed 8 completes every WR, with its last completion at cycle 131,746,
+29 restarts and no retry limit reached, and ``perf_read_64k`` still gives
+93.86 % of bus capacity. The flow probe of that run over cycles 112,247 to
+124,178 (``+soak_flow_cycle=112000``) shows engine b taking 202 obligations
+on ``rsp_op`` and holding it in 22.2 % of the cycles, where the design of
+section 3.10 took 20 and held it in 99.8 %. The rest of that hold is the
+ring reads of duplicate Atomics (inferred, not probed).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Extra plusargs
+   * - ``rx_room_lost_answers``
+     - 1, 2, 5, 8
+     -
+   * - ``rx_room_host_timing``
+     - 1, 5
+     -
+   * - ``unkind_host_timing``
+     - 1
+     -
+   * - ``unkind_host_timing``
+     - 3
+     - ``+mem_write_latency=1500``
+   * - ``loss_random``
+     - 1 to 4
+     -
+   * - ``read_duplicates``, ``read_dup_order``, ``read_cut_by_error``,
+       ``read_cut_by_reset``, ``read_depths``, ``read_sweep``,
+       ``perf_read_64k``, ``atomics``, ``atomic_dup_after_later``,
+       ``read_replay_room_drop``
+     - 1
+     -
 
 7. Not built
 ============
 
 * A duplicate Read whose Read lost its restart index word to a later Read,
   or that falls inside a taken Read while another Read is cut, is not
-  restarted. It waits for the QP's pool entries and runs again, so that
-  Read's responses from the duplicate's PSN on are sent twice.
+  restarted. It runs again in its own entry behind the QP's entries, so
+  that Read's responses from the duplicate's PSN on are sent twice.
 * A duplicate that cuts a Read the fetch stage cannot return to (an Atomic
   taken after that Read, or a restart of it already under way) runs in its
   own pool entry after every entry allocated before it, so the responses of
@@ -522,6 +600,8 @@ duplicates took them.
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
-* A duplicate waiting for its QP's pool entries holds up the obligations of
-  other QPs behind it, and so does an obligation of a restarted slot waiting
-  for the slot's cancelled entries.
+* A duplicate Atomic holds the execution stage while it waits for the QP's
+  new Reads and Atomics to be freed and while it reads the ring, about 500
+  cycles of host read latency. The obligations of other QPs wait behind it,
+  and so do those behind an obligation of a restarted slot waiting for the
+  slot's cancelled entries.

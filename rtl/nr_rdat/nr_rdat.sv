@@ -118,6 +118,7 @@ module nr_rdat
   logic     [NumSlots-1:0] cancel_q;
   logic     [NumSlots-1:0] closing_q;
   logic     [NumSlots-1:0] pool_held_q;
+  logic     [NumSlots-1:0] ring_held_q;
   logic     [NumSlots-1:0] discard;
   logic                    slice_rsp_valid_q;
   nr_slot_t                slice_rsp_slot_q;
@@ -336,6 +337,7 @@ module nr_rdat
   logic                            alloc_valid;
   nr_slot_t                        alloc_slot;
   logic           [PoolIndexW-1:0] alloc_index;
+  logic                            alloc_ring;
   logic                            retire_valid;
   nr_slot_t                        retire_slot;
   logic           [PoolIndexW-1:0] retire_index;
@@ -428,7 +430,7 @@ module nr_rdat
       .cancel             (cancel_q),
       .cancel_valid       (slice_cancel),
       .cancel_slot        (slice_req.slot),
-      .pool_held          (pool_held_q),
+      .ring_held          (ring_held_q),
       .tail_load_valid    (tail_load_valid),
       .tail_load_slot     (slice_req.slot),
       .tail_load_value    (tail_load_value),
@@ -484,6 +486,7 @@ module nr_rdat
       .alloc_valid        (alloc_valid),
       .alloc_slot         (alloc_slot),
       .alloc_index        (alloc_index),
+      .alloc_ring         (alloc_ring),
       .retire_valid       (retire_valid),
       .retire_slot        (retire_slot),
       .retire_index       (retire_index),
@@ -499,9 +502,12 @@ module nr_rdat
   // Two copies of the pool entry last allocated to each slot, one read when
   // an entry's last response leaves and one when an entry is freed. The
   // entry is the slot's last one when the copy matches. An allocation in the
-  // read cycle is not yet in the copy, so it blocks the release.
+  // read cycle is not yet in the copy, so it blocks the release. A third RAM
+  // keeps the slot's last new Read or Atomic, whose release frees the ring.
   logic     [PoolIndexW-1:0] last_sent;
   logic     [PoolIndexW-1:0] last_freed;
+  logic     [PoolIndexW-1:0] last_ring;
+  logic                      ring_check_q;
   logic                      retire_check_q;
   nr_slot_t                  retire_slot_q;
   logic     [PoolIndexW-1:0] retire_index_q;
@@ -541,12 +547,27 @@ module nr_rdat
       .rdata(last_freed)
   );
 
+  nr_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(PoolIndexW)
+  ) u_last_ring (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (alloc_valid && alloc_ring),
+      .waddr(alloc_slot[SlotIndexW-1:0]),
+      .wdata(alloc_index),
+      .re   (free_valid),
+      .raddr(free_slot[SlotIndexW-1:0]),
+      .rdata(last_ring)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_check_q <= 1'b0;
       retire_slot_q  <= '0;
       retire_index_q <= '0;
       free_check_q   <= 1'b0;
+      ring_check_q   <= 1'b0;
       free_slot_q    <= '0;
       free_index_q   <= '0;
     end else begin
@@ -554,6 +575,7 @@ module nr_rdat
       retire_slot_q  <= retire_slot;
       retire_index_q <= retire_index;
       free_check_q   <= free_valid && !(alloc_valid && alloc_slot == free_slot);
+      ring_check_q   <= free_valid && !(alloc_valid && alloc_ring && alloc_slot == free_slot);
       free_slot_q    <= free_slot;
       free_index_q   <= free_index;
     end
@@ -577,6 +599,7 @@ module nr_rdat
       queued_q    <= '0;
       ack_held_q  <= '0;
       pool_held_q <= '0;
+      ring_held_q <= '0;
     end else begin
       if (retire_check_q && last_sent == retire_index_q && !retire_waiting) begin
         queued_q[retire_slot_q[SlotIndexW-1:0]] <= 1'b0;
@@ -589,6 +612,12 @@ module nr_rdat
       end
       if (alloc_valid) begin
         pool_held_q[alloc_slot[SlotIndexW-1:0]] <= 1'b1;
+      end
+      if (ring_check_q && last_ring == free_index_q) begin
+        ring_held_q[free_slot_q[SlotIndexW-1:0]] <= 1'b0;
+      end
+      if (alloc_valid && alloc_ring) begin
+        ring_held_q[alloc_slot[SlotIndexW-1:0]] <= 1'b1;
       end
       if (ack_out_fire && ack_out_last) begin
         ack_held_q[out_q.slot[SlotIndexW-1:0]] <= 1'b0;

@@ -21,7 +21,7 @@ module nr_rdat_exec
     input logic [Cfg.num_slots-1:0] ack_held,
     input logic [Cfg.num_slots-1:0] stopped,
     input logic [Cfg.num_slots-1:0] failed,
-    input logic [Cfg.num_slots-1:0] pool_held,
+    input logic [Cfg.num_slots-1:0] ring_held,
 
     // Slots whose cancelled entries are still in the pool, and a cancel now
     input logic [Cfg.num_slots-1:0] cancel,
@@ -95,6 +95,7 @@ module nr_rdat_exec
     output logic                                    alloc_valid,
     output nr_slot_t                                alloc_slot,
     output logic     [$clog2(Cfg.rdat_entries)-1:0] alloc_index,
+    output logic                                    alloc_ring,
     output logic                                    retire_valid,
     output nr_slot_t                                retire_slot,
     output logic     [$clog2(Cfg.rdat_entries)-1:0] retire_index,
@@ -232,7 +233,6 @@ module nr_rdat_exec
   logic                [           4:0] retire_ring_index;
   logic                                 retire_indexed;
   logic                [           4:0] outstanding;
-  logic                                 is_read;
   logic                                 fetch_push;
   logic                                 fetch_push_ready;
   nr_rdat_fetch_t                       fetch_in;
@@ -318,8 +318,7 @@ module nr_rdat_exec
 
   assign alloc_valid = job_push;
   assign alloc_slot = cur_q.slot;
-
-  assign is_read = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_DUP_READ);
+  assign alloc_ring = job_in.indexed;
 
   // An obligation taken before its QP was cancelled is dropped. One taken
   // after a restart waits until the cancelled entries of its slot are gone,
@@ -478,33 +477,6 @@ module nr_rdat_exec
   assign stop_failed = lane_stop_valid;
 
   // ---------------------------------------------------------------------------
-  // End PSN of the last entry of each slot
-  // ---------------------------------------------------------------------------
-
-  // Read in the pop cycle and held by the RAM until the next pop. Only a slot
-  // that holds pool entries is compared, and its last entry is among them.
-  nr_psn_t last_end;
-  nr_psn_t last_end_delta;
-  logic    after_held;
-
-  nr_ram_1r1w #(
-      .Depth(NumSlots),
-      .Width(PSN_W)
-  ) u_last_end (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (job_push),
-      .waddr(cur_q.slot[SlotIndexW-1:0]),
-      .wdata(is_read ? cur_end_q : cur_q.psn + 1'b1),
-      .re   (queue_pop),
-      .raddr(queue_head.slot[SlotIndexW-1:0]),
-      .rdata(last_end)
-  );
-
-  assign last_end_delta = cur_q.psn - last_end;
-  assign after_held     = !last_end_delta[PSN_W-1];
-
-  // ---------------------------------------------------------------------------
   // Duplicate Read inside a Read in progress
   // ---------------------------------------------------------------------------
 
@@ -584,7 +556,7 @@ module nr_rdat_exec
   // A restart cuts the Read it falls inside, so that Read sends no packet
   // from the duplicate's PSN on. One Read is cut at a time. An earlier cut
   // of the same Read that lies before the new one is kept, and a duplicate
-  // inside another Read while a cut is set waits for the QP's entries.
+  // inside another Read while a cut is set runs in its own entry.
   always_comb begin
     nr_psn_t cut_order;
     cut_order = cur_q.psn - cut_psn_q;
@@ -668,21 +640,18 @@ module nr_rdat_exec
         E_FIND:  state_q <= E_PROBE;
         E_PROBE: state_q <= E_PATCH;
         E_PATCH: begin
-          // A restart runs at once, without waiting for the QP's entries
-          if (patch_ok || restart) begin
-            cur_merged_q <= 1'b1;
-            state_q      <= E_PUSH;
-          end else begin
-            state_q <= (head_ok || taken_ok) ? E_PUSH : E_DRAIN;
-          end
+          // A duplicate Read that restarts no Read runs at once behind the
+          // QP's entries. Waiting for them to be freed would change nothing
+          // on the wire but would hold every QP behind it.
+          cur_merged_q <= patch_ok || restart;
+          state_q      <= E_PUSH;
         end
         E_DRAIN: begin
-          // Every pool entry of the QP freed, so a ring read follows the
-          // QP's ring writes (ordering rule 8). A duplicate Read past every
-          // PSN the QP holds in the pool reads no ring and cannot pass a
-          // response of the QP, so it goes on at once.
-          if (!pool_held[cur_q.slot[SlotIndexW-1:0]] || (is_read && after_held)) begin
-            state_q <= is_read ? E_PUSH : E_LOOKUP;
+          // Every new Read and Atomic of the QP freed, so the ring read
+          // follows the QP's ring writes (ordering rule 8). Other entries of
+          // the QP write no ring and leave ahead of the replay in pool order.
+          if (!ring_held[cur_q.slot[SlotIndexW-1:0]]) begin
+            state_q <= E_LOOKUP;
           end
         end
         E_LOOKUP: begin

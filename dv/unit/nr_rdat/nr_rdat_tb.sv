@@ -1541,6 +1541,51 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 14: duplicate Read beside another QP
+  // ---------------------------------------------------------------------------
+
+  // A duplicate of a finished Read whose ring write is still open must not
+  // hold the Read of another QP behind it until that write has its response
+  task automatic case_duplicate_beside();
+    localparam int unsigned Slot = 55;
+    localparam int unsigned Other = 56;
+    localparam int unsigned Delay = 3000;
+    localparam longint unsigned Va = 64'h2400_0000;
+    longint unsigned start;
+    longint unsigned took;
+    slice_fill(Slot);
+    slice_fill(Other);
+    ring_done_delay = Delay;
+    send_op(read_op(Slot, 24'h000505, 24'd400, Va, 2 * MtuBytes, 4, 0));
+    wait_packets(Slot, 2);
+    start = cycle;
+    send_op(read_op(Slot, 24'h000505, 24'd400, Va, 2 * MtuBytes, 4, 1));
+    send_op(read_op(Other, 24'h000506, 24'd20, Va, MtuBytes, 4, 0));
+    wait_packets(Other, 1);
+    took = cycle - start;
+    wait_quiet("duplicate beside");
+    ring_done_delay = 20;
+
+    if (took >= Delay / 2)
+      fail($sformatf("duplicate beside: other QP answered after %0d cycles", took));
+    if (got[Slot].size() != 4) begin
+      fail($sformatf("duplicate beside: %0d packets, expected 4", got[Slot].size()));
+    end else begin
+      for (int k = 0; k < 2; k++)
+      check_read_packet("duplicate beside first", got[Slot][k], 24'd400, k, 2, Va, 2 * MtuBytes);
+      for (int k = 0; k < 2; k++)
+      check_read_packet("duplicate beside again", got[Slot][2+k], 24'd400, k, 2, Va, 2 * MtuBytes);
+    end
+    if (got[Other].size() != 1) begin
+      fail($sformatf("duplicate beside: %0d packets of the other QP", got[Other].size()));
+    end else begin
+      check_read_packet("duplicate beside other", got[Other][0], 24'd20, 0, 1, Va, MtuBytes);
+    end
+    got[Slot].delete();
+    got[Other].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1582,6 +1627,7 @@ module nr_rdat_tb;
     case_cancel_error();
     case_cancel_reset();
     case_error_after_nak();
+    case_duplicate_beside();
 `endif
 
     if (got_total == 0) fail("no responses at all");
