@@ -953,10 +953,10 @@ executing                                        Duplicate Read inside the Read 
                                                  duplicate's PSN and RETH, and the duplicate
                                                  sends nothing more. Inside a queued Read whose
                                                  host reads have started: the Read is sent in
-                                                 full and the duplicate after it. Duplicate
-                                                 Read past every PSN of the QP's queued
-                                                 responses: answered behind them, without
-                                                 waiting for them to leave. Duplicate
+                                                 full and the duplicate after it. Any other
+                                                 duplicate Read: answered behind the QP's
+                                                 queued responses, without waiting for them
+                                                 to leave. Duplicate
                                                  Atomic: answered after the original retires,
                                                  from the saved value
 Context fetch while a writeback of the same      The fetch waits for the writeback's write response
