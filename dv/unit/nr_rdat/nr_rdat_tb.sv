@@ -1029,11 +1029,16 @@ module nr_rdat_tb;
   // one QP fill the lane's descriptor register, the pool, the obligation in
   // execution and the 8-entry response queue. The next ACK is then held
   // off. Once the lane runs again, everything leaves in order.
+  //
+  // The count ends after 1,000 cycles without a taken ACK. The Read reaches
+  // the descriptor register only once its data is in, and a translation
+  // miss of this testbench alone takes up to 499 cycles.
   task automatic case_pool();
     localparam int unsigned Slot = 50;
     localparam nr_qpn_t Qpn = 24'h000505;
     localparam longint unsigned Va = 64'h4000_0000;
     localparam int unsigned Capacity = 1 + Cfg.rdat_entries + 1 + 8;
+    localparam int unsigned IdleLimit = 1000;
     int unsigned     accepted;
     longint unsigned idle;
     slice_fill(Slot);
@@ -1041,7 +1046,7 @@ module nr_rdat_tb;
     send_op(read_op(Slot, Qpn, 24'd1000, Va, MtuBytes, 16, 0));
     accepted = 1;
     idle     = 0;
-    while (idle < 200 && accepted < Capacity + 10) begin
+    while (idle < IdleLimit && accepted < Capacity + 10) begin
       rsp_op_valid <= 1'b1;
       rsp_op       <= ack_op(Slot, 24'd1000 + PSN_W'(accepted));
       @(posedge clk);
