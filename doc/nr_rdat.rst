@@ -477,6 +477,9 @@ a host read, an atomic or a release.
    * - Pool
      - With the response lane stopped, exactly ``Cfg.rdat_entries`` + 10
        obligations are taken, and all leave in order once the lane runs.
+       The count ends after 1,000 cycles without a taken obligation, which
+       is longer than the long translation delay of the testbench (up to
+       499 cycles) and the host read behind it.
    * - Cancel by Error
      - A 64-packet Read, a Read, an Atomic and two ACKs of one QP are under
        way when the QP moves to Error. At most the response already offered
