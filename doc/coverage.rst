@@ -34,6 +34,11 @@ Known issues                    A failing run is not merged, so it would cost ti
 ``read_sweep``
 ``cache_churn``,                Load runs of thousands of QPs, each close to the
 ``xlat_thrash``                 CPU limit of a run in the coverage build
+``rnr_record_starvation``       A run with a watchdog of 8,000,000 cycles, not
+                                tried in the coverage build
+Lines ending in ``@asap7``      The top level is built with the flop RAMs. The
+                                macro wrappers are reached by the
+                                ``nr_common_asap7`` unit testbench
 ==============================  ===================================================
 
 A new suite line that passes is added to the coverage list unless one of
@@ -79,8 +84,76 @@ File                Contents
 2 Results
 =========
 
-The figures of the last run, the tree and the list they were measured on,
-are given in the Nanning-RDMA Top-Level Verification datasheet, section 6.
+``make coverage JOBS=3`` was run with ``NR_TEST_JOBS=3`` at ``nice -n 15``
+on the shared build host, under a load average of 20 to 25, on the RTL and
+tests of this tree. A first run on the list of 73 top-level runs built every
+testbench in 42 minutes (19 for the unit testbenches, 23 for the top level)
+and made its 106 runs and the merge in 14 minutes. All of them passed. It gave 96.0% of
+the line points (1,623 of 1,691), 96.6% of the branch points (3,209 of
+3,322) and 110 of the 117 cover bins. The list then gained the 62 suite
+lines that section 1 does not leave out, and a second run kept the builds
+of the first and made 168 runs in 23 minutes, the unit testbenches on seeds
+1, 2 and 3 and the 135 top-level runs. Every run passed, so no data was left
+out. The figures below are those of the second run. The target reports a
+failure only for the 6 unhit cover bins.
+
+The following table gives the figures printed by the target.
+
+==========  ===============  =======  ===============  =======  ========
+Unit        Line points hit  Line     Branch points    Branch   Excluded
+                                      hit
+==========  ===============  =======  ===============  =======  ========
+common      31 of 31         100.0%   62 of 62         100.0%   41
+nr_cmd      167 of 181       92.3%    218 of 236       92.4%    5
+nr_cq       48 of 51         94.1%    74 of 76         97.4%    2
+nr_ctx      192 of 196       98.0%    312 of 320       97.5%    5
+nr_dma      110 of 110       100.0%   201 of 202       99.5%    56
+nr_mpt      76 of 85         89.4%    130 of 130       100.0%   0
+nr_pkt      176 of 178       98.9%    338 of 340       99.4%    34
+nr_rdat     145 of 146       99.3%    404 of 408       99.0%    7
+nr_req      170 of 172       98.8%    444 of 458       96.9%    6
+nr_rsp      161 of 162       99.4%    293 of 298       98.3%    3
+nr_rtx      180 of 186       96.8%    389 of 412       94.4%    4
+nr_sched    104 of 116       89.7%    223 of 236       94.5%    0
+nr_tmr      76 of 76         100.0%   144 of 144       100.0%   3
+nr_top      1 of 1           100.0%   0 of 0           100.0%   0
+Total       1637 of 1691     96.8%    3232 of 3322     97.3%    166
+==========  ===============  =======  ===============  =======  ========
+
+Both totals meet the target of 90%. Of the 166 excluded points, 72 lie in
+checker code and in the ASAP7 macro models, and the other 94 are the
+unreachable points of section 4. With only the first 72 left out, the same
+data gives 92.7% of the line points (1,637 of 1,765) and 96.7% of the
+branch points (3,232 of 3,342), with ``nr_dma`` at 70.5% of its lines,
+because 46 of its line points lie in functions that only size its queues
+while the design is elaborated. ``nr_rtx_queues`` and ``nr_rdat_read`` hold
+only instances and plain assignments and have no points.
+
+``nr_sched`` and ``nr_mpt`` are the lowest units in lines. ``nr_mpt`` misses
+the 2 MB and 1 GB arms of its page mask and page index functions, although
+``key_checks`` translates through 2 MB and 1 GB pages and passes, and why
+was not looked into. The unhit points of every unit are listed in
+``build/cov/uncovered.txt`` (144 points).
+
+The runs hit 111 of the 117 cover bins. The following bins were not hit.
+
+======================  ===========================================================
+Covergroup              Bins not hit
+======================  ===========================================================
+``aeth_sent``           Invalid request, remote access and remote operational
+                        NAKs
+``completion``          Local length
+``psn_wrap``            Read response
+``receive_sge``         16 SGEs
+======================  ===========================================================
+
+Every bin of ``aeth_received`` was hit, so the engines did send those NAKs,
+and ``recv_too_small`` and ``recv_sges`` pass with the CQEs the model
+predicts. The covergroups that sample the NAKs sent, the local length
+completion and the 16-SGE receive WQE do not see those events, and why was
+not looked into. No test sends a Read whose response PSNs wrap, so the
+``psn_wrap`` bin of Read responses is a hole of the tests. The RNR NAK
+sent, unhit on the list of 73 runs, was hit by the added lines.
 
 3 Cover points
 ==============
@@ -131,9 +204,10 @@ line, with a file pattern, a line range or a regular expression on the source
 line, and a reason. The script refuses an entry without a reason and notes
 an entry that matches no point.
 
-The following exclusions are in force. None of the points they remove was
-hit in the run given in the Nanning-RDMA Top-Level Verification datasheet,
-section 6.
+The following exclusions are in force. The checker code and the macro
+models of the first two rows run in simulation, so their points are hit.
+None of the points removed by the other rows was hit in the run of section
+2.
 
 ======================================  ===================  ==================================================
 Files                                   Lines                Reason
