@@ -1111,97 +1111,9 @@ datasheet, section 3, and the bins hit are given in section 6.
 6. Coverage results
 ===================
 
-``make coverage JOBS=2`` was run with ``NR_TEST_JOBS=3`` on the shared build
-host under a load average of 20 to 25, on the RTL and the tests of this
-tree, with the list ``dv/tests/cases/coverage.txt`` of 73 top-level runs. A
-first run built every testbench, which took about 70 minutes at that load,
-and ran a shorter list of 38 top-level runs. Its merge step failed, because
-the script did not yet read the result lines that now carry run times, and
-its data was merged and reported by hand with the same commands. The
-figures below are those of the second run, which kept the builds of the
-first and took 27 minutes for its 102 runs (the unit testbenches on seeds 1,
-2 and 3, and the 73 top-level runs). Every run passed except
-``nr_rdat_reduced`` on seed 2 (see the known issues), whose data is not
-merged. The target therefore reports a failure, and also for the 7 unhit
-cover bins below.
-
-The following table gives the figures printed by the target.
-
-==========  ===============  =======  ===============  =======  ========
-Unit        Line points hit  Line     Branch points    Branch   Excluded
-                                      hit
-==========  ===============  =======  ===============  =======  ========
-common      24 of 24         100.0%   46 of 46         100.0%   41
-nr_cmd      155 of 170       91.2%    205 of 224       91.5%    5
-nr_cq       47 of 50         94.0%    70 of 72         97.2%    2
-nr_ctx      191 of 195       97.9%    306 of 314       97.5%    5
-nr_dma      109 of 109       100.0%   197 of 198       99.5%    56
-nr_mpt      76 of 85         89.4%    130 of 130       100.0%   0
-nr_pkt      170 of 175       97.1%    323 of 326       99.1%    34
-nr_rdat     136 of 137       99.3%    367 of 370       99.2%    7
-nr_req      162 of 167       97.0%    394 of 410       96.1%    6
-nr_rsp      161 of 162       99.4%    293 of 298       98.3%    1
-nr_rtx      161 of 167       96.4%    335 of 358       93.6%    1
-nr_sched    93 of 111        83.8%    202 of 222       91.0%    0
-nr_tmr      66 of 66         100.0%   110 of 110       100.0%   3
-nr_top      1 of 1           100.0%   0 of 0           100.0%   0
-Total       1552 of 1619     95.9%    2978 of 3078     96.8%    161
-==========  ===============  =======  ===============  =======  ========
-
-Both totals meet the target of 90%. Without the exclusions added in this
-tree (section 4 of the coverage datasheet) the same data gives 91.7% of the
-line points and 96.1% of the branch points, with ``nr_dma`` at 70.3% of its
-lines, because 46 of its line points lie in functions that only size its
-queues while the design is elaborated. ``nr_rtx_queues`` and
-``nr_rdat_read`` hold only instances and plain assignments and have no
-points. ``nr_sched`` is the lowest unit. Its unhit points are the wait for
-tracker records and its wake (reached only by ``rnr_record_starvation``, a
-known issue), the hold of a message at the limit of 2^23 outstanding PSNs
-and its wake, two doorbells of one QP merged in the doorbell queue, a saturated
-pacing charge, and parts of the RNR park and ready-list paths. In ``nr_cmd``
-no test reads back ``CTX_BASE_LO`` to ``EVENT_VECTOR`` or a mailbox word, or
-writes 0 to ``STATUS``, and the retried internal command after a busy set
-is not reached. ``nr_mpt`` misses the 2 MB and 1 GB arms of its page mask and
-page index functions, although ``key_checks`` translates through 2 MB and
-1 GB pages and passes. Why was not looked into.
-
-The runs hit 110 of the 117 cover bins. The following bins were not hit.
-
-======================  ===========================================================
-Covergroup              Bins not hit
-======================  ===========================================================
-``aeth_sent``           RNR NAK, invalid request, remote access and remote
-                        operational NAKs
-``completion``          Local length
-``psn_wrap``            Read response
-``receive_sge``         16 SGEs
-======================  ===========================================================
-
-Every bin of ``aeth_received`` was hit, and ``recv_too_small`` and
-``recv_sges`` passed with the CQEs the model predicts, so the engines did
-send those NAKs, write ``LOC_LEN_ERR`` and consume 16-SGE receive WQEs. The
-covergroups of ``nr_tb_cover.sv`` that sample them on the transmit lanes, the
-completion requests and the receive walk do not see those events, and why
-was not looked into. No test sends a Read whose response PSNs wrap, so the
-``psn_wrap`` bin of read responses is a hole of the tests.
-
-The three tests added last passed in both runs, each followed by the packet
-check. In the second run they gave the following results.
-
-=====================  ======  ==============  =====================================================
-Test                   Seed    Cycles          Result
-=====================  ======  ==============  =====================================================
-``command_limits``     1       20,000          PASS, 10 s of CPU time. 16 commands were accepted
-                                               before ``CMD_FREE`` stayed 0
-``atomic_host_error``  1       30,800          PASS, 15 s of CPU time. One error response in each
-                                               round (a write error, then a read error)
-``paced_sl_mix``       1       82,800          PASS, 39 s of CPU time. The least slack of a paced
-                                               message against its bound was 2,112 cycles on the
-                                               clamped entry, 5,872 and 8,234 cycles on the others
-=====================  ======  ==============  =====================================================
-
-They were run only in the coverage build, on seed 1, and not in the build of
-``make test``.
+The figures of the last run of ``make coverage`` (line, branch and cover
+points per unit, the list of runs, the exclusions and the unhit cover bins)
+are given in the Nanning-RDMA Coverage datasheet, section 2.
 
 7. Not covered yet
 ==================

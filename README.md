@@ -166,7 +166,7 @@ Known issues, never here.
 | Read-response placement of `nr_rtx`, one 64-packet Read at PMTU 256 answered back to back (no target of its own) | 5.4 cycles a response with 1 SGE, 5.6 with 16 SGEs, measured before the placement queues went from 8 to 16 jobs; with 16 jobs and the write outcome of each placement the Read reaches its CQE in 391 cycles with 1 SGE and 404 with 16 | `make test TEST=nr_rtx` (placement rate case) |
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (28 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, 281 s on a host with a load average of 17 to 25 | `make formal` |
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
-| Line and branch coverage of the unit testbenches (seeds 1 to 3) and 73 top-level runs of `dv/tests/cases/coverage.txt`, RTL of the tree before this build, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 95.9 % of line points (1,552 of 1,619) and 96.8 % of branch points (2,978 of 3,078); 91.7 % and 96.1 % without the exclusions; 110 of 117 cover bins | `make coverage` |
+| Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL of this tree before the `nr_rdat` duplicate change, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 26 of the 28 rows judged were killed (11 by a design assertion, 6 by a testbench cycle watchdog and 9 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no judged CI row left alive. M18 and M23, which compile the whole testbench, were still building with one job each when this table was written; on the tree before this one both were killed | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 5,400 cycles a CPU second (8.8 s of CPU time) | `make test TEST=write_basic` |
 | Suite of this tree, six tests at once, in the CI run below | 170 passed, 0 failed, 5 known failures (`perf_write_4k`, `perf_small_writes`, `perf_resend_burst`, `fence_after_atomics` seed 1, `rx_room_lost_answers`) | `make test` |
@@ -213,7 +213,6 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 - `fence_after_atomics` (seed 1): a fenced Read with five SGEs left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). Every CQE and the wire order are correct. 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. Seed 2 passes.
-- `nr_rdat_reduced` (seed 2) fails in the coverage build of `make coverage` only: the pool case counts 25 obligations taken with the response lane stopped where it expects 26. The same seed passes in `make test`. The builds differ only in coverage counters, which change the random initial values, so something seems to depend on an initial value rather than on reset (inferred, not probed).
 
 Targets missed, with the best figure:
 
@@ -275,8 +274,8 @@ Weaknesses found by reading, by probes or by the models:
 Sign-off:
 
 - Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (about 100 minutes of builds and runs on a loaded host) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI.
-- Coverage was measured on the RTL of the tree before this build, so the changes of this build (pacing per packet, the descriptor queue, the `nr_tmr` address registers, the restart fix) are not in the figure. `nr_sched` has the lowest line figure (83.8 %): the wait for tracker records and its wake, the 2^23 outstanding-PSN hold, doorbell merging and a saturated pacing charge are not reached. 7 of the 117 cover bins are not hit: the RNR, invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs in other tests, so the cover module seems to miss them (not found why). `nr_rdat_reduced` seed 2 fails in the coverage build only (see above), so `make coverage` still reports a failure.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI.
+- Coverage was measured on the RTL of this tree before the `nr_rdat` duplicate change, which is not in the figure. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (not found why), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins. The 62 suite lines added to the coverage list ran only in the coverage build there.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
