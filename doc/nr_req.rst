@@ -627,8 +627,12 @@ probe, not kept, showed a stale holder released in ``fence_after_atomics``
 tail, and later reads of an ended grant kept out of the park in
 ``fence_after_atomics`` seed 1, ``held_flush_fence`` and ``signaling_mixed``.
 The last CQE of the first round of ``fence_after_atomics`` seed 1 is written
-64 cycles later than before, so the second round starts 64 cycles later (not
-analysed). The same build passes ``fence_after_read``, ``fence_flush_error``,
+64 cycles later than before, so the second round starts 64 cycles later. The
+first round issues two tail reads fewer than before, because two stale reads
+that took the park before are now kept out of it, and the host memory model of
+the testbench makes its random choices per read, which can change the later
+timing (reasoned). The 64 cycles were not traced further. The same build
+passes ``fence_after_read``, ``fence_flush_error``,
 ``gather_read_error``, ``wqe_read_error``, ``send_write_sweep`` seeds 1 and
 2, ``signaling_mixed``, ``held_flush_records``, ``held_flush_fence``,
 ``rnr_retry``, ``dr27_paced_message`` and ``sqd_drain``, and gives 67.71 % of
