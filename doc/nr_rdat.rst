@@ -224,18 +224,26 @@ in the Read's pool entry while its last response has not been handed to the
 lane. The Read at the head of the pool is compared with the duplicate
 directly. Any other such Read is the candidate of the restart index, and it
 counts only while its pool index lies between the lane's entry and the next
-allocation, because the key words of an entry reused by a packet without a
-fetch are stale. The Read is cut at the duplicate's PSN, its intake entry is
-rewritten from the duplicate's PSN and RETH, and the fetch stage returns to
-its order position and takes it and every later entry again. The fetch
-stage changes its epoch at the return, and every record carries the epoch
-of its tag. The lane sends the cut Read's records of the earlier epoch up to
-the cut and discards the rest of them, together with the records of later
-entries fetched before the return, once their data has arrived, which frees
-their buffer rows. The first record of the new epoch opens a new response
-at the duplicate's PSN (first or only), and the Read then runs to its end,
-ahead of every later entry. The duplicate takes a pool entry that sends
-nothing, and the Read writes its ring entry once with its whole PSN range.
+allocation and the pool entry there was allocated for the fetch stage. The
+pool keeps one flag per entry for this. The key words of an entry reused by
+an ACK, NAK, replay or dropped obligation are those of the Read it held
+before, and such an entry can lie inside the range while it waits for the
+lane. Without the flag, a duplicate inside a Read that had already left
+restarted the reused entry. The fetch stage then returned to the old Read's
+order position and fetched again the Reads filed after it, whose pool
+entries had been reused as well, and their records went out with later Reads
+of any QP as the wrong payload. The Read is cut at the duplicate's PSN, its
+intake entry is rewritten from the duplicate's PSN and RETH, and the fetch
+stage returns to its order position and takes it and every later entry
+again. The fetch stage changes its epoch at the return, and every record
+carries the epoch of its tag. The lane sends the cut Read's records of the
+earlier epoch up to the cut and discards the rest of them, together with the
+records of later entries fetched before the return, once their data has
+arrived, which frees their buffer rows. The first record of the new epoch
+opens a new response at the duplicate's PSN (first or only), and the Read
+then runs to its end, ahead of every later entry. The duplicate takes a pool
+entry that sends nothing, and the Read writes its ring entry once with its
+whole PSN range.
 
 The fetch stage waits for a translation request already on offer before it
 returns, and takes no entry while a return is pending. The return is made
@@ -327,6 +335,8 @@ Payload buffer      rspbuf_bytes / 128     1-port RAM,  One row read or one row
 Entry pool          rdat_entries entries   1r1w RAM     One allocation, one head read
 Tail                num_slots x 5 bits     1r1w RAM     One read per new Read or
                                                         Atomic, one write per retire
+Fetched flags       rdat_entries bits      Flops        One write per allocation, one
+                                                        read per duplicate Read
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
 Response queue      8 obligations and      Flops        One push, one pop
@@ -493,6 +503,13 @@ a host read, an atomic or a release.
      - A 12-packet Read and a NAK remote access error of one QP are queued
        when the QP moves to Error. The Read is answered in full and the NAK
        follows it.
+   * - Stale restart
+     - A 4-packet Read is answered in full. With the lane stopped, a Read
+       and ACKs of the same QP then fill the pool round until an ACK takes
+       the first Read's pool entry, and a duplicate for the first Read's
+       last three packets arrives. The second Read and the ACKs are
+       answered, and the duplicate then runs in full from its own PSN and
+       address.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench held the placement-busy
@@ -507,6 +524,14 @@ place nor a duplicate Read past the QP's queued responses. Those two reach
 this unit only in the top-level tests with Read resends (``read_duplicates``,
 ``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
 duplicates took them.
+
+The stale restart case fails on the design without the fetched flags of
+section 3.7 at seeds 1 to 3, with the duplicate's three responses missing
+(255 responses where 258 are expected, 15 where 18 are expected at the
+reduced size), because the duplicate restarted the ACK's entry and sent
+nothing itself. With the flags, ``read_duplicates``, ``read_dup_order``,
+``read_cut_by_error``, ``read_cut_by_reset``, ``atomics``,
+``atomic_dup_after_later`` and ``loss_random`` seeds 1 to 4 pass.
 
 7. Not built
 ============

@@ -242,6 +242,7 @@ module nr_rdat_exec
   logic                                 probe_valid;
   logic                [PoolIndexW-1:0] probe_index;
   logic                                 probe_pending;
+  logic                                 probe_fetched;
   nr_slot_t                             probe_slot;
   nr_psn_t                              probe_psn;
   nr_psn_t                              probe_end;
@@ -300,7 +301,10 @@ module nr_rdat_exec
       .push_ready (job_push_ready),
       .push_job   (job_in),
       .push_slot  (cur_q.slot),
+      .push_fetch (fetch_push),
       .push_index (alloc_index),
+      .probe_index(probe_index),
+      .probe_fetch(probe_fetched),
       .patch_valid(patch),
       .patch_index(probe_index),
       .patch_job  (patch_job),
@@ -527,8 +531,9 @@ module nr_rdat_exec
 
   // A Read that the fetch stage has taken, found by the restart index, is
   // still in progress while its pool index lies between the lane's entry and
-  // the next allocation. The key words of an entry reused by a packet
-  // without a fetch are stale, so the range is checked as well.
+  // the next allocation and that entry was allocated for the fetch stage.
+  // An entry reused by a packet without a fetch keeps stale key words and
+  // can lie inside the range, so both are checked.
   always_comb begin
     nr_psn_t               offset;
     nr_psn_t               span;
@@ -539,7 +544,7 @@ module nr_rdat_exec
     ahead        = probe_index - job_index;
     unsent       = alloc_index - job_index;
     within_taken = (state_q == E_PATCH) && probe_valid && !probe_pending && !probe_atomic &&
-        probe_slot == cur_q.slot && probe_end == cur_end_q && offset < span &&
+        probe_fetched && probe_slot == cur_q.slot && probe_end == cur_end_q && offset < span &&
         probe_index != job_index && ahead < unsent;
   end
 

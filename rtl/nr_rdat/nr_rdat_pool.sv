@@ -17,7 +17,12 @@ module nr_rdat_pool
     output logic                           push_ready,
     input  job_t                           push_job,
     input  nr_slot_t                       push_slot,
+    input  logic                           push_fetch,
     output logic     [$clog2(Entries)-1:0] push_index,
+
+    // Entry allocated for the fetch stage
+    input  logic [$clog2(Entries)-1:0] probe_index,
+    output logic                       probe_fetch,
 
     // Rewrite of an entry not yet sent
     input logic                       patch_valid,
@@ -56,6 +61,7 @@ module nr_rdat_pool
   logic     [   IndexW:0] count_q;
   logic     [   IndexW:0] unsent_q;
   logic     [Entries-1:0] done_q;
+  logic     [Entries-1:0] fetched_q;
   nr_slot_t [Entries-1:0] slot_q;
   logic                   push;
   logic                   free;
@@ -67,16 +73,18 @@ module nr_rdat_pool
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q  <= '0;
-      lane_q   <= '0;
-      free_q   <= '0;
-      count_q  <= '0;
-      unsent_q <= '0;
-      done_q   <= '0;
+      write_q   <= '0;
+      lane_q    <= '0;
+      free_q    <= '0;
+      count_q   <= '0;
+      unsent_q  <= '0;
+      done_q    <= '0;
+      fetched_q <= '0;
     end else begin
       if (push) begin
-        write_q         <= write_q + 1'b1;
-        done_q[write_q] <= 1'b0;
+        write_q            <= write_q + 1'b1;
+        done_q[write_q]    <= 1'b0;
+        fetched_q[write_q] <= push_fetch;
       end
       if (pop) begin
         lane_q <= lane_q + 1'b1;
@@ -100,6 +108,10 @@ module nr_rdat_pool
       slot_q[write_q] <= push_slot;
     end
   end
+
+  // An entry reused by an ACK, NAK, replay or drop leaves the fetch fields
+  // of the Read it held before, so a restart lookup must see the flag clear.
+  assign probe_fetch = fetched_q[probe_index];
 
   assign free_valid = free;
   assign free_index = free_q;

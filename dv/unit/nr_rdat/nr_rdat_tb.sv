@@ -1541,6 +1541,72 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 14: duplicate Read whose Read left a reused pool entry
+  // ---------------------------------------------------------------------------
+
+  // A Read is answered in full, and its pool entry is taken again by a
+  // queued ACK that waits with the response lane stopped. The restart index
+  // still names that entry for the Read. A duplicate inside the finished
+  // Read must run from its own PSN and address once the QP's entries have
+  // left, and must not restart the ACK's entry.
+  task automatic case_stale_restart();
+    localparam int unsigned Slot = 17;
+    localparam nr_qpn_t Qpn = 24'h00010b;
+    localparam longint unsigned Va = 64'h1f00_0000;
+    localparam longint unsigned SecondVa = 64'h1f10_0000;
+    localparam int unsigned Count = 4;
+    localparam int unsigned Fill = Cfg.rdat_entries - 2;
+    localparam int unsigned PoolIndexW = $clog2(Cfg.rdat_entries);
+    nr_psn_t               first;
+    nr_psn_t               second;
+    logic [PoolIndexW-1:0] entry;
+    longint unsigned       start;
+    int unsigned           expected;
+    slice_fill(Slot);
+    first  = 24'h000200;
+    second = first + PSN_W'(Count + 1);
+
+    // Read and ACK, answered in full
+    rsp_lane_rate = 0;
+    entry         = u_dut.u_exec.u_pool.write_q;
+    send_op(read_op(Slot, Qpn, first, Va, Count * MtuBytes, 16, 0));
+    send_op(ack_op(Slot, first + PSN_W'(Count)));
+    rsp_lane_rate = 80;
+    wait_quiet("stale restart first Read");
+    if (got[Slot].size() != Count + 1)
+      fail($sformatf("stale restart: %0d packets of the first Read, expected %0d", got[Slot].size(),
+                     Count + 1));
+    got[Slot].delete();
+
+    // A second Read holds the lane while ACKs fill the pool round to the
+    // first Read's entry
+    rsp_lane_rate = 0;
+    send_op(read_op(Slot, Qpn, second, SecondVa, MtuBytes, 16, 0));
+    for (int k = 0; k < Fill; k++) send_op(ack_op(Slot, second + 1));
+    start = cycle;
+    while (u_dut.u_exec.u_pool.write_q != entry + 1'b1 && cycle - start < Timeout) @(posedge clk);
+    if (u_dut.u_exec.u_pool.write_q != entry + 1'b1) fail("stale restart: pool not filled round");
+
+    send_op(read_op(Slot, Qpn, first + 1, Va + MtuBytes, (Count - 1) * MtuBytes, 16, 1));
+    rsp_lane_rate = 80;
+    wait_quiet("stale restart");
+
+    // Second Read, the ACKs, then the duplicate in full
+    expected = 1 + Fill + Count - 1;
+    if (got[Slot].size() != expected) begin
+      fail($sformatf("stale restart: %0d packets, expected %0d", got[Slot].size(), expected));
+    end else begin
+      check_read_packet("stale restart second", got[Slot][0], second, 0, 1, SecondVa, MtuBytes);
+      for (int k = 1; k <= Fill; k++)
+      check_plain("stale restart ACK", got[Slot][k], OP_ACK, second + 1, SyndromeAck);
+      for (int k = 0; k < Count - 1; k++)
+      check_read_packet("stale restart duplicate", got[Slot][1+Fill+k], first + 1, k, Count - 1,
+                        Va + MtuBytes, (Count - 1) * MtuBytes);
+    end
+    got[Slot].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1582,6 +1648,7 @@ module nr_rdat_tb;
     case_cancel_error();
     case_cancel_reset();
     case_error_after_nak();
+    case_stale_restart();
 `endif
 
     if (got_total == 0) fail("no responses at all");
