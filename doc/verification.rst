@@ -847,13 +847,15 @@ moment the access or frame is seen, and not only at the end.
   every restart must follow a cause that allows it: a sequence-error NAK, a
   read-response gap, an ACK or atomic acknowledge past an owed Read or
   Atomic, or an ACK timeout once the QP has gone its timeout without
-  progress, with 1,024 cycles allowed from the decision to the first beat.
-  Each cause allows one restart. The cases that the interface specification
+  progress, with 1,024 cycles allowed from the decision to the first beat
+  beside every cycle in which the transmit port held tready low over the
+  QP's timeout before it. Each cause allows one restart. The cases that the interface specification
   leaves open are accepted and counted apart: a restart that waited may begin
   at its cause's PSN or at the oldest unacknowledged PSN when it leaves, a
   restart may begin at a Read or Atomic that has all its answers but is still
-  writing its data, and a new request may leave inside a resend. Resends
-  after an RNR NAK and on a migrated path are not checked. A mismatch is
+  writing its data, and a new request may leave inside a resend. A resend
+  after an RNR NAK, which can begin at the first PSN of the NAKed message,
+  and a resend on a migrated path are not checked. A mismatch is
   printed with both views (answers taken and answers at the receive port)
   and fails the run at its end.
 - Immediate data. Every request with ImmDt that an engine sends is matched

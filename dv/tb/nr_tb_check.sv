@@ -348,7 +348,8 @@ package nr_tb_chk_pkg;
   // progress has lasted the QP's timeout. A stretch starts at the progress
   // that began it, or at the first packet sent while nothing was
   // outstanding, and SendSlack cycles are allowed for a packet between its
-  // send and its first beat at the port. A fired timer starts again with
+  // send and its first beat at the port, beside every cycle in which the
+  // port held tready low over the QP's timeout before it. A fired timer starts again with
   // the restart's first packet. Causes are taken in order, each by one
   // restart at most. Where the specification leaves the PSN open (a
   // restart that waited, a Read or Atomic still writing its data, a read
@@ -414,6 +415,17 @@ package nr_tb_chk_pkg;
       return ticks * 64'(env.drivers[engine].ack_tick);
     endfunction
 
+    // The earliest cycle at which a request whose first beat left at cycle
+    // can have been sent, allowing for the cycles in which the transmit port
+    // held tready low over the QP's timeout before it
+    local function longint unsigned send_cycle(int engine, nr_tb_qp qp, longint unsigned cycle);
+      longint unsigned window;
+      longint unsigned held;
+      window = ack_timeout(engine, qp) + SendSlack;
+      held = tx_held_since(engine, cycle > window ? cycle - window : 0);
+      return cycle > held ? cycle - held : 0;
+    endfunction
+
     local function void check_restart(int engine, nr_tb_qp qp, retry_state s,
                                       nr_tb_frame_info info);
       restart_cause cause;
@@ -426,7 +438,7 @@ package nr_tb_chk_pkg;
         s.kept.retire_writing(info.psn);
         if (cause.kind == "ACK timeout") begin
           timer_restarts++;
-          s.kept.armed = info.first_cycle;
+          s.kept.armed = send_cycle(engine, qp, info.first_cycle);
         end
         if (info.psn != cause.high) open_restarts++;
         if (s.kept.oldest() != s.port.oldest()) dropped_restarts++;
@@ -551,9 +563,9 @@ package nr_tb_chk_pkg;
             & 32'h00ff_ffff;
       end
       s.port.sent(info.psn, stop, info.opcode == 8'h0c, info.opcode inside {8'h13, 8'h14},
-                  info.first_cycle);
+                  send_cycle(engine, qp, info.first_cycle));
       s.kept.sent(info.psn, stop, info.opcode == 8'h0c, info.opcode inside {8'h13, 8'h14},
-                  info.first_cycle);
+                  send_cycle(engine, qp, info.first_cycle));
       // A new request can leave inside a resend, and the resend then goes on
       // where it stopped. The specification does not order the two, so the
       // rest of the resend is taken as part of it, not as a new restart.
@@ -588,7 +600,10 @@ package nr_tb_chk_pkg;
               s.retries = 0;
               s.rnr_retries = 0;
             end
-            check_restart(engine, qp, s, info);
+            // An RNR NAK since the last resend can also have rewound the QP
+            // to the first PSN of its message, so that resend is not held to
+            // the restart rule
+            if (!s.rnr_pending) check_restart(engine, qp, s, info);
             s.acked = (info.psn - 1) & 32'h00ff_ffff;
             retire_reads(s);
             restarts++;

@@ -162,6 +162,7 @@ module nr_tb_mac #(
       if (!pace) tx_backlog = 0;
       else if (tx_backlog > 64'(bits_per_cycle)) tx_backlog -= 64'(bits_per_cycle);
       else tx_backlog = 0;
+      note_tx_held(int'(Index), !tx_tready, cycle);
       tx_stall_enabled = tx_stall_per_mille != 0;
       tx_tready <= tx_backlog < BeatBytes * 8 && !(tx_stall_enabled && rng.chance(tx_stall_per_mille))
           && !(tx_hold_period != 0 && cycle % 64'(tx_hold_period) < 64'(tx_hold_cycles));

@@ -371,6 +371,33 @@ package nr_tb_pkg;
 
   nr_tb_answer_observer answer_observers[$];
 
+  // Cycles in which each engine's transmit port held tready low, sampled
+  // every HeldStep cycles, so that a check can allow for the time a frame
+  // waited at a stalled port
+  localparam int unsigned HeldStep = 64;
+  localparam int unsigned HeldDepth = 4096;
+
+  longint unsigned tx_held_total  [2];
+  longint unsigned tx_held_samples[2][HeldDepth];
+
+  function automatic void note_tx_held(int engine, bit held, longint unsigned cycle);
+    if (held) tx_held_total[engine]++;
+    if (cycle % HeldStep == 0) begin
+      tx_held_samples[engine][(cycle / HeldStep) % HeldDepth] = tx_held_total[engine];
+    end
+  endfunction
+
+  // Held cycles from about from_cycle to now, or since the oldest sample
+  function automatic longint unsigned tx_held_since(int engine, longint unsigned from_cycle);
+    longint unsigned now_step;
+    longint unsigned step;
+    now_step = now_cycle() / HeldStep;
+    step = from_cycle / HeldStep;
+    if (step + HeldDepth <= now_step) step = now_step - HeldDepth + 1;
+    if (step > now_step) return 0;
+    return tx_held_total[engine] - tx_held_samples[engine][step % HeldDepth];
+  endfunction
+
   function automatic void report_answer(int engine, int unsigned opcode, int unsigned qpn,
                                         int unsigned psn, int unsigned syndrome);
     foreach (answer_observers[i]) begin
