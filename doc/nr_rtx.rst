@@ -169,7 +169,10 @@ restart or rewind that does not hold its PSN. Such a response therefore waits
 at the head of the response queue. It issues again after the next operation
 of its slot has passed stage 2, which is normally the placed report that
 retires the Read, and then acts as if it had arrived after the Read retired.
-Fatal NAKs are not held (section 2.4). Responses of other slots wait behind
+An ACK or sequence-error NAK that acknowledges a PSN not acknowledged before
+is progress when it arrives, so its first hold reloads the counters and arms
+the ACK timer again. Later holds of the same response move neither. Fatal
+NAKs are not held (section 2.4). Responses of other slots wait behind
 the held one, for at most the write response of one placement.
 
 Read responses are not held, so the response of a later Read can be taken
@@ -397,6 +400,8 @@ timer is armed as follows.
   arm it again while a sent PSN is still unacknowledged. Otherwise they
   cancel it, even while records still have packets to send (a paced
   message), and the next sent report arms it.
+* The first hold of a response that is progress behind a placing Read
+  (section 2.2) arms it again.
 * A restart arms it when it is not armed.
 
 It is cancelled by the first drop pass of an RNR rewind, by a halt and by a
@@ -937,6 +942,11 @@ Post at reset       A two-SGE Write and a Read taken as soon as the record
                     pool is loaded after a reset, acknowledged and answered
                     while the SGE pool still loads, complete with their
                     placement, and both pools end full.
+ACK held timer      A coalesced ACK of a Write behind a three-packet Read
+                    whose write responses are held arms the ACK timer
+                    once when it is first held, a second hold arms
+                    nothing, and the Read's retirement completes both
+                    WRs and cancels the timer.
 =================== ======================================================
 
 The counters are compared with the counts the cases produce, and every
@@ -1008,6 +1018,11 @@ for placement, not for restart room.
   are dropped for buffer space once it is full. In ``ack_timer_long_read``
   (seed 1) the peer sends one response every 11 cycles, 16,400 responses in
   182,192 cycles, and none is lost.
+* Answers that queue behind a response held at a placing Read are taken
+  only once it issues again, so the ACK timer runs from the held response,
+  not from the later answers. In ``read_replay_room_drop`` (seed 1) the held
+  ACK reached the tracker at cycle 7,612 and the last answer behind it at
+  8,626, and the restart that followed was timed from the earlier of the two.
 * Restart-pending of a Read at the head lasts until the Read retires,
   because the oldest unacknowledged PSN does not move inside a Read. A loss
   later in a long Read is therefore recovered by the ACK timer only.

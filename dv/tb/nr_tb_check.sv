@@ -128,6 +128,19 @@ package nr_tb_chk_pkg;
       if (writing.size() > 64) void'(writing.pop_front());
     endfunction
 
+    // A restart on the ACK timer leaves and its first packet starts a new
+    // stretch. A stretch that had already run out is kept as a cause when
+    // the restart took an earlier one, because that timeout restarts the
+    // QP again once the resend it waited behind has left.
+    function void restarted(longint unsigned cycle, longint unsigned timeout,
+                            longint unsigned slack, restart_cause taken);
+      bit listed;
+      listed = 1'b0;
+      foreach (causes[i]) if (causes[i] == taken) listed = 1'b1;
+      if (listed) moved(cycle, timeout, slack);
+      else armed = cycle;
+    endfunction
+
     function void retire_writing(int unsigned psn);
       while (writing.size() != 0 && psn_before(writing[0].first, psn)) void'(writing.pop_front());
     endfunction
@@ -426,7 +439,7 @@ package nr_tb_chk_pkg;
         s.kept.retire_writing(info.psn);
         if (cause.kind == "ACK timeout") begin
           timer_restarts++;
-          s.kept.armed = info.first_cycle;
+          s.kept.restarted(info.first_cycle, ack_timeout(engine, qp), SendSlack, cause);
         end
         if (info.psn != cause.high) open_restarts++;
         if (s.kept.oldest() != s.port.oldest()) dropped_restarts++;

@@ -426,6 +426,7 @@ module nr_rtx
   logic                                      rx_next_bound;
   logic                                      rx_wait_q;
   nr_slot_t                                  rx_wait_slot_q;
+  logic                                      rx_held_q;
 
   // A responder that fails packet k of a Read NAKs at the Read's PSN plus k,
   // past the newest sent PSN, so NAKs are bounded like read responses.
@@ -725,6 +726,7 @@ module nr_rtx
       .head_walked     (head_walked),
       .rx_current      (rx_current_q),
       .rx_stale        (rx_stale_q),
+      .rx_held         (rx_held_q),
       .slice_head      (slice_head),
       .rx_head         (rx_head),
       .sent_head       (sent_head),
@@ -849,6 +851,17 @@ module nr_rtx
       rx_wait_slot_q <= s2_q.slot;
     end else if (s2_valid_q && s2_q.src != SRC_RX && s2_q.slot == rx_wait_slot_q) begin
       rx_wait_q <= 1'b0;
+    end
+  end
+
+  // The response at the head of the queue has been held before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_held_q <= 1'b0;
+    end else if (s2_valid_q && src_retry[SRC_RX]) begin
+      rx_held_q <= 1'b1;
+    end else if (s2_valid_q && src_pop[SRC_RX]) begin
+      rx_held_q <= 1'b0;
     end
   end
 

@@ -37,6 +37,7 @@ module nr_rtx_decide
     input logic                                          head_walked,
     input logic                                          rx_current,
     input logic                                          rx_stale,
+    input logic                                          rx_held,
 
     // Heads of the input queues. Their slots are used at issue, the SGE and
     // wire fields of a header by the store, and the responder-only fields of
@@ -279,6 +280,20 @@ module nr_rtx_decide
            (aeth_type == AETH_TYPE_NAK && aeth_code == NAK_PSN_SEQ_ERROR));
     end else if (read_rsp) begin
       rx_past_head = s.rd_valid && psn_ge(rx_psn, rd_expected) && rx_psn != rd_expected;
+    end
+  end
+
+  // A held ACK or sequence-error NAK that acknowledges PSNs not acknowledged
+  // before
+  logic held_progress;
+
+  always_comb begin
+    held_progress = 1'b0;
+    if (rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_ACK) begin
+      held_progress = rx_psn != s.acked_psn && psn_ge(rx_psn, s.acked_psn);
+    end else if (rx_head.desc.opcode == OP_ACK && aeth_type == AETH_TYPE_NAK &&
+                 aeth_code == NAK_PSN_SEQ_ERROR) begin
+      held_progress = rx_psn - 1'b1 != s.acked_psn && psn_ge(rx_psn - 1'b1, s.acked_psn);
     end
   end
 
@@ -531,6 +546,14 @@ module nr_rtx_decide
           end else if (rx_current && head_placing && rx_past_head) begin
             src_pop[SRC_RX]   = 1'b0;
             src_retry[SRC_RX] = 1'b1;
+            // Progress counts when the answer arrives, so its first hold
+            // moves the ACK timer on and refills the counters. Otherwise a
+            // Read that writes longer than the timeout restarts the QP.
+            if (!rx_held && held_progress) begin
+              ns.retry_left = s.retry_limit;
+              ns.rnr_left   = s.rnr_limit;
+              arm_ack();
+            end
           end else if (!rx_current) begin
             // Stale responses are dropped silently, unexpected ones counted
             count_up[CntIgnored] = !rx_stale;

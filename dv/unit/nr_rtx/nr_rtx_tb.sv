@@ -3382,6 +3382,49 @@ module nr_rtx_tb;
     expect_quiet("post at reset");
   endtask
 
+  // An ACK behind a Read still writing its data is held, and its first
+  // hold moves the ACK timer on once
+  task automatic case_ack_held_timer(nr_slot_t slot);
+    nr_rec_t rec;
+    nr_psn_t first;
+    fill(slot, 24'hfffffe, 3, 3, 4);
+    post(slot, WQE_READ, 3, 1'b1, REC_OK, rec, 2);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_all(slot);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    first       = posted[0].first;
+    writes_held = 1'b1;
+    read_response(slot, first, OP_READ_RSP_FIRST);
+    read_response(slot, first + 1, OP_READ_RSP_MIDDLE);
+    read_response(slot, first + 2, OP_READ_RSP_LAST);
+    settle(300);
+    expect_rearms(slot);
+    check(seen_tmr.size() == 0, "held timer case: extra timer requests after the responses");
+
+    ack(slot, posted[1].first + 1);
+    settle(100);
+    check(seen_cq.size() == 0, "held timer case: completion before the Read wrote its data");
+    if (seen_tmr.size() == 0) begin
+      fail("held timer case: ACK behind a writing Read did not move the ACK timer");
+    end else begin
+      expect_rearms(slot);
+    end
+
+    // Another operation of the slot issues the held ACK again
+    drive_sent(slot, first);
+    settle(100);
+    check(seen_tmr.size() == 0, "held timer case: second hold of one ACK moved the ACK timer");
+
+    writes_held = 1'b0;
+    settle(300);
+    expect_completions(2);
+    while (seen_tmr.size() > 1 && !seen_tmr[0].cancel) void'(seen_tmr.pop_front());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(!hold[slot[5:0]], "held timer case: hold set with nothing outstanding");
+    expect_quiet("ack held timer");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -3513,6 +3556,7 @@ module nr_rtx_tb;
       check(counters[index] == ((index == 6) ? 32'd1 : 32'd0), "counters after reset");
     end
     case_post_at_reset(nr_slot_t'(7));
+    case_ack_held_timer(nr_slot_t'(8));
 
     if (checks == 0) fail("no check ran");
     nr_unit_pkg::finish("nr_rtx_tb", errors);
