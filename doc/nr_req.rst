@@ -276,10 +276,23 @@ byte offset ``(psn - first_psn) << (7 + pmtu)``. The SGE holding the offset is
 found by comparing the offset with all SGE end offsets at once, and the first
 SGE sent starts inside it. A Read is reissued from the restart PSN with its
 address advanced and its length reduced by the offset. The engine follows
-``next`` through every later record, sends them whole on the retransmission
-lane (``XLAT_RESTART``, ``DMA_RD_RESTART``). Once the walk has pushed its last
-message, the engine is free for the next restart, and the walk waits in a
-table of eight entries until the lane has retired all of its messages. The
+``next`` through every later record and sends them whole on the
+retransmission lane (``XLAT_RESTART``, ``DMA_RD_RESTART``).
+
+A later record needs no search. Its message and commit are pushed as soon as
+its header arrives, and its SGEs pass from ``rec_sge`` straight to the staged
+SGEs of the lane, or are dropped for a Read or an atomic. The next ``rec_rd``
+is raised after the commit, while those SGEs may still be arriving, and
+``nr_rtx`` takes it once its record reader is idle. SGEs can therefore reach
+the lane after the commit of their message, which is safe because the lane
+takes the SGEs of a message only after its commit, in push order. The
+assertions ``forward_outside_first`` and ``header_after_sges`` check that no
+SGE is forwarded inside the first record and that no header arrives before
+the SGEs of the record before it.
+
+Once the walk has pushed its last message, the engine is free for the next
+restart, and the walk waits in a table of eight entries until the lane has
+retired all of its messages. The
 lane reports each retired message with its slot, and a slot has at most one
 walk in the table, so the count is kept per entry. A finished walk resumes
 the parked grant of its slot in the slice pipeline. Restarts of different
@@ -556,16 +569,29 @@ holds: ``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
 
 The pace of one walk is measured by ``perf_resend_burst`` (seed 1), in which
 32 one-packet Writes of 256 bytes with one SGE each are resent after a
-sequence-error NAK. The first resent packet leaves 562 cycles after the NAK
-and the 32nd after 904 cycles, against a bound of 866 (``make test
-TEST=perf_resend_burst``). A cycle
-trace of the restart path shows that the walk sets this pace. Every record
-after the first takes eleven cycles in series: one for the read request, two
-for the header, three for the SGE, and one each for the SGE search, the offset
-adjust, the message, the SGE push and the commit. ``nr_rtx`` takes every
-record read in the cycle it is raised and ``nr_dma`` takes every restart read
-at once, so the resent packets leave eleven cycles apart where the port takes
-one every six.
+sequence-error NAK (``make test TEST=perf_resend_burst``). A cycle trace of
+the restart path of engine A gives the figures below, before and after the
+SGEs of later records were passed straight to the lane. The walk reads 40
+records, the first takes 11 cycles in both designs, and the figures are those
+of the records after it.
+
+====================================================== =============== ===============
+Quantity                                               Before          After
+====================================================== =============== ===============
+Cycles between ``rec_rd`` transfers                    11              6
+Cycles between restart reads taken by ``nr_dma``       11              6
+Cycles between resent packets on ``tx_rtx_desc``       11              6
+First resent packet after the NAK, cycles              562             562
+32nd resent packet after the NAK, cycles (bound 866)   904             750
+====================================================== =============== ===============
+
+Before, each record took eleven cycles in series: one for the read request,
+two for the header, three for the SGE, and one each for the SGE search, the
+offset adjust, the message, the SGE push and the commit. Now a record costs
+the six cycles of the record reader of ``nr_rtx`` (three for the header and
+three for the SGE), which is the port rate for frames of 256 bytes.
+``perf_nak_restart`` (seed 1) measures 633 cycles against 680 on the same
+build.
 
 Flush mode is measured by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs
 below the producer index at the move, fourteen posted after). Before the read
@@ -681,15 +707,10 @@ bus capacity in ``perf_write_4k`` and 7.00 cycles per packet in
   WQE, and, for a WQE with more than one SGE, a read of its tail.
 * A second restart or rewind of a QP waits for the resume of its first walk
   and holds the restart queue meanwhile, so restarts of other QPs wait too.
-* A later record of a walk needs no offset search but still waits for its
-  SGEs before its message is pushed, so the walk takes eleven cycles per
-  record where the record reader of ``nr_rtx`` delivers one every six. A walk
-  that passes the SGEs of later records straight to the lane gives 750
-  cycles in ``perf_resend_burst`` and resends every request exactly as it was
-  first sent, but it is not built. With it the first round of ``make soak``
-  (seed 1) ends a QP in ``RETRY_EXC_ERR``, because the peer drops every copy
-  of its 4 KB packets for RX buffer room while the execution stage of its
-  ``nr_rdat`` is taken up by duplicate Atomics. That stall lies in the
-  responder and is only met with the other timing of the faster walk.
+* A restart walk reads at best one record every six cycles for one SGE, and
+  three cycles more for every further SGE, which is the pace of the record
+  reader of ``nr_rtx``. A resend of one-packet messages shorter than 256
+  bytes therefore runs below the port rate. The first record of a walk takes
+  11 cycles, because it waits for its SGEs before the offset search.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an
   epoch change can still leave.

@@ -94,6 +94,9 @@ module nr_req_restart
   logic        [       32:0]             low_q;
   logic        [        4:0]             emit_q;
   logic                                  has_payload;
+  logic                                  rsp_payload;
+  logic                                  forward_q;
+  logic                                  forward_drop_q;
   logic        [ MLEN_W-1:0]             psn_offset;
   logic        [MAX_SGE-1:0]             past;
 
@@ -133,6 +136,8 @@ module nr_req_restart
   end
   assign has_payload = (hdr_q.opcode != WQE_READ) && (hdr_q.opcode != WQE_CMP_SWAP) &&
       (hdr_q.opcode != WQE_FETCH_ADD);
+  assign rsp_payload = (rec_rd_rsp.hdr.opcode != WQE_READ) &&
+      (rec_rd_rsp.hdr.opcode != WQE_CMP_SWAP) && (rec_rd_rsp.hdr.opcode != WQE_FETCH_ADD);
 
   // Byte offset of the restart PSN in the first record; later records start
   // from their beginning
@@ -147,7 +152,12 @@ module nr_req_restart
   assign rec_rd.slot = slot_q;
   assign rec_rd.rec = rec_q;
   assign rec_rd_rsp_ready = state_q == RS_HEADER;
-  assign rec_sge_ready = state_q == RS_SGES;
+
+  // SGEs of a later record go straight to the lane, so the next record read
+  // can start while they are still arriving. Only the first record of a walk
+  // is held here for the offset search. A flushed record sends no message,
+  // so its SGEs are dropped like those of a Read or an atomic.
+  assign rec_sge_ready = forward_q ? (forward_drop_q || sge_ready) : (state_q == RS_SGES);
 
   // SGE search: every SGE whose end lies at or before the offset is passed
   always_comb begin
@@ -160,8 +170,8 @@ module nr_req_restart
   // Lane pushes
   // ---------------------------------------------------------------------------
 
-  assign msg_valid    = state_q == RS_MESSAGE;
-  assign sge_valid    = state_q == RS_SEND_SGES;
+  assign msg_valid = state_q == RS_MESSAGE;
+  assign sge_valid = (state_q == RS_SEND_SGES) || (forward_q && !forward_drop_q && rec_sge_valid);
   assign commit_valid = (state_q == RS_COMMIT) && !hdr_q.flush;
   assign commit_count = has_payload ? 5'(sge_count_q - first_sge_q) : '0;
 
@@ -184,7 +194,7 @@ module nr_req_restart
     msg.wr_id     = hdr_q.wr_id;
     msg.wqe_index = hdr_q.wqe_index;
     // A reissued Read starts past the responses already received
-    if (hdr_q.opcode == WQE_READ) begin
+    if (hdr_q.opcode == WQE_READ && first_q) begin
       msg.raddr = {hdr_q.raddr[63:32] + 32'(low_q[32]), low_q[31:0]};
     end
   end
@@ -192,7 +202,9 @@ module nr_req_restart
   // The first SGE sent starts inside the SGE that holds the offset
   always_comb begin
     sge = sges_q[emit_q];
-    if (emit_q == first_sge_q) begin
+    if (forward_q) begin
+      sge = rec_sge.sge;
+    end else if (emit_q == first_sge_q) begin
       sge.addr   = {sges_q[emit_q].addr[63:32] + 32'(low_q[32]), low_q[31:0]};
       sge.length = sges_q[emit_q].length - inner_q;
     end
@@ -204,23 +216,25 @@ module nr_req_restart
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= RS_IDLE;
-      slot_q       <= '0;
-      rec_q        <= '0;
-      psn_q        <= '0;
-      first_q      <= 1'b0;
-      pmtu_q       <= '0;
-      pd_q         <= '0;
-      epoch_q      <= '0;
-      next_q       <= '0;
-      next_valid_q <= 1'b0;
-      sum_q        <= '0;
-      sge_count_q  <= '0;
-      offset_q     <= '0;
-      first_sge_q  <= '0;
-      inner_q      <= '0;
-      low_q        <= '0;
-      emit_q       <= '0;
+      state_q        <= RS_IDLE;
+      slot_q         <= '0;
+      rec_q          <= '0;
+      psn_q          <= '0;
+      first_q        <= 1'b0;
+      pmtu_q         <= '0;
+      pd_q           <= '0;
+      epoch_q        <= '0;
+      next_q         <= '0;
+      next_valid_q   <= 1'b0;
+      sum_q          <= '0;
+      sge_count_q    <= '0;
+      offset_q       <= '0;
+      first_sge_q    <= '0;
+      inner_q        <= '0;
+      low_q          <= '0;
+      emit_q         <= '0;
+      forward_q      <= 1'b0;
+      forward_drop_q <= 1'b0;
     end else begin
       unique case (state_q)
         RS_IDLE: begin
@@ -247,7 +261,16 @@ module nr_req_restart
             sum_q        <= '0;
             sge_count_q  <= '0;
             offset_q     <= psn_offset;
+            forward_q    <= !first_q;
             state_q      <= (rec_rd_rsp.hdr.num_sge == '0) ? RS_FIND : RS_SGES;
+            // A later record is sent from its start, so it needs no search
+            if (!first_q) begin
+              forward_drop_q <= !rsp_payload || rec_rd_rsp.hdr.flush;
+              sge_count_q    <= rec_rd_rsp.hdr.num_sge;
+              first_sge_q    <= '0;
+              emit_q         <= '0;
+              state_q        <= rec_rd_rsp.hdr.flush ? RS_COMMIT : RS_MESSAGE;
+            end
           end
         end
         RS_SGES: begin
@@ -281,7 +304,8 @@ module nr_req_restart
         end
         RS_MESSAGE: begin
           if (msg_ready) begin
-            state_q <= (has_payload && emit_q < sge_count_q) ? RS_SEND_SGES : RS_COMMIT;
+            state_q <= (!forward_q && has_payload && emit_q < sge_count_q) ?
+                RS_SEND_SGES : RS_COMMIT;
           end
         end
         RS_SEND_SGES: begin
@@ -395,6 +419,29 @@ module nr_req_restart
       lane_done_slot
   ) & unretired) != '0)
   else $error("nr_req_restart lane retired a message it was not given");
+
+  // SGEs are forwarded only outside the first record of a walk, and nr_rtx
+  // finishes the SGEs of one record before it answers the next read
+  logic forward_open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_open_q <= 1'b0;
+    end else if (state_q == RS_HEADER && rec_rd_rsp_valid) begin
+      forward_open_q <= !first_q && rec_rd_rsp.hdr.num_sge != '0;
+    end else if (forward_q && rec_sge_valid && rec_sge_ready && rec_sge.last) begin
+      forward_open_q <= 1'b0;
+    end
+  end
+
+  forward_outside_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_q |-> state_q != RS_SGES && state_q != RS_SEND_SGES)
+  else $error("nr_req_restart forwarded SGEs inside the first record");
+
+  header_after_sges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RS_HEADER && rec_rd_rsp_valid |-> !forward_open_q)
+  else $error("nr_req_restart record header before the SGEs of the last one");
 
   one_walk_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> walks_of(start_slot) == '0)
