@@ -159,7 +159,7 @@ Known issues, never here.
 | Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seeds 1 and 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1, 2 and 5), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, met | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, met | `make test TEST=perf_nak_restart@asap7` |
-| Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 904 cycles, bound missed (4,007 cycles with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
+| Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 750 cycles, met (904 with a record walk of 11 cycles per record, 4,007 with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
@@ -245,7 +245,7 @@ Weaknesses found by reading, by probes or by the models:
 - In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
 - A MODIFY_QP of a QP that `nr_req` stopped on its own is checked against Error and completes the move itself, raising the QP error event once. `modify_near_internal_error` passes, but on seed 1 every MODIFY ran after the internal move, so the case where the command wins the race is not covered.
 - The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
-- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client, so a restart walk is paced by the 8 KB buffer of the retransmission lane. `perf_resend_burst` measures 904 cycles against its bound of 866, because the record walk of `nr_req_restart` takes 11 cycles per record in series (a cycle trace of the restart path), so the restart reads leave about 11 cycles apart. The `nr_dma` bus writer's block-table lookup has not been timed. A restart walk that sends the SGEs of every record after the first straight to the lane gave 750 cycles in `perf_resend_burst` and was not kept: with it the first round of `make soak` (seed 1) ended engine a's QP 0x000204 in RETRY_EXC_ERR, after it resent PSNs 0xfca4cd to 0xfca4d0 five times and engine b answered none of them. Engine b dropped every copy of those 4 KB frames for RX buffer room, because its receive path stood still behind the `nr_rdat` execution stage. That stage takes one obligation at a time for all QPs and spent its time on duplicate Atomics, waiting for the pool entries of their QP and reading the Read/Atomic ring (21 obligations in 12,000 cycles), and resends of executed Atomics fed the stall. The walk resent every request exactly as first sent and passed soak seeds 2 to 7. The tree without it passes seeds 1 to 7, with up to 2,097 frames dropped for room at engine b.
+- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client. A restart walk reads one record every six cycles for one SGE and three more for every further SGE, the pace of the record reader of `nr_rtx`, so a resend of one-packet messages shorter than 256 bytes runs below the port rate. The `nr_dma` bus writer's block-table lookup has not been timed.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
@@ -257,7 +257,7 @@ Weaknesses found by reading, by probes or by the models:
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - The running retry check sets its acknowledged PSN to the PSN before every restart, so a restart past a PSN that was not answered has its counts cleared there. The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that `nr_ctx` passes to `nr_rtx` (so a drop inside `nr_rtx` itself is not seen), but it accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), its causes are not bounded in time, and resends after an RNR NAK and on a migrated path are not checked.
 
-- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
+- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, as section 9.4 of the interface specification counts it as progress when it arrives, but answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
 - A release of a flush watch entry of `nr_cmd` and a drop of another entry in the same cycle left the released entry valid, so its flush done could be raised twice. Both now clear the entry, and an assertion checks one done per watch, but no top-level test was seen to reach the same-cycle case.
 - `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A stale multi-SGE WQE read gives up the SGE park once its grant is seen to have ended, but one that takes the park after its grant was returned can hold it for up to one host read against a multi-SGE WQE of another QP, which then ends its grant (reasoned). A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
