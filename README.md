@@ -249,7 +249,7 @@ Weaknesses found by reading, by probes or by the models:
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
 - `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
-- `nr_rdat` answers every duplicate Read that restarts no Read at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool, where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that the wait gave, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8). The wait held the one execution stage of `nr_rdat`, and with it `rsp_op` and the receive path of every QP, for thousands of cycles behind duplicates (`nr_rdat` datasheet, section 3.10). A duplicate Atomic still holds that stage for its ring read, about 500 cycles, and while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can still stop the receive path of the others for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
+- `nr_rdat` answers every duplicate Read that restarts no Read at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool, where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that the wait gave, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8). The wait held the one execution stage of `nr_rdat`, and with it `rsp_op` and the receive path of every QP, for thousands of cycles behind duplicates (`nr_rdat` datasheet, section 3.10). A duplicate Atomic still holds that stage for its ring read, about 500 cycles, and while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can still stop the receive path of the others for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
 - The fence wake takes 680 to 2,202 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs.
 - The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes and drops no frame for the share without payload, where an earlier tree dropped 217. Engine b drops 240 frames for buffer room, none of them answers. On the earlier tree `nr_ctx` passed `nr_rtx` one response about every 64 cycles in the test's completion phase, and which receive-side condition of `nr_rtx` held it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
