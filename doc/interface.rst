@@ -67,8 +67,9 @@ frame is started only when all of its bytes are on chip. The receive port
 keeps ``s_axis_rx_tready`` high after reset. A frame that cannot be stored is
 dropped whole and counted. Requests and answers share the receive buffer and
 descriptor queue, so while the peer's requests fill them an answer to one of
-the engine's own requests can be dropped too, and retransmission recovers it. ``s_axis_rx_tuser`` on the last beat marks a bad
-frame, which is dropped and counted.
+the engine's own requests can be dropped too, and retransmission recovers it.
+``s_axis_rx_tuser`` on the last beat marks a bad frame, which is dropped and
+counted.
 
 2.3 Reset
 ---------
@@ -762,8 +763,7 @@ that only repeats an acknowledged PSN is not progress. An ACK or
 sequence-error NAK past a Read or Atomic still owed responses is progress
 when it acknowledges a PSN not acknowledged before, also while a restart is
 pending and its PSN lies before the recovery PSN, where it restarts nothing.
-A read response at the
-next expected PSN of a Read in progress acknowledges that PSN. The responses to a Read reissued from a PSN
+A read response at the next expected PSN of a Read in progress acknowledges that PSN. The responses to a Read reissued from a PSN
 inside it may start with a First or Only response, as an IBA responder sends
 them, or continue with Middle and Last. When a limit is reached the QP migrates to
 its alternate path if its migration state is Armed, and enters Error
