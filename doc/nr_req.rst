@@ -118,37 +118,6 @@ indices no longer match. The park holds one WQE. A multi-SGE WQE that finds
 it taken ends its grant with ``GRANT_QUANTUM`` at that WQE and is read again
 on the next grant, because waiting could deadlock behind its own tail read.
 
-The park keeps the slot, epoch and grant sequence of the WQE that holds it.
-The parse stage cannot see the slice, so a read left in flight by a grant
-that has already ended can take the park like any other. The holder is taken
-to be stale when a grant of its slot is returned after it took the park (by
-the slice pipeline or by a record response), or when a batch of its slot
-with another epoch or grant sequence enters ``nr_req_fetch`` or reaches the
-head of the reads in flight. Batches of one slot enter the fetch in the order
-in which the slice pipeline pushes them, so a batch with another tag always
-belongs to a later grant or epoch.
-
-A stale holder gives up the park as soon as its tail read has been issued,
-and a multi-SGE WQE at the head of the reads in flight can take the park in
-the same cycle. A holder whose own tail has already reached the head keeps
-the park, because no other WQE can arrive before that tail, and it is handed
-on whole and dropped by the slice pipeline as before. The tail read of a
-released holder is counted. Reads return in issue order, so the counted
-tails arrive ahead of the tail of any later holder. Their beats write
-neither the park nor the length sum, and the last beat hands the WQE on
-marked to be read again, which the slice pipeline drops because its tag or
-index no longer matches. If the holder were still live, the mark would end
-its grant at that WQE, which is safe. A holder whose tail has arrived keeps
-the park until its SGEs have been sent or the slice pipeline drops it,
-because the SGE stream reads the park directly.
-
-The slot and tag of the last holder found stale are kept. Later multi-SGE
-reads with that slot and tag belong to the same ended grant, so they are
-handed on to be read again, as if the park were taken, and never take it.
-Every such read was issued ahead of the first read of that slot with another
-tag, so the entry is cleared when that read reaches the head of the reads in
-flight.
-
 1.3 Records
 -----------
 
@@ -630,54 +599,6 @@ build and pass: ``send_write_sweep`` seeds 1 and 2, ``loss_random`` seed 1,
 capacity and ``perf_small_writes`` 7.00 cycles per packet, the figures of the
 build before.
 
-The release of a stale park holder (1.2) was measured with the fence tests,
-which give the time from the last response of a Read or Atomic to the first
-packet of the fenced WR behind it. In the second round of
-``fence_after_atomics`` seed 1 (PMTU 512, link loss) the grant ahead of the
-fenced Read (WR 7) ended with multi-SGE reads of WRs 7 and 8 still in
-flight. Before the release, a stale read held the park when the read of the
-woken grant arrived, so that grant ended with its whole quantum and the WQE
-of WR 7 was read a second time. Now the stale holders give up the park when
-the grant return is seen or when the batch of the woken grant reaches the
-head of the reads in flight. The table below gives the wake figures, with
-``make test`` and the suite arguments.
-
-=========================== ============================== ======================== ========================
-Test and seed               Figure                         Before                   After
-=========================== ============================== ======================== ========================
-``fence_after_atomics`` 1   fenced Read WR 7, second round 2,209 cycles             1,699 cycles
-``fence_after_atomics`` 1   6 fenced WRs                   1,188 to 2,209, mean     1,188 to 2,202, mean
-                                                           1,852                    1,767
-``fence_after_atomics`` 2   5 fenced WRs                   1,179 to 2,169, mean     1,179 to 2,169, mean
-                                                           1,490                    1,490
-``fence_read_restart`` 1    2 fenced WRs                   680 to 700               680 to 700
-``fence_read_restart`` 2    2 fenced WRs                   787 to 799               787 to 799
-``fence_rnr_rewind`` 1      1 fenced WR                    1,243                    1,243
-``fence_rnr_rewind`` 2      1 fenced WR                    1,179                    1,179
-=========================== ============================== ======================== ========================
-
-``fence_after_atomics`` seed 1 still exceeds the test's reasoned bound of
-1,524 cycles, because the fenced Read has more than one SGE and its tail
-read is not in that bound. The 510 cycles saved are the second read of the
-whole WQE. The other parts of the wake were not probed again. A temporary
-probe, not kept, showed a stale holder released in ``fence_after_atomics``
-(seeds 1 and 2), ``fence_rnr_rewind`` seed 1, ``held_flush_fence``,
-``recv_sges`` and ``signaling_mixed``, each time followed by its skipped
-tail, and later reads of an ended grant kept out of the park in
-``fence_after_atomics`` seed 1, ``held_flush_fence`` and ``signaling_mixed``.
-The last CQE of the first round of ``fence_after_atomics`` seed 1 is written
-64 cycles later than before, so the second round starts 64 cycles later. The
-first round issues two tail reads fewer than before, because two stale reads
-that took the park before are now kept out of it, and the host memory model of
-the testbench makes its random choices per read, which can change the later
-timing (reasoned). The 64 cycles were not traced further. The same build
-passes ``fence_after_read``, ``fence_flush_error``,
-``gather_read_error``, ``wqe_read_error``, ``send_write_sweep`` seeds 1 and
-2, ``signaling_mixed``, ``held_flush_records``, ``held_flush_fence``,
-``rnr_retry``, ``dr27_paced_message`` and ``sqd_drain``, and gives 67.71 % of
-bus capacity in ``perf_write_4k`` and 7.00 cycles per packet in
-``perf_small_writes``, as before.
-
 4 Not built and open points
 ===========================
 
@@ -686,16 +607,6 @@ bus capacity in ``perf_write_4k`` and 7.00 cycles per packet in
 * A multi-SGE WQE costs two host reads in a row, its tail and the WQEs behind
   it, because the reads of those WQEs that were in flight are dropped and read
   again after the tail.
-* A stale read that takes the park after its grant was returned, before any
-  holder of that grant was found stale, is not known to be stale until a
-  later batch of its slot enters ``nr_req_fetch`` or reaches the head of the
-  reads in flight, or until its own tail arrives. A multi-SGE WQE of another
-  slot that arrives meanwhile ends its own grant at that WQE (reasoned).
-* The WQE handed on for a skipped tail is marked to be read again, so the
-  slice pipeline takes it only once the slot has no record request
-  outstanding (1.3), and it holds the parsed-WQE register until then. A
-  stale holder whose tail arrives while it still holds the park is handed on
-  whole and is dropped without that wait.
 * A ``num_sge`` above 16 is not rejected.
 * An RNR rewind that finds no live grant, in a state other than RTS or SQD, moves the fetch index back without telling
   ``nr_sched``. A flush already under way from the old index can then

@@ -565,24 +565,22 @@ module nr_req
       .batch_t(batch_t),
       .wqe_t  (wqe_t)
   ) u_fetch (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .batch_valid    (fetch_batch_valid),
-      .batch_ready    (fetch_batch_ready),
-      .batch          (fetch_batch),
-      .rd_req_valid   (wqe_rd_req_valid),
-      .rd_req_ready   (wqe_rd_req_ready),
-      .rd_req         (wqe_rd_req),
-      .rd_data_valid  (wqe_rd_data_valid),
-      .rd_data_ready  (wqe_rd_data_ready),
-      .rd_data        (wqe_rd_data),
-      .wqe_valid      (wqe_valid),
-      .wqe_ready      (wqe_pop),
-      .wqe            (wqe),
-      .park_sges      (park_sges),
-      .park_release   (park_release),
-      .grant_end_valid({clear_granted_h, ret_p1_push && !ret_p1.park_only}),
-      .grant_end_slot ({slot_h, ret_p1.slot})
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .batch_valid  (fetch_batch_valid),
+      .batch_ready  (fetch_batch_ready),
+      .batch        (fetch_batch),
+      .rd_req_valid (wqe_rd_req_valid),
+      .rd_req_ready (wqe_rd_req_ready),
+      .rd_req       (wqe_rd_req),
+      .rd_data_valid(wqe_rd_data_valid),
+      .rd_data_ready(wqe_rd_data_ready),
+      .rd_data      (wqe_rd_data),
+      .wqe_valid    (wqe_valid),
+      .wqe_ready    (wqe_pop),
+      .wqe          (wqe),
+      .park_sges    (park_sges),
+      .park_release (park_release)
   );
 
   // ---------------------------------------------------------------------------

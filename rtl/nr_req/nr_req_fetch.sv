@@ -36,12 +36,7 @@ module nr_req_fetch
 
     // SGEs of a multi-SGE WQE stay here until the top has sent them
     output nr_sge_t [MAX_SGE-1:0] park_sges,
-    input  logic                  park_release,
-
-    // Grants returned this cycle, from the slice pipeline and the record
-    // responses
-    input logic     [1:0] grant_end_valid,
-    input nr_slot_t [1:0] grant_end_slot
+    input  logic                  park_release
 );
 
   localparam int unsigned BeatBytes = DATA_W / 8;
@@ -180,12 +175,6 @@ module nr_req_fetch
   // Parse
   // ---------------------------------------------------------------------------
 
-  // Epoch and grant sequence of a read, and a count of skipped tails, which
-  // are never more than the reads in flight
-  localparam int unsigned TagW = $bits(infl.epoch) + $bits(infl.gseq);
-  typedef logic [TagW-1:0] tag_t;
-  typedef logic [$clog2(InflightDepth+1)-1:0] orphans_t;
-
   logic                         beat_ready;
   logic                         beat_fire;
   logic           [        3:0] beat_k_q;
@@ -199,24 +188,6 @@ module nr_req_fetch
   logic                         park_free;
   logic                         live;
   logic                         park_busy_q;
-  logic                         owner_open_q;
-  logic                         owner_stale_q;
-  nr_slot_t                     owner_slot_q;
-  tag_t                         owner_tag_q;
-  tag_t                         infl_tag;
-  tag_t                         batch_tag;
-  logic                         owner_ended;
-  logic                         owner_passed;
-  logic                         taker_stale;
-  logic                         dead_valid_q;
-  nr_slot_t                     dead_slot_q;
-  tag_t                         dead_tag_q;
-  logic                         dead_read;
-  logic                         park_open;
-  logic                         take;
-  logic                         orphan;
-  logic                         orphan_tail;
-  orphans_t                     orphans_q;
   logic           [        2:0] tail_beat_q;
   logic           [        2:0] tail_beats;
   logic           [       31:0] tail_sum_q;
@@ -248,41 +219,10 @@ module nr_req_fetch
   // Tail beats hold four SGEs each, after the one in the first beat
   assign tail_beats = 3'((32'(infl.num_sge) + 2) >> 2);
 
-  // Park owner gone stale
-  assign infl_tag = {infl.epoch, infl.gseq};
-  assign batch_tag = {batch.epoch, batch.gseq};
-  assign owner_ended = (grant_end_valid[0] && grant_end_slot[0] == owner_slot_q) ||
-      (grant_end_valid[1] && grant_end_slot[1] == owner_slot_q);
-  assign owner_passed = (batch_valid && batch_ready && batch.slot == owner_slot_q &&
-      batch_tag != owner_tag_q) ||
-      (infl_valid && !infl.tail && infl.slot == owner_slot_q && infl_tag != owner_tag_q);
-
-  assign taker_stale = (grant_end_valid[0] && grant_end_slot[0] == infl.slot) ||
-      (grant_end_valid[1] && grant_end_slot[1] == infl.slot) ||
-      (batch_valid && batch_ready && batch.slot == infl.slot && batch_tag != infl_tag);
-
-  // An owner whose grant has returned, or whose QP has reads of a later
-  // grant or epoch, is stale. Its park is freed once its tail read has
-  // left, and that tail is skipped on arrival and handed on as a WQE to
-  // read again, which the slice pipeline drops. Reads of one QP reach this
-  // module in grant order, so a later tag never belongs to an earlier grant.
-  assign orphan = owner_open_q && !tail_req_valid &&
-      !(infl_valid && infl.tail && orphans_q == '0) &&
-      (owner_stale_q || owner_ended || owner_passed);
-  assign orphan_tail = infl.tail && orphans_q != '0;
-
   // A multi-SGE WQE that finds the park taken is handed on marked for a
   // later read, which ends its grant. Waiting here instead could deadlock,
   // since the tail that frees the park may be queued behind this beat.
-  assign park_free = (!park_busy_q || orphan) && !tail_req_valid;
-
-  // The last holder found stale names a grant that has ended, so its later
-  // reads never take the park. They are all in front of the first read of
-  // that slot with another tag.
-  assign dead_read = dead_valid_q && !infl.tail && infl.slot == dead_slot_q &&
-      infl_tag == dead_tag_q;
-  assign park_open = park_free && !dead_read;
-  assign take = beat_fire && !infl.tail && is_multi && park_open && live;
+  assign park_free = !park_busy_q && !tail_req_valid;
   assign beat_ready = infl_valid && out_free;
   assign beat_fire = beat_ready && rd_data_valid;
   assign rd_data_ready = beat_ready;
@@ -326,10 +266,6 @@ module nr_req_fetch
       tail_sum_q     <= '0;
       tail_req_valid <= 1'b0;
       tail_error_q   <= 1'b0;
-      owner_open_q   <= 1'b0;
-      owner_stale_q  <= 1'b0;
-      orphans_q      <= '0;
-      dead_valid_q   <= 1'b0;
     end else begin
       if (wqe_ready) begin
         out_valid_q <= 1'b0;
@@ -341,39 +277,10 @@ module nr_req_fetch
         tail_req_valid <= 1'b0;
       end
 
-      // Stale owner
-      if (owner_open_q && (owner_ended || owner_passed)) begin
-        owner_stale_q <= 1'b1;
-      end
-      if (orphan) begin
-        park_busy_q   <= 1'b0;
-        owner_open_q  <= 1'b0;
-        owner_stale_q <= 1'b0;
-      end
-      orphans_q <= orphans_q + orphans_t'(orphan) -
-          orphans_t'(beat_fire && orphan_tail && last_beat);
-
-      // Ended grant, set over clear
-      if (infl_valid && !infl.tail && infl.slot == dead_slot_q && infl_tag != dead_tag_q) begin
-        dead_valid_q <= 1'b0;
-      end
-      if (owner_open_q && (owner_ended || owner_passed)) begin
-        dead_valid_q <= 1'b1;
-      end
-      if (take && taker_stale) begin
-        dead_valid_q <= 1'b1;
-      end
-
       if (beat_fire && infl.tail) begin
         tail_beat_q  <= last_beat ? '0 : tail_beat_q + 1'b1;
+        tail_sum_q   <= last_beat ? '0 : tail_sum_q + beat_sum;
         tail_error_q <= !last_beat && (tail_error_q || rd_data.error);
-        if (!orphan_tail) begin
-          tail_sum_q <= last_beat ? '0 : tail_sum_q + beat_sum;
-          if (last_beat) begin
-            owner_open_q  <= 1'b0;
-            owner_stale_q <= 1'b0;
-          end
-        end
         if (last_beat) begin
           out_valid_q <= 1'b1;
         end
@@ -383,14 +290,12 @@ module nr_req_fetch
           stopped_q <= 1'b0;
         end
         if (live) begin
-          if (is_multi && !park_open) begin
+          if (is_multi && !park_free) begin
             out_valid_q <= 1'b1;
             stopped_q   <= 1'b1;
           end else if (is_multi) begin
             // The rest of the batch is read again after the tail
             park_busy_q    <= 1'b1;
-            owner_open_q   <= 1'b1;
-            owner_stale_q  <= taker_stale;
             tail_req_valid <= 1'b1;
             stopped_q      <= 1'b1;
             tail_sum_q     <= sge0.length;
@@ -405,21 +310,9 @@ module nr_req_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take && taker_stale) begin
-      dead_slot_q <= infl.slot;
-      dead_tag_q  <= infl_tag;
-    end else if (owner_open_q && (owner_ended || owner_passed)) begin
-      dead_slot_q <= owner_slot_q;
-      dead_tag_q  <= owner_tag_q;
-    end
-  end
-
   // Tail read for a multi-SGE WQE, carrying the rest of its grant
   always_ff @(posedge clk) begin
-    if (take) begin
-      owner_slot_q     <= infl.slot;
-      owner_tag_q      <= infl_tag;
+    if (beat_fire && !infl.tail && is_multi && park_free && live) begin
       tail_req         <= infl;
       tail_req.index   <= infl.index + 16'(beat_k_q);
       tail_req.tail    <= 1'b1;
@@ -434,22 +327,13 @@ module nr_req_fetch
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (beat_fire && !infl.tail && is_multi && park_free && live) begin
       park_q[0]     <= sge0;
       park_ctrl_q   <= ctrl;
       park_remote_q <= remote;
       park_atomic_q <= atomic;
     end
-    if (beat_fire && orphan_tail) begin
-      if (last_beat) begin
-        out_q.batch         <= infl;
-        out_q.batch.tail    <= 1'b0;
-        out_q.batch.num_sge <= '0;
-        out_q.multi         <= 1'b0;
-        out_q.refetch       <= 1'b1;
-        out_q.rd_error      <= 1'b0;
-      end
-    end else if (beat_fire && infl.tail) begin
+    if (beat_fire && infl.tail) begin
       for (int i = 0; i < 4; i++) begin
         if (32'(tail_beat_q) * 4 + 1 + i < MAX_SGE) begin
           park_q[32'(tail_beat_q)*4+1+i] <= nr_sge_t'(rd_data.data[128*i+:128]);
@@ -468,7 +352,7 @@ module nr_req_fetch
         out_q.batch_last <= 1'b1;
         out_q.rd_error   <= tail_error_q || rd_data.error;
       end
-    end else if (beat_fire && live && is_multi && !park_open) begin
+    end else if (beat_fire && live && is_multi && !park_free) begin
       out_q.batch       <= infl;
       out_q.batch.index <= infl.index + 16'(beat_k_q);
       out_q.multi       <= 1'b0;
@@ -519,17 +403,8 @@ module nr_req_fetch
   else $error("nr_req_fetch WQE data with no read in flight");
 
   tail_needs_park :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_fire && infl.tail && !orphan_tail |-> park_busy_q && owner_open_q)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_fire && infl.tail |-> park_busy_q)
   else $error("nr_req_fetch tail beat without a parked WQE");
-
-  owner_holds_park :
-  assert property (@(posedge clk) disable iff (!rst_n) owner_open_q |-> park_busy_q)
-  else $error("nr_req_fetch park owner without the park");
-
-  owner_released_once :
-  assert property (@(posedge clk) disable iff (!rst_n) park_release |-> park_busy_q && !owner_open_q)
-  else $error("nr_req_fetch park released while its tail is still on the way");
   // verilator lint_on SYNCASYNCNET
 `endif
 
