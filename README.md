@@ -156,7 +156,7 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seeds 1 and 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1, 2 and 5), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1, 2 and 5), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, met | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, met | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 750 cycles, met (904 with a record walk of 11 cycles per record, 4,007 with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
@@ -215,6 +215,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
 Targets missed, with the best figure:
 
+- `fence_after_atomics` (seed 1): a fenced Read with five SGEs left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). Every CQE and the wire order are correct. 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. A change that made such a stale holder give up the park once its grant was seen to have ended gave 1,699 cycles and was not kept, because with it `packet_filters` seed 1 ended a QP in RETRY_EXC_ERR after one resend where its retry count is 2 (cause not analysed). Seed 2 passes.
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
 - 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built. The ASAP7 macro build gives the same 7.00 cycles per packet (window of 64,505 cycles, `make test TEST=perf_small_writes@asap7` with the suite line's arguments in `NR_SIM_ARGS`).
 - Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case, before the placement queues were deepened), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
@@ -250,7 +251,7 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
 - The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
 - `nr_rdat` answers every duplicate Read that restarts no Read at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool, where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that the wait gave, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8). The wait held the one execution stage of `nr_rdat`, and with it `rsp_op` and the receive path of every QP, for thousands of cycles behind duplicates (`nr_rdat` datasheet, section 3.10). A duplicate Atomic still holds that stage for its ring read, about 500 cycles, and while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can still stop the receive path of the others for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
-- The fence wake takes 680 to 2,202 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs.
+- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs and a second read of that WQE.
 - The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
 - The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes and drops no frame for the share without payload, where an earlier tree dropped 217. Engine b drops 240 frames for buffer room, none of them answers. On the earlier tree `nr_ctx` passed `nr_rtx` one response about every 64 cycles in the test's completion phase, and which receive-side condition of `nr_rtx` held it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
@@ -260,7 +261,7 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, as section 9.4 of the interface specification counts it as progress when it arrives, but answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
 - A release of a flush watch entry of `nr_cmd` and a drop of another entry in the same cycle left the released entry valid, so its flush done could be raised twice. Both now clear the entry, and an assertion checks one done per watch, but no top-level test was seen to reach the same-cycle case.
-- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A stale multi-SGE WQE read gives up the SGE park once its grant is seen to have ended, but one that takes the park after its grant was returned can hold it for up to one host read against a multi-SGE WQE of another QP, which then ends its grant (reasoned). A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
+- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
 - `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data; no test stalls one of them. Every 4 KB read now waits about 16 cycles while its blocks are taken one a cycle.
 - A QP already on an SL list when it is parked for an RNR backoff is still granted once, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
 - `dr28_rnr_park` would probably also have passed before the park flag, because `nr_req`'s own RNR-wait flag already refuses such grants.
