@@ -167,11 +167,11 @@ Known issues, never here.
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (28 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, 281 s on a host with a load average of 17 to 25 | `make formal` |
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL of this tree before the `nr_rdat` duplicate change, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
-| Every row of the mutant table (30 live rows, one build per row), in the CI run below | 26 of the 28 rows judged were killed (11 by a design assertion, 6 by a testbench cycle watchdog and 9 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no judged CI row left alive. M18 and M23, which compile the whole testbench, were still building with one job each when this table was written; on the tree before this one both were killed | `make mutants` (run by `.ci/run`) |
+| Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 5,400 cycles a CPU second (8.8 s of CPU time) | `make test TEST=write_basic` |
-| Suite of this tree, six tests at once, in the CI run below | 170 passed, 0 failed, 5 known failures (`perf_write_4k`, `perf_small_writes`, `perf_resend_burst`, `fence_after_atomics` seed 1, `rx_room_lost_answers`) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue edits) with an empty HOME, pinned to six cores (`taskset -c 0-5 .ci/run`), with up to four light jobs beside it | Lint, elab, the builds and the suite passed after about 42 minutes (170 passed, 0 failed, 5 known failures). The mutant stage had judged 28 of its 30 rows 27 minutes later, as in the row above, with M18 and M23 still building, so the end of the run was not seen | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured on this tree. The six-core run above suggests well over 60 minutes on two | `.ci/run` |
+| Suite of this tree, eight tests at once, in the CI run below | 180 passed, 0 failed, 6 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `rnr_record_starvation`, `rx_room_lost_answers` seeds 2 and 8) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, `formal`, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue text edits) with an empty HOME, on eight cores with nothing beside it | Passed in 25.0 minutes, with 125.3 minutes of user and 10.6 of system CPU time | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 136 minutes of CPU time, so two cores would need at least 68 minutes, over the 60 allowed | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -276,7 +276,7 @@ Weaknesses found by reading, by probes or by the models:
 Sign-off:
 
 - Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 136 minutes of CPU time on eight cores (25 minutes of wall-clock time), so on two cores it would take at least 68 minutes, over the 60 allowed. The two-core run was not measured.
 - Coverage was measured on the RTL of this tree before the `nr_rdat` duplicate change, which is not in the figure. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (not found why), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
