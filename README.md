@@ -209,7 +209,7 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) failed before the fourth. Both pass now, as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. The first passes now and the second completes every WR (it fails only the restart PSN check, below), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 
