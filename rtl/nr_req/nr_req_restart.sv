@@ -134,10 +134,14 @@ module nr_req_restart
       end
     end
   end
-  assign has_payload = (hdr_q.opcode != WQE_READ) && (hdr_q.opcode != WQE_CMP_SWAP) &&
-      (hdr_q.opcode != WQE_FETCH_ADD);
-  assign rsp_payload = (rec_rd_rsp.hdr.opcode != WQE_READ) &&
-      (rec_rd_rsp.hdr.opcode != WQE_CMP_SWAP) && (rec_rd_rsp.hdr.opcode != WQE_FETCH_ADD);
+
+  // Opcodes that gather payload
+  function automatic logic sends_payload(input logic [7:0] opcode);
+    return (opcode != WQE_READ) && (opcode != WQE_CMP_SWAP) && (opcode != WQE_FETCH_ADD);
+  endfunction
+
+  assign has_payload = sends_payload(hdr_q.opcode);
+  assign rsp_payload = sends_payload(rec_rd_rsp.hdr.opcode);
 
   // Byte offset of the restart PSN in the first record; later records start
   // from their beginning
