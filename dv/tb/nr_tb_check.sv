@@ -44,6 +44,13 @@ package nr_tb_chk_pkg;
     int unsigned     low;
     int unsigned     high;
     string           kind;
+
+    function new(longint unsigned cycle, int unsigned low, int unsigned high, string kind);
+      this.cycle = cycle;
+      this.low   = low;
+      this.high  = high;
+      this.kind  = kind;
+    endfunction
   endclass
 
   // The oldest unacknowledged PSN of one requester QP under go-back-N, from
@@ -78,11 +85,7 @@ package nr_tb_chk_pkg;
     local function void add_cause(longint unsigned cycle, int unsigned low, int unsigned high,
                                   string kind);
       restart_cause cause;
-      cause = new;
-      cause.cycle = cycle;
-      cause.low = low;
-      cause.high = high;
-      cause.kind = kind;
+      cause = new(cycle, low, high, kind);
       causes.push_back(cause);
       if (causes.size() > 256) void'(causes.pop_front());
     endfunction
@@ -244,11 +247,7 @@ package nr_tb_chk_pkg;
       if (due <= after) due = after + 1;
       if (due > cycle || (found != null && found.cycle <= due)) return found;
       if (!allowed(psn, (floor + 1) & 32'h00ff_ffff)) return found;
-      found = new;
-      found.cycle = due;
-      found.low = (floor + 1) & 32'h00ff_ffff;
-      found.high = oldest();
-      found.kind = "ACK timeout";
+      found = new(due, (floor + 1) & 32'h00ff_ffff, oldest(), "ACK timeout");
       return found;
     endfunction
 
