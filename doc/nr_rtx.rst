@@ -83,11 +83,12 @@ Status             Condition
 ``REC_STOPPED``    The slice is not in RTS, the QP is halted after a fatal
                    NAK or waiting after exhausted retries, or the QP is in
                    the RNR wait and the record is not the resend of the
-                   saved message (section 2.5). A request whose first PSN is
-                   not the slice's next PSN is also refused this way. It
-                   follows a refused request of the slot, and refusing it
-                   keeps PSN order until ``nr_req`` sends the refused WQE
-                   again.
+                   saved message (section 2.5). A request that is not a
+                   flush record and whose first PSN is not the slice's next
+                   PSN is also refused this way, in every state including a
+                   flush. It follows a refused request of the slot, and
+                   refusing it keeps PSN order until ``nr_req`` sends the
+                   refused WQE again.
 ``REC_NO_RECORD``  No free record, or fewer free SGEs than the message needs.
                    The slot joins a waiter queue and receives ``WAKE_RECORD``
                    once a record is free.
@@ -106,11 +107,12 @@ Status             Condition
 ``REC_OK``         The record is linked at the tail and its SGEs are stored.
 ================== ===========================================================
 
-SGEs of a refused record are consumed and dropped. A record of a flushing QP,
-or one marked as a flush record, is not stored. It is answered ``REC_OK`` with
-record 0 and completes at once, after every record still in the list. A flush
-record completes with its own ``status`` and ``wr_id``. A record of a
-flushing QP that is not a flush record completes with ``WC_WR_FLUSH_ERR``.
+SGEs of a refused record are consumed and dropped. A flush record, or a
+record of a flushing QP that starts at the slice's next PSN, is not stored.
+It is answered ``REC_OK`` with record 0 and completes at once, after every
+record still in the list. A flush record completes with its own ``status``
+and ``wr_id``. A record of a flushing QP that is not a flush record completes
+with ``WC_WR_FLUSH_ERR``.
 
 A flush record whose status is neither ``WC_SUCCESS`` nor ``WC_WR_FLUSH_ERR``
 is a WR that failed in ``nr_req`` (``WC_LOC_QP_OP_ERR`` for an unreadable WQE,

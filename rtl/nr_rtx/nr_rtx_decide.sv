@@ -692,6 +692,12 @@ module nr_rtx_decide
             ns.err_index    = alloc_head.wqe_index;
             ns.err_status   = alloc_head.status;
             start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+          end else if (!alloc_head.flush && alloc_head.first_psn != s.next_psn) begin
+            // A request behind a refused one of its slot is refused as well,
+            // in every state, until nr_req sends the refused WQE again. Taken
+            // during a flush it would complete ahead of the refused WQE.
+            // Flush records are exempt, because nr_req gives them no PSNs.
+            rsp_data.status = REC_STOPPED;
           end else if ((s.flushing || alloc_head.flush || resend_start) && s.list_valid) begin
             // Records still to be flushed complete first, so try again later
             src_pop[SRC_ALLOC]   = 1'b0;
@@ -729,10 +735,6 @@ module nr_rtx_decide
           end else if (!s.valid || !(s.state == QPS_RTS || sqd_resend) || s.halted ||
                        s.exc_wait || (s.rnr_wait && !resend_start)) begin
             // During an RNR wait only the resend of the saved message is taken
-            rsp_data.status = REC_STOPPED;
-          end else if (alloc_head.first_psn != s.next_psn) begin
-            // A request behind a refused one of its slot is refused as well,
-            // until nr_req sends the refused WQE again, so PSN order holds.
             rsp_data.status = REC_STOPPED;
           end else if (!rec_pool_valid ||
                        32'(sge_available) < 32'(alloc_head.num_sge) + 32'(sges_promised)) begin
