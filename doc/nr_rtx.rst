@@ -756,6 +756,13 @@ Fence               A fenced Send behind a Read and an Atomic is refused
 Fatal NAK           Remote access NAK completion and ``UEV_QP_ERROR``.
 Refusals            ``REC_STOPPED`` and ``UEV_SQ_DRAINED`` in SQD with no
                     records, ``REC_PSN_WINDOW`` and ``WAKE_WINDOW``.
+Refused flush       With every record taken, a Write is refused with
+                    ``REC_NO_RECORD``. A Read sent behind it arrives during
+                    the flush of the move to Error with records still
+                    listed, and a Send once the list is empty. Both are
+                    refused with ``REC_STOPPED``, ``WAKE_RECORD`` follows the
+                    flush, and the flush records from the refused Write
+                    complete the three WRs in posting order.
 Pool                ``REC_NO_RECORD`` and ``WAKE_RECORD``, record read-back
                     of header and SGEs, a 62-record coalesced ACK.
 Slice READ          Returned fields.

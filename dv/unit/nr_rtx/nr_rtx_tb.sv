@@ -1418,6 +1418,83 @@ module nr_rtx_tb;
     expect_quiet("refusals");
   endtask
 
+  // A Write is refused for want of a record, with a Read and a Send that
+  // nr_req sent before the refusal still to come. The Read reaches the
+  // tracker during the flush of the move to Error, with records still
+  // listed, and the Send once the list is empty. Both are refused, so the
+  // flush records that nr_req writes from the refused Write complete the
+  // three WRs in posting order.
+  task automatic case_refused_flush(nr_slot_t slot);
+    nr_rec_t     rec;
+    nr_rec_hdr_t header;
+    nr_rec_hdr_t behind_header[2];
+    wr_t         refused;
+    wr_t         behind       [2];
+    nr_sge_t     none         [$];
+    int unsigned waited;
+    fill(slot, 24'h001300, 3, 3, 16);
+    for (int unsigned taken = 0; taken < Cfg.num_records; taken++) begin
+      post(slot, WQE_WRITE, 1, 1'(next_random() % 2), REC_OK, rec, 1);
+    end
+    send_armed(slot);
+
+    // Refused Write and the two requests sent behind it
+    make_wr(slot, WQE_WRITE, 1, 1'b1, 1, header, refused);
+    next_psn = next_psn + 1;
+    make_wr(slot, WQE_READ, 2, 1'b1, 1, behind_header[0], behind[0]);
+    next_psn = next_psn + 2;
+    make_wr(slot, WQE_SEND, 1, 1'b0, 1, behind_header[1], behind[1]);
+    next_psn = refused.first;
+    drive_alloc(header, refused.sges);
+    wait_for_rsp(slot, REC_NO_RECORD, rec);
+
+    // Read behind it during the flush of the listed records
+    modify_state(slot, QPS_ERR);
+    waited = 0;
+    while (seen_cq.size() == 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(seen_cq.size() < Cfg.num_records, "refused flush: list flushed before the Read");
+    drive_alloc(behind_header[0], behind[0].sges);
+    wait_for_rsp(slot, REC_STOPPED, rec);
+    settle(Settle + 4 * Cfg.num_records);
+    expect_completions(Cfg.num_records, WC_WR_FLUSH_ERR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    expect_timer(slot, TMR_RNR, 1'b1, 5'd0);
+    expect_wake(slot, WAKE_RECORD);
+
+    // Send behind it with the list empty
+    drive_alloc(behind_header[1], behind[1].sges);
+    wait_for_rsp(slot, REC_STOPPED, rec);
+    settle();
+    check(seen_cq.size() == 0, "refused flush: CQE for a WR behind the refused one");
+
+    // nr_req flushes from the refused Write
+    for (int index = 0; index < 3; index++) begin
+      wr_t wr;
+      wr               = (index == 0) ? refused : behind[index-1];
+      header           = '0;
+      header.slot      = slot;
+      header.wr_id     = wr.wr_id;
+      header.wqe_index = wr.wqe_index;
+      header.opcode    = wr.opcode;
+      header.signaled  = wr.signaled;
+      header.flush     = 1'b1;
+      header.status    = WC_WR_FLUSH_ERR;
+      header.length    = 32'(wr.length);
+      header.first_psn = next_psn;
+      header.num_psn   = nr_psn_t'(wr.count);
+      drive_alloc(header, none);
+      wait_for_rsp(slot, REC_OK, rec);
+      settle(10);
+      expect_cqe(wr, WC_WR_FLUSH_ERR);
+    end
+    expect_pool_full("refused flush");
+    check(!hold[slot[5:0]], "refused flush: hold set after the flush");
+    expect_quiet("refused flush");
+  endtask
+
   // SQD with messages outstanding: new messages are refused, and SQ drained
   // follows the last acknowledge, once
   task automatic case_sqd_drain(nr_slot_t slot);
@@ -3217,6 +3294,7 @@ module nr_rtx_tb;
       case_credit(nr_slot_t'(30 + pass));
       case_fatal(nr_slot_t'(40 + pass));
       case_refusals(nr_slot_t'(50 + pass));
+      case_refused_flush(nr_slot_t'(27 + pass));
       case_pool(nr_slot_t'(60 + pass));
       case_slice_read(nr_slot_t'(63));
     end
