@@ -1657,6 +1657,108 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 16: patched Read cut at the head with an Atomic behind it
+  // ---------------------------------------------------------------------------
+
+  // A queued Read is restarted in place by a duplicate while the fetch stage
+  // is held on an earlier long Read, and a FetchAdd of another QP takes the
+  // next intake position. Once the fetch stage has taken both and the Read
+  // is at the head of the pool, a second duplicate cuts it. The fetch stage
+  // must not return to the FetchAdd, which executes once. The cut Read stops
+  // at the second duplicate's PSN, and that duplicate runs in full in its
+  // own entry, followed by a later ACK.
+  task automatic case_patched_cut();
+    localparam int unsigned Slot = 18;
+    localparam int unsigned Other = 24;
+    localparam nr_qpn_t Qpn = 24'h00010c;
+    localparam nr_qpn_t OtherQpn = 24'h000441;
+    localparam longint unsigned LongVa = 64'h2100_0000;
+    localparam longint unsigned Va = 64'h2110_0000;
+    localparam longint unsigned Word = 64'h3100_0010;
+    localparam logic [63:0] Add = 64'd9;
+    localparam int unsigned LongMtu = 1024;
+    localparam int unsigned LongCount = 64;
+    localparam int unsigned Count = 8;
+    localparam int unsigned Patch = 2;
+    localparam int unsigned Cut = 5;
+    nr_psn_t         first;
+    nr_psn_t         second;
+    nr_psn_t         atomic_psn;
+    logic     [63:0] original;
+    longint unsigned start;
+    int unsigned     writes_before;
+    int unsigned     expected;
+    int unsigned     at;
+    slice_fill(Slot);
+    slice_fill(Other);
+    first         = 24'h3ebc00;
+    second        = first + PSN_W'(LongCount);
+    atomic_psn    = 24'h441d91;
+    original      = host_word(Word);
+    writes_before = ring_write_count;
+
+    // The long Read holds the fetch stage while the lane is stopped
+    rsp_lane_rate = 0;
+    send_op(read_op(Slot, Qpn, first, LongVa, LongCount * LongMtu, 16, 0, LongMtu));
+    send_op(read_op(Slot, Qpn, second, Va, Count * MtuBytes, 16, 0));
+    send_op(read_op(Slot, Qpn, second + PSN_W'(Patch), Va + Patch * MtuBytes,
+                    (Count - Patch) * MtuBytes, 16, 1));
+    send_op(atomic_op(Other, OtherQpn, atomic_psn, Word, Add, 0));
+    if (got[Slot].size() != 0 || atomic_count.exists(Word)) fail("patched cut: lane not stopped");
+
+    // The long Read leaves, and the lane stops again with the patched Read
+    // at the head of the pool once the fetch stage has issued the FetchAdd
+    rsp_lane_rate = 80;
+    wait_packets(Slot, LongCount, 0);
+    rsp_lane_rate = 0;
+    start = cycle;
+    while (!atomic_count.exists(Word) && cycle - start < Timeout) @(posedge clk);
+    if (!atomic_count.exists(Word)) fail("patched cut: FetchAdd not issued");
+    repeat (50) @(posedge clk);
+    if (got[Slot].size() > LongCount + 1) fail("patched cut: lane not stopped at the patched Read");
+
+    send_op(read_op(Slot, Qpn, second + PSN_W'(Cut), Va + Cut * MtuBytes, (Count - Cut) * MtuBytes,
+                    16, 1));
+    send_op(ack_op(Slot, second + PSN_W'(Count)));
+    rsp_lane_rate = 80;
+    wait_quiet("patched cut");
+
+    // Long Read, patched Read up to the cut, the duplicate, then the ACK
+    expected = LongCount + (Cut - Patch) + (Count - Cut) + 1;
+    if (got[Slot].size() != expected) begin
+      fail($sformatf("patched cut: %0d packets, expected %0d", got[Slot].size(), expected));
+    end else begin
+      for (int k = 0; k < LongCount; k++)
+      check_read_packet("patched cut long", got[Slot][k], first, k, LongCount, LongVa,
+                        LongCount * LongMtu, LongMtu);
+      at = LongCount;
+      for (int k = 0; k < Cut - Patch; k++)
+      check_read_packet("patched cut patched", got[Slot][at+k], second + PSN_W'(Patch), k,
+                        Count - Patch, Va + Patch * MtuBytes, (Count - Patch) * MtuBytes);
+      at += Cut - Patch;
+      for (int k = 0; k < Count - Cut; k++)
+      check_read_packet("patched cut duplicate", got[Slot][at+k], second + PSN_W'(Cut), k,
+                        Count - Cut, Va + Cut * MtuBytes, (Count - Cut) * MtuBytes);
+      check_plain("patched cut ACK", got[Slot][expected-1], OP_ACK, second + PSN_W'(Count),
+                  SyndromeAck);
+    end
+
+    // The FetchAdd executes once and answers with the original value
+    if (host_word(Word) != original + Add || atomic_count[Word] != 1)
+      fail($sformatf("patched cut: FetchAdd executed %0d times", atomic_count[Word]));
+    if (got[Other].size() != 1) begin
+      fail($sformatf("patched cut: %0d answers to the FetchAdd", got[Other].size()));
+    end else begin
+      check_plain("patched cut FetchAdd", got[Other][0], OP_ATOMIC_ACK, atomic_psn, SyndromeAck);
+      if (got[Other][0].desc.swap_add != original) fail("patched cut: FetchAdd original value");
+    end
+    if (ring_write_count != writes_before + 3)
+      fail($sformatf("patched cut: %0d ring writes", ring_write_count - writes_before));
+    got[Slot].delete();
+    got[Other].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1700,6 +1802,7 @@ module nr_rdat_tb;
     case_error_after_nak();
     case_duplicate_beside();
     case_stale_restart();
+    case_patched_cut();
 `endif
 
     if (got_total == 0) fail("no responses at all");
