@@ -212,7 +212,9 @@ slot and end PSN folded together, and the key RAM confirms the candidate.
 When the candidate is still queued, belongs to the same QP, ends at the same
 PSN and contains the duplicate's PSN, it is restarted in place: its intake
 and pool entries are rewritten with the duplicate's PSN, response count, MSN
-and RETH, and it keeps its ring number. The duplicate then takes a pool
+and RETH, and it keeps its ring number and its order position. The order
+position kept in the pool entry is the one that a later cut at the head of
+the pool returns the fetch stage to. The duplicate then takes a pool
 entry that sends nothing. The restarted Read writes its ring entry from the
 duplicate's PSN to its own last PSN. A later Read that folds to the same
 index replaces the earlier one there, so a duplicate of the earlier Read is
@@ -248,12 +250,18 @@ whole PSN range.
 The fetch stage waits for a translation request already on offer before it
 returns, and takes no entry while a return is pending. The return is made
 only when the cut Read lies no further back than the pool reaches and no
-Atomic taken by the fetch stage after it could have been issued, because an
-Atomic must never be executed twice. Otherwise the Read is only cut. The
-fetch stage closes it at the cut, and the duplicate runs at once from its
-own PSN and RETH in a pool entry of its own, behind every entry allocated
-before it. It takes no ring number, so
-it does not count against the limit.
+Atomic is among the entries that the fetch stage has taken from the cut
+Read's order position on, because an Atomic must never be executed twice.
+Otherwise the Read is only cut. The fetch stage closes it at the cut, and
+the duplicate runs at once from its own PSN and RETH in a pool entry of its
+own, behind every entry allocated before it. It takes no ring number, so it
+does not count against the limit.
+
+Two assertions guard the return. ``rewrite_position`` in ``nr_rdat_intake``
+checks that every rewrite of an intake entry, in place or for a return,
+carries the order position at which that entry was queued. ``atomic_once``
+in ``nr_rdat_exec`` checks that the fetch stage never takes again an Atomic
+whose translation has been requested.
 
 One Read is cut at a time, and the cut is cleared when the lane finishes
 that Read. A later duplicate inside the same Read keeps the earlier cut when
@@ -552,6 +560,17 @@ a host read, an atomic or a release.
        last three packets arrives. The second Read and the ACKs are
        answered, and the duplicate then runs in full from its own PSN and
        address.
+   * - Patched cut
+     - With the lane stopped behind a 64-packet Read at PMTU 1024, a queued
+       8-packet Read of the same QP is restarted in place by a duplicate two
+       packets in, and a FetchAdd of another QP is queued next. Once the
+       long Read has left, the lane is stopped again until the FetchAdd has
+       been issued, and a duplicate five packets into the first Read's range
+       cuts the patched Read at the head of the pool. The FetchAdd executes
+       once and is answered with the original value. The patched Read sends
+       three packets from the first duplicate's PSN and address, the second
+       duplicate then runs in full from its own, a later ACK follows, and
+       three ring entries are written.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench held the placement-busy
@@ -561,8 +580,9 @@ test TEST=backpressure SEED=2``), which stopped in that deadlock, passes, as
 do ``backpressure`` seed 1, ``loss_random`` seeds 1 and 2, ``atomics`` and
 ``atomic_dup_after_later``. The faults once applied to copies of the earlier
 design were not applied again to this one. Random traffic over many QPs is
-not part of this testbench, and neither is the restart of a queued Read in
-place. It reaches this unit only in the top-level tests with Read resends
+not part of this testbench. The restart of a queued Read in place is run
+only in the patched cut case, where the same Read is cut later. It also
+reaches this unit in the top-level tests with Read resends
 (``read_duplicates``, ``read_sweep``, ``perf_read_64k``), where no probe has
 confirmed which duplicates took it. The case of a duplicate beside another
 QP fails on the design of section 3.10, where the other QP was answered

@@ -536,7 +536,9 @@ module nr_rdat_exec
   assign patch = patch_ok;
 
   // A restart rewrites the Read it cuts from the duplicate's PSN and RETH,
-  // keeping its ring number and place in arrival order
+  // keeping its ring number and place in arrival order. The pool entry keeps
+  // the Read's own order position too, because a later cut at the head of
+  // the pool returns the fetch stage to it.
   always_comb begin
     patch_fetch            = fetch_in;
     patch_fetch.index      = probe_index;
@@ -556,6 +558,7 @@ module nr_rdat_exec
     patch_job.ring_index   = probe_ring_index;
     patch_job.counted      = probe_counted;
     patch_job.indexed      = probe_indexed;
+    patch_job.position     = probe_position;
   end
 
   // A restart cuts the Read it falls inside, so that Read sends no packet
@@ -579,13 +582,14 @@ module nr_rdat_exec
 
   // The cut Read restarts in its own entry when the fetch stage can return
   // to it: it has been taken no further back than the pool reaches, and no
-  // Atomic taken after it has been issued, because an Atomic must never be
-  // executed twice. Otherwise the duplicate runs in a pool entry of its own.
+  // Atomic lies among the entries taken from its order position on, because
+  // an Atomic must never be executed twice. Otherwise the duplicate runs in a
+  // pool entry of its own.
   assign restart_position = head_cut ? job.position : probe_position;
   assign restart_distance = fetch_taken - restart_position;
   assign restart = cut_set && !cut_valid_q && !rewind_busy &&
       restart_distance <= (PoolIndexW + 1)'(PoolEntries) &&
-      (restart_distance == '0 || fetch_since_atomic >= restart_distance - 1'b1);
+      fetch_since_atomic >= restart_distance;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -791,9 +795,31 @@ module nr_rdat_exec
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Pool entries whose Atomic has asked for its translation, and will be
+  // issued, until the entry is allocated again
+  logic [PoolEntries-1:0] atomic_asked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_asked_q <= '0;
+    end else begin
+      if (read_xlat_req_valid && read_xlat_req_ready && queued_valid && queued.atomic) begin
+        atomic_asked_q[queued.index] <= 1'b1;
+      end
+      if (fetch_push) begin
+        atomic_asked_q[alloc_index] <= 1'b0;
+      end
+    end
+  end
+
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
+  atomic_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queued_valid && queued.atomic |-> !atomic_asked_q[queued.index])
+  else $error("nr_rdat_exec Atomic taken again after its translation was requested");
+
   stop_held :
   assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> stop_ready)
   else $error("nr_rdat_exec stop raised without room");

@@ -291,6 +291,14 @@ module nr_rdat_intake
   pop_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid_q)
   else $error("nr_rdat_intake pop without a head");
+
+  // The order position of a rewritten entry is where it was queued
+  rewrite_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patch_valid || restart_valid |->
+      (IndexW + 1)'(order_write_q - patch_entry.position - 1'b1) < (IndexW + 1)'(Entries) &&
+      order_q[patch_entry.position[IndexW-1:0]] == patch_entry.index)
+  else $error("nr_rdat_intake rewrite carries another entry's order position");
   // verilator lint_on SYNCASYNCNET
 `endif
 
