@@ -566,11 +566,15 @@ a host read, an atomic or a release.
        packets in, and a FetchAdd of another QP is queued next. Once the
        long Read has left, the lane is stopped again until the FetchAdd has
        been issued, and a duplicate five packets into the first Read's range
-       cuts the patched Read at the head of the pool. The FetchAdd executes
-       once and is answered with the original value. The patched Read sends
-       three packets from the first duplicate's PSN and address, the second
-       duplicate then runs in full from its own, a later ACK follows, and
-       three ring entries are written.
+       cuts the patched Read at the head of the pool. The fetch stage does
+       not return, and the FetchAdd executes once and is answered with the
+       original value. The case runs again with a two-packet Read of the
+       other QP in place of the FetchAdd, where the fetch stage returns once
+       and the other Read is answered once in full. In both runs the
+       patched Read sends three packets from the first duplicate's PSN and
+       address, the rest follows as a new response from the second
+       duplicate's PSN and address, a later ACK follows, and three ring
+       entries are written.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench held the placement-busy
@@ -584,7 +588,8 @@ not part of this testbench. The restart of a queued Read in place is run
 only in the patched cut case, where the same Read is cut later. It also
 reaches this unit in the top-level tests with Read resends
 (``read_duplicates``, ``read_sweep``, ``perf_read_64k``), where no probe has
-confirmed which duplicates took it. The case of a duplicate beside another
+confirmed which duplicates took it, and no top-level test is known to cut a
+patched Read at the head of the pool. The case of a duplicate beside another
 QP fails on the design of section 3.10, where the other QP was answered
 about 3,100 cycles after the duplicate (seeds 1 and 2).
 

@@ -545,6 +545,13 @@ module nr_rdat_tb;
 
   nr_uevent_t events[$];
 
+  // Returns of the fetch stage for a restarted Read
+  int unsigned returns;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_exec.restart) returns++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && qp_error_valid && qp_error_ready) events.push_back(qp_error);
   end
@@ -1657,43 +1664,50 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Case 16: patched Read cut at the head with an Atomic behind it
+  // Case 16: patched Read cut at the head of the pool
   // ---------------------------------------------------------------------------
 
   // A queued Read is restarted in place by a duplicate while the fetch stage
-  // is held on an earlier long Read, and a FetchAdd of another QP takes the
-  // next intake position. Once the fetch stage has taken both and the Read
-  // is at the head of the pool, a second duplicate cuts it. The fetch stage
-  // must not return to the FetchAdd, which executes once. The cut Read stops
-  // at the second duplicate's PSN, and that duplicate runs in full in its
-  // own entry, followed by a later ACK.
-  task automatic case_patched_cut();
+  // is held on an earlier long Read, and a FetchAdd or a Read of another QP
+  // takes the next order position. Once the fetch stage has taken both and
+  // the patched Read is at the head of the pool, a second duplicate cuts it.
+  // Behind a FetchAdd the fetch stage must not return, and the FetchAdd
+  // executes once. Behind a Read it returns to the patched Read and not to
+  // the other QP's Read. The wire is the same either way: the patched Read up
+  // to the second duplicate's PSN, the rest from the second duplicate's PSN
+  // and address as a new response, then a later ACK.
+  task automatic case_patched_cut(bit atomic);
     localparam int unsigned Slot = 18;
     localparam int unsigned Other = 24;
     localparam nr_qpn_t Qpn = 24'h00010c;
     localparam nr_qpn_t OtherQpn = 24'h000441;
     localparam longint unsigned LongVa = 64'h2100_0000;
     localparam longint unsigned Va = 64'h2110_0000;
+    localparam longint unsigned OtherVa = 64'h2120_0000;
     localparam longint unsigned Word = 64'h3100_0010;
     localparam logic [63:0] Add = 64'd9;
     localparam int unsigned LongMtu = 1024;
     localparam int unsigned LongCount = 64;
     localparam int unsigned Count = 8;
+    localparam int unsigned OtherCount = 2;
     localparam int unsigned Patch = 2;
     localparam int unsigned Cut = 5;
-    nr_psn_t         first;
-    nr_psn_t         second;
-    nr_psn_t         atomic_psn;
-    logic     [63:0] original;
-    longint unsigned start;
-    int unsigned     writes_before;
-    int unsigned     expected;
-    int unsigned     at;
+    string                  what;
+    nr_psn_t                first;
+    nr_psn_t                second;
+    nr_psn_t                other_psn;
+    logic            [63:0] original;
+    longint unsigned        start;
+    int unsigned            writes_before;
+    int unsigned            returns_before;
+    int unsigned            expected;
+    int unsigned            at;
+    what = atomic ? "patched cut FetchAdd" : "patched cut Read";
     slice_fill(Slot);
     slice_fill(Other);
-    first         = 24'h3ebc00;
+    first         = atomic ? 24'h3ebc00 : 24'h5ea000;
     second        = first + PSN_W'(LongCount);
-    atomic_psn    = 24'h441d91;
+    other_psn     = atomic ? 24'h441d91 : 24'h441e00;
     original      = host_word(Word);
     writes_before = ring_write_count;
 
@@ -1703,57 +1717,77 @@ module nr_rdat_tb;
     send_op(read_op(Slot, Qpn, second, Va, Count * MtuBytes, 16, 0));
     send_op(read_op(Slot, Qpn, second + PSN_W'(Patch), Va + Patch * MtuBytes,
                     (Count - Patch) * MtuBytes, 16, 1));
-    send_op(atomic_op(Other, OtherQpn, atomic_psn, Word, Add, 0));
-    if (got[Slot].size() != 0 || atomic_count.exists(Word)) fail("patched cut: lane not stopped");
+    if (atomic) send_op(atomic_op(Other, OtherQpn, other_psn, Word, Add, 0));
+    else send_op(read_op(Other, OtherQpn, other_psn, OtherVa, OtherCount * MtuBytes, 16, 0));
+    if (got[Slot].size() != 0 || got[Other].size() != 0)
+      fail($sformatf("%s: lane not stopped", what));
 
     // The long Read leaves, and the lane stops again with the patched Read
-    // at the head of the pool once the fetch stage has issued the FetchAdd
+    // at the head of the pool once the fetch stage has asked for the other
+    // QP's last packet
     rsp_lane_rate = 80;
     wait_packets(Slot, LongCount, 0);
     rsp_lane_rate = 0;
     start = cycle;
-    while (!atomic_count.exists(Word) && cycle - start < Timeout) @(posedge clk);
-    if (!atomic_count.exists(Word)) fail("patched cut: FetchAdd not issued");
+    if (atomic) begin
+      while (!atomic_count.exists(Word) && cycle - start < Timeout) @(posedge clk);
+    end else begin
+      while (xlat_last_va != OtherVa + (OtherCount - 1) * MtuBytes && cycle - start < Timeout)
+        @(posedge clk);
+    end
+    if (cycle - start >= Timeout) fail($sformatf("%s: other QP not fetched", what));
     repeat (50) @(posedge clk);
-    if (got[Slot].size() > LongCount + 1) fail("patched cut: lane not stopped at the patched Read");
+    if (got[Slot].size() > LongCount + 1) fail($sformatf("%s: lane not stopped", what));
+    returns_before = returns;
 
     send_op(read_op(Slot, Qpn, second + PSN_W'(Cut), Va + Cut * MtuBytes, (Count - Cut) * MtuBytes,
                     16, 1));
     send_op(ack_op(Slot, second + PSN_W'(Count)));
     rsp_lane_rate = 80;
-    wait_quiet("patched cut");
+    wait_quiet(what);
+    if (returns - returns_before != (atomic ? 0 : 1))
+      fail($sformatf("%s: %0d returns of the fetch stage", what, returns - returns_before));
 
-    // Long Read, patched Read up to the cut, the duplicate, then the ACK
+    // Long Read, patched Read up to the cut, the rest from the second
+    // duplicate, then the ACK
     expected = LongCount + (Cut - Patch) + (Count - Cut) + 1;
     if (got[Slot].size() != expected) begin
-      fail($sformatf("patched cut: %0d packets, expected %0d", got[Slot].size(), expected));
+      fail($sformatf("%s: %0d packets, expected %0d", what, got[Slot].size(), expected));
     end else begin
       for (int k = 0; k < LongCount; k++)
-      check_read_packet("patched cut long", got[Slot][k], first, k, LongCount, LongVa,
+      check_read_packet({what, " long"}, got[Slot][k], first, k, LongCount, LongVa,
                         LongCount * LongMtu, LongMtu);
       at = LongCount;
       for (int k = 0; k < Cut - Patch; k++)
-      check_read_packet("patched cut patched", got[Slot][at+k], second + PSN_W'(Patch), k,
+      check_read_packet({what, " patched"}, got[Slot][at+k], second + PSN_W'(Patch), k,
                         Count - Patch, Va + Patch * MtuBytes, (Count - Patch) * MtuBytes);
       at += Cut - Patch;
       for (int k = 0; k < Count - Cut; k++)
-      check_read_packet("patched cut duplicate", got[Slot][at+k], second + PSN_W'(Cut), k,
+      check_read_packet({what, " duplicate"}, got[Slot][at+k], second + PSN_W'(Cut), k,
                         Count - Cut, Va + Cut * MtuBytes, (Count - Cut) * MtuBytes);
-      check_plain("patched cut ACK", got[Slot][expected-1], OP_ACK, second + PSN_W'(Count),
+      check_plain({what, " ACK"}, got[Slot][expected-1], OP_ACK, second + PSN_W'(Count),
                   SyndromeAck);
     end
 
-    // The FetchAdd executes once and answers with the original value
-    if (host_word(Word) != original + Add || atomic_count[Word] != 1)
-      fail($sformatf("patched cut: FetchAdd executed %0d times", atomic_count[Word]));
-    if (got[Other].size() != 1) begin
-      fail($sformatf("patched cut: %0d answers to the FetchAdd", got[Other].size()));
+    // The other QP is answered once, a FetchAdd with the original value
+    if (atomic) begin
+      if (host_word(Word) != original + Add || atomic_count[Word] != 1)
+        fail($sformatf("%s: executed %0d times", what, atomic_count[Word]));
+      if (got[Other].size() != 1) begin
+        fail($sformatf("%s: %0d answers to the FetchAdd", what, got[Other].size()));
+      end else begin
+        check_plain({what, " answer"}, got[Other][0], OP_ATOMIC_ACK, other_psn, SyndromeAck);
+        if (got[Other][0].desc.swap_add != original) fail($sformatf("%s: original value", what));
+      end
+    end else if (got[Other].size() != OtherCount) begin
+      fail($sformatf("%s: %0d packets of the other QP", what, got[Other].size()));
     end else begin
-      check_plain("patched cut FetchAdd", got[Other][0], OP_ATOMIC_ACK, atomic_psn, SyndromeAck);
-      if (got[Other][0].desc.swap_add != original) fail("patched cut: FetchAdd original value");
+      for (int k = 0; k < OtherCount; k++)
+      check_read_packet({what, " other"}, got[Other][k], other_psn, k, OtherCount, OtherVa,
+                        OtherCount * MtuBytes);
     end
     if (ring_write_count != writes_before + 3)
-      fail($sformatf("patched cut: %0d ring writes", ring_write_count - writes_before));
+      fail($sformatf("%s: %0d ring writes", what, ring_write_count - writes_before));
     got[Slot].delete();
     got[Other].delete();
   endtask
@@ -1776,6 +1810,7 @@ module nr_rdat_tb;
     rsp_op_valid     = 1'b0;
     rsp_op           = '0;
     ring_write_count = 0;
+    returns          = 0;
     got_total        = 0;
     xlat_bytes       = 0;
     used_bytes       = 0;
@@ -1802,7 +1837,8 @@ module nr_rdat_tb;
     case_error_after_nak();
     case_duplicate_beside();
     case_stale_restart();
-    case_patched_cut();
+    case_patched_cut(1);
+    case_patched_cut(0);
 `endif
 
     if (got_total == 0) fail("no responses at all");
