@@ -795,8 +795,8 @@ module nr_rdat_exec
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Pool entries whose Atomic has asked for its translation, and will be
-  // issued, until the entry is allocated again
+  // Pool entries whose Atomic has asked for its translation, which issues it
+  // unless the translation fails, until the entry is allocated again
   logic [PoolEntries-1:0] atomic_asked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
