@@ -3089,6 +3089,81 @@ module nr_rtx_tb;
     expect_quiet(atomic ? "atomic write error" : "read write error");
   endtask
 
+  // A Read whose two responses fail translation, between Reads placed with
+  // one write each. Their write responses are held and then return on
+  // consecutive cycles, so completions arrive as the jobs around the failed
+  // pair end. Every job still reports, the failed Read ends with
+  // LOC_PROT_ERR after the first Read, the two behind it are flushed, and a
+  // later Read is placed.
+  task automatic case_failed_pair(nr_slot_t slot);
+    nr_rec_t rec;
+    packet_bytes = 256;
+    mtu_code     = MTU_256;
+    fill(slot, 24'h001700, 3, 3, 4);
+
+    // Only responses of 128 bytes take one write each
+    packet_bytes = 128;
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    packet_bytes = 256;
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    packet_bytes = 128;
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    post(slot, WQE_READ, 1, 1'b1, REC_OK, rec, 1);
+    send_armed(slot);
+
+    writes_held = 1'b1;
+    read_response(slot, posted[0].first, OP_READ_RSP_ONLY);
+    while (expected_wr.size() > 0) @(negedge clk);
+
+    // Refused pieces issue no writes
+    packet_bytes = 256;
+    xlat_refuse  = 1'b1;
+    read_response(slot, posted[1].first, OP_READ_RSP_FIRST);
+    read_response(slot, posted[1].first + 1, OP_READ_RSP_LAST);
+    expected_wr.delete();
+    while (expected_xlat.size() > 0 || pieces.size() > 0) @(negedge clk);
+    xlat_refuse  = 1'b0;
+    packet_bytes = 128;
+
+    read_response(slot, posted[2].first, OP_READ_RSP_ONLY);
+    read_response(slot, posted[3].first, OP_READ_RSP_ONLY);
+    while (expected_wr.size() > 0) @(negedge clk);
+
+    // Every held response is due, so they return on consecutive cycles
+    settle(60);
+    check(done_due.size() == 3, $sformatf(
+          "failed pair: %0d write responses held, expected 3", done_due.size()));
+    foreach (done_due[index]) begin
+      check(done_due[index] <= cycle, "failed pair: held write response not yet due");
+    end
+    check(seen_cq.size() == 0, "failed pair: completion before the write responses");
+
+    writes_held = 1'b0;
+    settle();
+    check(!u_dut.u_records.u_place.tail_valid, "failed pair: placement job left without outcome");
+    expect_completions(1);
+    expect_completions(1, WC_LOC_PROT_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+    while (seen_tmr.size() > 0 && !seen_tmr[0].cancel) void'(seen_tmr.pop_front());
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    check(seen_cq.size() == 0, "failed pair: Reads behind the failed Read completed early");
+
+    move_to_error(slot);
+    expect_completions(2, WC_WR_FLUSH_ERR);
+    expect_pool_full("failed pair");
+    expect_quiet("failed pair");
+
+    // Placement goes on for the next Read
+    packet_bytes = 1024;
+    mtu_code     = MTU_1024;
+    fill(slot, 24'h001780, 3, 3, 4);
+    post(slot, WQE_READ, 2, 1'b1, REC_OK, rec, 1);
+    send_armed(slot);
+    answer_read(slot, posted[0].first, 2);
+    expect_retired(slot, 1, 1'b1);
+    expect_quiet("failed pair");
+  endtask
+
   // A message held at the PSN window when the QP moves to Error: the Read
   // ahead is flushed, flush done follows, and the held Send completes
   // through its flush record.
@@ -3357,6 +3432,7 @@ module nr_rtx_tb;
       case_fatal_behind_read(nr_slot_t'(13 + pass), 1, NAK_REMOTE_OP, WC_REM_OP_ERR);
       case_write_error(nr_slot_t'(12 + pass), 1'b0);
       case_write_error(nr_slot_t'(12 + pass), 1'b1);
+      case_failed_pair(nr_slot_t'(12 + pass));
       case_window_error(nr_slot_t'(20 + pass));
       case_late_sges(nr_slot_t'(60 + pass));
     end
