@@ -263,10 +263,14 @@ placement rate limit of 16 jobs per write latency given above is unchanged.
 A placement write whose completion reports an error (``SLVERR`` or
 ``DECERR``) is handled in the same way, with ``WC_LOC_QP_OP_ERR``. Write
 completions return in issue order, so a cursor counts them off against the
-write count of each job and keeps whether any of them failed. The job's
-placed report carries that outcome, and the record is marked when the report
-passes stage 2. A record with both a translation error and a failed write
-completes with ``WC_LOC_PROT_ERR``.
+write count of each job and keeps whether any of them failed. Only jobs with
+writes enter the cursor, and a completion that arrives in the cycle a job
+ends there is counted for the next job with writes. A job without writes
+(every piece refused by ``nr_mpt``, or a payload that overlaps no SGE)
+reports as soon as it reaches the head of the completion stage, with no
+write error. The job's placed report carries the outcome, and the record is
+marked when the report passes stage 2. A record with both a translation
+error and a failed write completes with ``WC_LOC_PROT_ERR``.
 
 An atomic acknowledge writes the original value, 8 bytes in host byte order
 (low byte first), to the first 8 bytes of the WR's SGE list. The write is
@@ -934,6 +938,14 @@ Write error         The first placement write of a two-response Read, or
                     Atomic completes with ``WC_LOC_QP_OP_ERR`` after the
                     Send and raises ``UEV_QP_ERROR``, and the Write is
                     flushed with ``WC_WR_FLUSH_ERR`` after the move to Error.
+Failed pair         Both responses of a Read fail translation between one
+                    Read placed ahead and two behind, each with one write,
+                    and the held write responses return on consecutive
+                    cycles. The first Read completes, the failed Read
+                    completes with ``WC_LOC_PROT_ERR`` and raises
+                    ``UEV_QP_ERROR``, the two Reads behind are flushed after
+                    the move to Error, no placement job is left waiting, and
+                    a new Read on the QP is placed and completes.
 Window error        A Read of 2^23 - 2 PSNs is outstanding and a
                     three-packet Send is refused with ``REC_PSN_WINDOW``.
                     The move to Error flushes the Read and raises

@@ -98,6 +98,7 @@ module nr_rtx_place
   typedef struct packed {
     job_t job;
     logic error;
+    logic has_writes;
   } tail_t;
 
   // ---------------------------------------------------------------------------
@@ -502,9 +503,10 @@ module nr_rtx_place
   logic  [CountW-1:0] tail_writes;
 
   always_comb begin
-    tail_in.job   = mid_job;
-    tail_in.error = (count_head == '0) || error_q || (piece_fire && !piece_write);
-    tail_writes   = writes_q + CountW'(piece_fire && piece_write);
+    tail_writes        = writes_q + CountW'(piece_fire && piece_write);
+    tail_in.job        = mid_job;
+    tail_in.error      = (count_head == '0) || error_q || (piece_fire && !piece_write);
+    tail_in.has_writes = tail_writes != '0;
   end
 
   assign tail_ready = tail_fifo_ready && read_push_ready;
@@ -531,6 +533,9 @@ module nr_rtx_place
   // the write count of each job in turn and keeps whether any of them failed.
   // It can run ahead of the tail head, and the completions of the job still
   // in the answer stage wait in its count until that job's total is known.
+  // Only jobs with writes enter the cursor, so a completion that arrives as
+  // a job ends always belongs to the next job in the cursor.
+  logic              cursor_push;
   logic              cursor_valid;
   logic [CountW-1:0] cursor_writes;
   logic              cursor_done;
@@ -542,6 +547,9 @@ module nr_rtx_place
   logic              outcome_valid;
   logic              outcome_error;
   logic              outcome_push_ready;
+  logic              outcome_pop;
+
+  assign cursor_push = tail_push && tail_in.has_writes;
 
   nr_fifo #(
       .T    (logic [CountW-1:0]),
@@ -549,7 +557,7 @@ module nr_rtx_place
   ) u_cursor_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(tail_push),
+      .push_valid(cursor_push),
       .push_ready(cursor_push_ready),
       .push_data (tail_writes),
       .pop_valid (cursor_valid),
@@ -561,8 +569,8 @@ module nr_rtx_place
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // A job already complete (or without writes) ends before this cycle's
-  // completion, which then belongs to the next job.
+  // A job already complete ends before this cycle's completion, which then
+  // belongs to the next job with writes.
   assign cursor_full = cursor_valid && (cursor_count_q == cursor_writes);
   assign cursor_done  = cursor_full ||
       (cursor_valid && wr_done_valid && (cursor_count_q + 1'b1 == cursor_writes));
@@ -594,7 +602,7 @@ module nr_rtx_place
       .push_ready(outcome_push_ready),
       .push_data (cursor_error),
       .pop_valid (outcome_valid),
-      .pop_ready (tail_pop),
+      .pop_ready (outcome_pop),
       .pop_data  (outcome_error),
       // The occupancy of this queue is not needed.
       // verilator lint_off PINCONNECTEMPTY
@@ -602,13 +610,14 @@ module nr_rtx_place
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign done_valid       = tail_valid && outcome_valid;
+  assign done_valid       = tail_valid && (outcome_valid || !tail_head.has_writes);
   assign tail_pop         = done_valid && done_ready;
+  assign outcome_pop      = tail_pop && tail_head.has_writes;
   assign done_slot        = tail_head.job.slot;
   assign done_rec         = tail_head.job.rec;
   assign done_read_done   = tail_head.job.read_done;
   assign done_error       = tail_head.error;
-  assign done_write_error = outcome_error;
+  assign done_write_error = tail_head.has_writes && outcome_error;
 
   // ---------------------------------------------------------------------------
   // RX buffer release
@@ -719,6 +728,12 @@ module nr_rtx_place
   outcome_with_job :
   assert property (@(posedge clk) disable iff (!rst_n) outcome_valid |-> tail_valid)
   else $error("nr_rtx_place write outcome without its job");
+
+  // The count of the cursor head never passes its write total
+  cursor_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cursor_valid |-> cursor_writes != '0 && cursor_count_q <= cursor_writes)
+  else $error("nr_rtx_place write completions counted past the cursor job");
 
   // Every completion belongs to a write issued before it
   logic [15:0] writes_out_q;
