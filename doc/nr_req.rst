@@ -248,6 +248,12 @@ address advanced and its length reduced by the offset. The engine follows
 ``next`` through every later record and sends them whole on the
 retransmission lane (``XLAT_RESTART``, ``DMA_RD_RESTART``).
 
+A record that ``nr_rtx`` reads back as retired (``retired``) was popped by an
+acknowledge after the restart was decided. It sends no message and its SGEs
+are dropped, as for a flush record, but its successor is still read, so the
+walk goes on to the records that remain and ends as usual. A restart whose
+records have all retired resends nothing.
+
 A later record needs no search. Its message and commit are pushed as soon as
 its header arrives, and its SGEs pass from ``rec_sge`` straight to the staged
 SGEs of the lane, or are dropped for a Read or an atomic. The next ``rec_rd``

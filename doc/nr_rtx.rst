@@ -500,6 +500,14 @@ Records of other slots join it at once. This relies on ``nr_req`` running
 one walk at a time in the order of the restarts, with exactly one walk per
 restart.
 
+A restart can reach ``nr_req`` long after it was decided, because it waits
+in the owed-restart table, in the restart queue and behind the walk before
+it, while acknowledges go on retiring records. Each record therefore has a
+retired flag, which is set when the record is popped and cleared when it is
+taken again. A record read returns the flag (``retired``), and ``nr_req``
+sends no message for a retired record, so a walk resends only the records
+that were still in the list when it read them.
+
 2.9 Counters
 ------------
 
@@ -613,8 +621,9 @@ Owed restarts    2,048 x 34 bits  1r1w RAM 1 write (stage 2), 1 read (send)
 Owed line        2,048 x 11 bits  1r1w RAM 1 push, 1 pop
 Owed flags       2 x 2,048 bits   flops    owed and in line, 1 write each
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
-Record flags     4 x 1,024 bits   flops    response done, translation error,
-                                           write error, SGEs not yet stored
+Record flags     5 x 1,024 bits   flops    response done, translation error,
+                                           write error, SGEs not yet stored,
+                                           retired
 Slot flags       2 x 2,048 bits   flops    hold, record waiter
 ================ ================ ======== =======================================
 
@@ -809,6 +818,9 @@ Record reuse        Records popped before the restart walk reads them are
                     not given to another QP (``REC_NO_RECORD`` with 61 of
                     64 records taken), the walk reads them unchanged, and
                     ``WAKE_RECORD`` follows the walk.
+Restart retired     A restart of three records whose walk is held until an
+                    ACK retires the first two: the walk reads those two
+                    back retired and the third not.
 Long read           A 40-packet Read across the PSN wrap answered back to
                     back completes with every placement, so the placed
                     responses retire while the job queue is full.

@@ -1147,6 +1147,7 @@ package nr_pkg;
     nr_rec_t     rec;
     nr_rec_t     next;
     logic        next_valid;
+    logic        retired;
     nr_rec_hdr_t hdr;
   } nr_rec_rd_rsp_t;
 

@@ -97,6 +97,8 @@ module nr_req_restart
   logic                                  rsp_payload;
   logic                                  forward_q;
   logic                                  forward_drop_q;
+  logic                                  skip_q;
+  logic                                  rsp_skip;
   logic        [ MLEN_W-1:0]             psn_offset;
   logic        [MAX_SGE-1:0]             past;
 
@@ -142,6 +144,7 @@ module nr_req_restart
 
   assign has_payload = sends_payload(hdr_q.opcode);
   assign rsp_payload = sends_payload(rec_rd_rsp.hdr.opcode);
+  assign rsp_skip = rec_rd_rsp.hdr.flush || rec_rd_rsp.retired;
 
   // Byte offset of the restart PSN in the first record; later records start
   // from their beginning
@@ -160,7 +163,8 @@ module nr_req_restart
   // SGEs of a later record go straight to the lane, so the next record read
   // can start while they are still arriving. Only the first record of a walk
   // is held here for the offset search. A flushed record sends no message,
-  // so its SGEs are dropped like those of a Read or an atomic.
+  // and neither does a record that an acknowledge retired after the restart
+  // was decided, so their SGEs are dropped like those of a Read or an atomic.
   assign rec_sge_ready = forward_q ? (forward_drop_q || sge_ready) : (state_q == RS_SGES);
 
   // SGE search: every SGE whose end lies at or before the offset is passed
@@ -176,7 +180,7 @@ module nr_req_restart
 
   assign msg_valid = state_q == RS_MESSAGE;
   assign sge_valid = (state_q == RS_SEND_SGES) || (forward_q && !forward_drop_q && rec_sge_valid);
-  assign commit_valid = (state_q == RS_COMMIT) && !hdr_q.flush;
+  assign commit_valid = (state_q == RS_COMMIT) && !skip_q;
   assign commit_count = has_payload ? 5'(sge_count_q - first_sge_q) : '0;
 
   always_comb begin
@@ -239,6 +243,7 @@ module nr_req_restart
       emit_q         <= '0;
       forward_q      <= 1'b0;
       forward_drop_q <= 1'b0;
+      skip_q         <= 1'b0;
     end else begin
       unique case (state_q)
         RS_IDLE: begin
@@ -266,14 +271,15 @@ module nr_req_restart
             sge_count_q  <= '0;
             offset_q     <= psn_offset;
             forward_q    <= !first_q;
+            skip_q       <= rsp_skip;
             state_q      <= (rec_rd_rsp.hdr.num_sge == '0) ? RS_FIND : RS_SGES;
             // A later record is sent from its start, so it needs no search
             if (!first_q) begin
-              forward_drop_q <= !rsp_payload || rec_rd_rsp.hdr.flush;
+              forward_drop_q <= !rsp_payload || rsp_skip;
               sge_count_q    <= rec_rd_rsp.hdr.num_sge;
               first_sge_q    <= '0;
               emit_q         <= '0;
-              state_q        <= rec_rd_rsp.hdr.flush ? RS_COMMIT : RS_MESSAGE;
+              state_q        <= rsp_skip ? RS_COMMIT : RS_MESSAGE;
             end
           end
         end
@@ -304,7 +310,7 @@ module nr_req_restart
             low_q <= {1'b0, hdr_q.raddr[31:0]} + {1'b0, offset_q};
           end
           emit_q  <= first_sge_q;
-          state_q <= hdr_q.flush ? RS_COMMIT : RS_MESSAGE;
+          state_q <= skip_q ? RS_COMMIT : RS_MESSAGE;
         end
         RS_MESSAGE: begin
           if (msg_ready) begin
@@ -321,7 +327,7 @@ module nr_req_restart
           end
         end
         default: begin
-          if (commit_ready || hdr_q.flush) begin
+          if (commit_ready || skip_q) begin
             first_q <= 1'b0;
             rec_q   <= next_q;
             state_q <= next_valid_q ? RS_READ : RS_IDLE;
@@ -361,7 +367,7 @@ module nr_req_restart
       if (pushed) begin
         walk_pushed_q[walk_q] <= walk_pushed_q[walk_q] + 1'b1;
       end
-      if (state_q == RS_COMMIT && (commit_ready || hdr_q.flush) && !next_valid_q) begin
+      if (state_q == RS_COMMIT && (commit_ready || skip_q) && !next_valid_q) begin
         walk_complete_q[walk_q] <= 1'b1;
       end
       for (int w = 0; w < Walks; w++) begin

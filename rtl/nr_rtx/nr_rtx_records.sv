@@ -201,6 +201,8 @@ module nr_rtx_records
       .hdr             (hdr),
       .link_valid      (link_valid),
       .link_prev       (link_prev),
+      .retire_valid    (release_push || defer_push),
+      .retire_rec      (release_rec),
       .plan_valid      (plan_push),
       .plan_ready      (plan_ready),
       .plan_store      (plan_store),

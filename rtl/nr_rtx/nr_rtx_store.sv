@@ -20,6 +20,8 @@ module nr_rtx_store
     input rec_hdr_t                               hdr,
     input logic                                   link_valid,
     input logic     [$clog2(Cfg.num_records)-1:0] link_prev,
+    input logic                                   retire_valid,
+    input logic     [$clog2(Cfg.num_records)-1:0] retire_rec,
 
     // One plan per header with SGEs: store them for rec, or drop them
     input  logic                               plan_valid,
@@ -95,6 +97,7 @@ module nr_rtx_store
   logic                      next_re;
   rec_t                      next_rdata;
   logic     [NumRecords-1:0] has_next_q;
+  logic     [NumRecords-1:0] retired_q;
   logic                      first_we;
   rec_t                      first_waddr;
   sge_t                      first_wdata;
@@ -190,6 +193,21 @@ module nr_rtx_store
       has_next_q[hdr_rec] <= 1'b0;
       if (link_valid) begin
         has_next_q[link_prev] <= 1'b1;
+      end
+    end
+  end
+
+  // A record stays marked from its pop until it is taken again, so a restart
+  // walk that reads it after an acknowledge resends none of its PSNs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else begin
+      if (hdr_we) begin
+        retired_q[hdr_rec] <= 1'b0;
+      end
+      if (retire_valid) begin
+        retired_q[retire_rec] <= 1'b1;
       end
     end
   end
@@ -390,6 +408,7 @@ module nr_rtx_store
           rec_rd_rsp.hdr        <= hdr_rdata;
           rec_rd_rsp.next       <= nr_rec_t'(next_rdata);
           rec_rd_rsp.next_valid <= has_next_q[rec_t'(rd_req_q.rec)];
+          rec_rd_rsp.retired    <= retired_q[rec_t'(rd_req_q.rec)];
           rd_left_q             <= hdr_rdata.num_sge;
           rd_last_q             <= !has_next_q[rec_t'(rd_req_q.rec)];
           rd_first_q            <= 1'b1;
