@@ -279,6 +279,13 @@ package nr_tb_chk_pkg;
     int unsigned last;
   endclass
 
+  // The last PSN of the newest WR known complete from a CQE, and the cycle of
+  // that CQE
+  class completed_mark;
+    longint unsigned cycle;
+    int unsigned     psn;
+  endclass
+
   class retry_state;
     nr_tb_qp         owner;
     bit              started;
@@ -301,6 +308,11 @@ package nr_tb_chk_pkg;
     bit              resending;
     bit              overtaken;
     int unsigned     resend_next;
+    int unsigned     firsts      [$];
+    completed_mark   marks       [$];
+    bit              settled_valid;
+    int unsigned     settled;
+    longint unsigned settled_cycle;
   endclass
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -368,6 +380,15 @@ package nr_tb_chk_pkg;
   // response that covers earlier PSNs) the restart is accepted and counted
   // apart. Resends after an RNR NAK and on a migrated path are not restarts
   // and are not held to this.
+  //
+  // No request may carry a PSN of a WR that has completed (interface
+  // specification, section 9.4), which also means no request once every WR
+  // has completed and none is posted. Every WR sends one message, so the
+  // first PSN of each new message is kept in posting order, and a successful
+  // send CQE with WQE index k marks every PSN up to the end of message k as
+  // complete. A resend of a complete PSN fails once SendSlack cycles have
+  // passed from that CQE to the resend's send, which allows for a resend
+  // decided just before the last answer arrived.
   class nr_tb_retry_check extends nr_tb_port_observer;
     nr_tb_env           env;
     int unsigned        restarts;
@@ -380,7 +401,9 @@ package nr_tb_chk_pkg;
     int unsigned        open_restarts;
     int unsigned        wrong_restarts;
     int unsigned        continued_resends;
+    int unsigned        completed_resends;
     string              first_wrong;
+    string              first_completed;
     bit                 answers_kept[2];
     local retry_state   states    [2][int unsigned];
 
@@ -541,6 +564,37 @@ package nr_tb_chk_pkg;
       retire_reads(s);
     endfunction
 
+    local function bit starts_message(int unsigned opcode);
+      return opcode inside {8'h00, 8'h04, 8'h05, 8'h06, 8'h0a, 8'h0b, 8'h0c, 8'h13, 8'h14};
+    endfunction
+
+    // Takes the completions whose CQE came more than SendSlack cycles before
+    // cycle
+    local function void settle(retry_state s, longint unsigned cycle);
+      while (s.marks.size() != 0 && s.marks[0].cycle + SendSlack < cycle) begin
+        if (!s.settled_valid || psn_before(s.settled, s.marks[0].psn)) begin
+          s.settled = s.marks[0].psn;
+          s.settled_cycle = s.marks[0].cycle;
+        end
+        s.settled_valid = 1'b1;
+        void'(s.marks.pop_front());
+      end
+    endfunction
+
+    local function void check_completed(int engine, nr_tb_qp qp, retry_state s,
+                                        nr_tb_frame_info info);
+      string text;
+      settle(s, send_cycle(engine, qp, info.first_cycle));
+      if (!s.settled_valid || psn_before(s.settled, info.psn)) return;
+      completed_resends++;
+      text = $sformatf(
+          "engine %s QP %h: request at PSN %06x at cycle %0d, the WRs up to PSN %06x completed at cycle %0d",
+          env.drivers[engine].name(), qp.qpn, info.psn, info.first_cycle, s.settled,
+          s.settled_cycle);
+      if (completed_resends <= 16) $display("[check] cycle %0d %s", info.last_cycle, text);
+      if (first_completed == "") first_completed = text;
+    endfunction
+
     local function void transmitted(int engine, nr_tb_frame_info info);
       nr_tb_qp peer;
       nr_tb_qp qp;
@@ -586,10 +640,12 @@ package nr_tb_chk_pkg;
       if (continued) continued_resends++;
       resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
+        if (starts_message(info.opcode)) s.firsts.push_back(info.psn);
         if (s.resending) s.overtaken = 1'b1;
         s.started = 1'b1;
         s.highest = stop;
       end else begin
+        check_completed(engine, qp, s, info);
         if (!psn_before(s.last, info.psn) && !migrated && !continued) begin
           resent = 1'b1;
           sq_read = host_check(engine).last_sq_read(qp.qpn);
@@ -699,16 +755,25 @@ package nr_tb_chk_pkg;
     function void completion(int engine, bit [511:0] line);
       int unsigned qpn;
       int unsigned status;
+      int unsigned index;
       nr_tb_qp qp;
       retry_state s;
+      completed_mark mark;
       qpn = line[16*8+:32];
       status = line[62*8+:8];
+      index = line[24*8+:16];
       if (line[61*8+7]) return;
       qp = find_qp(engine, qpn);
       if (qp == null || !states[engine].exists(qpn)) return;
       s = states[engine][qpn];
       if (s.owner != qp) return;
       if (s.done) return;
+      if (status == 0 && index < s.firsts.size() && s.firsts.size() < 32'h10000) begin
+        mark = new;
+        mark.cycle = now_cycle();
+        mark.psn = index + 1 < s.firsts.size() ? (s.firsts[index+1] - 1) & 32'h00ff_ffff : s.highest;
+        s.marks.push_back(mark);
+      end
       if (status == StatusRetryExceeded) begin
         exhausted++;
         s.done = 1'b1;
@@ -831,11 +896,16 @@ package nr_tb_chk_pkg;
           "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request",
           retry.restart_checks, retry.timer_restarts, retry.dropped_restarts, retry.open_restarts,
           retry.wrong_restarts, retry.continued_resends);
+      $display("[check] %0d requests at PSNs of completed WRs", retry.completed_resends);
       $display("[check] %0d requests with immediate data checked, %0d mismatches",
                immediate.checked, immediate.mismatches);
       if (retry.wrong_restarts != 0) begin
         return $sformatf("%0d restarts that no cause allows at their PSN and cycle, first: %s",
                          retry.wrong_restarts, retry.first_wrong);
+      end
+      if (retry.completed_resends != 0) begin
+        return $sformatf("%0d requests at PSNs of completed WRs, first: %s",
+                         retry.completed_resends, retry.first_completed);
       end
       if (immediate.mismatches != 0) begin
         return $sformatf("%0d requests with wrong immediate data or SE, first: %s",
