@@ -2200,6 +2200,44 @@ module nr_rtx_tb;
     expect_quiet("record reuse");
   endtask
 
+  // A restart walk held until an ACK has retired the first two of its three
+  // records: those two read back retired and the third does not.
+  task automatic case_restart_retired(nr_slot_t slot);
+    nr_rec_t rec;
+    wr_t     named[$];
+    walk_hold = 1'b1;
+    walk_headers.delete();
+    walk_sges.delete();
+    fill(slot, 24'h000f00, 3, 3, 4);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
+    send_armed(slot);
+    nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
+    settle();
+    expect_restart(slot, posted[0].first);
+    named = posted;
+    ack(slot, posted[1].first);
+    settle();
+    expect_completions(2);
+    expect_rearms(slot);
+
+    walk_hold = 1'b0;
+    settle(Settle + 60);
+    check(walk_headers.size() == named.size(), $sformatf(
+          "walk read %0d records, expected %0d", walk_headers.size(), named.size()));
+    foreach (named[index]) begin
+      if (index < walk_headers.size()) begin
+        check(walk_headers[index].rec == named[index].rec, "walk read the wrong record");
+        check(walk_headers[index].retired == (index < 2), $sformatf(
+              "walk record %0d read back with retired %0b", index, walk_headers[index].retired));
+      end
+    end
+    ack(slot, posted[0].first + 1);
+    expect_retired(slot, 1);
+    expect_quiet("restart retired");
+  endtask
+
   // nr_req leaves the allocation responses untaken. Sent reports, ACKs and
   // completions of the slot go on while the response queue is full.
   task automatic case_rsp_held(nr_slot_t slot);
@@ -3401,6 +3439,7 @@ module nr_rtx_tb;
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
+      case_restart_retired(nr_slot_t'(32 + pass));
       case_two_reads(nr_slot_t'(36 + pass));
       case_error_record(nr_slot_t'(48 + pass));
       case_long_read(nr_slot_t'(52 + pass));
