@@ -631,3 +631,8 @@ build before.
   11 cycles, because it waits for its SGEs before the offset search.
 * The epoch RAM read is one cycle old, so a packet read in the cycle of an
   epoch change can still leave.
+* A message already pushed into the retransmission lane is sent even when an
+  acknowledge retires its record before its packets leave, because the lane
+  does not know the oldest unacknowledged PSN of the slot. Its packets can
+  then leave after the WR has completed, and the peer answers them as
+  duplicates.
