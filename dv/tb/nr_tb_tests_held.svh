@@ -480,3 +480,137 @@
     expect_held_flush(qa, 6, "SQD");
     env.finish("SQD");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // error_after_refused_record
+  // ---------------------------------------------------------------------------
+
+  // Filler Writes of 16 SGEs take all but a few SGEs of the tracker pool.
+  // 18 to 28 held QPs with 3 to 7 signaled Sends, Writes and Reads each then
+  // run out of records part way through their lists, and wait for a record
+  // with later requests of theirs in flight. CQE writes take 800 to 2,500
+  // cycles, and every QP is moved to Error by MODIFY_QP commands posted back
+  // to back in a drawn order, so the records freed by one flush wake QPs
+  // that are about to be flushed. Every WR must complete exactly once with
+  // WR_FLUSH_ERR, in posting order per QP (interface specification,
+  // sections 4.3 and 5.3).
+  task automatic test_error_after_refused_record();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp all[$];
+    nr_tb_qp fillers[2];
+    nr_tb_qp peers[2];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_buffer source;
+    nr_tb_buffer sink;
+    nr_tb_wr wr;
+    int counts[$];
+    int order[$];
+    int unsigned free_sges;
+    int unsigned filler_sges;
+    int filler_wrs[2];
+    int sges;
+    int qps;
+    int wrs;
+    int posted;
+    int op;
+    int partial;
+    int idle;
+    int unsigned sent;
+    int unsigned last_sent;
+    longint unsigned start;
+    start_held();
+
+    // Fillers
+    free_sges = int'(plusarg_int("refused_free_sges", env.rng.range(24, 160)));
+    filler_sges = 4096 - free_sges;
+    buffer(0, 64, AccLocalWrite, source);
+    buffer(1, 64, AccRemoteWrite, sink);
+    filler_wrs[0] = int'((filler_sges + 2 * FillerSges - 1) / (2 * FillerSges));
+    filler_wrs[1] = int'((filler_sges + FillerSges - 1) / FillerSges) - filler_wrs[0];
+    for (int f = 0; f < 2; f++) begin
+      held_pair(fillers[f], peers[f], int'(env.rng.range(1, 5)), int'(env.rng.below(16)), 0, 8,
+                FillerSges);
+      for (int i = 0; i < filler_wrs[f]; i++) begin
+        sges = filler_sges >= FillerSges ? int'(FillerSges) : int'(filler_sges);
+        filler_sges -= sges;
+        wr = new;
+        wr.opcode = WqeWrite;
+        wr.flags = WqeFlagSignaled;
+        wr_count++;
+        wr.wr_id = {16'h0, 16'(fillers[f].qpn), 32'(wr_count)};
+        for (int s = 0; s < sges; s++) wr.add_sge(source.va + 64'(4 * s), 4, source.key);
+        wr.raddr = sink.va;
+        wr.rkey = sink.key;
+        env.drivers[0].post_send(fillers[f], wr);
+      end
+      env.drivers[0].ring_sq(fillers[f]);
+    end
+    start = engines[0].cycle();
+    do begin
+      if (engines[0].cycle() - start > 400000) begin
+        fail($sformatf("tracker pool: %0d of %0d filler Writes left in 400,000 cycles", sent,
+                       filler_wrs[0] + filler_wrs[1]));
+      end
+      engines[0].wait_cycles(64);
+      sent = held.messages(peers[0].qpn) + held.messages(peers[1].qpn);
+    end while (sent < filler_wrs[0] + filler_wrs[1]);
+    $display("[test] %0d filler Writes sent by cycle %0d, %0d SGEs of the pool left", sent,
+             engines[0].cycle(), free_sges);
+
+    // Held QPs, rung together
+    qps = int'(env.rng.range(18, 28));
+    posted = 0;
+    for (int q = 0; q < qps; q++) begin
+      held_pair(a, b, int'(env.rng.range(1, 5)), int'(env.rng.below(16)));
+      qa.push_back(a);
+      qb.push_back(b);
+      wrs = int'(env.rng.range(3, 7));
+      counts.push_back(wrs);
+      for (int i = 0; i < wrs; i++) begin
+        case (env.rng.below(3))
+          0: op = WqeSend;
+          1: op = WqeWrite;
+          default: op = WqeRead;
+        endcase
+        message(a, b, op, env.rng.range(1, 400), int'(env.rng.range(1, 4)), 1'b1, 0, 1'b0, 1'b0);
+      end
+      posted += wrs;
+    end
+    foreach (qa[q]) env.drivers[0].ring_sq(qa[q]);
+
+    // Sending stops at the engine's limits
+    last_sent = link.sent[A_TO_B];
+    idle = 0;
+    start = engines[0].cycle();
+    while (idle < 8) begin
+      engines[0].wait_cycles(500);
+      idle = link.sent[A_TO_B] == last_sent ? idle + 1 : 0;
+      last_sent = link.sent[A_TO_B];
+      if (engines[0].cycle() - start > 200000) fail("the held QPs kept sending for 200,000 cycles");
+    end
+    sent = 0;
+    partial = 0;
+    foreach (qa[q]) begin
+      sent += held.messages(qb[q].qpn);
+      if (held.messages(qb[q].qpn) != 0 && held.messages(qb[q].qpn) < counts[q]) partial++;
+    end
+    $display("[test] %0d QPs, %0d of %0d WRs sent by cycle %0d, %0d QPs stopped part way", qps,
+             sent, posted, engines[0].cycle(), partial);
+    if (sent == posted) fail("every WR was sent, so no QP ran out of records");
+    if (partial == 0) fail("no QP was stopped after some of its WRs were sent");
+
+    // Every QP to Error, back to back, with slow CQE writes
+    nr_tb_top.u_node_a.u_mem.set_latency(int'(plusarg_int("mem_read_latency", 480)), 800);
+    nr_tb_top.u_node_a.u_mem.set_jitter(int'(plusarg_int("mem_read_jitter", 0)), 1700);
+    all = qa;
+    all.push_back(fillers[0]);
+    all.push_back(fillers[1]);
+    shuffle(order, all.size());
+    $display("[test] MODIFY_QP to Error of %0d QPs from cycle %0d", all.size(), engines[0].cycle());
+    env.drivers[0].start_posting();
+    foreach (order[i]) env.drivers[0].to_error(all[order[i]]);
+    env.drivers[0].stop_posting();
+    env.finish("every QP to Error after refused records");
+  endtask

@@ -1035,3 +1035,274 @@
                      wr.swap_add, original + wr.swap_add));
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // dereg_during_read_place
+  // ---------------------------------------------------------------------------
+
+  // Read responses toward dest_qpn at PSNs first to first + count - 1 that
+  // reached the receive port of the log's engine
+  function automatic int read_responses_taken(nr_tb_port_log log, int dest_qpn,
+                                              int unsigned first, int unsigned count);
+    int total;
+    total = 0;
+    foreach (log.received[i]) begin
+      if (int'(log.received[i].dest_qpn) != dest_qpn || !is_read_response(log.received[i].opcode))
+        continue;
+      if (((log.received[i].psn - first) & 32'h00ff_ffff) < count) total++;
+    end
+    return total;
+  endfunction
+
+  // Bytes of a buffer at an offset, read through its pages
+  function automatic nr_tb_bytes_t buffer_bytes(nr_tb_buffer region, int unsigned offset,
+                                                int unsigned length);
+    nr_tb_bytes_t data;
+    longint unsigned at;
+    int unsigned piece;
+    at = (region.va & 64'hfff) + 64'(offset);
+    while (length != 0) begin
+      piece = 4096 - int'(at & 64'hfff);
+      if (piece > length) piece = length;
+      data = {data, engines[region.engine].mem_read(region.pages[at>>12] + (at & 64'hfff), piece)};
+      at += 64'(piece);
+      length -= piece;
+    end
+    return data;
+  endfunction
+
+  localparam int unsigned LongReadBytes = 256 * 1024;
+
+  // At PMTU 4096 one QP Reads 100 bytes, then 256 KB into a region under one
+  // key and 100 bytes behind it with one doorbell. DEREG_MR of that key is
+  // issued once 52 to 64 of the 64 responses have reached A's port, plus 0
+  // to 400 cycles, so the failed translations fall on the last responses,
+  // with the third Read's response placed between them. The 256 KB Read
+  // then completes with LOC_PROT_ERR and the third Read with WR_FLUSH_ERR,
+  // or both with SUCCESS when every placement came first (interface
+  // specification, sections 10 and 11). No byte of the region may change
+  // after the DEREG_MR result, and the run must not hang.
+  task automatic test_dereg_during_read_place();
+    nr_tb_qp qa;
+    nr_tb_qp qb;
+    nr_tb_port_log log;
+    nr_tb_buffer target;
+    nr_tb_buffer source;
+    nr_tb_buffer last_local;
+    nr_tb_buffer last_source;
+    nr_tb_cq cq;
+    nr_tb_bytes_t image;
+    nr_tb_bytes_t later;
+    nr_tb_bytes_t entry;
+    int unsigned first;
+    int unsigned taken;
+    int unsigned delay;
+    int statuses[$];
+    longint unsigned start;
+    longint unsigned issued;
+    longint unsigned done;
+    start_wires();
+    env.create_cqs(3, 4);
+    log = new(0);
+    add_port_observer(log);
+    make_pair(qa, qb, 5, env.rng.chance(500), 1, 1'b1, pick_psn());
+
+    // First Read, completed ahead
+    message(qa, qb, WqeRead, 100, 1, 1'b1);
+    env.wait_completions("first Read");
+
+    // The 256 KB Read and the one behind it, either of which may end the QP
+    first = (qa.sq_psn + 1) & 32'h00ff_ffff;
+    buffer(0, LongReadBytes, AccLocalWrite, target, qa.pd);
+    buffer(1, LongReadBytes, AccRemoteRead, source, qb.pd);
+    buffer(0, 100, AccLocalWrite, last_local, qa.pd);
+    buffer(1, 100, AccRemoteRead, last_source, qb.pd);
+    message(qa, qb, WqeRead, LongReadBytes, 1, 1'b1, 0, 1'b1, 1'b0, target, source);
+    message(qa, qb, WqeRead, 100, 1, 1'b1, 0, 1'b1, 1'b0, last_local, last_source);
+    nr_ref_qp_abort_status(0, qa.qpn, WcLocProtErr);
+    env.drivers[0].ring_sq(qa);
+
+    // DEREG_MR among the last responses
+    taken = env.rng.range(52, 64);
+    delay = env.rng.below(401);
+    start = engines[0].cycle();
+    while (read_responses_taken(log, qa.qpn, first, 64) < int'(taken)) begin
+      if (engines[0].cycle() - start > 200000) begin
+        fail($sformatf("%0d of %0d responses of the 256 KB Read reached A in 200,000 cycles",
+                       read_responses_taken(log, qa.qpn, first, 64), taken));
+      end
+      engines[0].wait_cycles(4);
+    end
+    engines[0].wait_cycles(delay);
+    issued = engines[0].cycle();
+    env.drivers[0].dereg_buffer(target);
+    done = engines[0].cycle();
+    $display("[test] DEREG_MR %h issued at cycle %0d, %0d cycles after response %0d of 64 reached A, result at cycle %0d",
+             target.key, issued, delay, taken, done);
+    image = buffer_bytes(target, 0, LongReadBytes);
+    env.finish("DEREG_MR while a Read is placed");
+    later = buffer_bytes(target, 0, LongReadBytes);
+    if (later != image) fail("bytes were placed into the region after DEREG_MR completed");
+
+    // Outcome of the second and third Reads, as the engine wrote them
+    cq = env.drivers[0].cqs[3];
+    for (int i = 0; i < int'(cq.ci); i++) begin
+      entry = engines[0].mem_read(cq.base + 64'(64 * (i % (1 << cq.log_size))), 64);
+      if (int'(get_bytes(entry, 16, 3)) == qa.qpn && !entry[61][7]) statuses.push_back(int'(entry[62]));
+    end
+    $display("[test] CQE statuses of the three Reads: %p", statuses);
+    if (statuses.size() != 3) fail($sformatf("%0d send CQEs for three Reads", statuses.size()));
+    if (statuses[0] != WcSuccess) fail("the first Read did not complete with SUCCESS");
+    if (statuses[1] == WcLocProtErr) begin
+      if (statuses[2] != WcWrFlushErr) fail("the Read behind the failed one was not flushed");
+    end else if (statuses[1] == WcSuccess) begin
+      if (statuses[2] != WcSuccess) fail("the third Read failed after the 256 KB Read succeeded");
+      if (image != buffer_bytes(source, 0, LongReadBytes))
+        fail("the 256 KB Read completed with SUCCESS but its data differs from the source");
+      if (buffer_bytes(last_local, 0, 100) != buffer_bytes(last_source, 0, 100))
+        fail("the third Read completed with SUCCESS but its data differs from the source");
+      $display("[test] every placement came before DEREG_MR took effect");
+    end else begin
+      fail($sformatf("the 256 KB Read completed with status %0d", statuses[1]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dup_read_patch_atomic
+  // ---------------------------------------------------------------------------
+
+  // Keeps one to three copies of every Read request of engine A toward one
+  // QP, each due at a drawn cycle up to delay_max cycles after the request
+  // left, and places them on the link when they are due
+  class read_echo extends nr_tb_frame_observer;
+    int unsigned     dest_qpn;
+    int unsigned     delay_max;
+    int unsigned     echoed;
+    nr_tb_bytes_t    copies[$];
+    longint unsigned due   [$];
+    nr_tb_random     rng;
+
+    function new(int unsigned dest_qpn, int unsigned delay_max);
+      this.dest_qpn = dest_qpn;
+      this.delay_max = delay_max;
+      rng = new("read_echo");
+    endfunction
+
+    virtual function void observe(nr_tb_direction_e direction, longint unsigned cycle,
+                                  int unsigned number, nr_tb_bytes_t frame);
+      int ip;
+      int bth;
+      int count;
+      if (direction != A_TO_B) return;
+      ip = {frame[12], frame[13]} == 16'h8100 ? 18 : 14;
+      bth = {frame[ip-2], frame[ip-1]} == 16'h0800 ? ip + 4 * int'(frame[ip][3:0]) + 8 : ip + 48;
+      if (frame[bth] != OpReadRequest) return;
+      if ({frame[bth+5], frame[bth+6], frame[bth+7]} != dest_qpn[23:0]) return;
+      count = int'(rng.range(1, 3));
+      for (int i = 0; i < count; i++) begin
+        copies.push_back(frame);
+        due.push_back(cycle + 64'(rng.range(1, delay_max)));
+      end
+    endfunction
+
+    function void send_due(longint unsigned cycle);
+      int i;
+      i = 0;
+      while (i < copies.size()) begin
+        if (due[i] > cycle) begin
+          i++;
+          continue;
+        end
+        link.inject(A_TO_B, copies[i], 1'b0, cycle);
+        copies.delete(i);
+        due.delete(i);
+        echoed++;
+      end
+    endfunction
+  endclass
+
+  // Random traffic both ways on four pairs at PMTU 256 to 1024. A's first
+  // QP sends Reads of up to 12 responses, each of whose requests B receives
+  // again one to three times within 1,500 cycles (+echo_delay_max), besides
+  // the link's own drops and copies and the resends of A after gaps in the
+  // responses. A's other QPs send Fetch and Add, Compare and Swap, Reads
+  // and Writes. Every atomic must be executed exactly once by the host of
+  // its responder (requirements, and interface specification, section 9.3),
+  // every CQE and both memory images must match the model, and the run
+  // must drain.
+  task automatic test_dup_read_patch_atomic();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    read_echo echo;
+    int ops[$];
+    int op;
+    int messages;
+    longint unsigned posted[2];
+    longint unsigned at_start[2];
+    longint unsigned executed[2];
+    start_env();
+    env.create_cqs(3, 4);
+    for (int i = 0; i < 4; i++) begin
+      make_pair(a, b, int'(env.rng.range(1, 3)), env.rng.chance(500), 4, 1'b0, pick_psn(), 7, 7,
+                14, 8, 16);
+      qa.push_back(a);
+      qb.push_back(b);
+    end
+    echo = new(qb[0].qpn, int'(plusarg_int("echo_delay_max", 1500)));
+    link.add_observer(echo);
+    fork
+      forever begin
+        engines[0].wait_cycles(8);
+        echo.send_due(engines[0].cycle());
+      end
+    join_none
+
+    at_start[0] = nr_tb_top.u_node_a.u_mem.atomic_count;
+    at_start[1] = nr_tb_top.u_node_b.u_mem.atomic_count;
+    posted = '{0, 0};
+    ops = {WqeSend, WqeWrite, WqeSendImm, WqeWriteImm, WqeRead, WqeFetchAdd, WqeCmpSwap};
+    messages = int'(plusarg_int("recovery_messages", 12));
+    for (int m = 0; m < messages; m++) begin
+      message(qa[0], qb[0], WqeRead, env.rng.range(1, 12 * qa[0].mtu_bytes()),
+              int'(env.rng.range(1, 4)), env.rng.chance(500), 0, 1'b1, 1'b0);
+      for (int i = 1; i < 4; i++) begin
+        case (env.rng.below(5))
+          0, 1: op = WqeFetchAdd;
+          2: op = WqeCmpSwap;
+          3: op = WqeRead;
+          default: op = WqeWrite;
+        endcase
+        if (op >= WqeCmpSwap) posted[1]++;
+        message(qa[i], qb[i], op, env.rng.range(1, 4 * qa[i].mtu_bytes()),
+                int'(env.rng.range(1, 4)), env.rng.chance(500), 0, 1'b1, 1'b0);
+      end
+      foreach (qb[i]) begin
+        op = ops[env.rng.below(ops.size())];
+        if (op >= WqeCmpSwap) posted[0]++;
+        message(qb[i], qa[i], op, traffic_size(), int'(env.rng.range(1, 4)), env.rng.chance(500),
+                0, 1'b1, 1'b0);
+      end
+    end
+    foreach (qa[i]) begin
+      message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+      message(qb[i], qa[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b0);
+      env.drivers[0].ring_sq(qa[i]);
+      env.drivers[1].ring_sq(qb[i]);
+    end
+    env.finish("duplicate Reads beside atomics");
+
+    executed[0] = nr_tb_top.u_node_a.u_mem.atomic_count - at_start[0];
+    executed[1] = nr_tb_top.u_node_b.u_mem.atomic_count - at_start[1];
+    $display("[test] %0d Read request copies sent again, %s", echo.echoed, link.summary());
+    for (int e = 0; e < 2; e++) begin
+      $display("[test] host of engine %s executed %0d atomics for %0d posted by its peer",
+               engines[e].name, executed[e], posted[e]);
+      if (executed[e] != posted[e]) begin
+        fail($sformatf("host of engine %s executed %0d atomics for %0d posted by its peer",
+                       engines[e].name, executed[e], posted[e]));
+      end
+    end
+    if (echo.echoed == 0) fail("no Read request was sent again");
+  endtask

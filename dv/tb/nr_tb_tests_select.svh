@@ -101,6 +101,9 @@
       "held_flush_rnr":             fork test_held_flush_rnr(); join
       "held_flush_records":         fork test_held_flush_records(); join
       "held_flush_sqd":             fork test_held_flush_sqd(); join
+      "error_after_refused_record": fork test_error_after_refused_record(); join
+      "dereg_during_read_place":    fork test_dereg_during_read_place(); join
+      "dup_read_patch_atomic":      fork test_dup_read_patch_atomic(); join
       default:                      found = 1'b0;
     endcase
   endtask
