@@ -996,8 +996,9 @@ static void mark_wr(int engine, const wr_t *wr) {
 }
 
 /* As nr_ref_qp_abort, but the WR that fails does so with the given status,
- * and for a responder error the peer moves to Error as well. WR_FLUSH_ERR
- * ends the abort of a QP that only the test moves to Error. */
+ * and for a responder error (REM_INV_REQ_ERR, REM_ACCESS_ERR or REM_OP_ERR)
+ * the peer moves to Error as well. WR_FLUSH_ERR ends the abort of a QP that
+ * only the test moves to Error. */
 void nr_ref_qp_abort_status(int engine, int qpn, int status) {
   qp_t *qp = engines[engine]->qps[qpn & (NUM_QPS - 1)];
   if (qp == NULL) return;
@@ -1060,7 +1061,8 @@ static int check_aborted(int engine, qp_t *qp, long long wr_id, int status) {
                                    : NULL;
     qp->abort_failed = 1;
     move_to_error(engine, qp);
-    if (qp->abort_status != WC_RETRY_EXC_ERR && qp->abort_status != WC_WR_FLUSH_ERR &&
+    if ((qp->abort_status == WC_REM_INV_REQ_ERR || qp->abort_status == WC_REM_ACCESS_ERR ||
+         qp->abort_status == WC_REM_OP_ERR) &&
         peer != NULL) {
       move_to_error(1 - engine, peer);
       flush(1 - engine, peer);

@@ -485,21 +485,23 @@
   // error_after_refused_record
   // ---------------------------------------------------------------------------
 
-  // Filler Writes of 16 SGEs take all but a few SGEs of the tracker pool.
-  // 18 to 28 held QPs with 3 to 7 signaled Sends, Writes and Reads each then
-  // run out of records part way through their lists, and wait for a record
-  // with later requests of theirs in flight. CQE writes take 800 to 2,500
-  // cycles, and every QP is moved to Error by MODIFY_QP commands posted back
-  // to back in a drawn order, so the records freed by one flush wake QPs
-  // that are about to be flushed. Every WR must complete exactly once with
-  // WR_FLUSH_ERR, in posting order per QP (interface specification,
-  // sections 4.3 and 5.3).
+  // Filler Writes of 16 SGEs, spread over eight QPs, take all but a few
+  // SGEs of the tracker pool. 18 to 28 held QPs with 3 to 7 signaled Sends,
+  // Writes and Reads each then run out of records part way through their
+  // lists, and wait for a record with later requests of theirs in flight.
+  // CQE writes take 800 to 2,500 cycles, and every QP is moved to Error by
+  // MODIFY_QP commands posted back to back in a drawn order, so the records
+  // freed by one flush wake QPs that are about to be flushed. Every WR must
+  // complete exactly once with WR_FLUSH_ERR, in posting order per QP
+  // (interface specification, sections 4.3 and 5.3).
+  localparam int RefusedFillerQps = 8;
+
   task automatic test_error_after_refused_record();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
     nr_tb_qp all[$];
-    nr_tb_qp fillers[2];
-    nr_tb_qp peers[2];
+    nr_tb_qp fillers[$];
+    nr_tb_qp peers[$];
     nr_tb_qp a;
     nr_tb_qp b;
     nr_tb_buffer source;
@@ -509,7 +511,7 @@
     int order[$];
     int unsigned free_sges;
     int unsigned filler_sges;
-    int filler_wrs[2];
+    int filler_wrs;
     int sges;
     int qps;
     int wrs;
@@ -525,37 +527,39 @@
     // Fillers
     free_sges = int'(plusarg_int("refused_free_sges", env.rng.range(24, 160)));
     filler_sges = 4096 - free_sges;
+    filler_wrs = int'((filler_sges + FillerSges - 1) / FillerSges);
     buffer(0, 64, AccLocalWrite, source);
     buffer(1, 64, AccRemoteWrite, sink);
-    filler_wrs[0] = int'((filler_sges + 2 * FillerSges - 1) / (2 * FillerSges));
-    filler_wrs[1] = int'((filler_sges + FillerSges - 1) / FillerSges) - filler_wrs[0];
-    for (int f = 0; f < 2; f++) begin
-      held_pair(fillers[f], peers[f], int'(env.rng.range(1, 5)), int'(env.rng.below(16)), 0, 8,
-                FillerSges);
-      for (int i = 0; i < filler_wrs[f]; i++) begin
-        sges = filler_sges >= FillerSges ? int'(FillerSges) : int'(filler_sges);
-        filler_sges -= sges;
-        wr = new;
-        wr.opcode = WqeWrite;
-        wr.flags = WqeFlagSignaled;
-        wr_count++;
-        wr.wr_id = {16'h0, 16'(fillers[f].qpn), 32'(wr_count)};
-        for (int s = 0; s < sges; s++) wr.add_sge(source.va + 64'(4 * s), 4, source.key);
-        wr.raddr = sink.va;
-        wr.rkey = sink.key;
-        env.drivers[0].post_send(fillers[f], wr);
-      end
-      env.drivers[0].ring_sq(fillers[f]);
+    for (int f = 0; f < RefusedFillerQps; f++) begin
+      held_pair(a, b, int'(env.rng.range(1, 5)), int'(env.rng.below(16)), 0, 8, FillerSges);
+      fillers.push_back(a);
+      peers.push_back(b);
     end
+    for (int i = 0; i < filler_wrs; i++) begin
+      sges = filler_sges >= FillerSges ? int'(FillerSges) : int'(filler_sges);
+      filler_sges -= sges;
+      a = fillers[i%RefusedFillerQps];
+      wr = new;
+      wr.opcode = WqeWrite;
+      wr.flags = WqeFlagSignaled;
+      wr_count++;
+      wr.wr_id = {16'h0, 16'(a.qpn), 32'(wr_count)};
+      for (int s = 0; s < sges; s++) wr.add_sge(source.va + 64'(4 * s), 4, source.key);
+      wr.raddr = sink.va;
+      wr.rkey = sink.key;
+      env.drivers[0].post_send(a, wr);
+    end
+    foreach (fillers[f]) env.drivers[0].ring_sq(fillers[f]);
     start = engines[0].cycle();
     do begin
       if (engines[0].cycle() - start > 400000) begin
         fail($sformatf("tracker pool: %0d of %0d filler Writes left in 400,000 cycles", sent,
-                       filler_wrs[0] + filler_wrs[1]));
+                       filler_wrs));
       end
       engines[0].wait_cycles(64);
-      sent = held.messages(peers[0].qpn) + held.messages(peers[1].qpn);
-    end while (sent < filler_wrs[0] + filler_wrs[1]);
+      sent = 0;
+      foreach (peers[f]) sent += held.messages(peers[f].qpn);
+    end while (sent < filler_wrs);
     $display("[test] %0d filler Writes sent by cycle %0d, %0d SGEs of the pool left", sent,
              engines[0].cycle(), free_sges);
 
@@ -604,9 +608,7 @@
     // Every QP to Error, back to back, with slow CQE writes
     nr_tb_top.u_node_a.u_mem.set_latency(int'(plusarg_int("mem_read_latency", 480)), 800);
     nr_tb_top.u_node_a.u_mem.set_jitter(int'(plusarg_int("mem_read_jitter", 0)), 1700);
-    all = qa;
-    all.push_back(fillers[0]);
-    all.push_back(fillers[1]);
+    all = {qa, fillers};
     shuffle(order, all.size());
     $display("[test] MODIFY_QP to Error of %0d QPs from cycle %0d", all.size(), engines[0].cycle());
     env.drivers[0].start_posting();

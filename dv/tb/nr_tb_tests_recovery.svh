@@ -1171,19 +1171,21 @@
   // dup_read_patch_atomic
   // ---------------------------------------------------------------------------
 
-  // Keeps one to three copies of every Read request of engine A toward one
-  // QP, each due at a drawn cycle up to delay_max cycles after the request
-  // left, and places them on the link when they are due
+  // Keeps one to copies_max copies of every Read request of engine A toward
+  // one QP, each due at a drawn cycle up to delay_max cycles after the
+  // request left, and places them on the link when they are due
   class read_echo extends nr_tb_frame_observer;
     int unsigned     dest_qpn;
+    int unsigned     copies_max;
     int unsigned     delay_max;
     int unsigned     echoed;
     nr_tb_bytes_t    copies[$];
     longint unsigned due   [$];
     nr_tb_random     rng;
 
-    function new(int unsigned dest_qpn, int unsigned delay_max);
+    function new(int unsigned dest_qpn, int unsigned copies_max, int unsigned delay_max);
       this.dest_qpn = dest_qpn;
+      this.copies_max = copies_max;
       this.delay_max = delay_max;
       rng = new("read_echo");
     endfunction
@@ -1198,7 +1200,7 @@
       bth = {frame[ip-2], frame[ip-1]} == 16'h0800 ? ip + 4 * int'(frame[ip][3:0]) + 8 : ip + 48;
       if (frame[bth] != OpReadRequest) return;
       if ({frame[bth+5], frame[bth+6], frame[bth+7]} != dest_qpn[23:0]) return;
-      count = int'(rng.range(1, 3));
+      count = int'(rng.range(1, copies_max));
       for (int i = 0; i < count; i++) begin
         copies.push_back(frame);
         due.push_back(cycle + 64'(rng.range(1, delay_max)));
@@ -1223,7 +1225,8 @@
 
   // Random traffic both ways on four pairs at PMTU 256 to 1024. A's first
   // QP sends Reads of up to 12 responses, each of whose requests B receives
-  // again one to three times within 1,500 cycles (+echo_delay_max), besides
+  // again one to four times (+echo_copies_max) within 1,500 cycles
+  // (+echo_delay_max), besides
   // the link's own drops and copies and the resends of A after gaps in the
   // responses. A's other QPs send Fetch and Add, Compare and Swap, Reads
   // and Writes. Every atomic must be executed exactly once by the host of
@@ -1250,7 +1253,8 @@
       qa.push_back(a);
       qb.push_back(b);
     end
-    echo = new(qb[0].qpn, int'(plusarg_int("echo_delay_max", 1500)));
+    echo = new(qb[0].qpn, int'(plusarg_int("echo_copies_max", 4)),
+               int'(plusarg_int("echo_delay_max", 1500)));
     link.add_observer(echo);
     fork
       forever begin
@@ -1263,7 +1267,7 @@
     at_start[1] = nr_tb_top.u_node_b.u_mem.atomic_count;
     posted = '{0, 0};
     ops = {WqeSend, WqeWrite, WqeSendImm, WqeWriteImm, WqeRead, WqeFetchAdd, WqeCmpSwap};
-    messages = int'(plusarg_int("recovery_messages", 12));
+    messages = int'(plusarg_int("recovery_messages", 24));
     for (int m = 0; m < messages; m++) begin
       message(qa[0], qb[0], WqeRead, env.rng.range(1, 12 * qa[0].mtu_bytes()),
               int'(env.rng.range(1, 4)), env.rng.chance(500), 0, 1'b1, 1'b0);
