@@ -56,14 +56,18 @@ package nr_tb_chk_pkg;
   // The oldest unacknowledged PSN of one requester QP under go-back-N, from
   // the answers of one view (the receive port, or what the engine kept). An
   // answer acknowledges up to its PSN but never past the next answer owed by
-  // the oldest Read or Atomic. A read response at the next PSN of a Read
-  // acknowledges that PSN, and acked takes it as covering every PSN before
-  // it too, while floor does not. The interface specification leaves that
-  // open, so a restart anywhere from floor + 1 to acked + 1 is accepted and
-  // counted apart.
+  // the oldest Read or Atomic. An ACK or NAK past that answer is still
+  // progress when it covers new PSNs (interface specification, section 9.4),
+  // and covered keeps its PSN, so the PSNs behind the Read or Atomic count as
+  // acknowledged once it has all its answers. A read response at the next
+  // PSN of a Read acknowledges that PSN, and acked takes it as covering
+  // every PSN before it too, while floor does not. The interface
+  // specification leaves that open, so a restart anywhere from floor + 1 to
+  // acked + 1 is accepted and counted apart.
   class answer_view;
     int unsigned     acked;
     int unsigned     floor;
+    int unsigned     covered;
     int unsigned     highest;
     bit              idle;
     longint unsigned armed;
@@ -74,6 +78,7 @@ package nr_tb_chk_pkg;
     function new(int unsigned start_psn);
       acked = (start_psn - 1) & 32'h00ff_ffff;
       floor = acked;
+      covered = acked;
       highest = acked;
       idle = 1'b1;
     endfunction
@@ -155,6 +160,14 @@ package nr_tb_chk_pkg;
       return 1'b0;
     endfunction
 
+    // The newest PSN that covered reaches without passing an owed answer
+    local function int unsigned reachable();
+      if (owed.size() != 0 && !psn_before(covered, owed[0].next)) begin
+        return (owed[0].next - 1) & 32'h00ff_ffff;
+      end
+      return covered;
+    endfunction
+
     local function void acknowledge(int unsigned psn, bit cumulative_floor);
       if (psn_before(acked, psn)) acked = psn;
       if (cumulative_floor && psn_before(floor, psn)) floor = psn;
@@ -171,6 +184,7 @@ package nr_tb_chk_pkg;
       bit read_response;
       bit nak;
       bit past;
+      bit fresh;
       previous = acked;
       read_response = opcode >= 8'h0d && opcode <= 8'h10;
 
@@ -185,6 +199,7 @@ package nr_tb_chk_pkg;
           end
           owed[0].next = (psn + 1) & 32'h00ff_ffff;
           if (psn == owed[0].last) answered();
+          if (psn_before(acked, reachable())) acknowledge(reachable(), 1'b1);
           idle = !psn_before(acked, highest) && writing.size() == 0;
           return 1'b1;
         end
@@ -207,20 +222,20 @@ package nr_tb_chk_pkg;
       if (opcode == 8'h12 && owed.size() != 0 && owed[0].atomic && psn == owed[0].first) begin
         answered();
       end else if (owed.size() != 0 && !psn_before(reach, owed[0].next)) begin
-        reach = (owed[0].next - 1) & 32'h00ff_ffff;
         past = syndrome[7:5] == 3'b000;
       end
-      if (psn_before(acked, reach)) begin
-        moved(cycle, timeout, slack);
-        acknowledge(reach, 1'b1);
-      end
+      fresh = psn_before(covered, reach);
+      if (fresh) covered = reach;
+      reach = reachable();
+      if (fresh || psn_before(acked, reach)) moved(cycle, timeout, slack);
+      if (psn_before(acked, reach)) acknowledge(reach, 1'b1);
       if (past) begin
         add_cause(cycle, (floor + 1) & 32'h00ff_ffff, oldest(),
                   "answer past an owed Read or Atomic");
       end
       if (nak) add_cause(cycle, (floor + 1) & 32'h00ff_ffff, oldest(), "sequence-error NAK");
       idle = !psn_before(acked, highest) && writing.size() == 0;
-      return acked != previous;
+      return fresh || acked != previous;
     endfunction
 
     // The earliest cause after the one the previous restart took and no
@@ -257,6 +272,9 @@ package nr_tb_chk_pkg;
       if (floor != acked) begin
         text = {text, $sformatf(" (%06x without read-response coverage)",
                                 (floor + 1) & 32'h00ff_ffff)};
+      end
+      if (psn_before(acked, covered)) begin
+        text = {text, $sformatf(", acknowledged up to %06x behind an owed answer", covered)};
       end
       if (!idle) text = {text, $sformatf(", ACK timer armed at %0d", armed)};
       foreach (causes[i]) begin
