@@ -69,6 +69,33 @@ module nr_tb_host_watch #(
   logic [511:0] data_queue  [$];
   logic [ 63:0] strobe_queue[$];
 
+  // First R beat of the open burst of each ID, for the read observers
+  longint unsigned read_first[64];
+  bit              read_open [64];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (read_open[i]) read_open[i] = 1'b0;
+    end else if (read_observers.size() != 0) begin
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (!read_open[m_axi_rid]) read_first[m_axi_rid] = now_cycle();
+        read_open[m_axi_rid] = !m_axi_rlast;
+        if (m_axi_rlast) begin
+          foreach (read_observers[i]) begin
+            read_observers[i].read_returned(int'(Index), int'(m_axi_rid), read_first[m_axi_rid],
+                                            now_cycle());
+          end
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        foreach (read_observers[i]) begin
+          read_observers[i].read_issued(int'(Index), int'(m_axi_arid), m_axi_araddr,
+                                        int'(m_axi_arlen) + 1, now_cycle());
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     burst current;
     if (!rst_n) begin

@@ -410,10 +410,31 @@ package nr_tb_pkg;
                                        int unsigned number, nr_tb_bytes_t frame);
   endclass
 
-  // A filter picks frames for the link to drop by their header fields
+  // A filter picks frames for the link to drop by their header fields, and
+  // may hold a frame back by some cycles (later frames wait behind it)
   virtual class nr_tb_link_filter;
     pure virtual function bit drop(nr_tb_direction_e direction, nr_tb_frame_info info);
+
+    virtual function int unsigned delay(nr_tb_direction_e direction, nr_tb_frame_info info);
+      return 0;
+    endfunction
   endclass
+
+  // Read bursts at an engine's AXI4 master: the cycle each AR is accepted,
+  // and the cycles of the first and last R beat of each burst
+  virtual class nr_tb_read_observer;
+    pure virtual function void read_issued(int engine, int unsigned id, longint unsigned addr,
+                                           int unsigned beats, longint unsigned cycle);
+    pure virtual function void read_returned(int engine, int unsigned id,
+                                             longint unsigned first_cycle,
+                                             longint unsigned last_cycle);
+  endclass
+
+  nr_tb_read_observer read_observers[$];
+
+  function automatic void add_read_observer(nr_tb_read_observer observer);
+    read_observers.push_back(observer);
+  endfunction
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -568,6 +589,7 @@ package nr_tb_pkg;
       nr_tb_bytes_t data;
       longint unsigned cycle;
       int unsigned number;
+      int unsigned hold;
       bit drop;
       bit dup;
       bit corrupt;
@@ -583,9 +605,13 @@ package nr_tb_pkg;
       end
 
       drop    = drop_at[direction].exists(number) || rng.chance(drop_per_mille[direction]);
+      hold    = 0;
       if (filters.size() != 0) begin
         info = parse_frame(frame);
-        foreach (filters[i]) if (filters[i].drop(direction, info)) drop = 1'b1;
+        foreach (filters[i]) begin
+          if (filters[i].drop(direction, info)) drop = 1'b1;
+          hold += filters[i].delay(direction, info);
+        end
       end
       dup     = dup_at[direction].exists(number) || rng.chance(dup_per_mille[direction]);
       corrupt = corrupt_at[direction].exists(number) || rng.chance(corrupt_per_mille[direction]);
@@ -603,7 +629,7 @@ package nr_tb_pkg;
         corrupted[direction]++;
         note(direction, cycle, number, "corrupted");
       end
-      enqueue(direction, frame, cycle, 1'b1);
+      enqueue(direction, frame, cycle + 64'(hold), 1'b1);
 
       if (dup) begin
         copy = frame.copy();

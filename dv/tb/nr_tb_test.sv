@@ -1455,6 +1455,7 @@ module nr_tb_test;
   `include "nr_tb_tests_recovery.svh"
   `include "nr_tb_tests_state.svh"
   `include "nr_tb_tests_held.svh"
+  `include "nr_tb_tests_perf.svh"
   `include "nr_tb_tests_select.svh"
 
   // ---------------------------------------------------------------------------

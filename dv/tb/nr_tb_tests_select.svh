@@ -104,6 +104,7 @@
       "error_after_refused_record": fork test_error_after_refused_record(); join
       "dereg_during_read_place":    fork test_dereg_during_read_place(); join
       "dup_read_patch_atomic":      fork test_dup_read_patch_atomic(); join
+      "perf_nak_window":            fork test_perf_nak_window(); join
       default:                      found = 1'b0;
     endcase
   endtask
