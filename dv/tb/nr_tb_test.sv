@@ -1054,7 +1054,11 @@ module nr_tb_test;
   // per QP loads every context and translation, and the measured rounds of
   // one Write per QP start once it has completed. The window holds the
   // middle three quarters of the measured packets. Twelve rounds give a
-  // window of about 27,600 cycles at the target rate.
+  // window of about 27,600 cycles at the target rate. By default every
+  // round is posted first and each QP's doorbell is rung once, so a QP
+  // sends its twelve Writes in one grant. With +perf_spread=1 each Write
+  // rings its own doorbell as it is posted, round after round over the
+  // QPs, and every eighth Write is signaled.
   localparam int unsigned ContextFetchCounter = 20;
 
   task automatic test_perf_small_writes();
@@ -1070,11 +1074,13 @@ module nr_tb_test;
     int rounds;
     int first;
     int last;
+    bit spread;
     real rate;
     start_env();
     env.create_cqs(3, 4, 12);
     qps = int'(plusarg_int("perf_qps", 1024));
     rounds = int'(plusarg_int("perf_messages", 12));
+    spread = plusarg_int("perf_spread", 0) != 0;
     perf_pairs(qa, qb, qps, 64, AccRemoteWrite);
     foreach (qa[i]) begin
       message(qa[i], qb[i], WqeWrite, 64, 1, 1'b1, 0, 1'b1, 1'b1, perf_source[i], perf_target[i]);
@@ -1083,14 +1089,24 @@ module nr_tb_test;
     foreach (fetches_before[e]) env.drivers[e].read_counter(ContextFetchCounter, fetches_before[e]);
     log = new(0);
     add_port_observer(log);
-    for (int m = 0; m < rounds; m++) begin
-      foreach (qa[i]) begin
-        message(qa[i], qb[i], WqeWrite, 64, 1, m == rounds - 1, 0, 1'b1, 1'b0, perf_source[i],
-                perf_target[i]);
+    if (spread) begin
+      flow_start();
+      for (int m = 0; m < rounds; m++) begin
+        foreach (qa[i]) begin
+          message(qa[i], qb[i], WqeWrite, 64, 1, m == rounds - 1 || (m * qps + i) % 8 == 7, 0,
+                  1'b1, 1'b1, perf_source[i], perf_target[i]);
+        end
       end
+    end else begin
+      for (int m = 0; m < rounds; m++) begin
+        foreach (qa[i]) begin
+          message(qa[i], qb[i], WqeWrite, 64, 1, m == rounds - 1, 0, 1'b1, 1'b0, perf_source[i],
+                  perf_target[i]);
+        end
+      end
+      flow_start();
+      foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     end
-    flow_start();
-    foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
     env.finish("perf_small_writes");
 
     // Contexts must stay resident
