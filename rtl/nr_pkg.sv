@@ -1174,6 +1174,12 @@ package nr_pkg;
     logic     ack_req;
   } nr_sent_t;
 
+  // Oldest unacknowledged PSN of a slot, from nr_rtx to the resend lane
+  typedef struct packed {
+    nr_slot_t slot;
+    nr_psn_t  psn;
+  } nr_una_t;
+
   // ---------------------------------------------------------------------------
   // Timers
   // ---------------------------------------------------------------------------

@@ -235,6 +235,8 @@ module nr_top
   logic              sent_valid;
   logic              sent_ready;
   nr_sent_t          sent;
+  logic              una_valid;
+  nr_una_t           una;
   logic              tmr_req_valid;
   logic              tmr_req_ready;
   nr_tmr_req_t       tmr_req;
@@ -586,6 +588,8 @@ module nr_top
       .sent_valid            (sent_valid),
       .sent_ready            (sent_ready),
       .sent                  (sent),
+      .una_valid             (una_valid),
+      .una                   (una),
       .tx_req_desc_valid     (tx_req_desc_valid),
       .tx_req_desc_ready     (tx_req_desc_ready),
       .tx_req_desc           (tx_req_desc),
@@ -644,6 +648,8 @@ module nr_top
       .sent_valid          (sent_valid),
       .sent_ready          (sent_ready),
       .sent                (sent),
+      .una_valid           (una_valid),
+      .una                 (una),
       .wake_valid          (wake_valid),
       .wake_ready          (wake_ready),
       .wake                (wake),

@@ -104,13 +104,16 @@ module nr_req
     output logic           rec_sge_ready,
     input  nr_sge_beat_t   rec_sge,
 
-    // Restarts from nr_rtx, and sent packets back to it
+    // Restarts from nr_rtx, sent packets back to it, and the oldest
+    // unacknowledged PSN of each slot
     input  logic     restart_valid,
     output logic     restart_ready,
     input  restart_t restart,
     output logic     sent_valid,
     input  logic     sent_ready,
     output sent_t    sent,
+    input  logic     una_valid,
+    input  nr_una_t  una,
 
     // Request lane to nr_pkt
     output logic     tx_req_desc_valid,
@@ -739,6 +742,8 @@ module nr_req
       .sent_valid            (sent_valid),
       .sent_ready            (sent_ready),
       .sent                  (sent),
+      .una_valid             (una_valid),
+      .una                   (una),
       .tx_req_desc_valid     (tx_req_desc_valid),
       .tx_req_desc_ready     (tx_req_desc_ready),
       .tx_req_desc           (tx_req_desc),

@@ -13,7 +13,8 @@ module nr_req_gather
     parameter int unsigned SgeDepth  = 128,
     parameter int unsigned ReadDepth = 192,
     parameter int unsigned XlatDepth = 64,
-    parameter int unsigned EpochW    = 4
+    parameter int unsigned EpochW    = 4,
+    parameter bit          DropAcked = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -67,9 +68,11 @@ module nr_req_gather
     input  logic     sent_ready,
     output nr_sent_t sent,
 
-    // Current epoch of the head packet's slot, read one cycle later
+    // Current epoch and oldest unacknowledged PSN of the head packet's
+    // slot, read one cycle later
     output nr_slot_t              epoch_slot,
     input  logic     [EpochW-1:0] epoch_value,
+    input  nr_psn_t               una_psn,
 
     // Message retired (last packet sent or dropped), and translation errors
     output logic         done_valid,
@@ -741,10 +744,11 @@ module nr_req_gather
   // ---------------------------------------------------------------------------
 
   nr_req_txbuf #(
-      .pkt_t   (pkt_t),
-      .BufRows (BufRows),
-      .PktDepth(PktDepth),
-      .EpochW  (EpochW)
+      .pkt_t    (pkt_t),
+      .BufRows  (BufRows),
+      .PktDepth (PktDepth),
+      .EpochW   (EpochW),
+      .DropAcked(DropAcked)
   ) u_txbuf (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -769,6 +773,7 @@ module nr_req_gather
       .sent         (sent),
       .epoch_slot   (epoch_slot),
       .epoch_value  (epoch_value),
+      .una_psn      (una_psn),
       .done_valid   (done_valid),
       .done_slot    (done_slot),
       .error_valid  (error_valid),

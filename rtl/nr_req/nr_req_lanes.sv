@@ -103,6 +103,10 @@ module nr_req_lanes
     input  logic  sent_ready,
     output sent_t sent,
 
+    // Oldest unacknowledged PSN of a slot, from nr_rtx
+    input logic    una_valid,
+    input nr_una_t una,
+
     output logic     tx_req_desc_valid,
     input  logic     tx_req_desc_ready,
     output tx_desc_t tx_req_desc,
@@ -159,6 +163,23 @@ module nr_req_lanes
       .rdata(rtx_epoch)
   );
 
+  // The resend lane reads the oldest unacknowledged PSN with the epoch
+  nr_psn_t rtx_una_psn;
+
+  nr_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(PSN_W)
+  ) u_una_rtx (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (una_valid),
+      .waddr(SlotIdxW'(una.slot)),
+      .wdata(una.psn),
+      .re   (1'b1),
+      .raddr(SlotIdxW'(rtx_epoch_slot)),
+      .rdata(rtx_una_psn)
+  );
+
   // ---------------------------------------------------------------------------
   // Request lane
   // ---------------------------------------------------------------------------
@@ -176,7 +197,8 @@ module nr_req_lanes
       .SgeDepth (128),
       .ReadDepth(192),
       .XlatDepth(64),
-      .EpochW   (EpochW)
+      .EpochW   (EpochW),
+      .DropAcked(1'b0)
   ) u_normal (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -216,6 +238,7 @@ module nr_req_lanes
       .sent          (normal_sent),
       .epoch_slot    (normal_epoch_slot),
       .epoch_value   (normal_epoch),
+      .una_psn       ('0),
       .done_valid    (msg_dec),
       .done_slot     (msg_dec_slot),
       .error_valid   (normal_error),
@@ -343,7 +366,8 @@ module nr_req_lanes
       .SgeDepth (32),
       .ReadDepth(32),
       .XlatDepth(16),
-      .EpochW   (EpochW)
+      .EpochW   (EpochW),
+      .DropAcked(1'b1)
   ) u_rtx (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -383,6 +407,7 @@ module nr_req_lanes
       .sent          (rtx_sent),
       .epoch_slot    (rtx_epoch_slot),
       .epoch_value   (rtx_epoch),
+      .una_psn       (rtx_una_psn),
       .done_valid    (rtx_done),
       .done_slot     (rtx_done_slot),
       .error_valid   (rtx_error),

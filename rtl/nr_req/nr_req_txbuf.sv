@@ -7,10 +7,11 @@ module nr_req_txbuf
   import nr_pkg::*;
   import nr_req_pkg::*;
 #(
-    parameter type         pkt_t    = logic,
-    parameter int unsigned BufRows  = 256,
-    parameter int unsigned PktDepth = 256,
-    parameter int unsigned EpochW   = 4
+    parameter type         pkt_t     = logic,
+    parameter int unsigned BufRows   = 256,
+    parameter int unsigned PktDepth  = 256,
+    parameter int unsigned EpochW    = 4,
+    parameter bit          DropAcked = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,9 +44,11 @@ module nr_req_txbuf
     input  logic     sent_ready,
     output nr_sent_t sent,
 
-    // Current epoch of the head packet's slot, read one cycle later
+    // Current epoch and oldest unacknowledged PSN of the head packet's
+    // slot, read one cycle later
     output nr_slot_t              epoch_slot,
     input  logic     [EpochW-1:0] epoch_value,
+    input  nr_psn_t               una_psn,
 
     // Message retired (last packet sent or dropped), and translation errors
     output logic         done_valid,
@@ -211,6 +214,8 @@ module nr_req_txbuf
   logic     cand_valid_q;
   logic     cand_ready;
   logic     cand_stale;
+  logic     cand_acked;
+  nr_psn_t  cand_una_distance;
   logic     cand_failed;
   logic     fail_open_q;
   logic     cand_drop;
@@ -232,13 +237,21 @@ module nr_req_txbuf
   assign cand_ready = cand_valid_q && ((cand_q.desc.pay_len == '0) || done_avail);
   assign cand_stale = epoch_value != cand_q.epoch;
 
+  // A resend at a PSN that the slot has had acknowledged since the walk
+  // queued it is dropped, and the next packet sent continues the message at
+  // its own PSN. nr_rtx holds the oldest unacknowledged PSN at a Read until
+  // its last response is taken, so a Read still owed responses is kept.
+  assign cand_una_distance = cand_q.desc.psn - una_psn;
+  assign cand_acked = DropAcked && cand_una_distance[PSN_W-1];
+
   // A host error marks only the packet it hit, so the packets after it in
   // the same message are dropped here too. Sending them would leave a gap
   // that the peer NAKs and the retransmission meets again.
   assign cand_failed = fail_open_q || ((cand_q.desc.pay_len != '0) && done_error);
 
   // Once offered, a descriptor stays offered even if its epoch moves on
-  assign cand_drop = cand_ready && !offer_q && row_job_push_ready && (cand_stale || cand_failed);
+  assign cand_drop    = cand_ready && !offer_q && row_job_push_ready &&
+      (cand_stale || cand_acked || cand_failed);
   assign cand_send    = cand_ready && (offer_q ||
       (!cand_drop && sent_push_ready && row_job_push_ready && beat_job_push_ready));
   assign cand_leaving = cand_drop || (cand_send && tx_desc_ready);
@@ -461,7 +474,7 @@ module nr_req_txbuf
 
   assign done_valid  = cand_leaving && cand_q.msg_last;
   assign done_slot   = cand_q.desc.slot;
-  assign error_valid = cand_drop && !cand_stale && cand_q.msg_last;
+  assign error_valid = cand_drop && !cand_stale && !cand_acked && cand_q.msg_last;
 
   always_comb begin
     error.slot      = cand_q.desc.slot;
@@ -534,6 +547,18 @@ module nr_req_txbuf
   rows_within_packet :
   assert property (@(posedge clk) disable iff (!rst_n) beat_out |-> beats_left_q != '0)
   else $error("nr_req_txbuf beat sent past the end of its packet");
+
+  // A resend is offered only at a PSN its slot has not had acknowledged
+  if (DropAcked) begin : g_resend_check
+    nr_psn_t offer_una_distance;
+
+    assign offer_una_distance = tx_desc.psn - una_psn;
+
+    resend_unacknowledged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_desc_valid && !offer_q |-> !offer_una_distance[PSN_W-1])
+    else $error("nr_req_txbuf resend at an acknowledged PSN");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

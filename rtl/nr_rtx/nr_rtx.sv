@@ -64,6 +64,8 @@ module nr_rtx
     input  logic     sent_valid,
     output logic     sent_ready,
     input  sent_t    sent,
+    output logic     una_valid,
+    output nr_una_t  una,
 
     // Wakes to nr_sched
     output logic  wake_valid,
@@ -882,6 +884,23 @@ module nr_rtx
       slice_rsp.qpc.attr.max_rd_atomic <= 8'(s2_slice_q.max_rd);
       slice_rsp.qpc.attr.path_mig_state <= 8'(s2_slice_q.mig);
       slice_rsp.qpc.dyn.una_psn <= s2_slice_q.una;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest unacknowledged PSN to the resend lane
+  // ---------------------------------------------------------------------------
+
+  // Every slice write is reported, so the copy in nr_req follows slot loads
+  // and RNR rewinds as well as acknowledges
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      una_valid <= 1'b0;
+      una       <= '0;
+    end else begin
+      una_valid <= slice_we;
+      una.slot  <= s2_q.slot;
+      una.psn   <= slice_wdata.una;
     end
   end
 

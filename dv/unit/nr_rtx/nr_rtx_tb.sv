@@ -61,6 +61,8 @@ module nr_rtx_tb;
   logic                                              sent_valid;
   logic                                              sent_ready;
   nr_sent_t                                          sent;
+  logic                                              una_valid;
+  nr_una_t                                           una;
   logic                                              wake_valid;
   logic                                              wake_ready;
   nr_wake_t                                          wake;
@@ -134,6 +136,8 @@ module nr_rtx_tb;
       .sent_valid          (sent_valid),
       .sent_ready          (sent_ready),
       .sent                (sent),
+      .una_valid           (una_valid),
+      .una                 (una),
       .wake_valid          (wake_valid),
       .wake_ready          (wake_ready),
       .wake                (wake),
