@@ -208,6 +208,15 @@ A packet waits in a candidate register while the epoch RAM is read for its
 slot. It is offered to ``nr_pkt`` only when its payload is complete, and a
 descriptor once offered stays offered. A packet whose epoch is stale, or one
 that carries a translation error, is dropped and its rows skipped. The
+retransmission lane also reads the slot's oldest unacknowledged PSN, which
+``nr_rtx`` reports on ``una`` with every slice write, from a table beside its
+epoch copy, and drops a packet whose PSN lies before it in the same way. A
+resend message therefore loses the packets that an acknowledge covered while
+it waited behind the host reads of earlier messages, and its first packet
+sent continues the message at its own PSN. A message dropped this way
+reports no translation error, and its retirement is counted for the walk as
+usual. The assertion ``resend_unacknowledged`` checks that no resend is
+offered at a PSN before the one read for its slot. The
 payload is read two beats at a time and sent straight from the RAM output,
 whose data holds until the next read. The read of the next row is issued in
 the cycle the last beat of the current row leaves and takes the RAM port
@@ -441,6 +450,9 @@ RAM                    Size             Ports   Accesses
 Slice                  2,048 x 321      1r1w    1 read, 1 write per event
 Epoch (two copies)     2,048 x 4        1r1w    1 write per epoch change, 1 read
                                                 per cycle for each lane
+Unacknowledged PSN     2,048 x 24       1r1w    1 write per ``nr_rtx`` slice
+                                                write, 1 read per cycle for the
+                                                retransmission lane
 WQE batches in flight  176 x 172        1r1w    1 write per read, 1 read per batch
 Batch queue            256 x 172        1r1w    1 write per chain, 1 read per chain
 Record requests        16 x 582         1r1w    1 write per WQE, 1 read per response
@@ -629,10 +641,7 @@ build before.
   reader of ``nr_rtx``. A resend of one-packet messages shorter than 256
   bytes therefore runs below the port rate. The first record of a walk takes
   11 cycles, because it waits for its SGEs before the offset search.
-* The epoch RAM read is one cycle old, so a packet read in the cycle of an
-  epoch change can still leave.
-* A message already pushed into the retransmission lane is sent even when an
-  acknowledge retires its record before its packets leave, because the lane
-  does not know the oldest unacknowledged PSN of the slot. Its packets can
-  then leave after the WR has completed, and the peer answers them as
-  duplicates.
+* The epoch and oldest unacknowledged PSN reads are one cycle old, so a
+  packet read in the cycle of an epoch change or an acknowledge can still
+  leave, and a descriptor already offered is sent even if an acknowledge
+  covers it before ``nr_pkt`` takes it.

@@ -327,6 +327,14 @@ oldest unacknowledged PSN. A move to Error then completes the head WR with
 ``WC_RETRY_EXC_ERR`` and the rest with ``WC_WR_FLUSH_ERR``. An exhausted RNR
 count is handled as section 2.5 describes.
 
+Every slice write is also reported to ``nr_req`` on ``una`` (slot and oldest
+unacknowledged PSN) one cycle later, so the copy that the retransmission lane
+keeps follows slot loads and RNR rewinds as well as acknowledges. The
+retransmission lane drops a resend packet whose PSN lies before the reported
+PSN of its slot. The oldest unacknowledged PSN stays at the request PSN of a
+Read or Atomic until it retires (section 2.2), so a reissued Read whose
+responses are still owed is never dropped.
+
 A NAK for an invalid request, remote access or remote operational error
 acknowledges every PSN before its own, completes the WR whose PSNs hold the
 NAK's PSN with ``WC_REM_INV_REQ_ERR``, ``WC_REM_ACCESS_ERR`` or
