@@ -406,9 +406,11 @@ retires, because the oldest unacknowledged PSN moves past it only then. The
 timer is armed as follows.
 
 * A sent report whose PSN is not yet acknowledged arms it when it is not
-  armed. The first packet of a go-back resend arms it again, so a timeout
-  shorter than the resend's host read does not count a retry for a resend
-  that has not left yet.
+  armed. The first packet of a go-back resend (the report of the restart
+  PSN) arms it again, so a timeout shorter than the resend's host read does
+  not count a retry for a resend that has not left yet. When the
+  retransmission lane drops that packet because an acknowledge covered it,
+  no report comes and the timer runs from that acknowledge.
 * An acknowledge pass that reloads the counters (section 2.4), and a read
   response or atomic acknowledge taken at the expected PSN of the oldest Read,
   arm it again while a sent PSN is still unacknowledged. Otherwise they
