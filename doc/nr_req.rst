@@ -551,8 +551,8 @@ beside the QPs in backoff completes after 2,693 cycles (8,037 before, bound
 20,000). The flow probe of the completion phase (cycles 404,242 to 517,906)
 shows the restart port from ``nr_rtx`` still blocked in 90.8 % of the cycles,
 now because ``nr_dma`` refuses ``DMA_RD_RESTART`` reads in 83.3 % of the
-cycles, so the reads of the retransmission lane are the limit. The NAK budget
-holds: ``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
+cycles, so the reads of the retransmission lane are the limit.
+``perf_nak_restart`` (seed 1) measures 629 cycles against 680.
 
 The pace of one walk is measured by ``perf_resend_burst`` (seed 1), in which
 32 one-packet Writes of 256 bytes with one SGE each are resent after a
@@ -578,7 +578,16 @@ offset adjust, the message, the SGE push and the commit. Now a record costs
 the six cycles of the record reader of ``nr_rtx`` (three for the header and
 three for the SGE), which is the port rate for frames of 256 bytes.
 ``perf_nak_restart`` (seed 1) measures 633 cycles against 680 on the same
-build.
+build. That test sends one-packet Writes, so no gather read of a later packet
+is in flight when the NAK arrives. With a 160 KB Write at PMTU 4096 the
+request lane keeps up to eight 4 KB gather reads of later packets in flight,
+and the restart read's data returns on the host read channel behind them.
+``perf_nak_window`` measures 617 cycles when the NAK meets no such read and
+up to 895 cycles (seed 9) when it follows eight of them, on both builds.
+The channel carries one beat a cycle, the same as the egress port, so the
+bound of 680 cycles would hold for every timing only if the lane kept fewer
+than about two 4 KB reads in flight per QP, which would cut one QP's Write
+rate to a quarter of the port or less (reasoned). The lane is not limited.
 
 Flush mode is measured by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs
 below the producer index at the move, fourteen posted after). Before the read
