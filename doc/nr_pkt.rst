@@ -517,17 +517,17 @@ answers, 8 KB for requests and 48 KB shared, B trying a frame's own ring
 first and C the shared one. The results (seed 1 unless stated, drops as in
 the table above) are given in the following table.
 
-==============================  ====================  ====================  ====================
-Test                            A                     B                     C
-==============================  ====================  ====================  ====================
-``rx_room_host_timing`` a / b   329 (0) / 902 (0)     63 (1) / 261 (36)     470 (25) / 1,232 (96)
-``rx_room_lost_answers`` a / b  860 (20) / 1,268 (10) 467 (5) / 332 (42)    1,061 (16) / 1,095 (55)
-``unkind_host_timing`` seed 3   Fail                  Fail                  Pass
-``perf_read_64k``               93.86 %, 598 dropped  78.95 %, 201 dropped  93.86 %, no drop
+==============================  ======================  ====================  ====================
+Test                            A                       B                     C
+==============================  ======================  ====================  ====================
+``rx_room_host_timing`` a / b   329 (0) / 902 (0)       63 (1) / 261 (36)     470 (25) / 1,232 (96)
+``rx_room_lost_answers`` a / b  860 (20) / 1,268 (10)   467 (5) / 332 (42)    1,061 (16) / 1,095 (55)
+``unkind_host_timing`` seed 3   Fail                    Fail                  Pass
+``perf_read_64k``               93.86 %, 598 dropped    78.95 %, 201 dropped  93.86 %, no drop
                                 responses, 31
                                 restarts
-``perf_write_4k``               77.89 %, 20 restarts  78.14 %, 23 restarts  67.71 %, no restart
-==============================  ====================  ====================  ====================
+``perf_write_4k``               77.89 %, 20 restarts    78.14 %, 23 restarts  67.71 %, no restart
+==============================  ======================  ====================  ====================
 
 With host reads of 480 cycles, ``perf_write_4k`` needs the whole buffer for
 requests and ``perf_read_64k`` needs it for answers: neither drops a frame at

@@ -1028,16 +1028,15 @@ table it passes, the last CQE is written at cycle 238,709, and 28 restarts
 are counted. The flow probe over cycles 90,218 to 102,162 of that run gives
 the following figures (percent of the window's cycles, and restarts taken).
 
-=================================  ===========  ===========
-Interface                          Engine A     Engine B
-=================================  ===========  ===========
-``rx_rsp`` blocked (%)             23.30        1.31
-``rx_req`` blocked (%)             80.33        38.43
-RX input of ``nr_ctx`` blocked (%) 97.73        39.00
-Restarts taken by ``nr_req``       1            1
-Restart reads held at ``nr_dma``   98.95        50.76
-(%)
-=================================  ===========  ===========
+====================================  ===========  ===========
+Interface                             Engine A     Engine B
+====================================  ===========  ===========
+``rx_rsp`` blocked (%)                23.30        1.31
+``rx_req`` blocked (%)                80.33        38.43
+RX input of ``nr_ctx`` blocked (%)    97.73        39.00
+Restarts taken by ``nr_req``          1            1
+Restart reads held at ``nr_dma`` (%)  98.95        50.76
+====================================  ===========  ===========
 
 ``nr_req`` still takes about one restart in 12,000 cycles, because its
 restart reads wait at ``nr_dma``. The responses that wait on engine A wait

@@ -197,431 +197,454 @@ every run in its result line. A field ``limit=`` with a number of seconds on
 a suite line sets the wall-clock limit of that run alone. The suite file
 lists the longest runs first, so that they do not finish last.
 
-=============================  =================================================================
-Test                           What it checks
-=============================  =================================================================
-``reset_idle``                 Register read in the first cycle after reset, A reset alone,
-                               no frame or MSI-X request while idle
-``send_basic``                 The driver sequence of the requirements with a 70,000-byte Send
-                               (QP 0x000101 to 0x00a042, SQ PSN 0xfffffa, RQ PSN 0xfffff0,
-                               PMTU 1024, VA 0x10000f3c, lkey 0x21, 36 small WRs before it).
-                               ``poll_cq(3)`` must return exactly wr_id 37
-``write_basic``                The same sequence with an RDMA Write to rkey 0x9a at 0x7f0000
-``read_basic``                 The same sequence with the 70,000-byte RDMA Read
-``send_imm``, ``write_imm``    Immediate data at sizes of 1 byte to 16 PMTUs around a random
-                               PMTU, IPv4 or IPv6, both directions
-``send_write_sweep``           Ten QP pairs over PMTU 256 to 4096 and IPv4 and IPv6, SGE counts
-                               1, 16 and two random ones between, signal-all and per-WR
-                               signaling, random Read/Atomic depths and start PSNs (half of
-                               them a few packets short of wrap), both directions
-``psn_wrap_mid_message``       Messages whose PSNs wrap from 0xffffff to 0 inside the message
-``write_unaligned_pages``      16-SGE messages of up to 20,000 bytes at unaligned VAs across 4 KB
-                               pages, and a Write from 0x10000f3c to 0x30000ffd
-``rnr_retry``                  A Send before its receive is posted, with RNR retry 7, completes
-                               once the receive is posted. A QP with RNR retry 2 and no receive
-                               fails with ``RNR_RETRY_EXC_ERR`` and flushes the rest
-``rnr_infinite_modify_error``  A Send waiting on RNR with retry 7 is flushed by MODIFY to Error,
-                               with the WRs behind it and one posted afterwards
-``retry_exhausted``            Every frame dropped: ``RETRY_EXC_ERR``, flushes, and the first
-                               packet sent exactly retry count + 1 times
-``remote_access_error``        A Write with a wrong rkey variant: ``REM_ACCESS_ERR``, both QPs
-                               to Error, flushes on both sides
-``loss_random``                The sweep traffic with Sends, Writes, Reads and atomics, and with
-                               random drops, duplicates, delays and ICRC damage on both links.
-                               Eight seeds, each with its own mix of fault rates
-``dr01_doorbell_during_grant`` One doorbell per WQE, rung at random gaps while grants are in
-                               flight (DR-01)
-``dr02_credit_wake_race``      Reads and atomics with max_rd_atomic 1 (DR-02)
-``backpressure``               Sweep traffic with stalls on the MAC, every AXI channel, MSI-X
-                               and AXI4-Lite. Each armed CQ that receives a CQE raises exactly
-                               one MSI-X request with its own vector. Seed 2 adds Reads and
-                               atomics, and holds each consumer of each engine in turn for 4,000
-                               to 8,000 cycles (MAC ready, AW and W ready, AR ready, R and B
-                               responses, ten times the host latency, MSI-X ready) while more
-                               sweep traffic, ``QUERY_QP``, ``REG_MR`` and ``DEREG_MR`` run,
-                               until every hold has run on both engines
-``reset_first_cycle``          A reset of A alone: ``s_axis_rx_tready`` high and AXI4-Lite read
-                               and write accepted in the first cycle after reset, ID correct,
-                               then traffic in both directions
-``reset_mid_traffic``          B writes to A, A is reset in the middle. B's QP must end with
-                               ``RETRY_EXC_ERR`` and flushes, and a new pair must then work in
-                               both directions
-``atomics``                    Compare-and-swap (half of them matching) and fetch-and-add
-``atomic_dup_after_later``     The response to the first of four fetch-and-adds is dropped, so
-                               its duplicate arrives after the later ones (DR-13)
-``read_nak_mid_response``      The 7th of 20 read responses is dropped (DR-11)
-``perf_write_4k``              RDMA Write of 64 KB at PMTU 4096 over 64 QPs. Egress payload on
-                               A's ``m_axis_tx`` must be at least 92% of 64 bytes per cycle over
-                               a steady window of at least 20,000 cycles
-``perf_small_writes``          64-byte Writes over 1,024 QP pairs with their own keys, all
-                               contexts and translations loaded by a first round. At most 3
-                               cycles per packet on A's ``m_axis_tx`` (DR-06, DR-07)
-``perf_nak_restart``           48 one-packet Writes at PMTU 4096 with AckReq on each, request 25
-                               lost once and the ACKs of the 16 packets before it dropped. The
-                               NAK must acknowledge exactly 16 records. At most 200 cycles plus
-                               one host read from the NAK's last beat on A's ``s_axis_rx`` to
-                               the first beat of the resent frame on ``m_axis_tx`` (DR-08)
-``perf_resend_burst``          64 one-packet Writes of 256 bytes at PMTU 256 from one aligned
-                               source, request 9 lost once. The 32 resent packets from the
-                               NAKed PSN fill the 8 KB retransmission lane and need one host
-                               read each, so the 32nd must leave within 200 cycles plus one
-                               host read plus 31 frame times of 6 cycles after the NAK's last
-                               beat on A's ``s_axis_rx``
-``perf_read_64k``              RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
-                               responses as a share of bus capacity, a stated figure with no
-                               target. The ACK timeout code is the smallest that gives at least
-                               twice the line-rate time of one Read of every QP (code 16, or
-                               32,768 cycles, for 16 QPs)
-``read_sweep``                 Reads of 0, 1, 63, 64, PMTU - 1, PMTU, PMTU + 1, 70,000 bytes,
-                               1 MB and one of at least 4 MB, into 1 to 16 unaligned SGEs, on
-                               pairs of random PMTU, IP version and start PSN
-``read_depths``                max_rd_atomic 1, 16 and one between: no new Read leaves while
-                               depth Reads are unanswered. A request whose PSN lies inside a
-                               Read already sent is a resend and is not counted. A Read past
-                               the responder's max_dest_rd_atomic gets the invalid-request NAK
-``read_duplicates``            A duplicated request inside the head Read, one inside a queued
-                               Read, and a Read requested again after it completed
-``dr24_read_reservation``      PMTU 4096, eight QPs each Read 64 KB from 0x40 past a 4 KB
-                               boundary (DR-24)
-``ctx_fetch_error``            Context image read error after eviction: the command fails, a
-                               QP error event, no flush (DR-26)
-``ctx_writeback_error``        Writeback error: the slot stays, and a move to Error flushes no
-                               completed WR (DR-26)
-``wqe_read_error``             ``LOC_QP_OP_ERR`` for an unreadable WQE, flush behind it
-``gather_read_error``          ``LOC_PROT_ERR`` for a gather read error
-``page_table_error``           ``LOC_PROT_ERR`` for a page-table read error on the local key
-``lkey_error``                 A Send with a wrong lkey variant: ``LOC_PROT_ERR`` with its own
-                               wr_id
-``rsp_write_error``            Placement write error: remote-operational NAK, ``REM_OP_ERR``
-``dr25_write_error_after_ack`` Six one-packet Writes, the first with a placement write error.
-                               No ACK covers any of them (DR-25)
-``read_response_error``        Read source error on the third page: responses, then the
-                               remote-operational NAK
-``cqe_write_error``            CQE write error: CQ error event for that CQ
-``rnr_flush_in_flight``        RNR NAK on a Send with two WRs on the wire behind it, MODIFY to
-                               Error in the backoff: all three flush in order (DR-22)
-``rnr_exhausted_in_flight``    The same with RNR retry 1 to 3 running out:
-                               ``RNR_RETRY_EXC_ERR``, flushes, exact number of sends
-``dr23_rnr_duplicate_nak``     Every RNR NAK duplicated, RNR retry 1 and 7: one send per RNR
-                               NAK plus one (DR-23)
-``dr23_rnr_sequence_nak``      Forged sequence-error NAKs at the NAKed PSN during the backoff,
-                               retry count 1: dropped uncounted (DR-23)
-``rnr_psn_wrap``               RNR NAK on a Send whose PSNs wrap
-``rnr_record_starvation``      1,024 QPs in endless RNR retry, then a Write on another QP must
-                               complete within 20,000 cycles (DR-20)
-``sqd_drain``                  SQD stops at a message end, ``SQ_DRAINED``, then RTS resumes
-``modify_checks``              Refused transitions, masks and ranges with their statuses,
-                               QUERY_QP of what was set
-``cq_overrun``                 20 CQEs into a 16-entry CQ: 16 written, CQ error event
-``cq_arm_msix``                One MSI-X request on the CQ's vector per arm
-``signaling_mixed``            Signal-all and per-WR signaling over every opcode
-``key_checks``                 2 MB and 1 GB pages, bounds, rights, PD of either side
-``recv_sges``                  Receives of 1 to 16 SGEs for Send, Send and Write with immediate
-``recv_too_small``             Invalid-request NAK, ``LOC_LEN_ERR`` on the receive
-``destroy_reuse``              ``DESTROY_QP`` with traffic returns ``BUSY``. The QPN is then
-                               destroyed, created again and used
-``evict_timer_read``           Both cache sets filled while a Read is outstanding
-``packet_filters``             An IPv6 and an IPv4 pair with drawn SGID entries of the whole
-                               GID table, traffic class, flow label, hop limit, VLAN tag and
-                               matching P_Keys at drawn entries run every opcode both ways.
-                               Every frame of both directions must carry its sender's path.
-                               Then a P_Key mismatch (other low bits, or both limited members)
-                               and a DGID that no valid entry holds (a foreign address, or one
-                               in an entry whose valid flag is clear): every frame is dropped
-                               and counted once in ``COUNTERS[26]`` or ``COUNTERS[10]``, and
-                               the requester ends in ``RETRY_EXC_ERR``
-``path_migration``             Retries run out with the path Armed: the alternate path carries
-                               the message, path migrated on both QPs, and a second run-out
-                               ends in Error after exactly the retry count
-``mig_request``                B's QP Armed with a drawn alternate path. Requests without
-                               MigReq change nothing. A then moves through SQD onto the mirror
-                               of B's alternate path and to Migrated, so that every request
-                               carries MigReq from the new path: B raises path migrated, its
-                               answers switch once to the alternate path's fields and stay
-                               there, and ``QUERY_QP`` shows Migrated and the alternate path
-                               line (SL, static rate, timeout and P_Key index included). A
-                               second pair whose responder is in Rearm sees requests with
-                               MigReq from the old path and keeps its state, path and events
-``static_rate_pacing``         A paced QP sends at most 64 bytes per rate-table entry cycles
-``dr27_paced_message``         A paced 70,000-byte Write at PMTU 1024 with a move to SQD after
-                               its first packet: all 69 packets at the rate, the drain after
-                               the Write Last, nothing sent in SQD, the next Write after RTS
-                               (DR-27)
-``drr_sl_shares``              Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
-                               0.85)
-``dr18_pinned_set``            Eight QPs of one set loop on RNR NAKs, and a ninth QP of the set
-                               still serves inbound Writes (DR-18)
-``dereg_in_flight``            ``DEREG_MR`` of a Write target with Writes in flight: success up
-                               to one ``REM_ACCESS_ERR``, flushes, no write after the command
-``dereg_during_walk``          Writes eight pages apart into a 2 MB key, and ``DEREG_MR`` of it
-                               while a page-table read under the key is outstanding at B's AXI
-                               port. No access under the key may be open when the result is
-                               read, and no byte of the region may change afterwards. Two rounds
-                               (DR-16)
-``dereg_queued_writes``        B's write address channel held closed while A's Writes into a key
-                               of B arrive, ``DEREG_MR`` of the key issued, and the channel opened
-                               500 to 3,000 cycles later. Writes under the key must be issued
-                               after the channel opens, all must have their responses before the
-                               result, and no byte of the region may change afterwards
-``dereg_reuse_va``             Writes and Reads through a local and a remote key, then
-                               ``DEREG_MR`` of both and ``REG_MR`` at the same VAs on other pages,
-                               once under a new key variant and once under the same key, each
-                               followed by the same traffic
-``cache_churn``                4,096 QP pairs, 16 QPs to each cache set of both engines, one or
-                               two Sends or Writes each way on every pair, posted and rung in a
-                               random order. Each engine must count at least 2,048 context
-                               fetches and 2,048 writebacks
-``xlat_thrash``                1,024 QP pairs, each QP with its own 8 KB key. Writes and Reads
-                               each way in two rounds, about 3,000 live pages per engine against
-                               1,024 translation entries. Each engine must count at least one
-                               page-table read per key
-``qp_transitions``             From Reset, Init, RTR, RTS, SQD and Error: every transition that
-                               is not allowed, every forbidden and every missing mask bit, a
-                               wrong ``CUR_STATE`` and every range limit, singly and in the
-                               order of the checks, each with its status and no change to the
-                               QP. Each allowed transition is then made with random optional
-                               attributes, and ``QUERY_QP`` must show them
-``tx_gapless_lanes``           Multi-packet Writes and Sends, a go-back-N resend after a lost
-                               frame and Read responses both ways, with ready gaps on every
-                               AXI channel and a stalled MAC. The MAC model fails the run on
-                               any gap inside a frame, and each lane must have carried traffic
-``fence_after_read``           A 64 KB Read, then a fenced Send and a fenced Write of bytes the
-                               Read placed, then another 64 KB Read with an unfenced Send and
-                               Write behind it, once without and once with link loss. The
-                               first packet of a fenced WR must leave after the Read's
-                               responses have all arrived in PSN order
-``fence_read_restart``         A Read of 3 to 24 responses, then a fenced Send or Write of bytes
-                               the Read placed, a fenced Read or a fenced Fetch and Add, then
-                               unfenced WRs. One response in the middle of the Read is lost in
-                               the first round, so the Read restarts on the gap, and its last
-                               response in the second, so it restarts on the ACK timeout
-``fence_rnr_rewind``           A Read, a Send that finds no receive, a Read or Atomic that the
-                               RNR NAK releases, a fenced WR behind it and an unfenced Write.
-                               With RNR retry 7 the receive is posted after 1 to 3 RNR NAKs,
-                               and the Send must be sent once per RNR NAK plus once. With RNR
-                               retry 1 to 3 the count runs out, the Send fails with
-                               ``RNR_RETRY_EXC_ERR`` and the rest are flushed, and neither the
-                               fenced WR nor the one after it may ever leave. No packet may
-                               leave inside an RNR backoff
-``fence_flush_error``          A Read, then an Atomic, each with every request of its QP dropped
-                               on the link, a fenced WR of a drawn opcode and two unfenced WRs
-                               behind it. MODIFY to Error 0 to 6,000 cycles after the request
-                               first left, then two more WRs. Every WR must complete with
-                               ``WR_FLUSH_ERR`` in posting order, and none behind the Read or
-                               Atomic may leave
-``fence_after_atomics``        Two to five atomics on one remote word, then three to six fenced
-                               WRs in a row (Writes and Sends of the value the atomic before
-                               them returned, fenced atomics on the same word and fenced
-                               Reads), then unfenced WRs, once without and once with link loss
-``ack_timer_long_read``        A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
-                               ACK timeout (32,768 cycles as 512 to 8,192 ticks of a drawn
-                               ACK tick) must be requested once
-``read_cut_timeout``           Two Reads of 2 to 24 responses, each with a fenced Write behind
-                               it, whose responses are dropped from a drawn PSN on, under a
-                               drawn ACK tick. Every restart asks for the first missing PSN
-                               with the address and length moved past the responses received,
-                               the first no sooner than the ACK timeout after the last response
-                               and each later one no sooner than the timeout after the one
-                               before. When every answer is lost, the Read is restarted
-                               exactly retry count times and fails with ``RETRY_EXC_ERR``,
-                               and the fenced Write never leaves and is flushed. When the link
-                               passes the answers to a drawn restart within the count, the
-                               Read is restarted exactly that many times and both WRs complete
-``flush_done_order``           WRs posted and rung while every request is dropped, MODIFY to
-                               Error with the event FIFO read as the command runs, then more
-                               WRs. Every flush CQE below the producer index of the move must
-                               be written before the flush done event is read, and the event
-                               must be raised once
-``modify_near_internal_error`` Six rounds of a Write with a wrong rkey variant and a
-                               MODIFY_QP (to Error, RTS to RTS or to SQD) submitted 0 to 399
-                               cycles after the remote-access NAK leaves B. To Error must
-                               return ``OK``, the others ``OK`` or ``BAD_STATE``. Both QPs end
-                               in Error, every WR completes once, one QP error event each
-``command_limits``             ``ID``, ``CAPS``, ``CTRL`` and ``STATUS``, NOP, unknown opcodes,
-                               and every refusal of ``CREATE_QP``, ``QUERY_QP``,
-                               ``DESTROY_QP``, ``CREATE_CQ``, ``DESTROY_CQ``, ``REG_MR`` and
-                               ``DEREG_MR`` that the interface specification gives. Then
-                               commands are submitted with their results unread until
-                               ``CMD_FREE`` stays 0. One more submit must be ignored and set
-                               ``STATUS[0]``, every accepted command must return its result in
-                               order, the event FIFO must keep the first 16 command-done events
-                               with their results, count the rest in ``COUNTERS[52]`` and
-                               request its vector once
-``paced_sl_mix``               Three paced QPs, one of them on a ``RATE_TABLE`` entry above
-                               65,535, and three unpaced QPs on drawn SLs with drawn quanta
-                               (some of them 0). The unpaced QPs run every opcode with fenced
-                               WRs, one of them at max_rd_atomic 1, and a QP rung in Init and
-                               RTR must send nothing until RTS. Each message of a paced QP must
-                               leave no sooner than its doorbell plus the charges of the
-                               messages before it (interface specification, section 7.3)
-``atomic_host_error``          An inbound atomic whose host access gets an error response
-                               (SLVERR or DECERR) on its read data, its write or both:
-                               remote-operational NAK, ``REM_OP_ERR``, both QPs to Error, the
-                               WRs behind it flushed. Two rounds on fresh pairs
-``ack_timer_read_cut``         Two Reads of 8 to 64 responses whose responses are dropped from
-                               a drawn PSN on, once for a drawn span of ACK timeouts and once
-                               for ever, under a drawn ACK tick. Every resend asks for the
-                               first missing PSN with the remaining length, the first no
-                               sooner than the ACK timeout after the last response. The first
-                               Read completes within its retry count, and the second fails
-                               with ``RETRY_EXC_ERR`` after exactly retry count resends
-``read_cut_by_error``          B answers a 1 MB Read at PMTU 4096 with two 64 KB Reads queued
-                               behind it, and its QP moves to Error after 48 responses. In the
-                               30,000 cycles after the command returns B may send at most 13
-                               frames (the ten 4 KB responses that fill the 40 KB response
-                               payload buffer and three in the way to the port), none toward
-                               QPN 0, and ``DESTROY_QP`` must then return ``OK``
-``read_cut_by_reset``          The same with a move to Reset
-``read_dup_order``             B's host reads take 1,500 cycles. Read 1 (32 responses at PMTU
-                               256) and Read 2 (8 responses) are sent together, and a copy of
-                               Read 1's request from its PSN + 10 reaches B after 3 responses.
-                               No response of Read 1 may leave after one of Read 2, unless A
-                               asked for Read 1 again before it
-``place_write_error``          The host answers the placement write of a 700-byte Read's data,
-                               of a Fetch and Add's original value and of a Compare and Swap's
-                               with SLVERR. The WR completes with ``LOC_QP_OP_ERR``, the QP
-                               moves to Error and the 64-byte Read behind it is flushed
-``fatal_nak_order``            At PMTU 512 a 1,500-byte Read whose last response is lost, a
-                               100-byte Write with an rkey that B refuses and a Send, rung
-                               together. B's remote-access NAK at the Write's PSN completes
-                               the Write with ``REM_ACCESS_ERR``, the Read with
-                               ``WR_FLUSH_ERR`` and the Send with ``WR_FLUSH_ERR``
-``resend_gather_error``        A four-packet Send at PMTU 256 whose fourth packet is lost once,
-                               and a Write behind it. The source page answers reads with
-                               SLVERR from the moment that packet has left, so the gather read
-                               of the resend fails. The Send completes with ``LOC_PROT_ERR``,
-                               the Write is flushed, and no assertion may fire
-``ack_behind_read_place``      Four groups of a Read of 3 responses, a Fetch and Add, a
-                               three-packet Write, Reads of 4 and 8 responses and a Send at
-                               PMTU 256. The Write's own ACK is removed on the link, as a
-                               responder that coalesces it into the next ACK would, so the
-                               Send's ACK covers the Write while the Reads' responses are
-                               placed. No request may be resent. A second round adds 4 %
-                               duplicates in both directions
-``ack_past_dropped_read``      Six pairs with random WRs of every kind both ways (half of them
-                               up to 512 bytes, half up to 16 KB), retry count 7, and 2 % of
-                               A's answers (ACKs, read responses and atomic acknowledges) lost
-                               on the link. Every WR must complete. The suite posts 24
-                               messages per QP and direction (plusarg ``recovery_messages``)
-``request_loss_replay``        The same traffic with 2 % of A's requests lost instead
-``unkind_host_timing``         The same traffic on a perfect link with R held for 2,000 cycles
-                               and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
-                               cycles, read data interleaved between IDs and the MAC's TX held
-                               for 3,000 cycles in every 20,000, on both engines
-``ack_past_room_drop``         At PMTU 4096 one QP sends a 64 KB Read, a Read of 2 responses,
-                               a Compare and Swap, a Send and a 14,884-byte Write with one
-                               doorbell while A's host holds every write response for 24,000
-                               cycles. The first Read's responses fill A's RX buffer, so A
-                               drops the second Read's responses for room, while the atomic
-                               acknowledge and the ACKs, which take no row, cover that Read.
-                               Responses of the second Read must have reached A and
-                               ``COUNTERS[14]`` of A must have counted drops during the hold.
-                               Every WR must then complete with ``SUCCESS``
-``atomic_replay_room_drop``    The same with a Fetch and Add and a Send, a Write and a Send
-                               behind it, 2 % of A's requests lost and the first copy of the
-                               last Send lost
-``read_replay_room_drop``      The same with a Fetch and Add, a 14,884-byte Write, a one-packet
-                               Read and a Send behind the held Read on a perfect link, AR, AW
-                               and W ready 60 % of the cycles and read data interleaved on both
-                               engines, and the R and B holds of ``unkind_host_timing`` on B's
-                               host and its MAC holds on both engines
-``rx_room_host_timing``        The traffic and host timing of ``unkind_host_timing`` with host
-                               write responses after 1,100 cycles on both engines, so that
-                               the placement writes hold receive buffer rows and the engines
-                               drop received frames for room (``COUNTERS[14]``). The link
-                               loses nothing, so every WR must complete and a
-                               ``RETRY_EXC_ERR`` on either engine fails the run
-``rx_room_lost_answers``       The host timing of ``rx_room_host_timing`` with 2 % of A's
-                               answers lost on the link, so that none of A's requests and none
-                               of the answers to them is lost. Every WR must complete, and a
-                               ``RETRY_EXC_ERR`` on A fails the run
-``atomic_answer_lost``         A Write, an atomic, a Send, a 14,884-byte Write and a Send on
-                               one drawn pair with retry count 7, rung together. The atomic
-                               acknowledge is lost on the link a drawn 1 to 6 times while B
-                               acknowledges the later WRs. The atomic request must leave once
-                               more than its acknowledge was lost, and every WR must complete
-                               with the model's result, the atomic executed once. One round
-                               with a Fetch and Add and one with a Compare and Swap
-``atomic_answer_always_lost``  A Write, a Fetch and Add and three Writes on a pair with a
-                               drawn retry count of 1 to 7. Every copy of the atomic
-                               acknowledge is lost while B acknowledges the later Writes. The
-                               atomic must complete with ``RETRY_EXC_ERR`` and the Writes
-                               behind it with ``WR_FLUSH_ERR``, B must answer every copy, and
-                               B's target must hold the original value plus the add value.
-                               The atomic request must leave at least retry count plus one
-                               times, and at most retry count times after the last ACK of a
-                               PSN never acknowledged before, which is progress also past
-                               the owed atomic. A resend whose restart an earlier ACK past
-                               the atomic started, and that leaves after that last ACK, is
-                               not counted
-``imm_wire_order``             A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
-                               Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
-                               solicited, then an unsolicited Write and Send with Immediate.
-                               The last or only packet of each must carry ImmDt in WQE byte
-                               order and SE equal to the solicited flag. A Send with Immediate
-                               from B is delivered with ImmDt 55 66 77 88, and A's receive CQE
-                               must hold those bytes at offsets 12 to 15
-``reset_reuse_qp``             Traffic both ways on a pair, both QPs moved to Reset and back to
-                               RTS with new PSNs, then a Send, Write, Read or Fetch and Add at
-                               SQ index 0 and Sends with Immediate both ways. ``QUERY_QP``
-                               before and after must show the QPN, destination QPN, PMTU, PD,
-                               CQs, queue bases and sizes and signal-all flag the QP was created
-                               and connected with. Every frame of the pair after the move back
-                               carries MigReq exactly when its sender's migration state is 0
-``flush_done_fetched``         Three to seven signaled Reads in flight with every answer lost
-                               and no ACK timer, so that every WR is fetched at the move to
-                               Error. Host write latency 30 cycles, then 800 to 2,500, then 18
-                               to 28 QPs with their own send CQs moved back to back. Flush done
-                               of each QP must enter the event FIFO no sooner than the write
-                               response of its last flush CQE. The entry is taken from the
-                               event-vector MSI-X request when the FIFO was read empty just
-                               before, and from the read of the event otherwise
-``recv_flush_cut_send``        A Send completes, then a 16-packet Send is cut by the link after
-                               2 to 14 packets while B holds its receive WR and two more. B is
-                               moved to Error and one more receive WR is posted. Every receive
-                               WR from the cut one on completes with ``WR_FLUSH_ERR`` in posting
-                               order, and A's Send fails with ``RETRY_EXC_ERR``
-``post_after_reset``           Right after the first reset and again right after a reset of A
-                               alone: tables, two CQs, one key per engine, a pair in RTS and
-                               four 100-byte Sends of two SGEs with one doorbell, rung within
-                               5,000 cycles of the reset. Host reads answer in 20 to 60
-                               cycles, so that the ACKs return while the engine still fills
-                               its tables. Every WR completes and no design assertion fires
-``window_wait_flush``          A Read of 2^31 - 512 bytes at PMTU 256 whose request is lost,
-                               with no ACK timer, and a three-packet Send behind it that must
-                               stay held at the 2^23 PSN window for 6,000 cycles. After a move
-                               to Error the Read and then the Send complete with
-                               ``WR_FLUSH_ERR`` and flush done follows, within 50,000 cycles
-``window_hold_flush``          The case of ``window_wait_flush`` with an ``SL_QUANTUM`` of 0 on
-                               the QP's SL, so that the SL keeps no debt from the Read and the
-                               Send is offered and held at the 2^23 PSN window. The same checks
-``credit_wait_flush``          QP A with max_rd_atomic 1 has a Read whose request is lost and,
-                               behind it, a second Read or (by seed) a fenced Send that must
-                               stay held for a Read credit. QP X on the same SL then sends a
-                               lost Read of 2^31 - 512 bytes, which leaves the SL about 2^31
-                               bytes in debt. Both QPs are moved to Error, and every WR of both
-                               completes with ``WR_FLUSH_ERR`` in posting order and flush done
-                               follows for each, within 50,000 cycles
-``held_flush_debt``            A Read of 2^31 - 512 bytes at PMTU 4096 whose request is lost
-                               leaves its SL, with a quantum of 64 bytes, in debt. A Send and
-                               a Write rung behind it stay held
-``held_flush_window``          The Read of ``window_wait_flush`` on an SL with a quantum of 0,
-                               with a three-packet Send and a Write held at the 2^23 PSN window
-``held_flush_read_limit``      max_rd_atomic (1 to 4) unanswered Reads, then a Read or atomic
-                               held for a credit, a Send and a Write
-``held_flush_fence``           One or two unanswered Reads or atomics, then a held fenced Send,
-                               Write or Read, a Send and a Write
-``held_flush_paced``           A Write of 4 to 8 packets on a QP paced at 65,535 cycles per 64
-                               bytes, stopped after its first packets, then a Send and a Write
-``held_flush_rnr``             A Send answered with an RNR NAK under endless RNR retry and a
-                               6.4-million-cycle delay, then a Write and a Send rung during
-                               the wait
-``held_flush_records``         Two QPs hold the 4,096 SGEs of the tracker with 256 unanswered
-                               Writes of 16 SGEs, then a third QP's Write, Send and Write wait
-                               for a record
-``held_flush_sqd``             Four Writes rung and the QP moved to SQD after the first packet,
-                               then a Send and a Write rung in SQD
-=============================  =================================================================
+=================================  =================================================================
+Test                               What it checks
+=================================  =================================================================
+``reset_idle``                     Register read in the first cycle after reset, A reset alone,
+                                   no frame or MSI-X request while idle
+``send_basic``                     The driver sequence of the requirements with a 70,000-byte Send
+                                   (QP 0x000101 to 0x00a042, SQ PSN 0xfffffa, RQ PSN 0xfffff0,
+                                   PMTU 1024, VA 0x10000f3c, lkey 0x21, 36 small WRs before it).
+                                   ``poll_cq(3)`` must return exactly wr_id 37
+``write_basic``                    The same sequence with an RDMA Write to rkey 0x9a at 0x7f0000
+``read_basic``                     The same sequence with the 70,000-byte RDMA Read
+``send_imm``, ``write_imm``        Immediate data at sizes of 1 byte to 16 PMTUs around a random
+                                   PMTU, IPv4 or IPv6, both directions
+``send_write_sweep``               Ten QP pairs over PMTU 256 to 4096 and IPv4 and IPv6, SGE counts
+                                   1, 16 and two random ones between, signal-all and per-WR
+                                   signaling, random Read/Atomic depths and start PSNs (half of
+                                   them a few packets short of wrap), both directions
+``psn_wrap_mid_message``           Messages whose PSNs wrap from 0xffffff to 0 inside the message
+``write_unaligned_pages``          16-SGE messages of up to 20,000 bytes at unaligned VAs across 4 KB
+                                   pages, and a Write from 0x10000f3c to 0x30000ffd
+``rnr_retry``                      A Send before its receive is posted, with RNR retry 7, completes
+                                   once the receive is posted. A QP with RNR retry 2 and no receive
+                                   fails with ``RNR_RETRY_EXC_ERR`` and flushes the rest
+``rnr_infinite_modify_error``      A Send waiting on RNR with retry 7 is flushed by MODIFY to Error,
+                                   with the WRs behind it and one posted afterwards
+``retry_exhausted``                Every frame dropped: ``RETRY_EXC_ERR``, flushes, and the first
+                                   packet sent exactly retry count + 1 times
+``remote_access_error``            A Write with a wrong rkey variant: ``REM_ACCESS_ERR``, both QPs
+                                   to Error, flushes on both sides
+``loss_random``                    The sweep traffic with Sends, Writes, Reads and atomics, and with
+                                   random drops, duplicates, delays and ICRC damage on both links.
+                                   Eight seeds, each with its own mix of fault rates
+``dr01_doorbell_during_grant``     One doorbell per WQE, rung at random gaps while grants are in
+                                   flight (DR-01)
+``dr02_credit_wake_race``          Reads and atomics with max_rd_atomic 1 (DR-02)
+``backpressure``                   Sweep traffic with stalls on the MAC, every AXI channel, MSI-X
+                                   and AXI4-Lite. Each armed CQ that receives a CQE raises exactly
+                                   one MSI-X request with its own vector. Seed 2 adds Reads and
+                                   atomics, and holds each consumer of each engine in turn for 4,000
+                                   to 8,000 cycles (MAC ready, AW and W ready, AR ready, R and B
+                                   responses, ten times the host latency, MSI-X ready) while more
+                                   sweep traffic, ``QUERY_QP``, ``REG_MR`` and ``DEREG_MR`` run,
+                                   until every hold has run on both engines
+``reset_first_cycle``              A reset of A alone: ``s_axis_rx_tready`` high and AXI4-Lite read
+                                   and write accepted in the first cycle after reset, ID correct,
+                                   then traffic in both directions
+``reset_mid_traffic``              B writes to A, A is reset in the middle. B's QP must end with
+                                   ``RETRY_EXC_ERR`` and flushes, and a new pair must then work in
+                                   both directions
+``atomics``                        Compare-and-swap (half of them matching) and fetch-and-add
+``atomic_dup_after_later``         The response to the first of four fetch-and-adds is dropped, so
+                                   its duplicate arrives after the later ones (DR-13)
+``read_nak_mid_response``          The 7th of 20 read responses is dropped (DR-11)
+``perf_write_4k``                  RDMA Write of 64 KB at PMTU 4096 over 64 QPs. Egress payload on
+                                   A's ``m_axis_tx`` must be at least 92% of 64 bytes per cycle over
+                                   a steady window of at least 20,000 cycles
+``perf_small_writes``              64-byte Writes over 1,024 QP pairs with their own keys, all
+                                   contexts and translations loaded by a first round. At most 3
+                                   cycles per packet on A's ``m_axis_tx`` (DR-06, DR-07). With
+                                   ``+perf_spread=1`` every Write rings its own doorbell, round
+                                   after round over the QPs, and every eighth is signaled
+``perf_nak_restart``               48 one-packet Writes at PMTU 4096 with AckReq on each, request 25
+                                   lost once and the ACKs of the 16 packets before it dropped. The
+                                   NAK must acknowledge exactly 16 records. At most 200 cycles plus
+                                   one host read from the NAK's last beat on A's ``s_axis_rx`` to
+                                   the first beat of the resent frame on ``m_axis_tx`` (DR-08)
+``perf_nak_window``                One signaled 160 KB Write at PMTU 4096 from 4 KB-aligned pages,
+                                   with the link 20 cycles each way. The seed picks the lost packet
+                                   (the 17th on half of the seeds) and holds the NAK 0 to 63 cycles,
+                                   so the NAK meets 0 to 8 gather reads in flight. Every ACK before
+                                   the NAK is dropped. The same bound as ``perf_nak_restart``
+``perf_resend_burst``              64 one-packet Writes of 256 bytes at PMTU 256 from one aligned
+                                   source, request 9 lost once. The 32 resent packets from the
+                                   NAKed PSN fill the 8 KB retransmission lane and need one host
+                                   read each, so the 32nd must leave within 200 cycles plus one
+                                   host read plus 31 frame times of 6 cycles after the NAK's last
+                                   beat on A's ``s_axis_rx``
+``perf_read_64k``                  RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
+                                   responses as a share of bus capacity, a stated figure with no
+                                   target. The ACK timeout code is the smallest that gives at least
+                                   twice the line-rate time of one Read of every QP (code 16, or
+                                   32,768 cycles, for 16 QPs)
+``read_sweep``                     Reads of 0, 1, 63, 64, PMTU - 1, PMTU, PMTU + 1, 70,000 bytes,
+                                   1 MB and one of at least 4 MB, into 1 to 16 unaligned SGEs, on
+                                   pairs of random PMTU, IP version and start PSN
+``read_depths``                    max_rd_atomic 1, 16 and one between: no new Read leaves while
+                                   depth Reads are unanswered. A request whose PSN lies inside a
+                                   Read already sent is a resend and is not counted. A Read past
+                                   the responder's max_dest_rd_atomic gets the invalid-request NAK
+``read_duplicates``                A duplicated request inside the head Read, one inside a queued
+                                   Read, and a Read requested again after it completed
+``dup_read_patch_atomic``          Four pairs with random traffic both ways, 2 % drops and 1 %
+                                   duplicates, host reads of 40 to 600 cycles. Every request of A's
+                                   first QP, which sends Reads of up to 12 responses, reaches B 1 to
+                                   4 more times within 1,500 cycles while A's other QPs send
+                                   atomics, Reads and Writes. Each host's count of AXI atomics
+                                   must equal the atomics its peer posted
+``dr24_read_reservation``          PMTU 4096, eight QPs each Read 64 KB from 0x40 past a 4 KB
+                                   boundary (DR-24)
+``ctx_fetch_error``                Context image read error after eviction: the command fails, a
+                                   QP error event, no flush (DR-26)
+``ctx_writeback_error``            Writeback error: the slot stays, and a move to Error flushes no
+                                   completed WR (DR-26)
+``wqe_read_error``                 ``LOC_QP_OP_ERR`` for an unreadable WQE, flush behind it
+``gather_read_error``              ``LOC_PROT_ERR`` for a gather read error
+``page_table_error``               ``LOC_PROT_ERR`` for a page-table read error on the local key
+``lkey_error``                     A Send with a wrong lkey variant: ``LOC_PROT_ERR`` with its own
+                                   wr_id
+``rsp_write_error``                Placement write error: remote-operational NAK, ``REM_OP_ERR``
+``dr25_write_error_after_ack``     Six one-packet Writes, the first with a placement write error.
+                                   No ACK covers any of them (DR-25)
+``read_response_error``            Read source error on the third page: responses, then the
+                                   remote-operational NAK
+``cqe_write_error``                CQE write error: CQ error event for that CQ
+``rnr_flush_in_flight``            RNR NAK on a Send with two WRs on the wire behind it, MODIFY to
+                                   Error in the backoff: all three flush in order (DR-22)
+``rnr_exhausted_in_flight``        The same with RNR retry 1 to 3 running out:
+                                   ``RNR_RETRY_EXC_ERR``, flushes, exact number of sends
+``dr23_rnr_duplicate_nak``         Every RNR NAK duplicated, RNR retry 1 and 7: one send per RNR
+                                   NAK plus one (DR-23)
+``dr23_rnr_sequence_nak``          Forged sequence-error NAKs at the NAKed PSN during the backoff,
+                                   retry count 1: dropped uncounted (DR-23)
+``rnr_psn_wrap``                   RNR NAK on a Send whose PSNs wrap
+``rnr_record_starvation``          1,024 QPs in endless RNR retry, then a Write on another QP must
+                                   complete within 20,000 cycles (DR-20)
+``sqd_drain``                      SQD stops at a message end, ``SQ_DRAINED``, then RTS resumes
+``modify_checks``                  Refused transitions, masks and ranges with their statuses,
+                                   QUERY_QP of what was set
+``cq_overrun``                     20 CQEs into a 16-entry CQ: 16 written, CQ error event
+``cq_arm_msix``                    One MSI-X request on the CQ's vector per arm
+``signaling_mixed``                Signal-all and per-WR signaling over every opcode
+``key_checks``                     2 MB and 1 GB pages, bounds, rights, PD of either side
+``recv_sges``                      Receives of 1 to 16 SGEs for Send, Send and Write with immediate
+``recv_too_small``                 Invalid-request NAK, ``LOC_LEN_ERR`` on the receive
+``destroy_reuse``                  ``DESTROY_QP`` with traffic returns ``BUSY``. The QPN is then
+                                   destroyed, created again and used
+``evict_timer_read``               Both cache sets filled while a Read is outstanding
+``packet_filters``                 An IPv6 and an IPv4 pair with drawn SGID entries of the whole
+                                   GID table, traffic class, flow label, hop limit, VLAN tag and
+                                   matching P_Keys at drawn entries run every opcode both ways.
+                                   Every frame of both directions must carry its sender's path.
+                                   Then a P_Key mismatch (other low bits, or both limited members)
+                                   and a DGID that no valid entry holds (a foreign address, or one
+                                   in an entry whose valid flag is clear): every frame is dropped
+                                   and counted once in ``COUNTERS[26]`` or ``COUNTERS[10]``, and
+                                   the requester ends in ``RETRY_EXC_ERR``
+``path_migration``                 Retries run out with the path Armed: the alternate path carries
+                                   the message, path migrated on both QPs, and a second run-out
+                                   ends in Error after exactly the retry count
+``mig_request``                    B's QP Armed with a drawn alternate path. Requests without
+                                   MigReq change nothing. A then moves through SQD onto the mirror
+                                   of B's alternate path and to Migrated, so that every request
+                                   carries MigReq from the new path: B raises path migrated, its
+                                   answers switch once to the alternate path's fields and stay
+                                   there, and ``QUERY_QP`` shows Migrated and the alternate path
+                                   line (SL, static rate, timeout and P_Key index included). A
+                                   second pair whose responder is in Rearm sees requests with
+                                   MigReq from the old path and keeps its state, path and events
+``static_rate_pacing``             A paced QP sends at most 64 bytes per rate-table entry cycles
+``dr27_paced_message``             A paced 70,000-byte Write at PMTU 1024 with a move to SQD after
+                                   its first packet: all 69 packets at the rate, the drain after
+                                   the Write Last, nothing sent in SQD, the next Write after RTS
+                                   (DR-27)
+``drr_sl_shares``                  Quanta of 4 KB and 12 KB on a slowed port: a 3:1 share (0.65 to
+                                   0.85)
+``dr18_pinned_set``                Eight QPs of one set loop on RNR NAKs, and a ninth QP of the set
+                                   still serves inbound Writes (DR-18)
+``dereg_during_read_place``        A 100-byte Read, then a 256 KB Read into one region and a
+                                   100-byte Read at PMTU 4096. ``DEREG_MR`` of the region 0 to 400
+                                   cycles after one of responses 52 to 64 reaches A. The 256 KB Read
+                                   must end with ``LOC_PROT_ERR`` and the third be flushed, or both
+                                   succeed, with no byte placed after the result and no hang
+``dereg_in_flight``                ``DEREG_MR`` of a Write target with Writes in flight: success up
+                                   to one ``REM_ACCESS_ERR``, flushes, no write after the command
+``dereg_during_walk``              Writes eight pages apart into a 2 MB key, and ``DEREG_MR`` of it
+                                   while a page-table read under the key is outstanding at B's AXI
+                                   port. No access under the key may be open when the result is
+                                   read, and no byte of the region may change afterwards. Two rounds
+                                   (DR-16)
+``dereg_queued_writes``            B's write address channel held closed while A's Writes into a key
+                                   of B arrive, ``DEREG_MR`` of the key issued, and the channel opened
+                                   500 to 3,000 cycles later. Writes under the key must be issued
+                                   after the channel opens, all must have their responses before the
+                                   result, and no byte of the region may change afterwards
+``dereg_reuse_va``                 Writes and Reads through a local and a remote key, then
+                                   ``DEREG_MR`` of both and ``REG_MR`` at the same VAs on other pages,
+                                   once under a new key variant and once under the same key, each
+                                   followed by the same traffic
+``cache_churn``                    4,096 QP pairs, 16 QPs to each cache set of both engines, one or
+                                   two Sends or Writes each way on every pair, posted and rung in a
+                                   random order. Each engine must count at least 2,048 context
+                                   fetches and 2,048 writebacks
+``xlat_thrash``                    1,024 QP pairs, each QP with its own 8 KB key. Writes and Reads
+                                   each way in two rounds, about 3,000 live pages per engine against
+                                   1,024 translation entries. Each engine must count at least one
+                                   page-table read per key
+``qp_transitions``                 From Reset, Init, RTR, RTS, SQD and Error: every transition that
+                                   is not allowed, every forbidden and every missing mask bit, a
+                                   wrong ``CUR_STATE`` and every range limit, singly and in the
+                                   order of the checks, each with its status and no change to the
+                                   QP. Each allowed transition is then made with random optional
+                                   attributes, and ``QUERY_QP`` must show them
+``tx_gapless_lanes``               Multi-packet Writes and Sends, a go-back-N resend after a lost
+                                   frame and Read responses both ways, with ready gaps on every
+                                   AXI channel and a stalled MAC. The MAC model fails the run on
+                                   any gap inside a frame, and each lane must have carried traffic
+``fence_after_read``               A 64 KB Read, then a fenced Send and a fenced Write of bytes the
+                                   Read placed, then another 64 KB Read with an unfenced Send and
+                                   Write behind it, once without and once with link loss. The
+                                   first packet of a fenced WR must leave after the Read's
+                                   responses have all arrived in PSN order
+``fence_read_restart``             A Read of 3 to 24 responses, then a fenced Send or Write of bytes
+                                   the Read placed, a fenced Read or a fenced Fetch and Add, then
+                                   unfenced WRs. One response in the middle of the Read is lost in
+                                   the first round, so the Read restarts on the gap, and its last
+                                   response in the second, so it restarts on the ACK timeout
+``fence_rnr_rewind``               A Read, a Send that finds no receive, a Read or Atomic that the
+                                   RNR NAK releases, a fenced WR behind it and an unfenced Write.
+                                   With RNR retry 7 the receive is posted after 1 to 3 RNR NAKs,
+                                   and the Send must be sent once per RNR NAK plus once. With RNR
+                                   retry 1 to 3 the count runs out, the Send fails with
+                                   ``RNR_RETRY_EXC_ERR`` and the rest are flushed, and neither the
+                                   fenced WR nor the one after it may ever leave. No packet may
+                                   leave inside an RNR backoff
+``fence_flush_error``              A Read, then an Atomic, each with every request of its QP dropped
+                                   on the link, a fenced WR of a drawn opcode and two unfenced WRs
+                                   behind it. MODIFY to Error 0 to 6,000 cycles after the request
+                                   first left, then two more WRs. Every WR must complete with
+                                   ``WR_FLUSH_ERR`` in posting order, and none behind the Read or
+                                   Atomic may leave
+``fence_after_atomics``            Two to five atomics on one remote word, then three to six fenced
+                                   WRs in a row (Writes and Sends of the value the atomic before
+                                   them returned, fenced atomics on the same word and fenced
+                                   Reads), then unfenced WRs, once without and once with link loss
+``ack_timer_long_read``            A Read of at least 4 MB at PMTU 256 whose transfer outlasts its
+                                   ACK timeout (32,768 cycles as 512 to 8,192 ticks of a drawn
+                                   ACK tick) must be requested once
+``read_cut_timeout``               Two Reads of 2 to 24 responses, each with a fenced Write behind
+                                   it, whose responses are dropped from a drawn PSN on, under a
+                                   drawn ACK tick. Every restart asks for the first missing PSN
+                                   with the address and length moved past the responses received,
+                                   the first no sooner than the ACK timeout after the last response
+                                   and each later one no sooner than the timeout after the one
+                                   before. When every answer is lost, the Read is restarted
+                                   exactly retry count times and fails with ``RETRY_EXC_ERR``,
+                                   and the fenced Write never leaves and is flushed. When the link
+                                   passes the answers to a drawn restart within the count, the
+                                   Read is restarted exactly that many times and both WRs complete
+``flush_done_order``               WRs posted and rung while every request is dropped, MODIFY to
+                                   Error with the event FIFO read as the command runs, then more
+                                   WRs. Every flush CQE below the producer index of the move must
+                                   be written before the flush done event is read, and the event
+                                   must be raised once
+``modify_near_internal_error``     Six rounds of a Write with a wrong rkey variant and a
+                                   MODIFY_QP (to Error, RTS to RTS or to SQD) submitted 0 to 399
+                                   cycles after the remote-access NAK leaves B. To Error must
+                                   return ``OK``, the others ``OK`` or ``BAD_STATE``. Both QPs end
+                                   in Error, every WR completes once, one QP error event each
+``command_limits``                 ``ID``, ``CAPS``, ``CTRL`` and ``STATUS``, NOP, unknown opcodes,
+                                   and every refusal of ``CREATE_QP``, ``QUERY_QP``,
+                                   ``DESTROY_QP``, ``CREATE_CQ``, ``DESTROY_CQ``, ``REG_MR`` and
+                                   ``DEREG_MR`` that the interface specification gives. Then
+                                   commands are submitted with their results unread until
+                                   ``CMD_FREE`` stays 0. One more submit must be ignored and set
+                                   ``STATUS[0]``, every accepted command must return its result in
+                                   order, the event FIFO must keep the first 16 command-done events
+                                   with their results, count the rest in ``COUNTERS[52]`` and
+                                   request its vector once
+``paced_sl_mix``                   Three paced QPs, one of them on a ``RATE_TABLE`` entry above
+                                   65,535, and three unpaced QPs on drawn SLs with drawn quanta
+                                   (some of them 0). The unpaced QPs run every opcode with fenced
+                                   WRs, one of them at max_rd_atomic 1, and a QP rung in Init and
+                                   RTR must send nothing until RTS. Each message of a paced QP must
+                                   leave no sooner than its doorbell plus the charges of the
+                                   messages before it (interface specification, section 7.3)
+``atomic_host_error``              An inbound atomic whose host access gets an error response
+                                   (SLVERR or DECERR) on its read data, its write or both:
+                                   remote-operational NAK, ``REM_OP_ERR``, both QPs to Error, the
+                                   WRs behind it flushed. Two rounds on fresh pairs
+``ack_timer_read_cut``             Two Reads of 8 to 64 responses whose responses are dropped from
+                                   a drawn PSN on, once for a drawn span of ACK timeouts and once
+                                   for ever, under a drawn ACK tick. Every resend asks for the
+                                   first missing PSN with the remaining length, the first no
+                                   sooner than the ACK timeout after the last response. The first
+                                   Read completes within its retry count, and the second fails
+                                   with ``RETRY_EXC_ERR`` after exactly retry count resends
+``read_cut_by_error``              B answers a 1 MB Read at PMTU 4096 with two 64 KB Reads queued
+                                   behind it, and its QP moves to Error after 48 responses. In the
+                                   30,000 cycles after the command returns B may send at most 13
+                                   frames (the ten 4 KB responses that fill the 40 KB response
+                                   payload buffer and three in the way to the port), none toward
+                                   QPN 0, and ``DESTROY_QP`` must then return ``OK``
+``read_cut_by_reset``              The same with a move to Reset
+``read_dup_order``                 B's host reads take 1,500 cycles. Read 1 (32 responses at PMTU
+                                   256) and Read 2 (8 responses) are sent together, and a copy of
+                                   Read 1's request from its PSN + 10 reaches B after 3 responses.
+                                   No response of Read 1 may leave after one of Read 2, unless A
+                                   asked for Read 1 again before it
+``place_write_error``              The host answers the placement write of a 700-byte Read's data,
+                                   of a Fetch and Add's original value and of a Compare and Swap's
+                                   with SLVERR. The WR completes with ``LOC_QP_OP_ERR``, the QP
+                                   moves to Error and the 64-byte Read behind it is flushed
+``fatal_nak_order``                At PMTU 512 a 1,500-byte Read whose last response is lost, a
+                                   100-byte Write with an rkey that B refuses and a Send, rung
+                                   together. B's remote-access NAK at the Write's PSN completes
+                                   the Write with ``REM_ACCESS_ERR``, the Read with
+                                   ``WR_FLUSH_ERR`` and the Send with ``WR_FLUSH_ERR``
+``resend_gather_error``            A four-packet Send at PMTU 256 whose fourth packet is lost once,
+                                   and a Write behind it. The source page answers reads with
+                                   SLVERR from the moment that packet has left, so the gather read
+                                   of the resend fails. The Send completes with ``LOC_PROT_ERR``,
+                                   the Write is flushed, and no assertion may fire
+``ack_behind_read_place``          Four groups of a Read of 3 responses, a Fetch and Add, a
+                                   three-packet Write, Reads of 4 and 8 responses and a Send at
+                                   PMTU 256. The Write's own ACK is removed on the link, as a
+                                   responder that coalesces it into the next ACK would, so the
+                                   Send's ACK covers the Write while the Reads' responses are
+                                   placed. No request may be resent. A second round adds 4 %
+                                   duplicates in both directions
+``ack_past_dropped_read``          Six pairs with random WRs of every kind both ways (half of them
+                                   up to 512 bytes, half up to 16 KB), retry count 7, and 2 % of
+                                   A's answers (ACKs, read responses and atomic acknowledges) lost
+                                   on the link. Every WR must complete. The suite posts 24
+                                   messages per QP and direction (plusarg ``recovery_messages``)
+``request_loss_replay``            The same traffic with 2 % of A's requests lost instead
+``unkind_host_timing``             The same traffic on a perfect link with R held for 2,000 cycles
+                                   and B for 2,500 in every 20,000, AR, AW and W ready 60 % of the
+                                   cycles, read data interleaved between IDs and the MAC's TX held
+                                   for 3,000 cycles in every 20,000, on both engines
+``ack_past_room_drop``             At PMTU 4096 one QP sends a 64 KB Read, a Read of 2 responses,
+                                   a Compare and Swap, a Send and a 14,884-byte Write with one
+                                   doorbell while A's host holds every write response for 24,000
+                                   cycles. The first Read's responses fill A's RX buffer, so A
+                                   drops the second Read's responses for room, while the atomic
+                                   acknowledge and the ACKs, which take no row, cover that Read.
+                                   Responses of the second Read must have reached A and
+                                   ``COUNTERS[14]`` of A must have counted drops during the hold.
+                                   Every WR must then complete with ``SUCCESS``
+``atomic_replay_room_drop``        The same with a Fetch and Add and a Send, a Write and a Send
+                                   behind it, 2 % of A's requests lost and the first copy of the
+                                   last Send lost
+``read_replay_room_drop``          The same with a Fetch and Add, a 14,884-byte Write, a one-packet
+                                   Read and a Send behind the held Read on a perfect link, AR, AW
+                                   and W ready 60 % of the cycles and read data interleaved on both
+                                   engines, and the R and B holds of ``unkind_host_timing`` on B's
+                                   host and its MAC holds on both engines
+``rx_room_host_timing``            The traffic and host timing of ``unkind_host_timing`` with host
+                                   write responses after 1,100 cycles on both engines, so that
+                                   the placement writes hold receive buffer rows and the engines
+                                   drop received frames for room (``COUNTERS[14]``). The link
+                                   loses nothing, so every WR must complete and a
+                                   ``RETRY_EXC_ERR`` on either engine fails the run
+``rx_room_lost_answers``           The host timing of ``rx_room_host_timing`` with 2 % of A's
+                                   answers lost on the link, so that none of A's requests and none
+                                   of the answers to them is lost. Every WR must complete, and a
+                                   ``RETRY_EXC_ERR`` on A fails the run
+``atomic_answer_lost``             A Write, an atomic, a Send, a 14,884-byte Write and a Send on
+                                   one drawn pair with retry count 7, rung together. The atomic
+                                   acknowledge is lost on the link a drawn 1 to 6 times while B
+                                   acknowledges the later WRs. The atomic request must leave once
+                                   more than its acknowledge was lost, and every WR must complete
+                                   with the model's result, the atomic executed once. One round
+                                   with a Fetch and Add and one with a Compare and Swap
+``atomic_answer_always_lost``      A Write, a Fetch and Add and three Writes on a pair with a
+                                   drawn retry count of 1 to 7. Every copy of the atomic
+                                   acknowledge is lost while B acknowledges the later Writes. The
+                                   atomic must complete with ``RETRY_EXC_ERR`` and the Writes
+                                   behind it with ``WR_FLUSH_ERR``, B must answer every copy, and
+                                   B's target must hold the original value plus the add value.
+                                   The atomic request must leave at least retry count plus one
+                                   times, and at most retry count times after the last ACK of a
+                                   PSN never acknowledged before, which is progress also past
+                                   the owed atomic. A resend whose restart an earlier ACK past
+                                   the atomic started, and that leaves after that last ACK, is
+                                   not counted
+``imm_wire_order``                 A Send with Immediate whose WQE bytes 4 to 7 are 11 22 33 44 and
+                                   Writes with Immediate of 0 bytes and of one PMTU plus 88 bytes,
+                                   solicited, then an unsolicited Write and Send with Immediate.
+                                   The last or only packet of each must carry ImmDt in WQE byte
+                                   order and SE equal to the solicited flag. A Send with Immediate
+                                   from B is delivered with ImmDt 55 66 77 88, and A's receive CQE
+                                   must hold those bytes at offsets 12 to 15
+``reset_reuse_qp``                 Traffic both ways on a pair, both QPs moved to Reset and back to
+                                   RTS with new PSNs, then a Send, Write, Read or Fetch and Add at
+                                   SQ index 0 and Sends with Immediate both ways. ``QUERY_QP``
+                                   before and after must show the QPN, destination QPN, PMTU, PD,
+                                   CQs, queue bases and sizes and signal-all flag the QP was created
+                                   and connected with. Every frame of the pair after the move back
+                                   carries MigReq exactly when its sender's migration state is 0
+``flush_done_fetched``             Three to seven signaled Reads in flight with every answer lost
+                                   and no ACK timer, so that every WR is fetched at the move to
+                                   Error. Host write latency 30 cycles, then 800 to 2,500, then 18
+                                   to 28 QPs with their own send CQs moved back to back. Flush done
+                                   of each QP must enter the event FIFO no sooner than the write
+                                   response of its last flush CQE. The entry is taken from the
+                                   event-vector MSI-X request when the FIFO was read empty just
+                                   before, and from the read of the event otherwise
+``recv_flush_cut_send``            A Send completes, then a 16-packet Send is cut by the link after
+                                   2 to 14 packets while B holds its receive WR and two more. B is
+                                   moved to Error and one more receive WR is posted. Every receive
+                                   WR from the cut one on completes with ``WR_FLUSH_ERR`` in posting
+                                   order, and A's Send fails with ``RETRY_EXC_ERR``
+``post_after_reset``               Right after the first reset and again right after a reset of A
+                                   alone: tables, two CQs, one key per engine, a pair in RTS and
+                                   four 100-byte Sends of two SGEs with one doorbell, rung within
+                                   5,000 cycles of the reset. Host reads answer in 20 to 60
+                                   cycles, so that the ACKs return while the engine still fills
+                                   its tables. Every WR completes and no design assertion fires
+``window_wait_flush``              A Read of 2^31 - 512 bytes at PMTU 256 whose request is lost,
+                                   with no ACK timer, and a three-packet Send behind it that must
+                                   stay held at the 2^23 PSN window for 6,000 cycles. After a move
+                                   to Error the Read and then the Send complete with
+                                   ``WR_FLUSH_ERR`` and flush done follows, within 50,000 cycles
+``window_hold_flush``              The case of ``window_wait_flush`` with an ``SL_QUANTUM`` of 0 on
+                                   the QP's SL, so that the SL keeps no debt from the Read and the
+                                   Send is offered and held at the 2^23 PSN window. The same checks
+``credit_wait_flush``              QP A with max_rd_atomic 1 has a Read whose request is lost and,
+                                   behind it, a second Read or (by seed) a fenced Send that must
+                                   stay held for a Read credit. QP X on the same SL then sends a
+                                   lost Read of 2^31 - 512 bytes, which leaves the SL about 2^31
+                                   bytes in debt. Both QPs are moved to Error, and every WR of both
+                                   completes with ``WR_FLUSH_ERR`` in posting order and flush done
+                                   follows for each, within 50,000 cycles
+``held_flush_debt``                A Read of 2^31 - 512 bytes at PMTU 4096 whose request is lost
+                                   leaves its SL, with a quantum of 64 bytes, in debt. A Send and
+                                   a Write rung behind it stay held
+``held_flush_window``              The Read of ``window_wait_flush`` on an SL with a quantum of 0,
+                                   with a three-packet Send and a Write held at the 2^23 PSN window
+``held_flush_read_limit``          max_rd_atomic (1 to 4) unanswered Reads, then a Read or atomic
+                                   held for a credit, a Send and a Write
+``held_flush_fence``               One or two unanswered Reads or atomics, then a held fenced Send,
+                                   Write or Read, a Send and a Write
+``held_flush_paced``               A Write of 4 to 8 packets on a QP paced at 65,535 cycles per 64
+                                   bytes, stopped after its first packets, then a Send and a Write
+``held_flush_rnr``                 A Send answered with an RNR NAK under endless RNR retry and a
+                                   6.4-million-cycle delay, then a Write and a Send rung during
+                                   the wait
+``held_flush_records``             Two QPs hold the 4,096 SGEs of the tracker with 256 unanswered
+                                   Writes of 16 SGEs, then a third QP's Write, Send and Write wait
+                                   for a record
+``held_flush_sqd``                 Four Writes rung and the QP moved to SQD after the first packet,
+                                   then a Send and a Write rung in SQD
+``error_after_refused_record``     Filler Writes of 16 SGEs on eight QPs leave 24 to 160 tracker
+                                   SGEs free, then 18 to 28 held QPs post 3 to 7 signaled Sends,
+                                   Writes and Reads of 1 to 400 bytes, and every QP is moved to
+                                   Error back to back with CQE writes after 800 to 2,500 cycles.
+                                   Every WR completes once, in posting order
+=================================  =================================================================
 
 A suite line whose name ends in ``@asap7`` (for example
 ``send_basic@asap7``) runs that test on ``top_asap7``, the same testbench
