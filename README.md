@@ -156,9 +156,9 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1 and 5), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
-| Sequence-error NAK to first retransmitted packet, PMTU 4096, 16 records acknowledged by the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, met | `make test TEST=perf_nak_restart` |
-| The same NAK figure on the ASAP7 macro build | 633 cycles, met | `make test TEST=perf_nak_restart@asap7` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_lost_answers` (seeds 1, 2, 5 and 11), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
+| Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read). The target is missed when gather reads of the same message are in flight (Known issues) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
+| The same NAK figure on the ASAP7 macro build | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 750 cycles, met (904 with a record walk of 11 cycles per record, 4,007 with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
@@ -168,10 +168,10 @@ Known issues, never here.
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL of this tree before the `nr_rdat` duplicate change, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
-| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 5,400 cycles a CPU second (8.8 s of CPU time) | `make test TEST=write_basic` |
-| Suite of this tree, eight tests at once, in the CI run below | 180 passed, 0 failed, 6 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `rnr_record_starvation`, `rx_room_lost_answers` seeds 2 and 8) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, `formal`, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue text edits) with an empty HOME, on eight cores with nothing beside it | Passed in 25.0 minutes, with 125.3 minutes of user and 10.6 of system CPU time | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 136 minutes of CPU time, so two cores would need at least 68 minutes, over the 60 allowed | `.ci/run` |
+| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 2,700 cycles a CPU second (17.7 s of CPU time; the build of the tree before this one gives 16 s alone on the same host) | `make test TEST=write_basic` |
+| Suite of this tree, eight tests at once, in the CI run below | 189 passed, 0 failed, 9 known failures (`perf_write_4k`, `perf_small_writes`, `perf_nak_window` seeds 7 and 9 and seed 9 on the macro build, `fence_after_atomics` seed 1, `rx_room_host_timing` seeds 1 and 5, `rx_room_lost_answers` seed 8) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, `formal`, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue text edits) with an empty HOME, on eight cores with one 17-second test beside it | Passed in 56.6 minutes, with 311.7 minutes of user and 16.2 of system CPU time | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 328 minutes of CPU time, so two cores would need at least 164 minutes, over the 60 allowed | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -209,17 +209,17 @@ still run in `make test` and are reported as known failures; that file gives
 the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. The first passes now and the second completes every WR (it fails only the restart PSN check, below), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. Both complete every WR now (they fail only the restart PSN check, next item), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
+- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` now skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write. The testbench now also fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before. Before the lane drop, `rx_room_host_timing` seed 1 sent 32 such requests (116 before the walk skip), and a reported run resent a Read 90 PSNs back after every WR of its QP had completed. With both mends the check finds none in the suite, and `rnr_record_starvation` and `rx_room_lost_answers` seeds 1 and 2, which resent acknowledged PSNs, pass (seed 1 also needed the correction of the testbench's restart check below). Left: `rx_room_host_timing` seeds 1 and 5 and `rx_room_lost_answers` seed 8 fail the restart PSN check. Three restarts begin at the oldest unacknowledged PSN but on an ACK timeout earlier than the check's view of the taken answers allows, so the engine's timer ran from an earlier arming than the check gives, and one resend of `rx_room_host_timing` seed 5 begins one PSN before the oldest unacknowledged PSN (a descriptor offered before its acknowledge arrived is suspected). Every CQE and page is correct in them, and the causes were not analysed. The restart check now credits an ACK or NAK that arrived past a Read or Atomic still owed answers once those answers arrive (interface specification, section 9.4), which it did not before, so `rx_room_lost_answers` seed 11 passes where it failed. A seed sweep of the two rx_room tests on the tree before these mends failed this check in about half of the `rx_room_lost_answers` seeds (seeds 7 and 13 restarted at the first PSN of a message whose oldest unacknowledged PSN lay inside it). The sweep was not repeated on this tree.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 
 Targets missed, with the best figure:
 
-- `rx_room_lost_answers` seeds 2 and 8 fail only the restart PSN check of the testbench. In seed 2 a restart begins at an Atomic whose acknowledge the engine had taken, one PSN before the oldest unacknowledged PSN of the answers it took. In seed 8 a restart begins at the PSN of a sequence-error NAK that the probe on the `nr_ctx` to `nr_rtx` channel never reported, so the probe misses answers that the engine acts on, or the engine takes them by another route. Neither was analysed further, and every CQE and page is correct in both.
-- `rnr_record_starvation` (seed 1) fails only the restart PSN check of the testbench: 10 resends of engine a near the end of the run begin one PSN before the oldest unacknowledged PSN, with no RNR NAK seen since the previous resend. The capture shows engine a resending a one-packet Send after its ACK had reached the port, and the responder acknowledging it again as a duplicate, most likely a resend after the RNR backoff decided before the ACK arrived (inferred, not probed). Every CQE and page is correct.
 - `fence_after_atomics` (seed 1): a fenced Read with five SGEs left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). Every CQE and the wire order are correct. 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. A change that made such a stale holder give up the park once its grant was seen to have ended gave 1,699 cycles and was not kept, because with it `packet_filters` seed 1 ended a QP in RETRY_EXC_ERR after one resend where its retry count is 2 (cause not analysed). Seed 2 passes.
+- Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 895 cycles against 680 (`make test TEST=perf_nak_window SEED=9`, the same on the ASAP7 macro build). `perf_nak_window` sends one 160 KB Write at PMTU 4096 and loses one packet, and the seed sets which packet and how long the NAK is held. Over seeds 1 to 16 it gives 617 cycles when the NAK meets no gather read in flight and 617 to 895 when it follows up to eight 4 KB gather reads issued for later packets, and 5 of the 16 seeds exceed the bound. The restart read's data returns on the host read channel behind the data of those reads, and that channel carries one beat a cycle, the same as the egress port. The bound would hold for every timing only if the request lane kept fewer than about two 4 KB reads in flight per QP, which would cut one QP's Write rate to a quarter of the port or less (reasoned, `nr_req` datasheet, section 3), so the lane is not limited.
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
-- 64-byte Writes over 1,024 QPs: 7.00 cycles per packet against 3 (`make test TEST=perf_small_writes`, where it reached the CPU limit before). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe now places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built. The ASAP7 macro build gives the same 7.00 cycles per packet (window of 64,505 cycles, `make test TEST=perf_small_writes@asap7` with the suite line's arguments in `NR_SIM_ARGS`).
+- 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
 - Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case, before the placement queues were deepened), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
 
 Design items not built:
@@ -271,12 +271,16 @@ Weaknesses found by reading, by probes or by the models:
 - A record of `nr_rtx` is released, resent or placed only once its SGE plan is stored, and after reset that means once the SGE pool has finished loading. The flag lookups on the record read and release paths, and the restart decision that `nr_rdat` makes between its probe key RAM and its intake RAM write, have not been timed.
 - A QP cancelled in `nr_rdat` by a move to Error or Reset still reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
 - If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested; whether the eviction can happen was not established).
+- A flush record that `nr_req` writes for a WR that failed in it (status such as WC_LOC_QP_OP_ERR) is exempt from the refusal of requests behind a refused one of its slot. If it follows a request that `nr_rtx` refused for want of a record, it completes and halts the QP ahead of the refused WQE, which `nr_req` then flushes, so that WR and the failed one would complete out of order and the failed one twice (reasoned, not tested).
+- The resend drop compares each resend packet's PSN with a table read in the candidate stage of the TX payload buffer, in front of its row-read address path. The 24-bit compare was not synthesized, and the 2,048 by 24-bit two-port table was not checked for its macro tiling in the ASAP7 build.
+- `error_after_refused_record` and `dereg_during_read_place` did not fail on the tree before their faults were mended, so they run as regression tests only. The `nr_rtx` unit cases `case_refused_flush` and `case_failed_pair` and the `nr_rdat` unit case `case_patched_cut` failed before the mends. `dup_read_patch_atomic` seeds 10 and 14 stopped the responder of engine b before the `nr_rdat` mend.
+- The retry check counts an ACK past a Read or Atomic still owed answers as no progress for its retry count, and credits it neither when the answers arrive; the interface specification (section 9.4) counts it as progress. The restart PSN check credits it once the answers arrive.
 - The RAM wrappers of the macro build hold one-port read data in a register and apply two-port writes one cycle late. The added flops and muxes were timed only in `nr_cq`, and `make elab` checks the generic build only, so the macro wrappers are checked by lint alone.
 
 Sign-off:
 
 - Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 136 minutes of CPU time on eight cores (25 minutes of wall-clock time), so on two cores it would take at least 68 minutes, over the 60 allowed. The two-core run was not measured.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 328 minutes of CPU time on eight cores (56.6 minutes of wall-clock time) on this host, where the tree before it took 136 minutes (25 minutes) on an earlier host and a single test runs about half as fast as there, so on two cores it would take at least 164 minutes, over the 60 allowed. The two-core run was not measured.
 - Coverage was measured on the RTL of this tree before the `nr_rdat` duplicate change, which is not in the figure. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (not found why), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
