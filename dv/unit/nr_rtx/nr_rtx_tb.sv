@@ -2137,17 +2137,14 @@ module nr_rtx_tb;
     expect_quiet("stale expiry");
   endtask
 
-  // Records retired while a restart walk of their slot is still to come keep
-  // their contents: another QP cannot take them until the walk has read them.
-  task automatic case_record_reuse(nr_slot_t slot, nr_slot_t other);
-    nr_rec_t     rec;
-    wr_t         first_qp  [$];
-    int unsigned taken;
-    int unsigned sge_total;
+  // Three WRs of one slot sent and restarted from the first by a NAK, with
+  // the restart walk held
+  task automatic held_walk_of_three(nr_slot_t slot, nr_psn_t sq_psn);
+    nr_rec_t rec;
     walk_hold = 1'b1;
     walk_headers.delete();
     walk_sges.delete();
-    fill(slot, 24'h000d00, 3, 3, 4);
+    fill(slot, sq_psn, 3, 3, 4);
     post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
     post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
@@ -2155,6 +2152,16 @@ module nr_rtx_tb;
     nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle();
     expect_restart(slot, posted[0].first);
+  endtask
+
+  // Records retired while a restart walk of their slot is still to come keep
+  // their contents: another QP cannot take them until the walk has read them.
+  task automatic case_record_reuse(nr_slot_t slot, nr_slot_t other);
+    nr_rec_t     rec;
+    wr_t         first_qp  [$];
+    int unsigned taken;
+    int unsigned sge_total;
+    held_walk_of_three(slot, 24'h000d00);
     first_qp = posted;
     ack(slot, posted[2].first + 1);
     expect_retired(slot, 3);
@@ -2207,19 +2214,8 @@ module nr_rtx_tb;
   // A restart walk held until an ACK has retired the first two of its three
   // records: those two read back retired and the third does not.
   task automatic case_restart_retired(nr_slot_t slot);
-    nr_rec_t rec;
-    wr_t     named[$];
-    walk_hold = 1'b1;
-    walk_headers.delete();
-    walk_sges.delete();
-    fill(slot, 24'h000f00, 3, 3, 4);
-    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
-    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
-    post(slot, WQE_WRITE, 2, 1'b1, REC_OK, rec);
-    send_armed(slot);
-    nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
-    settle();
-    expect_restart(slot, posted[0].first);
+    wr_t named[$];
+    held_walk_of_three(slot, 24'h000f00);
     named = posted;
     ack(slot, posted[1].first);
     settle();
