@@ -745,7 +745,10 @@ until the expected PSN arrives again.
 A sequence-error NAK, a gap in read-response PSNs, or an ACK timeout restarts
 the QP from the oldest unacknowledged PSN, resending every later packet
 (go-back-N). A restart from a PSN inside a message resumes at the matching
-byte offset. While a restart is pending, a sequence-error NAK, a gap in
+byte offset. A resend packet whose PSN has been acknowledged before it is
+offered to the port is not sent, so a resend can leave out such packets and
+continue at the next unacknowledged PSN. A packet already offered is sent.
+While a restart is pending, a sequence-error NAK, a gap in
 read-response PSNs and an ACK past a Read or Atomic still owed responses are
 ignored when their PSN lies before the recovery PSN, which is the next new PSN
 when the restart began, and act as usual at or past it. RNR and fatal NAKs are
