@@ -333,7 +333,9 @@ keeps follows slot loads and RNR rewinds as well as acknowledges. The
 retransmission lane drops a resend packet whose PSN lies before the reported
 PSN of its slot. The oldest unacknowledged PSN stays at the request PSN of a
 Read or Atomic until it retires (section 2.2), so a reissued Read whose
-responses are still owed is never dropped.
+responses are still owed is never dropped. A Read or Atomic whose answers
+have all been taken but whose data is still being written is not dropped
+either, and the responder answers its resend as a duplicate.
 
 A NAK for an invalid request, remote access or remote operational error
 acknowledges every PSN before its own, completes the WR whose PSNs hold the
