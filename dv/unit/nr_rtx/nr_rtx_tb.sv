@@ -3354,6 +3354,94 @@ module nr_rtx_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Error records behind a stop of the QP
+  // ---------------------------------------------------------------------------
+
+  // The header nr_req writes for a WR whose gather failed at the given PSN
+  task automatic drive_error_record(nr_slot_t slot, wr_t wr, nr_psn_t psn);
+    nr_rec_hdr_t header;
+    nr_sge_t     none   [$];
+    header           = '0;
+    header.slot      = slot;
+    header.wr_id     = wr.wr_id;
+    header.wqe_index = wr.wqe_index;
+    header.opcode    = wr.opcode;
+    header.signaled  = 1'b1;
+    header.flush     = 1'b1;
+    header.status    = WC_LOC_PROT_ERR;
+    header.first_psn = psn;
+    drive_alloc(header, none);
+  endtask
+
+  // The last packet of a Write fails in nr_req after an RNR NAK on the Send
+  // ahead of it released both. The rewind reads both WQEs again, so the
+  // error record completes nothing and stops the QP, and the flush records
+  // from the saved index complete the Send and the Write once each, in
+  // posting order.
+  task automatic case_error_after_rewind(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h001900, 3, 7, 4);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    drive_sent(slot, posted[0].first);
+    drive_sent(slot, posted[1].first);
+    drive_sent(slot, posted[1].first + 1);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    rnr_rewind(slot, posted[0].first, 5'd7);
+
+    drive_error_record(slot, released[1], released[1].first + 2);
+    wait_for_rsp(slot, REC_OK, rec);
+    settle();
+    check(seen_cq.size() == 0, "error after rewind: CQE ahead of the rewound WRs");
+    expect_uevent(slot, UEV_QP_ERROR);
+    drive_expiry(slot, TMR_RNR);
+    settle();
+    check(seen_wake.size() == 0, "error after rewind: RNR expiry woke a stopped QP");
+
+    move_to_error(slot);
+    flush_released(slot, WC_WR_FLUSH_ERR);
+    expect_pool_full("error after rewind");
+    check(!hold[slot[5:0]], "error after rewind: hold set after the flush");
+    expect_quiet("error after rewind");
+  endtask
+
+  // The last packet of a Write fails in nr_req after a fatal NAK on the Write
+  // ahead of it stopped the QP. The failed Write is still listed, so its
+  // error record completes nothing, and the flush completes it once with
+  // WR_FLUSH_ERR behind the NAKed WR.
+  task automatic case_error_after_halt(nr_slot_t slot);
+    nr_rec_t rec;
+    fill(slot, 24'h001a00, 3, 3, 4);
+    post(slot, WQE_WRITE, 1, 1'b1, REC_OK, rec);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    post(slot, WQE_SEND, 1, 1'b1, REC_OK, rec);
+    drive_sent(slot, posted[0].first);
+    drive_sent(slot, posted[1].first);
+    drive_sent(slot, posted[1].first + 1);
+    drive_sent(slot, posted[2].first);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+    nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_REMOTE_ACCESS);
+    settle();
+    expect_completions(1, WC_REM_ACCESS_ERR);
+    expect_uevent(slot, UEV_QP_ERROR);
+    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+
+    drive_error_record(slot, posted[0], posted[0].first + 2);
+    wait_for_rsp(slot, REC_OK, rec);
+    settle();
+    check(seen_cq.size() == 0 && seen_uevent.size() == 0,
+          "error after halt: failed WR completed ahead of the flush");
+
+    move_to_error(slot);
+    expect_completions(2, WC_WR_FLUSH_ERR);
+    expect_pool_full("error after halt");
+    check(!hold[slot[5:0]], "error after halt: hold set after the flush");
+    expect_quiet("error after halt");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -3488,6 +3576,13 @@ module nr_rtx_tb;
     end
     case_post_at_reset(nr_slot_t'(7));
     case_ack_held_timer(nr_slot_t'(8));
+
+    // Error records behind a stop of the QP
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      stall_percent = (pass == 0) ? 0 : 30;
+      case_error_after_rewind(nr_slot_t'(25 + 10 * pass));
+      case_error_after_halt(nr_slot_t'(33 + 10 * pass));
+    end
 
     if (checks == 0) fail("no check ran");
     nr_unit_pkg::finish("nr_rtx_tb", errors);
