@@ -130,6 +130,9 @@ module nr_rtx_decide
   logic own_error;
   logic sqd_resend;
   logic own_record;
+  logic error_halted;
+  logic error_rewound;
+  logic error_covered;
   logic drained;
   nr_psn_t timeout_psn;
   logic head_placing;
@@ -235,6 +238,17 @@ module nr_rtx_decide
   // that record, so the record itself completes with the error at the head.
   assign own_record = own_error && s.list_valid && !s.flushing && !s.halted &&
       !psn_ge(alloc_head.first_psn, s.next_psn);
+
+  // An error record can reach a QP that stopped after nr_req saw the failure.
+  // On a halted QP its WR is still listed, and in an RNR wait its WR was
+  // released and is read again from the saved index. The flush completes the
+  // WR in both cases, so the error record must not complete it a second time.
+  // Only an unreadable WQE at the saved index is new after the RNR backoff.
+  assign error_halted = s.halted && s.list_valid && !psn_ge(alloc_head.first_psn, s.next_psn);
+  assign error_rewound = s.rnr_wait && psn_ge(
+      alloc_head.first_psn, s.restart_psn
+  ) && !(resend_start && alloc_head.status == WC_LOC_QP_OP_ERR);
+  assign error_covered = own_error && !s.flushing && (error_halted || error_rewound);
 
   // The responses of a Read at the head acknowledge its PSNs, so a timeout
   // resumes it at its first missing response instead of its first PSN.
@@ -692,6 +706,16 @@ module nr_rtx_decide
             ns.err_index    = alloc_head.wqe_index;
             ns.err_status   = alloc_head.status;
             start_loop(LOOP_ACK, s.una - 1'b1, END_NONE, s.una, '0);
+          end else if (error_covered) begin
+            rsp_data.status = REC_OK;
+            if (!s.halted) begin
+              uevent_push      = 1'b1;
+              uevent_data.kind = UEV_QP_ERROR;
+              uevent_data.slot = op.slot;
+              uevent_data.qpn  = s.qpn;
+              uevent_data.cqn  = s.scq;
+              ns.halted        = 1'b1;
+            end
           end else if (!alloc_head.flush && alloc_head.first_psn != s.next_psn) begin
             // A request behind a refused one of its slot is refused as well,
             // in every state, until nr_req sends the refused WQE again. Taken
