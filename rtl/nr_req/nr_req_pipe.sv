@@ -565,6 +565,16 @@ module nr_req_pipe
   )])
   else $error("nr_req_pipe record request for slot %0d between refusal and rollback", p1_slot_q);
 
+  // nr_rtx takes an error record out of PSN order, so it must never pass a
+  // request of its slot that could still be refused
+  error_record_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && hdr_push && hdr.status != WC_SUCCESS && hdr.status != WC_WR_FLUSH_ERR |->
+      req_idle[slot_index(
+      p1_slot_q
+  )])
+  else $error("nr_req_pipe error record for slot %0d with record requests outstanding", p1_slot_q);
+
   pend_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pend_used_q) <= PendDepth)
   else $error("nr_req_pipe more record requests than pending entries");
