@@ -418,8 +418,16 @@ written before its gather started. ``nr_rtx`` must retire that record
 without a completion of its own and complete the WR once, from the error
 record, which names it by ``wqe_index`` and by a PSN inside its range. A
 report from an older epoch is dropped, because a restart or rewind since
-then resends the message and a new failure reports again. A slice already
-in SQ Error or Error writes no error record. WQEs after the failed one are
+then resends the message and a new failure reports again. A report can
+also be taken after ``nr_rtx`` has halted the QP or released its records on
+an RNR NAK, before the move to Error or the rewind reaches the slice. Its
+error record is still written, and ``nr_rtx`` then leaves the failed WR to
+the flush (see the ``nr_rtx`` datasheet, section 2.1). A slice already
+in SQ Error or Error writes no error record. An error record, whether of a
+failed gather or of an unreadable WQE, is written only while the slot has
+no record request outstanding and no refusal waiting to be rolled back,
+because ``nr_rtx`` does not refuse it behind a refused request. The
+assertion ``error_record_alone`` checks this. WQEs after the failed one are
 flushed as above once ``nr_cmd`` moves the QP to Error.
 
 A host error response on a WQE read (``SLVERR`` or ``DECERR`` on any of its

@@ -132,6 +132,29 @@ this the error record would wait for a list that never empties, because the
 rest of the message is never sent. A flush pass also gives the kept status
 to that record.
 
+An error record can also arrive after the QP stopped for a cause of its own,
+because ``nr_req`` writes it as soon as it sees the failure. Such a record is
+answered ``REC_OK`` and completes nothing in two cases:
+
+* The QP is halted, and the record's ``first_psn`` lies before the slice's
+  next PSN with records in the list. The failed WR is still listed, and the
+  flush completes it once, as it completes every listed record.
+* The QP is in the RNR wait, and the record's ``first_psn`` is at or past the
+  saved PSN. The rewind released the failed WR, and ``nr_req`` reads it
+  again from the saved index, so its flush record completes it once in
+  posting order. The record also raises ``UEV_QP_ERROR`` and halts the QP
+  unless it is already halted, because ``nr_req`` has moved its own slice to
+  Error. An error record for an unreadable WQE (``WC_LOC_QP_OP_ERR``) at the
+  saved index and PSN is the resend's own failure and completes with its
+  own status.
+
+Error records carry no PSNs of their own, so they are exempt from the
+refusal of a request whose first PSN is not the slice's next PSN. ``nr_req``
+writes an error record only while its slot has no record request
+outstanding and no refusal waiting to be rolled back (assertion
+``error_record_alone`` in ``nr_req_pipe``), so an error record never follows
+a refused request of its slot ahead of that rollback.
+
 2.2 Acknowledges and completions
 --------------------------------
 
@@ -992,6 +1015,17 @@ ACK held timer      A coalesced ACK of a Write behind a three-packet Read
                     once when it is first held, a second hold arms
                     nothing, and the Read's retirement completes both
                     WRs and cancels the timer.
+Error after rewind  After an RNR NAK on a Send releases it and a
+                    three-packet Write, an error record for the Write's
+                    last PSN is answered ``REC_OK`` with no CQE and raises
+                    ``UEV_QP_ERROR``, the RNR expiry wakes nothing, and the
+                    flush records from the saved index complete the Send
+                    and the Write once each with ``WC_WR_FLUSH_ERR``.
+Error after halt    After a fatal NAK on a Write halts the QP with a
+                    three-packet Write and a Send listed, an error record
+                    for the listed Write's last PSN is answered ``REC_OK``
+                    at once with no CQE and no event, and the move to Error
+                    completes both WRs once with ``WC_WR_FLUSH_ERR``.
 =================== ======================================================
 
 The counters are compared with the counts the cases produce, and every
@@ -1021,7 +1055,11 @@ Late SGEs reads back SGEs that two records share, and Post at reset stops on
 1 to 3 pass with random initial state (``--x-initial unique``,
 ``+verilator+rand+reset+2``). Restart owed fails on the tracker that claimed
 restart room for every response and expiry (the ACK is not taken while the
-queue is held, and six restarts follow instead of five, seed 1).
+queue is held, and six restarts follow instead of five, seed 1). Error after
+rewind and Error after halt fail on the tracker that completed such error
+records (seed 1). The first gave the failed Write its ``WC_LOC_PROT_ERR`` CQE
+ahead of the Send, and the second held the error record until the flush and
+then completed the Write a second time.
 
 The top-level test ``unkind_host_timing`` (seed 3, ``+recovery_messages=24``,
 ``+mem_write_latency=1500``) failed with 49 CQEs of engine A still owed at
