@@ -1119,6 +1119,17 @@ for placement, not for restart room.
 * The walk table assumes that ``nr_req`` walks every go-back restart exactly
   once, in order, including one that an RNR rewind overtakes. The testbench
   models this, but the pair has not run together in the top-level test.
+* An error record for a resend whose WR an acknowledge of its first copy
+  completed before the record arrived is not told apart from a listed one
+  (reasoned, not tested). With later records listed it sets
+  ``err_pending`` for a WQE index that no listed record carries, so the QP
+  is neither halted nor moved to Error, although ``nr_req`` has stopped its
+  own slice. With the list empty it completes the WR a second time.
+* An error record taken in the RNR wait leaves the WRs to the flush records
+  that ``nr_req`` writes from the saved index. They start there only if the
+  rewind reaches ``nr_req`` before the grant of the flush, which holds unless
+  the rewind waits in its restart queue behind a restart of another QP
+  (reasoned, not tested).
 * During the RNR wait an allocation other than the resend is answered
   ``REC_STOPPED``. ``nr_req`` must not roll its fetch index back on that
   answer, because the rewind has already set it.
