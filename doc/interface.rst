@@ -776,7 +776,12 @@ otherwise.
 The ACK timer of a QP runs only while a sent PSN is unacknowledged. It is
 armed by the first packet sent while it is idle, armed again with its whole
 timeout by every progress, and cancelled when progress leaves no sent PSN
-unacknowledged, even while WRs still wait to be sent. A Read or Atomic counts
+unacknowledged, even while WRs still wait to be sent. A go-back restart arms
+it again when the packet at its restart PSN is sent, so a resend that waits
+behind host reads does not use up a retry before it leaves. When that packet
+is left out because it was acknowledged meanwhile, the timer runs from that
+acknowledge. A packet counts as sent when the engine hands it to its
+transmit path, where it can still wait for the port. A Read or Atomic counts
 as unacknowledged until its answers have been written, so a WR allocated but
 not yet sent never stops the timer of one ahead of it. A read response at the
 next expected PSN of the oldest Read in progress counts as progress, so a
