@@ -129,8 +129,12 @@ model:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
+# MUTANT_LOGS names the log folder of a whole suite run on this build,
+# whose passing tests the mutant baseline takes instead of running them again
+MUTANT_LOGS ?=
 mutants:
-	NR_MUTANT_JOBS=$(JOBS) NR_MUTANT_REUSE=$(BUILD) dv/mutants/nr_mutant_run.sh $(BUILD)/mutants
+	NR_MUTANT_JOBS=$(JOBS) NR_MUTANT_REUSE=$(BUILD) NR_MUTANT_LOGS=$(MUTANT_LOGS) \
+	  dv/mutants/nr_mutant_run.sh $(BUILD)/mutants
 
 synth:
 	@mkdir -p $(BUILD)/synth

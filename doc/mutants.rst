@@ -134,7 +134,13 @@ as follows:
    (``make mutants`` names ``$(BUILD)``) when make finds it up to date there
    and the caller supplies the compiler cache, and is otherwise built from
    the copy. A test that does not pass judges no mutant, and its rows are
-   reported as not judged.
+   reported as not judged. With ``MUTANT_LOGS`` set to the log folder of a
+   whole suite run on that build (``.ci/run`` gives ``build/logs``), a test
+   whose one suite line passed there is not run again when its testbench was
+   taken from the build folder and its log is newer than the testbench. Its
+   log gives the run time and the cycles of the baseline. A unit test needs
+   no suite line, because the suite runs every unit testbench with the same
+   arguments.
 3. The old text is compared with its line. When the line has moved, the old
    text must occur exactly once in the file, and that line is used.
    Otherwise the row is reported as line gone.

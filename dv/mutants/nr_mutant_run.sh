@@ -146,15 +146,45 @@ if [ -n "$targets" ] && ! make -C "$out/src" BUILD="$out/base" -j "$jobs" JOBS="
   echo "BASE build error (log $out/base.make.log), rows are judged against the targets that built"
 fi
 
+# Suite logs
+# NR_MUTANT_LOGS names the log folder of a whole suite run on the reused
+# build, made with the suite list of this tree and no extra simulator
+# arguments. A test that passed there on its one suite line, with a log
+# newer than its testbench, is not run again, and its log gives the run
+# time and cycles. Any other outcome is run again here.
+suite_logs=${NR_MUTANT_LOGS:+$(cd "$NR_MUTANT_LOGS" 2>/dev/null && pwd)}
+suite_log() {
+  local name=$1 seed=$2 build=$3 part=top binary=Vnr_tb_top log
+  [ -n "$suite_logs" ] || return 1
+  if [ -f "$out/src/dv/unit/$name/tb.f" ]; then
+    part=unit/$name binary=Vtb
+  elif ! awk -v t="$name" -v s="$seed" '$1 == t && $2 == s { lines++ } END { exit lines != 1 }' \
+    "$out/src/dv/tests/cases/suite.txt"; then
+    return 1
+  fi
+  log=$suite_logs/$name.$seed.log
+  [ -L "$out/base/$part" ] && [ -f "$log" ] && [ "$log" -nt "$out/base/$part/$binary" ] || return 1
+  grep -q '^RESULT: PASS' "$log" && ! grep -q '^RESULT: FAIL' "$log" || return 1
+  grep -q '^TIME: [0-9]* s wall' "$log" || return 1
+  [ "$part" != top ] || grep -q '\$finish at [0-9.]*[munp]*s;' "$log" || return 1
+  mkdir -p "$build/logs"
+  cp "$log" "$build/logs/"
+}
+
 baseline() {
   local key=$1 name=${1%%:*} seed=${1##*:} start took result
   local build=$out/base-runs/${key/:/.}
   mkdir -p "$build"
   ln -sfn "$out/base/top" "$build/top"
   ln -sfn "$out/base/unit" "$build/unit"
-  start=$(date +%s)
-  result=$(run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
-  took=$(($(date +%s) - start))
+  if suite_log "$name" "$seed" "$build"; then
+    result="pass	$(grep -m1 '^RESULT:' "$build/logs/$name.$seed.log") from the suite log"
+    took=$(sed -n 's/^TIME: \([0-9]*\) s wall.*/\1/p' "$build/logs/$name.$seed.log" | tail -1)
+  else
+    start=$(date +%s)
+    result=$(run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
+    took=$(($(date +%s) - start))
+  fi
   # Simulated time of the end of a top-level run, in its cycles of 2,500 ps.
   # The unit testbenches run other clocks and have watchdogs of their own.
   cycles=""
