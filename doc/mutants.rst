@@ -256,6 +256,14 @@ RTS to RTS) names ``qp_transitions`` in place of ``send_basic``, which never
 modifies a QP in RTS. M30 (the size of a CQ ring) names ``cq_overrun`` in
 place of ``send_basic``, which never fills a CQ.
 
+Two more rows name the testbench of their unit in place of a top-level test,
+because a unit build costs a small part of a top-level one. M08 names
+``nr_dma`` in place of ``backpressure`` and M21 names ``nr_mpt`` in place of
+``write_unaligned_pages``. In a run of the four rows of those units against
+their unit testbenches, M08 was killed by the assertion ``ar_in_page`` and
+M21 by the testbench's own checks, while M09 and M20 survived. M09 and M20
+therefore keep their top-level tests.
+
 3.2 Results on the current RTL
 ------------------------------
 
@@ -267,7 +275,9 @@ the 30 rows killed, 2 survived (M26 ``known`` and M27 ``waived``), and no
 ``ci`` row left alive. The mutant stage took about 20 minutes of that run,
 which took 50.6 minutes in all. The two top-level mutant builds that change
 the header of the inlined engine class (M18 and M23) still compile the whole
-testbench. Seen gives what stopped the run.
+testbench. M08 and M21 moved to their unit testbenches after that run, and
+their lines give the run of those two rows alone (section 3.1). Seen gives
+what stopped the run.
 
 =====  ========  ===========================  ========  ========  ======================================
 Row    Unit      Test                         Status    Result    Seen
@@ -278,7 +288,7 @@ M04    nr_tmr    ``nr_tmr:1``                 ci        killed    own check
 M05    nr_rdat   ``nr_rdat:1``                ci        killed    own check
 M06    nr_cq     ``send_basic:1``             ci        killed    own check
 M07    nr_rtx    ``nr_rtx:1``                 ci        killed    testbench watchdog
-M08    nr_dma    ``backpressure:1``           ci        killed    assertion ``ar_in_page``
+M08    nr_dma    ``nr_dma:1``                 ci        killed    assertion ``ar_in_page``
 M09    nr_mpt    ``write_unaligned_pages:1``  ci        killed    assertion ``mr_done_expected``
 M10    nr_rsp    ``nr_rsp:1``                 ci        killed    testbench watchdog
 M11    nr_pkt    ``loss_random:1``            ci        killed    assertion ``release_only_used``
@@ -290,7 +300,7 @@ M16    nr_tmr    ``nr_tmr:1``                 ci        killed    assertion ``no
 M18    nr_cq     ``send_basic:1``             ci        killed    assertion ``a_write_queue_room``
 M19    nr_rtx    ``nr_rtx:1``                 ci        killed    own check
 M20    nr_dma    ``backpressure:1``           ci        killed    assertion ``beat_has_read``
-M21    nr_mpt    ``write_unaligned_pages:1``  ci        killed    own check
+M21    nr_mpt    ``nr_mpt:1``                 ci        killed    own check
 M22    nr_rsp    ``nr_rsp:1``                 ci        killed    testbench watchdog
 M23    nr_pkt    ``loss_random:1``            ci        killed    own check
 M24    nr_ctx    ``nr_ctx:1``                 ci        killed    assertion ``release_counted``
