@@ -6,7 +6,8 @@
 # Usage: dv/mutants/nr_mutant_run.sh <out-dir> [id ...]   (from the repository root)
 # NR_MUTANT_JOBS rows run at once (default: the number of cores).
 # NR_MUTANT_REUSE names a build directory of this working tree whose
-# up-to-date testbenches serve as the baseline.
+# up-to-date testbenches serve as the baseline, and NR_MUTANT_LOGS the log
+# folder of a whole suite run on it.
 set -u
 
 out=${1:?usage: nr_mutant_run.sh <out-dir> [id ...]}
