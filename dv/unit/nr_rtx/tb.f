@@ -1,3 +1,6 @@
+// Gate optimization is off for this testbench, because Verilator's gate
+// pass spent over 95 % of the verilation on the inlined test sequence
+-fno-gate
 rtl/nr_pkg.sv
 dv/unit/nr_common/nr_unit_pkg.sv
 dv/unit/nr_common/nr_unit_clock.sv
