@@ -834,8 +834,11 @@ moment the access or frame is seen, and not only at the end.
   sequence-error NAK that covers new PSNs. An ACK covers nothing at or past
   the oldest Read whose responses have not all arrived, and a read response
   out of order is not progress, because the requester drops both while it
-  restarts. A restart begins where the requester has taken every answer before
-  it, so at each restart the check sets its acknowledged PSN to the PSN before
+  restarts. An ACK or sequence-error NAK past that Read whose PSN is newer
+  than every PSN acknowledged at the port before still clears both counts,
+  because the interface specification (section 9.4) counts it as progress.
+  A restart begins where the requester has taken every answer before it, so
+  at each restart the check sets its acknowledged PSN to the PSN before
   the restart and forgets the Reads at or below it. The PSN moves back when
   the engine dropped a received frame it could not store, and such a frame is
   then counted only when it arrives again. It moves forward when the engine
@@ -872,8 +875,16 @@ moment the access or frame is seen, and not only at the end.
   Atomic, or an ACK timeout once the QP has gone its timeout without
   progress, with 1,024 cycles allowed from the decision to the first beat
   beside every cycle in which the transmit port held tready low over the
-  QP's timeout before it. Each cause allows one restart. The cases that the interface specification
-  leaves open are accepted and counted apart: a restart that waited may begin
+  QP's timeout before it. Each cause allows one restart. The ACK timer
+  starts again with the first packet of a restart on the timeout of the
+  current stretch. A restart on an earlier timeout, which progress has
+  overtaken since, leaves the timer as that progress armed it. An ACK that
+  repeats a PSN that a read response or atomic acknowledge acknowledged is
+  not progress. A resend may skip the PSNs whose acknowledges the engine
+  took while it ran, so a resend that goes on at a later PSN with no
+  unacknowledged PSN before it is not a restart and is counted apart. The
+  cases that the interface specification leaves open are accepted and
+  counted apart: a restart that waited may begin
   at its cause's PSN or at the oldest unacknowledged PSN when it leaves, a
   restart may begin at a Read or Atomic that has all its answers but is still
   writing its data, and a new request may leave inside a resend. A resend

@@ -59,7 +59,9 @@ package nr_tb_chk_pkg;
   // the oldest Read or Atomic. An ACK or NAK past that answer is still
   // progress when it covers new PSNs (interface specification, section 9.4),
   // and covered keeps its PSN, so the PSNs behind the Read or Atomic count as
-  // acknowledged once it has all its answers. A read response at the next
+  // acknowledged once it has all its answers. Covered also takes the PSNs
+  // that read responses and atomic acknowledges acknowledged, so an ACK that
+  // repeats one of them is not progress. A read response at the next
   // PSN of a Read acknowledges that PSN, and acked takes it as covering
   // every PSN before it too, while floor does not. The interface
   // specification leaves that open, so a restart anywhere from floor + 1 to
@@ -85,6 +87,11 @@ package nr_tb_chk_pkg;
 
     function int unsigned oldest();
       return (acked + 1) & 32'h00ff_ffff;
+    endfunction
+
+    // Every PSN before psn is acknowledged
+    function bit acknowledged_before(int unsigned psn);
+      return !psn_before(oldest(), psn);
     endfunction
 
     local function void add_cause(longint unsigned cycle, int unsigned low, int unsigned high,
@@ -136,17 +143,15 @@ package nr_tb_chk_pkg;
       if (writing.size() > 64) void'(writing.pop_front());
     endfunction
 
-    // A restart on the ACK timer leaves and its first packet starts a new
-    // stretch. A stretch that had already run out is kept as a cause when
-    // the restart took an earlier one, because that timeout restarts the
-    // QP again once the resend it waited behind has left.
-    function void restarted(longint unsigned cycle, longint unsigned timeout,
-                            longint unsigned slack, restart_cause taken);
-      bit listed;
-      listed = 1'b0;
-      foreach (causes[i]) if (causes[i] == taken) listed = 1'b1;
-      if (listed) moved(cycle, timeout, slack);
-      else armed = cycle;
+    // A restart on the ACK timer of the current stretch leaves, and its
+    // first packet starts a new stretch, because the fired timer is idle
+    // until then. A restart that took an earlier timeout, which progress has
+    // overtaken since, leaves the timer as that progress armed it, so the
+    // current stretch goes on and may still run out (interface
+    // specification, section 9.4).
+    function void restarted(longint unsigned cycle, restart_cause taken);
+      foreach (causes[i]) if (causes[i] == taken) return;
+      armed = cycle;
     endfunction
 
     function void retire_writing(int unsigned psn);
@@ -170,6 +175,7 @@ package nr_tb_chk_pkg;
 
     local function void acknowledge(int unsigned psn, bit cumulative_floor);
       if (psn_before(acked, psn)) acked = psn;
+      if (psn_before(covered, psn)) covered = psn;
       if (cumulative_floor && psn_before(floor, psn)) floor = psn;
       else if (psn == ((floor + 1) & 32'h00ff_ffff)) floor = psn;
     endfunction
@@ -355,7 +361,9 @@ package nr_tb_chk_pkg;
   // requester sees it: a read response exactly at the next PSN, or an ACK,
   // atomic acknowledge, RNR NAK or sequence-error NAK that covers new PSNs.
   // Coverage stops below the oldest Read whose responses have not all
-  // arrived, because such an ACK means those responses were lost. Out-of-
+  // arrived, because such an ACK means those responses were lost, but such
+  // an ACK or sequence-error NAK still clears the counts when its PSN is
+  // newer than every PSN acknowledged before. Out-of-
   // order read responses are not progress, because the requester drops them
   // while a restart is pending. A restart that begins past the next PSN the
   // check expects is progress as well. Progress clears both counts. Neither
@@ -391,8 +399,10 @@ package nr_tb_chk_pkg;
   // that began it, or at the first packet sent while nothing was
   // outstanding, and SendSlack cycles are allowed for a packet between its
   // send and its first beat at the port, beside every cycle in which the
-  // port held tready low over the QP's timeout before it. A fired timer starts again with
-  // the restart's first packet. Causes are taken in order, each by one
+  // port held tready low over the QP's timeout before it. A fired timer
+  // starts again with the restart's first packet. A resend that goes on at a
+  // later PSN, having skipped only PSNs acknowledged in the meantime, is not
+  // a new restart. Causes are taken in order, each by one
   // restart at most. Where the specification leaves the PSN open (a
   // restart that waited, a Read or Atomic still writing its data, a read
   // response that covers earlier PSNs) the restart is accepted and counted
@@ -419,6 +429,7 @@ package nr_tb_chk_pkg;
     int unsigned        open_restarts;
     int unsigned        wrong_restarts;
     int unsigned        continued_resends;
+    int unsigned        skipped_resends;
     int unsigned        completed_resends;
     string              first_wrong;
     string              first_completed;
@@ -491,8 +502,7 @@ package nr_tb_chk_pkg;
         s.kept.retire_writing(info.psn);
         if (cause.kind == "ACK timeout") begin
           timer_restarts++;
-          s.kept.restarted(send_cycle(engine, qp, info.first_cycle), ack_timeout(engine, qp),
-                           SendSlack, cause);
+          s.kept.restarted(send_cycle(engine, qp, info.first_cycle), cause);
         end
         if (info.psn != cause.high) open_restarts++;
         if (s.kept.oldest() != s.port.oldest()) dropped_restarts++;
@@ -531,8 +541,16 @@ package nr_tb_chk_pkg;
       s.stalled = 0;
     endfunction
 
-    local function void progress(retry_state s, int unsigned psn);
+    // An ACK or sequence-error NAK that acknowledges a PSN newer than every
+    // PSN acknowledged before is progress also when it lies past a Read or
+    // Atomic still owed answers (interface specification, section 9.4), so
+    // fresh clears the counts although the acknowledged PSN stops below it.
+    local function void progress(retry_state s, int unsigned psn, bit fresh_counts);
       int unsigned limit;
+      if (fresh_counts && psn_before(s.newest, psn)) begin
+        s.retries = 0;
+        s.rnr_retries = 0;
+      end
       advance(s, psn);
       limit = psn;
       foreach (s.reads[i]) begin
@@ -621,6 +639,7 @@ package nr_tb_chk_pkg;
       bit migrated;
       bit rnr_resend;
       bit continued;
+      bit skipped;
       bit resent;
       longint unsigned sq_read;
       peer = find_qp(1 - engine, info.dest_qpn);
@@ -651,11 +670,24 @@ package nr_tb_chk_pkg;
                   send_cycle(engine, qp, info.first_cycle));
       s.kept.sent(info.psn, stop, info.opcode == 8'h0c, info.opcode inside {8'h13, 8'h14},
                   send_cycle(engine, qp, info.first_cycle));
+      continued = 1'b0;
       // A new request can leave inside a resend, and the resend then goes on
       // where it stopped. The specification does not order the two, so the
       // rest of the resend is taken as part of it, not as a new restart.
-      continued = s.resending && s.overtaken && info.psn == s.resend_next;
+      // A resend also skips the PSNs that the engine took acknowledges for
+      // while it ran, so it may go on at any later PSN that leaves no
+      // unacknowledged PSN behind.
+      skipped = s.resending && psn_before(s.last, info.psn)
+          && info.psn != ((s.last + 1) & 32'h00ff_ffff) && !psn_before(s.highest, info.psn)
+          && !migrated && s.kept.acknowledged_before(info.psn);
+      if (s.resending && s.overtaken && psn_before((s.resend_next - 1) & 32'h00ff_ffff, info.psn)
+          && !psn_before(s.highest, info.psn)
+          && (info.psn == s.resend_next || s.kept.acknowledged_before(info.psn))) begin
+        skipped = info.psn != s.resend_next;
+        continued = 1'b1;
+      end
       if (continued) continued_resends++;
+      if (skipped) skipped_resends++;
       resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
         if (starts_message(info.opcode)) s.firsts.push_back(info.psn);
@@ -721,7 +753,8 @@ package nr_tb_chk_pkg;
         end
         // A jump forward inside the PSNs already sent skips PSNs that a
         // restart must resend, so it is held to the restart rule too
-        if (psn_before(s.last, info.psn) && info.psn != ((s.last + 1) & 32'h00ff_ffff) && !migrated)
+        if (psn_before(s.last, info.psn) && info.psn != ((s.last + 1) & 32'h00ff_ffff) && !migrated
+            && !skipped)
           check_restart(engine, qp, s, info);
         if (psn_before(s.highest, stop)) s.highest = stop;
       end
@@ -729,7 +762,7 @@ package nr_tb_chk_pkg;
         s.resending = 1'b1;
         s.overtaken = 1'b0;
       end
-      if (resent || (s.resending && info.psn == s.resend_next)) begin
+      if (resent || skipped || (s.resending && info.psn == s.resend_next)) begin
         s.resend_next = (stop + 1) & 32'h00ff_ffff;
       end
       if (psn_before(s.highest, s.resend_next)) s.resending = 1'b0;
@@ -753,13 +786,13 @@ package nr_tb_chk_pkg;
         return;
       end
       case (info.syndrome[7:5])
-        3'b000: progress(s, info.psn);
+        3'b000: progress(s, info.psn, 1'b1);
         3'b001: begin
-          progress(s, (info.psn - 1) & 32'h00ff_ffff);
+          progress(s, (info.psn - 1) & 32'h00ff_ffff, 1'b0);
           if (!s.rnr_pending) s.rnr_cycle = info.last_cycle;
           s.rnr_pending = 1'b1;
         end
-        3'b011: if (info.syndrome[4:0] == 5'd0) progress(s, (info.psn - 1) & 32'h00ff_ffff);
+        3'b011: if (info.syndrome[4:0] == 5'd0) progress(s, (info.psn - 1) & 32'h00ff_ffff, 1'b1);
         default: ;
       endcase
     endfunction
@@ -911,9 +944,9 @@ package nr_tb_chk_pkg;
           "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
           retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
       $display(
-          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request",
+          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request, %0d resends continued past acknowledged PSNs",
           retry.restart_checks, retry.timer_restarts, retry.dropped_restarts, retry.open_restarts,
-          retry.wrong_restarts, retry.continued_resends);
+          retry.wrong_restarts, retry.continued_resends, retry.skipped_resends);
       $display("[check] %0d requests at PSNs of completed WRs", retry.completed_resends);
       $display("[check] %0d requests with immediate data checked, %0d mismatches",
                immediate.checked, immediate.mismatches);
