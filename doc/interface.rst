@@ -748,7 +748,8 @@ the QP from the oldest unacknowledged PSN, resending every later packet
 byte offset. A resend packet whose PSN has been acknowledged before it is
 offered to the port is not sent, so a resend can leave out such packets and
 continue at the next unacknowledged PSN. A packet already offered is sent,
-and so is a Read or Atomic whose answers were taken but not yet written.
+and a Read or Atomic whose answers were taken but not yet written can still
+be sent.
 While a restart is pending, a sequence-error NAK, a gap in
 read-response PSNs and an ACK past a Read or Atomic still owed responses are
 ignored when their PSN lies before the recovery PSN, which is the next new PSN
