@@ -213,7 +213,7 @@ the outcome seen and what is known of the cause of each.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 - Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. Both complete every WR now (they fail only the restart PSN check, next item), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
-- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), resumes a Read at its first response not yet taken when responses arrived before the walk read its record (a resume PSN per record in `nr_rtx`), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is still sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until it retires: `rx_room_lost_answers` seed 13 requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took (probed: the walk read the record 1,400 cycles before the first response was taken, and the request left 1,775 cycles after the walk pushed it). The mend, moving a reissued Read request to its slot's read progress as it leaves the lane, is not built. `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 resend a Read or Atomic whose answers the engine had taken in the same way by their ports, and `rx_room_lost_answers` seed 26 and `rnr_record_starvation` seed 2 restart on the ACK timer earlier than the check's view allows (not analysed). The responder answers every such request as a duplicate, and every CQE and page is correct in these runs. A seed sweep of the recovery tests on the tree before the restart check was corrected (82 runs and 42 more) failed only this check, in 19 runs. 12 of them pass on this tree, where three faults of the check are corrected: it took a resend that goes on past PSNs acknowledged meanwhile as a new restart, re-armed its timer view at the first packet of a restart whose timeout progress had overtaken, and counted an ACK past an owed Read or Atomic as no progress for the retry count.
+- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is still sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until it retires: `rx_room_lost_answers` seed 13 requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took (probed: the walk read the record 1,400 cycles before the first response was taken, and the request left 1,775 cycles after the walk pushed it). The mend, moving a reissued Read request to its slot's read progress as it leaves the lane, is not built. Responses taken between a restart's decision and its walk reading the Read's record (not seen in a run) would have the same effect. A mend of that window, a resume PSN per record in `nr_rtx` that the walk reissues a Read from, passed its unit case and the recovery tests it was run with, but broke `read_replay_room_drop`, `ack_past_room_drop` and `atomic_replay_room_drop` (a restart from five PSNs before the oldest unacknowledged one, and no room drop during the hold), so it was not kept (cause not analysed). `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 resend a Read or Atomic whose answers the engine had taken in the same way by their ports, and `rx_room_lost_answers` seed 26 and `rnr_record_starvation` seed 2 restart on the ACK timer earlier than the check's view allows (not analysed). The responder answers every such request as a duplicate, and every CQE and page is correct in these runs. A seed sweep of the recovery tests on the tree before the restart check was corrected (82 runs and 42 more) failed only this check, in 19 runs. 12 of them pass on this tree, where three faults of the check are corrected: it took a resend that goes on past PSNs acknowledged meanwhile as a new restart, re-armed its timer view at the first packet of a restart whose timeout progress had overtaken, and counted an ACK past an owed Read or Atomic as no progress for the retry count.
 - A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
 
@@ -276,7 +276,7 @@ Weaknesses found by reading, by probes or by the models:
 - If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested; whether the eviction can happen was not established).
 - A WR that fails in `nr_req` gets an error record, which `nr_rtx` does not refuse behind a refused request of its slot. `nr_req` writes it only while the slot has no record request outstanding and no refusal waiting to be rolled back (assertion `error_record_alone`), so it never passes a refused WQE. An error record that arrives after a fatal NAK halted the QP, or after an RNR NAK released the failed WR, completes nothing, and the flush completes that WR once in posting order, with `WC_WR_FLUSH_ERR`, so in the RNR case no CQE carries the failure's own status (the QP error event reports it). These two orders run only in the `nr_rtx` unit testbench. After an RNR NAK the flush reads from the rewound index only if the rewind reaches `nr_req` before the grant of the flush, which holds unless the rewind waits behind a restart of another QP (reasoned, not tested). An error record of a resend whose WR an acknowledge of its first copy completed meanwhile is taken as the record of a listed WR: with later records listed it leaves the send queue stopped in `nr_req` while the QP is neither halted nor moved to Error (a hang), and with the list empty it completes the WR twice (reasoned from the code, not tested). With exhausted retries an error record still completes its WR with its own status after `WC_RETRY_EXC_ERR`, not with `WC_WR_FLUSH_ERR`.
 - The resend drop compares each resend packet's PSN with a table read in the candidate stage of the TX payload buffer, in front of its row-read address path. The 24-bit compare was not synthesized, and the 2,048 by 24-bit two-port table was not checked for its macro tiling in the ASAP7 build.
-- `error_after_refused_record` and `dereg_during_read_place` did not fail on the tree before their faults were mended, so they run as regression tests only. The `nr_rtx` unit cases `case_refused_flush` and `case_failed_pair` and the `nr_rdat` unit case `case_patched_cut` failed before the mends. `dup_read_patch_atomic` seeds 10 and 14 stopped the responder of engine b before the `nr_rdat` mend. The `nr_rtx` unit cases `case_error_after_rewind`, `case_error_after_halt` and `case_walk_read_progress` failed before their mends (seed 1).
+- `error_after_refused_record` and `dereg_during_read_place` did not fail on the tree before their faults were mended, so they run as regression tests only. The `nr_rtx` unit cases `case_refused_flush` and `case_failed_pair` and the `nr_rdat` unit case `case_patched_cut` failed before the mends. `dup_read_patch_atomic` seeds 10 and 14 stopped the responder of engine b before the `nr_rdat` mend. The `nr_rtx` unit cases `case_error_after_rewind`, and `case_error_after_halt` failed before their mend (seed 1).
 - The restart PSN check models neither restart-pending nor the recovery PSN, so a NAK or an ACK past an owed answer before the recovery PSN still counts as a cause, and it does not bound a cause in time (a timeout cause listed 27,000 cycles earlier was taken in `rx_room_host_timing` seed 1). A Read with all its answers stays in its list of answers that may still be writing until a restart passes it, so its timer view can run where the engine's is cancelled. A resend that goes on past PSNs acknowledged meanwhile is accepted when every PSN before its landing is acknowledged in the answers the engine took, counted at the cycle the check sees the request, so an acknowledge taken while the packet waited for the port also counts. A resend that lands exactly at the oldest unacknowledged PSN looks the same at the port as a new restart there, so an early ACK-timer restart at that PSN inside a resend would pass. The retry check clears its counts on an ACK or sequence-error NAK past a Read or Atomic still owed answers when its PSN is newer than every PSN acknowledged before.
 - The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8).
 - The RAM wrappers of the macro build hold one-port read data in a register and apply two-port writes one cycle late. The added flops and muxes were timed only in `nr_cq`, and `make elab` checks the generic build only, so the macro wrappers are checked by lint alone.
