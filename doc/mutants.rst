@@ -268,16 +268,13 @@ therefore keep their top-level tests.
 ------------------------------
 
 The table below gives the run of ``make mutants`` in a whole ``.ci/run`` on a
-clean clone of the tree before the latest changes, six rows at once. The run
-on this tree gave the same result for each of the 28 rows it had judged when
-it was last read, and M18 and M23 were still building then. That run: 28 of
-the 30 rows killed, 2 survived (M26 ``known`` and M27 ``waived``), and no
-``ci`` row left alive. The mutant stage took about 20 minutes of that run,
-which took 50.6 minutes in all. The two top-level mutant builds that change
-the header of the inlined engine class (M18 and M23) still compile the whole
-testbench. M08 and M21 moved to their unit testbenches after that run, and
-their lines give the run of those two rows alone (section 3.1). Seen gives
-what stopped the run.
+clean clone of this tree on eight cores, beside ``make formal``, with the
+baseline taken from the suite's logs. 28 of the 30 rows were killed, 2
+survived (M26 ``known`` and M27 ``waived``), and no ``ci`` row was left
+alive. Formal and the mutant rows took about 20 minutes of that run, which
+took 43.3 minutes in all. The two top-level mutant builds that change the
+header of the inlined engine class (M18 and M23) still compile the whole
+testbench. Seen gives what stopped the run.
 
 =====  ========  ===========================  ========  ========  ======================================
 Row    Unit      Test                         Status    Result    Seen

@@ -159,7 +159,7 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_lost_answers` (seeds 1, 2, 5 and 11), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1, 2, 5, 7, 8, 10, 11, 12, 14 and 16), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read). The target is missed when gather reads of the same message are in flight (Known issues) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart@asap7` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 750 cycles, met (904 with a record walk of 11 cycles per record, 4,007 with four restart reads in flight in `nr_dma`) | `make test TEST=perf_resend_burst` |
@@ -171,10 +171,10 @@ Known issues, never here.
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL of this tree before the `nr_rdat` duplicate change, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
-| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 2,700 cycles a CPU second (17.7 s of CPU time; the build of the tree before this one gives 16 s alone on the same host) | `make test TEST=write_basic` |
-| Suite of this tree, eight tests at once, in the CI run below | 189 passed, 0 failed, 9 known failures (`perf_write_4k`, `perf_small_writes`, `perf_nak_window` seeds 7 and 9 and seed 9 on the macro build, `fence_after_atomics` seed 1, `rx_room_host_timing` seeds 1 and 5, `rx_room_lost_answers` seed 8) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, `formal`, every mutant row) on a clean clone of the code of this tree (before the last README and known-issue text edits) with an empty HOME, on eight cores with one 17-second test beside it | Passed in 56.6 minutes, with 311.7 minutes of user and 16.2 of system CPU time | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 328 minutes of CPU time, so two cores would need at least 164 minutes, over the 60 allowed | `.ci/run` |
+| Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 3,400 cycles a CPU second (14 s of CPU time) | `make test TEST=write_basic` |
+| Suite of this tree, eight tests at once, in the CI run below | 197 passed, 0 failed, 13 known failures (`perf_write_4k`, `perf_small_writes`, `perf_nak_window` seeds 7 and 9 and seed 9 on the macro build, `fence_after_atomics` seed 1, `rx_room_lost_answers` seeds 13, 20, 22, 26 and 30, `rx_room_host_timing` seed 2, `rnr_record_starvation` seed 2) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of this tree (before the last README text edits) with an empty HOME, on eight cores with nothing else running | Passed in 43.3 minutes, with 283.8 minutes of user and 14.4 of system CPU time | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 298 minutes of CPU time, so two cores would need at least 149 minutes, over the 60 allowed. Measured parts on this host: a `top` build from an empty cache 1,854 CPU seconds, `top_asap7` 2,085, the unit builds 2,292 (before the `nr_rtx` testbench was verilated without the gate pass, which cut its verilation from 339 to 16.5 seconds), formal 604, lint 60, elab 54 | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -284,7 +284,7 @@ Weaknesses found by reading, by probes or by the models:
 Sign-off:
 
 - Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 328 minutes of CPU time on eight cores (56.6 minutes of wall-clock time) on this host, where the tree before it took 136 minutes (25 minutes) on an earlier host and a single test runs about half as fast as there, so on two cores it would take at least 164 minutes, over the 60 allowed. The two-core run was not measured.
+- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time) on this host, so on two cores it would take at least 149 minutes, over the 60 allowed. The builds alone take about 104 CPU minutes, the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design), and the simulations of the suite 68. Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
 - Coverage was measured on the RTL of this tree before the `nr_rdat` duplicate change, which is not in the figure. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (not found why), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
