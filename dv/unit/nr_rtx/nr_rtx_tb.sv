@@ -1573,8 +1573,6 @@ module nr_rtx_tb;
   // the error once the WR ahead is acknowledged, and the QP is halted
   task automatic case_gather_error(nr_slot_t slot);
     nr_rec_t     rec;
-    nr_rec_hdr_t header;
-    nr_sge_t     none   [$];
     fill(slot, 24'h001200, 3, 3, 4);
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
     post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
@@ -1583,16 +1581,7 @@ module nr_rtx_tb;
     settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
 
-    header           = '0;
-    header.slot      = slot;
-    header.wr_id     = posted[1].wr_id;
-    header.wqe_index = posted[1].wqe_index;
-    header.opcode    = posted[1].opcode;
-    header.signaled  = 1'b1;
-    header.flush     = 1'b1;
-    header.status    = WC_LOC_PROT_ERR;
-    header.first_psn = posted[1].first + 2;
-    drive_alloc(header, none);
+    drive_error_record(slot, posted[1], posted[1].first + 2);
     wait_for_rsp(slot, REC_OK, rec);
     settle();
     check(seen_cq.size() == 0 && seen_uevent.size() == 0,
