@@ -207,99 +207,108 @@ with the earlier constraints. The physical design document describes the
 
 ## Known issues
 
-Each line names an issue and its reason. Tests in `dv/tests/cases/known_issues.txt`
-still run in `make test` and are reported as known failures; that file gives
-the outcome seen and what is known of the cause of each.
+Each line names an issue and its reason. The tests listed in
+`dv/tests/cases/known_issues.txt` still run in `make test` and are reported as
+known failures. That file gives the outcome seen in each and what is known of
+its cause.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. Both complete every WR now (they fail only the restart PSN check, next item), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
-- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is still sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until it retires: `rx_room_lost_answers` seed 13 requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took (probed: the walk read the record 1,400 cycles before the first response was taken, and the request left 1,775 cycles after the walk pushed it). The mend, moving a reissued Read request to its slot's read progress as it leaves the lane, is not built. Responses taken between a restart's decision and its walk reading the Read's record (not seen in a run) would have the same effect. A mend of that window, a resume PSN per record in `nr_rtx` that the walk reissues a Read from, passed its unit case and the recovery tests it was run with, but broke `read_replay_room_drop`, `ack_past_room_drop` and `atomic_replay_room_drop` (a restart from five PSNs before the oldest unacknowledged one, and no room drop during the hold), so it was not kept (cause not analysed). `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 resend a Read or Atomic whose answers the engine had taken in the same way by their ports, and `rx_room_lost_answers` seed 26 and `rnr_record_starvation` seed 2 restart on the ACK timer earlier than the check's view allows (not analysed). The responder answers every such request as a duplicate, and every CQE and page is correct in these runs. A seed sweep of the recovery tests on the tree before the restart check was corrected (82 runs and 42 more) failed only this check, in 19 runs. 12 of them pass on this tree, where three faults of the check are corrected: it took a resend that goes on past PSNs acknowledged meanwhile as a new restart, re-armed its timer view at the first packet of a restart whose timeout progress had overtaken, and counted an ACK past an owed Read or Atomic as no progress for the retry count.
-- A QP was reported to hang after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, and the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN now restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop` make the engine drop a Read's responses for room while ACKs cover that Read, and pass. The reported hang itself has not been reproduced, before or after these changes.
 
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. Both complete every WR now (they fail only the restart PSN check, next item), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
+- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until the Read retires. Responses taken between a restart's decision and its walk reading the Read's record would have the same effect (not seen in a run). Moving a reissued Read request to its slot's read progress as it leaves the lane would mend both, and is not built. The responder answers every such request as a duplicate, so no data is lost or written twice. The known failures of the restart PSN check below show this fault.
+- A hang has been reported after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. It has not been reproduced. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and so do `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop`, in which the engine drops a Read's responses for room while ACKs cover that Read.
+- A QP of `request_loss_replay` seeds 4, 8, 10 and 12 ended in RETRY_EXC_ERR after its peer had acknowledged every PSN, on a tree older than this one. The QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. The cause was not analysed. Seed 4 runs in the suite and passes on this tree, and seeds 8, 10 and 12 are not in the suite.
+
+Known failing tests, by name and seed:
+
+- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9 and `perf_nak_window@asap7` seed 9 complete with every CQE and page correct and fail only their figures (targets missed, below).
+- `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
+- `rx_room_lost_answers` seed 13 fails only the restart PSN check. It requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took. A probe shows an ACK-timer restart decided while the responses still waited behind slow host writes, a walk that read the Read's record 1,400 cycles before the first response was taken, and a request that left the retransmission lane 1,775 cycles after the walk pushed it (the resend fault above). Why the request waited that long in the lane was not probed.
+- `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 fail only the restart PSN check. Each sends again a Read or Atomic whose answers the engine had taken. Their port traces fit the cause of seed 13, but the runs were not probed (cause not analysed).
+- `rx_room_lost_answers` seed 26 and `rnr_record_starvation` seed 2 fail only the restart PSN check, with a restart on the ACK timer earlier than the check's view of the timer allows (cause not analysed).
+- Every CQE and page is correct in the runs that fail the restart PSN check.
 
 Targets missed, with the best figure:
 
-- `fence_after_atomics` (seed 1): a fenced Read with five SGEs left 2,209 cycles after the last response of the fenced Read ahead of it, under link loss, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). Every CQE and the wire order are correct. 509 cycles come from `nr_req`, which read the fenced WQE twice: a stale read of a later multi-SGE WQE, left by the grant that the fence refused, held the SGE park when the woken grant's WQE arrived, so that grant ended with its whole quantum and the WQE was read again. A change that made such a stale holder give up the park once its grant was seen to have ended gave 1,699 cycles and was not kept, because with it `packet_filters` seed 1 ended a QP in RETRY_EXC_ERR after one resend where its retry count is 2 (cause not analysed). Seed 2 passes.
+- RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`). The best figure measured, 70.50 %, is of the tree of commit 3ce5783. Every CQE and page is correct. The flow probe of that run shows gather reads held at the `nr_dma` port in 7.0 % of the cycles, while the read cutter of `nr_req` presents a gather read in only 8.1 % of them and translation answers wait for it. The cutter waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3). The target needs about 780 beats of that buffer against 768 (reasoned).
+- 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles. The target needs about 1.33 such operations a cycle (reasoned), and the re-pipelining of the tracker that it calls for is not built.
 - Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 895 cycles against 680 (`make test TEST=perf_nak_window SEED=9`, the same on the ASAP7 macro build). `perf_nak_window` sends one 160 KB Write at PMTU 4096 and loses one packet, and the seed sets which packet and how long the NAK is held. Over seeds 1 to 16 it gives 617 cycles when the NAK meets no gather read in flight and 617 to 895 when it follows up to eight 4 KB gather reads issued for later packets, and 5 of the 16 seeds exceed the bound. The restart read's data returns on the host read channel behind the data of those reads, and that channel carries one beat a cycle, the same as the egress port. The bound would hold for every timing only if the request lane kept fewer than about two 4 KB reads in flight per QP, which would cut one QP's Write rate to a quarter of the port or less (reasoned, `nr_req` datasheet, section 3), so the lane is not limited.
-- RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`; 70.50 % with the `nr_dma` change alone). Every CQE and page is correct. Reorder-buffer room in `nr_dma` is now taken per admitted read, and gather reads are held at its port in 7.0 % of the cycles where they were held in 28.2 %. The limit has moved to the read cutter of `nr_req`, which presents a gather read in only 8.1 % of the cycles while translation answers wait for it. It waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3): 92 % needs about 780 beats of it against 768 (reasoned).
-- 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The page walks that installed a whole line of page-table entries into the sets of neighbouring keys and evicted the measured translations are fixed, and WQE batch reads stay in flight in chains. The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles; the target needs about 1.33 such operations a cycle (reasoned). The re-pipelining of the tracker is not built.
-- Read responses at PMTU 256: the `nr_rtx` placement takes 5.4 cycles per response with 1 SGE and 5.6 with 16 (`make test TEST=nr_rtx`, placement rate case, before the placement queues were deepened), against about 5 at line rate. This is a figure of the Read path, not a target of the requirements.
 
-Design items not built:
+Design items not built, or built another way than the architecture states:
 
-- Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx` as the architecture states. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
+- Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx`. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
 - A duplicate Read inside a Read that `nr_rdat` has fetched restarts that Read in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or another cut is already set, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
-- Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients still take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests now overlap.
-- The scheduler side of grant-order emission (DR-30) is built: a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them, and no test checks a retransmission that overtakes a held grant on the wire.
-- The RNR park (DR-28) reaches the scheduler on the grant-return path (`park_only` returns of `nr_req`), not on the ordered wake path of `nr_rtx` that the architecture names.
+- A duplicate Read that restarts no Read is answered at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool. The architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that wait would give, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8).
+- Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests overlap.
+- Grant-order emission (review case DR-30) is built in the scheduler, where a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them. No test checks a retransmission that overtakes a held grant on the wire.
+- The RNR park (review case DR-28) reaches the scheduler on the grant-return path (`park_only` returns of `nr_req`), not on the ordered wake path of `nr_rtx`.
 - The fence returns the grant with the Read/Atomic limit reason, because the grant return's reason field has no free code. The behaviour is the one the architecture states.
 - Atomics are issued one at a time on the host bus, about 500 cycles each, because all use one AXI ID.
 
 Weaknesses found by reading, by probes or by the models:
 
-- A go-back-N resend of a four-packet Write left as two packets and then two more about 500 cycles later (`path_migration` seed 1, before the resend re-arms the ACK timer). The cause in `nr_req` is not found.
-- `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart already in the queue but not yet taken still lets an ACK timeout count a retry. A loop still waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
-- The `nr_rtx` placement continues from a kept walk position only for a record that owns its entry in an 8-entry table indexed by the low record bits; other responses walk the whole SGE list.
-- The DEREG_MR drain holds only while every client reports the bytes of each translated piece it drops. A missed drop path would leave the epoch busy and hang the next DEREG_MR, and nothing checks for bytes never used. The drop paths of `nr_rdat` for a failed or cancelled QP are checked against the translated bytes in its unit testbench. The QP-error drop path of `nr_rsp` is not exercised by the tests. An atomic counts 8 bytes, so an unaligned atomic split over two pages under two epochs would not drain. DEREG_MR also waits for accesses translated under other keys before the flip.
-- `nr_ctx` decides a deferred fill on the pending-doorbell row, not on the QPN's own bit, so some QPs without a deferred doorbell get a fill with the deferred bit and a wake that does nothing. A MODIFY of a QP whose fill kept its index back can queue it in `nr_sched` without the seven-way check (read from the code). The map loader takes the lowest marked QPN of a row and tries only a set with a way no unit holds. A dropped inbound request still gets no claim on the next way to come free.
-- The `nr_req` TX payload buffer reads a row without checking that it has been written and relies on timing (an assertion checks it, and it did not fire). Its whole-packet promise waits for the packet's last row to be written, which can delay a frame start by a few cycles.
-- A slice bus operation needs all six owners ready, so one stalled owner stops every fill and command. RX descriptors arrive in one ordered stream, so a response waiting for `rx_rsp` holds back the requests behind it.
-- `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt. The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
-- A QP moved to SQ Error or Error while it was listed in its SL stays linked there, so its SL is served past its debt until that QP is popped, and the other QPs popped from it meanwhile are granted and charged as usual, which can exceed the share bound of the interface specification for that time. The exemption is counted against the SL the QP has at the move. A QP waiting in the pacing calendar at the move is flushed when its bucket comes due, up to 63 `PACE_TICK` periods later. A restart wake for a QP already on an SL list still leaves it there.
-- Placement in `nr_rtx` keeps at most 16 jobs waiting for their write responses, which decide the WR's status, so with 1,500-cycle writes it completes about one response every 94 cycles, although the rows are released earlier.
-- A request parked in `nr_mpt` for want of an answer credit passes the key check again on replay, so a DEREG_MR in between can answer its first pieces and refuse the rest. The entry reserve per client is zero at the formal size and is not proved.
-- In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
-- A MODIFY_QP of a QP that `nr_req` stopped on its own is checked against Error and completes the move itself, raising the QP error event once. `modify_near_internal_error` passes, but on seed 1 every MODIFY ran after the internal move, so the case where the command wins the race is not covered.
-- The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
-- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client. A restart walk reads one record every six cycles for one SGE and three more for every further SGE, the pace of the record reader of `nr_rtx`, so a resend of one-packet messages shorter than 256 bytes runs below the port rate. The `nr_dma` bus writer's block-table lookup has not been timed.
-- The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
-- `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
-- The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
-- `nr_rdat` answers every duplicate Read that restarts no Read at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool, where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that the wait gave, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8). The wait held the one execution stage of `nr_rdat`, and with it `rsp_op` and the receive path of every QP, for thousands of cycles behind duplicates (`nr_rdat` datasheet, section 3.10). A duplicate Atomic still holds that stage for its ring read, about 500 cycles, and while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can still stop the receive path of the others for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
-- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in the fence tests (`fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error`, `fence_after_atomics`), and 2,370 cycles in `fence_after_read` seed 1, where about 9,900 were seen on an earlier tree. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response was dropped inside the engine. The extra time is the read of the fenced WQE's further SGEs and a second read of that WQE.
-- The retry check counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted.
-- The receive descriptor queue of `nr_pkt` now holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. `rnr_record_starvation` passes and drops no frame for the share without payload, where an earlier tree dropped 217. Engine b drops 240 frames for buffer room, none of them answers. On the earlier tree `nr_ctx` passed `nr_rtx` one response about every 64 cycles in the test's completion phase, and which receive-side condition of `nr_rtx` held it was not probed. The `nr_rtx` placement takes about one response every 6 cycles at the testbench's write latency (reasoned), against one every 5 at line rate for PMTU 256.
+- A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
+- `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
+- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8).
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
-- The running retry check sets its acknowledged PSN to the PSN before every restart, so a restart past a PSN that was not answered has its counts cleared there. The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that `nr_ctx` passes to `nr_rtx` (so a drop inside `nr_rtx` itself is not seen), but it accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), its causes are not bounded in time, and resends after an RNR NAK and on a migrated path are not checked.
-
-- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, as section 9.4 of the interface specification counts it as progress when it arrives, but answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
-- `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
-- A release of a flush watch entry of `nr_cmd` and a drop of another entry in the same cycle left the released entry valid, so its flush done could be raised twice. Both now clear the entry, and an assertion checks one done per watch, but no top-level test was seen to reach the same-cycle case.
-- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
-- `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data; no test stalls one of them. Every 4 KB read now waits about 16 cycles while its blocks are taken one a cycle.
-- A QP already on an SL list when it is parked for an RNR backoff is still granted once, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
-- `dr28_rnr_park` would probably also have passed before the park flag, because `nr_req`'s own RNR-wait flag already refuses such grants.
+- `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, because section 9.4 of the interface specification counts it as progress when it arrives. Answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
 - `nr_rtx` accepts an ACK only up to the newest sent PSN, so an ACK at a later PSN of a Read whose request is the newest packet sent is dropped and counted as unexpected. An ACK past such a Read whose responses were lost is recovered by the ACK timer rather than as an implicit NAK.
+- The `nr_rtx` placement continues from a kept walk position only for a record that owns its entry in an 8-entry table indexed by the low record bits. Other responses walk the whole SGE list.
+- The `nr_rtx` placement of a long Read at PMTU 256 runs below line rate, which is one response every 5 cycles. A 64-response Read answered back to back reaches its CQE in 391 cycles with 1 SGE and 404 with 16 SGEs, about 6.1 and 6.3 cycles a response (`make test TEST=nr_rtx`, placement rate case). Placement keeps at most 16 jobs waiting for their write responses, which decide the WR's status, so with 1,500-cycle host writes it completes about one response every 94 cycles, although the rows are released earlier.
 - A record of `nr_rtx` is released, resent or placed only once its SGE plan is stored, and after reset that means once the SGE pool has finished loading. The flag lookups on the record read and release paths, and the restart decision that `nr_rdat` makes between its probe key RAM and its intake RAM write, have not been timed.
-- A QP cancelled in `nr_rdat` by a move to Error or Reset still reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
-- If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested; whether the eviction can happen was not established).
-- A WR that fails in `nr_req` gets an error record, which `nr_rtx` does not refuse behind a refused request of its slot. `nr_req` writes it only while the slot has no record request outstanding and no refusal waiting to be rolled back (assertion `error_record_alone`), so it never passes a refused WQE. An error record that arrives after a fatal NAK halted the QP, or after an RNR NAK released the failed WR, completes nothing, and the flush completes that WR once in posting order, with `WC_WR_FLUSH_ERR`, so in the RNR case no CQE carries the failure's own status (the QP error event reports it). These two orders run only in the `nr_rtx` unit testbench. After an RNR NAK the flush reads from the rewound index only if the rewind reaches `nr_req` before the grant of the flush, which holds unless the rewind waits behind a restart of another QP (reasoned, not tested). An error record of a resend whose WR an acknowledge of its first copy completed meanwhile is taken as the record of a listed WR: with later records listed it leaves the send queue stopped in `nr_req` while the QP is neither halted nor moved to Error (a hang), and with the list empty it completes the WR twice (reasoned from the code, not tested). With exhausted retries an error record still completes its WR with its own status after `WC_RETRY_EXC_ERR`, not with `WC_WR_FLUSH_ERR`.
+- The DEREG_MR drain holds only while every client reports the bytes of each translated piece it drops. A missed drop path would leave the epoch busy and hang the next DEREG_MR, and nothing checks for bytes never used. The drop paths of `nr_rdat` for a failed or cancelled QP are checked against the translated bytes in its unit testbench. The QP-error drop path of `nr_rsp` is not exercised by the tests. An atomic counts 8 bytes, so an unaligned atomic split over two pages under two epochs would not drain. DEREG_MR also waits for accesses translated under other keys before the flip.
+- A request parked in `nr_mpt` for want of an answer credit passes the key check again on replay, so a DEREG_MR in between can answer its first pieces and refuse the rest. The entry reserve per client is zero at the formal size and is not proved.
+- `nr_ctx` decides a deferred fill on the pending-doorbell row, not on the QPN's own bit, so some QPs without a deferred doorbell get a fill with the deferred bit and a wake that does nothing. A MODIFY of a QP whose fill kept its index back can queue it in `nr_sched` without the seven-way check (read from the code). The map loader takes the lowest marked QPN of a row and tries only a set with a way no unit holds. A dropped inbound request gets no claim on the next way to come free.
+- A slice bus operation needs all six owners ready, so one stalled owner stops every fill and command. RX descriptors arrive in one ordered stream, so a response waiting for `rx_rsp` holds back the requests behind it.
+- The receive descriptor queue of `nr_pkt` holds one entry per RX buffer row plus a quarter share for frames without payload (640 entries in a RAM), so a frame with payload is dropped only for buffer room. In `rnr_record_starvation` seed 1 no frame is dropped for the share without payload, and engine b drops 240 frames for buffer room, none of them answers.
+- The `nr_pkt` header build has no spare cycle at one packet every 3 cycles.
+- The `nr_req` TX payload buffer reads a row without checking that it has been written and relies on timing. The assertion `row_read_after_write` checks it and has not fired. Its whole-packet promise waits for the packet's last row to be written, which can delay a frame start by a few cycles.
+- `nr_req` drops the WQE reads in flight when a grant ends by its quantum, so one QP alone restarts its read window every 128 Writes. A multi-SGE WQE costs two host reads in a row. A second restart of the same QP holds the restart queue for other QPs. A move to SQ Error or Error waits in `nr_cmd` while its 16-entry flush done table is full, and no test fills the table. A rewind of the `nr_req` fetch index by an RNR NAK or a refused record that lands between the query and the modify of a move is not seen, so the flush done event can come before the CQE writes of the WRs fetched again in flush mode. If the last WR below the producer index was unfetched at the query and then completed unsignaled before the move reached `nr_rtx`, its flush done entry is never released (reasoned, a window of a few cycles).
+- An assertion of `nr_cmd` checks one flush done per flush watch entry, but no top-level test was seen to release one entry in the same cycle as another entry is dropped.
+- A WR that fails in `nr_req` gets an error record, which `nr_rtx` does not refuse behind a refused request of its slot. `nr_req` writes it only while the slot has no record request outstanding and no refusal waiting to be rolled back (assertion `error_record_alone`), so it never passes a refused WQE. An error record that arrives after a fatal NAK halted the QP, or after an RNR NAK released the failed WR, completes nothing, and the flush completes that WR once in posting order, with `WC_WR_FLUSH_ERR`, so in the RNR case no CQE carries the failure's own status (the QP error event reports it). These two orders run only in the `nr_rtx` unit testbench. After an RNR NAK the flush reads from the rewound index only if the rewind reaches `nr_req` before the grant of the flush, which holds unless the rewind waits behind a restart of another QP (reasoned, not tested). An error record of a resend whose WR an acknowledge of its first copy completed meanwhile is taken as the record of a listed WR. With later records listed it leaves the send queue stopped in `nr_req` while the QP is neither halted nor moved to Error (a hang), and with the list empty it completes the WR twice (reasoned from the code, not tested). With exhausted retries an error record still completes its WR with its own status after `WC_RETRY_EXC_ERR`, not with `WC_WR_FLUSH_ERR`.
 - The resend drop compares each resend packet's PSN with a table read in the candidate stage of the TX payload buffer, in front of its row-read address path. The 24-bit compare was not synthesized, and the 2,048 by 24-bit two-port table was not checked for its macro tiling in the ASAP7 build.
-- `error_after_refused_record` and `dereg_during_read_place` did not fail on the tree before their faults were mended, so they run as regression tests only. The `nr_rtx` unit cases `case_refused_flush` and `case_failed_pair` and the `nr_rdat` unit case `case_patched_cut` failed before the mends. `dup_read_patch_atomic` seeds 10 and 14 stopped the responder of engine b before the `nr_rdat` mend. The `nr_rtx` unit cases `case_error_after_rewind`, and `case_error_after_halt` failed before their mend (seed 1).
-- The restart PSN check models neither restart-pending nor the recovery PSN, so a NAK or an ACK past an owed answer before the recovery PSN still counts as a cause, and it does not bound a cause in time (a timeout cause listed 27,000 cycles earlier was taken in `rx_room_host_timing` seed 1). A Read with all its answers stays in its list of answers that may still be writing until a restart passes it, so its timer view can run where the engine's is cancelled. A resend that goes on past PSNs acknowledged meanwhile is accepted when every PSN before its landing is acknowledged in the answers the engine took, counted at the cycle the check sees the request, so an acknowledge taken while the packet waited for the port also counts. A resend that lands exactly at the oldest unacknowledged PSN looks the same at the port as a new restart there, so an early ACK-timer restart at that PSN inside a resend would pass. The retry check clears its counts on an ACK or sequence-error NAK past a Read or Atomic still owed answers when its PSN is newer than every PSN acknowledged before.
-- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8).
+- `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data. No test stalls one of them. Every 4 KB read waits about 16 cycles while its blocks are taken one a cycle.
+- Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client. A restart walk reads one record every six cycles for one SGE and three more for every further SGE, the pace of the record reader of `nr_rtx`, so a resend of one-packet messages shorter than 256 bytes runs below the port rate. The `nr_dma` bus writer's block-table lookup has not been timed.
+- `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt. The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
+- A QP moved to SQ Error or Error while it was listed in its SL stays linked there, so its SL is served past its debt until that QP is popped, and the other QPs popped from it meanwhile are granted and charged as usual, which can exceed the share bound of the interface specification for that time. The exemption is counted against the SL the QP has at the move. A QP waiting in the pacing calendar at the move is flushed when its bucket comes due, up to 63 `PACE_TICK` periods later.
+- A QP already on an SL list when it is parked for an RNR backoff is granted once more, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
+- `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
+- A QP cancelled in `nr_rdat` by a move to Error or Reset reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
+- A duplicate Atomic holds the one execution stage of `nr_rdat` for its ring read, about 500 cycles, and also while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can stop the receive path of the others (`rsp_op`) for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
+- If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested, and whether the eviction can happen was not established).
+- In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
+- The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
+- A MODIFY_QP of a QP that `nr_req` stopped on its own is checked against Error and completes the move itself, raising the QP error event once. `modify_near_internal_error` passes, but on seed 1 every MODIFY runs after the internal move, so the case where the command wins the race is not covered.
+- The slices treat the AV attribute as loading the P_Key index and timeout too. `nr_cmd` supplies the current values for a MODIFY without those attributes.
+- `nr_cq` error tags rely on CQE write responses returning in order, which the flush done hold of `nr_cmd` also relies on and an assertion checks. After a CQE write error the ring has a hole that software sees only through the CQ error event.
+- The fence wake takes 680 to 2,209 cycles from the last response of the Read or Atomic ahead to the first packet of the fenced WR in `fence_read_restart`, `fence_rnr_rewind`, `fence_flush_error` and `fence_after_atomics`, and 2,370 cycles in `fence_after_read` seed 1. The tests measure at the engine's receive port, so a response that the engine drops inside would make a wake look longer. In `fence_after_atomics` seed 1 no response is dropped inside the engine.
 - The RAM wrappers of the macro build hold one-port read data in a register and apply two-port writes one cycle late. The added flops and muxes were timed only in `nr_cq`, and `make elab` checks the generic build only, so the macro wrappers are checked by lint alone.
 
 Sign-off:
 
-- Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed. The gate-level reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later, but `make gls` has not been run.
-- CI runs `lint`, `elab`, the unit and top-level builds, every test, `formal` and every mutant row. Coverage (56 minutes of builds and runs from scratch at a load average of 20 to 25) runs outside CI, because with it the run would not fit the time that CI allows on two cores. The requirements ask for it in CI. The run as it is used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time) on this host, so on two cores it would take at least 149 minutes, over the 60 allowed. The builds alone take about 104 CPU minutes, the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design), and the simulations of the suite 68. Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
-- Coverage was measured on the RTL of this tree before the `nr_rdat` duplicate change, which is not in the figure. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (not found why), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
-- Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, `doc/mutants.rst`, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`: it halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
-- `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. On an earlier run at a load average near 25 both reached the limit, so a pass on a busier host is not assured.
-- `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (an earlier tree). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. The plan is to decide the non-loop issue a cycle early and register the slot, with one address copy per 128-entry row group, to register a one-hot source decode in stage 1, and to split the loop pass into a pop stage and an update stage with forwarding. None of it is built.
-- Synthesis covers eight units (table above), and `nr_tmr` now meets the clock before placement. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run. `make pnr UNITS=nr_cq` was started and stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23: placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
-- `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
-- `make soak` has not been run with its full 50,000 messages, nor with the full forms of `xlat_thrash` and `cache_churn`. Its shortened run of 1,024 messages passes (see the measured results).
+- Every unit is timed with one SDC whose port budgets assume a 200 ps clock insertion delay. The minimum input delay of 250 ps and the minimum output delay of -250 ps meet at one point, so a path between two units is checked for hold by the two units' runs. The maximum budgets (500 ps each side) do not add up, so setup between units is not timed. Ports carry an 18 fF load and a BUFx4 driver with a 60 ps input slew. On a unit, `rst_n` is a timed input, and `make synth` checks recovery and removal against an ideal reset net, while the layout flow checks them through the unit's buffered tree. The route from the synchronizer of `nr_top` to the units is not timed.
+- `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (commit ca60399, table above). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. Deciding the non-loop issue a cycle early and registering the slot, with one address copy per 128-entry row group, registering a one-hot source decode in stage 1, and splitting the loop pass into a pop stage and an update stage with forwarding would address those paths (reasoned). None of it is built.
+- `nr_sched` misses the clock before placement by 1,091.3 ps at 3,832 endpoints (commit 04e9f8d, table above). Its failing paths have not been analysed.
+- Synthesis gives figures for nine units (table above), most of them of trees older than this one. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run, although its reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later. `make pnr UNITS=nr_cq` was stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23. Placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
+- Coverage runs outside CI, although the requirements ask for it in CI, because with it the run would not fit the 60 minutes that CI allows on two cores. `make coverage` takes 56 minutes of builds and runs from scratch at a load average of 20 to 25. The CI run without coverage used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time), so on two cores it would take at least 149 minutes (measured results). The builds take about 104 CPU minutes, the simulations of the suite 68 and the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design). Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
+- Coverage was measured on the RTL and tests of commit 3f4e662, older than this tree. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (cause not found), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
+- Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, mutant testing document, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`. It halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
+- `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. At a load average near 25 both models have also been seen to reach the limit, so a pass on a busier host is not assured.
+- `no_translation_after_dereg` and `dereg_after_walks` are proved to 14 cycles only. An unbounded run of the `nr_mpt` harness outside `make formal`, on a tree older than this one, proved `dereg_after_drain` and `done_after_accept` and left the other two undecided.
+- `make soak` has not been run with its full 50,000 messages, nor with the full forms of `xlat_thrash` and `cache_churn`. Its shortened run of 1,024 messages passes (measured results).
 
 Verification:
 
-- Every request with immediate data is checked on the wire against its WQE: the bytes must be in WQE byte order, and SE must equal the WR's solicited flag.
-- `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` drop no received frame for room (COUNTERS[14] stays 0). `rx_room_host_timing` and `rx_room_lost_answers` run the same traffic with host write responses after 1,100 cycles and reach those drops. A test whose link loses none of an engine's requests or answers marks that engine, and any RETRY_EXC_ERR there fails. The retry check sets its acknowledged PSN to the PSN before every restart, so an ACK that repeats a PSN counts as progress there, and a QP that loops without RETRY_EXC_ERR is caught only by the completion limit. `request_loss_replay` seed 4 (and seeds 8, 10 and 12) ended a QP in RETRY_EXC_ERR after its peer had acknowledged every PSN on a tree with the recovery PSN rule but before the deeper restart order queue and the owed restarts; the QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. It passes on this tree; which of the two changes mends it was not analysed.
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
-- `nr_mpt` and `nr_dma` have unit testbenches of their own now: `nr_mpt` against an independent page-table model in each client's answer order, `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
-- Several directed tests still fix run-time values that the requirements ask to randomize (listed in `doc/verification.rst`). The perf tests use IPv4 only.
+- `nr_mpt` is checked in its unit testbench against an independent page-table model in each client's answer order, and `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
+- Several directed tests fix run-time values that the requirements ask to randomize (listed in the top-level verification document). The perf tests use IPv4 only.
+- Every request with immediate data is checked on the wire against its WQE. The bytes must be in WQE byte order, and SE must equal the WR's solicited flag.
+- `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` drop no received frame for room (COUNTERS[14] stays 0). `rx_room_host_timing` and `rx_room_lost_answers` run the same traffic with host write responses after 1,100 cycles and reach those drops. A test whose link loses none of an engine's requests or answers marks that engine, and any RETRY_EXC_ERR there fails.
+- The running retry check sets its acknowledged PSN to the PSN before every restart, so an ACK that repeats a PSN counts as progress there, a restart past a PSN that was not answered has its counts cleared there, and a QP that loops without RETRY_EXC_ERR is caught only by the completion limit. It counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted. It clears its counts on an ACK or sequence-error NAK past a Read or Atomic still owed answers when its PSN is newer than every PSN acknowledged before.
+- The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that `nr_ctx` passes to `nr_rtx`, so a drop inside `nr_rtx` itself is not seen. It accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), and resends after an RNR NAK and on a migrated path are not checked. It models neither restart-pending nor the recovery PSN, so a NAK or an ACK past an owed answer before the recovery PSN still counts as a cause, and it does not bound a cause in time (a timeout cause listed 27,000 cycles earlier is taken in `rx_room_host_timing` seed 1). A Read with all its answers stays in its list of answers that may still be writing until a restart passes it, so its timer view can run where the engine's is cancelled. A resend that goes on past PSNs acknowledged meanwhile is accepted when every PSN before its landing is acknowledged in the answers the engine took, counted at the cycle the check sees the request, so an acknowledge taken while the packet waited for the port also counts. A resend that lands exactly at the oldest unacknowledged PSN looks the same at the port as a new restart there, so an early ACK-timer restart at that PSN inside a resend would pass.
+- `error_after_refused_record` and `dereg_during_read_place` also pass without the RTL mends of the faults they are named for, so they serve as regression tests only.
+- `dr28_rnr_park` probably passes without the scheduler's RNR park flag too, because `nr_req`'s own RNR-wait flag also refuses the grants it checks (reasoned, not run).
 - The flow probe sees only the unit ports. Tracker records, RX buffer use and space reserved but not yet filled in the reorder and payload buffers are not probed.
 - The AXI5 `AtomicCompare` data placement in `nr_dma` and in the host memory model follows the engineers' reading of the AXI5 rules, not a check against the specification text.
 - The ASAP7 `fakeregfile` write mask is assumed active high.
