@@ -86,16 +86,11 @@ File                Contents
 
 ``make coverage JOBS=3`` was run with ``NR_TEST_JOBS=3`` at ``nice -n 15``
 on the shared build host, under a load average of 20 to 25, on the RTL and
-tests of this tree. A first run on the list of 73 top-level runs built every
-testbench in 42 minutes (19 for the unit testbenches, 23 for the top level)
-and made its 106 runs and the merge in 14 minutes. All of them passed. It gave 96.0% of
-the line points (1,623 of 1,691), 96.6% of the branch points (3,209 of
-3,322) and 110 of the 117 cover bins. The list then gained the 62 suite
-lines that section 1 does not leave out, and a second run kept the builds
-of the first and made 168 runs in 23 minutes, the unit testbenches on seeds
-1, 2 and 3 and the 135 top-level runs. Every run passed, so no data was left
-out. The figures below are those of the second run. The target reports a
-failure only for the 6 unhit cover bins.
+tests of commit ``3f4e662``. The builds of every testbench took 42 minutes
+(19 for the unit testbenches, 23 for the top level). With the builds kept,
+the 168 runs (the unit testbenches on seeds 1, 2 and 3 and the 135 top-level
+runs) and the merge took 23 minutes. Every run passed, so no data was left
+out. The target reports a failure only for the 6 unhit cover bins.
 
 The following table gives the figures printed by the target.
 
@@ -152,8 +147,7 @@ and ``recv_too_small`` and ``recv_sges`` pass with the CQEs the model
 predicts. The covergroups that sample the NAKs sent, the local length
 completion and the 16-SGE receive WQE do not see those events, and why was
 not looked into. No test sends a Read whose response PSNs wrap, so the
-``psn_wrap`` bin of Read responses is a hole of the tests. The RNR NAK
-sent, unhit on the list of 73 runs, was hit by the added lines.
+``psn_wrap`` bin of Read responses is a hole of the tests.
 
 3 Cover points
 ==============

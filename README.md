@@ -292,7 +292,7 @@ Sign-off:
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (commit ca60399, table above). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. Deciding the non-loop issue a cycle early and registering the slot, with one address copy per 128-entry row group, registering a one-hot source decode in stage 1, and splitting the loop pass into a pop stage and an update stage with forwarding would address those paths (reasoned). None of it is built.
 - `nr_sched` misses the clock before placement by 1,091.3 ps at 3,832 endpoints (commit 04e9f8d, table above). Its failing paths have not been analysed.
 - Synthesis gives figures for nine units (table above), most of them of trees older than this one. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run, although its reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later. `make pnr UNITS=nr_cq` was stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23. Placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
-- Coverage runs outside CI, although the requirements ask for it in CI, because with it the run would not fit the 60 minutes that CI allows on two cores. `make coverage` takes 56 minutes of builds and runs from scratch at a load average of 20 to 25. The CI run without coverage used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time), so on two cores it would take at least 149 minutes (measured results). The builds take about 104 CPU minutes, the simulations of the suite 68 and the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design). Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
+- Coverage runs outside CI, although the requirements ask for it in CI, because with it the run would not fit the 60 minutes that CI allows on two cores. At a load average of 20 to 25 the builds of `make coverage` take 42 minutes and its 168 runs 23 minutes. The CI run without coverage used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time), so on two cores it would take at least 149 minutes (measured results). The builds take about 104 CPU minutes, the simulations of the suite 68 and the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design). Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
 - Coverage was measured on the RTL and tests of commit 3f4e662, older than this tree. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (cause not found), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, mutant testing document, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`. It halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. At a load average near 25 both models have also been seen to reach the limit, so a pass on a busier host is not assured.
