@@ -79,7 +79,7 @@ planned test and every case that is still open.
      - High (target)
      - 4,096 keys on chip. Non-blocking translation with 16 misses in flight,
        hits under misses, eight page entries per line.
-     - ``perf_small_writes``, ``xlat_thrash`` (both known issues)
+     - ``perf_small_writes`` (known issue), ``xlat_thrash``
    * - DR-07
      - max_sge 8 gives a 256-byte stride. Reading whole WQEs costs 4 beats per
        64-byte Write, so the small-write target needs 5 cycles per packet.
@@ -141,7 +141,7 @@ planned test and every case that is still open.
      - High (deadlock)
      - Doorbells in a pinned set go to the host image and a pending map.
        Commands that cannot get a way complete with BUSY.
-     - ``nr_ctx`` unit test, ``cache_churn`` (known issue)
+     - ``nr_ctx`` unit test, ``cache_churn``
    * - DR-15
      - ack_timeout 31 is legal, but one tick register cannot span it and also
        time a 10 us RNR backoff.
@@ -157,11 +157,11 @@ planned test and every case that is still open.
      - The key is invalidated first, walks under it are waited for and
        dropped, then the translations are dropped, ``nr_dma`` drains the
        host accesses counted under the old epoch, and the command completes.
-       A piece that a client holds across the epoch change and issues later
-       is not counted.
+       Every answer carries its epoch, so a piece that a client holds across
+       the epoch change is counted until its access completes.
      - ``nr_mpt`` proof (``dereg_after_walks``, ``dereg_after_drain``),
        ``dereg_during_walk``, ``dereg_in_flight``, ``dereg_reuse_va``,
-       ``dereg_queued_writes`` (known issue: a held piece is not counted)
+       ``dereg_queued_writes``
    * - DR-17
      - While restart-pending is set, the RNR NAK for the retransmitted PSN is
        dropped, so a QP with rnr_retry 7 fails after its ordinary retries.
@@ -381,7 +381,6 @@ found it covers it.
        room on its output.
      - A lookup issues only once a place on its output queue is reserved.
      - ``nr_ctx`` assertions on reserved places, ``rnr_record_starvation``
-       (known issue, it now stops later in ``nr_rtx``)
    * - With several record requests of one QP in flight, a request behind a
        refused one could be accepted once a record freed, which breaks PSN
        order.
