@@ -289,85 +289,71 @@ nr_tmr      Expiry of an entry armed twice              24
 
 The answer to a marked request at cycle 11 shows that
 ``no_translation_after_dereg`` is exercised within the depth of the
-``nr_mpt`` proof. The ``nr_tmr`` events come two cycles later than in the
-last run of those tasks, which was made before the RAM addresses of the wheel
-were registered per bank, and they lie 4 cycles inside the depth of 28.
+``nr_mpt`` proof. The ``nr_tmr`` events lie 4 cycles inside the depth of 28.
 
-The ``nr_mpt`` bounded proof first failed ``done_after_accept`` at cycle 6
-and ``dereg_after_walks`` at cycle 12 (section 4). Both faults were fixed in
-the RTL.
-
-Before the cover tasks wrote their traces with the Yosys simulator, the
-``nr_mpt`` cover took 497 s on a machine loaded by about 30 jobs, of which
-about 180 s was the search and the rest the trace of each event.
-
-An unbounded proof of the ``nr_mpt`` harness with ``abc pdr`` was tried
-outside ``run.sh`` on an earlier tree. In 1,500 s it proved
-``dereg_after_drain`` and ``done_after_accept`` for every reachable state,
-and left ``dereg_after_walks`` and ``no_translation_after_dereg`` undecided.
-The model has 11,162 state bits. Those two properties are therefore proved
-only to the 14 cycles of the bounded task.
+An unbounded proof of the ``nr_mpt`` harness with ``abc pdr`` is not part of
+``run.sh``. One run outside it, on a tree no later than commit ``b994fcd``,
+proved ``dereg_after_drain`` and ``done_after_accept`` for every reachable
+state in 1,500 s and left ``dereg_after_walks`` and
+``no_translation_after_dereg`` undecided. The model has 11,162 state bits.
+Those two properties are therefore proved only to the 14 cycles of the
+bounded task.
 
 Every harness was built in Verilator with ``--assert`` at the parameters of
 each task and ran 200,000 random cycles without an assertion failure in the
 same run of the script. The whole run of ``make formal``, proofs and
 Verilator runs together, took 281 s and exited with status 0.
 
-4. Failures
-===========
+4. Cases found by the harnesses
+===============================
 
-4.1 nr_mpt command in the first cycle after reset
--------------------------------------------------
+The proofs and the Verilator runs of the harnesses found the following
+cases in the RTL. Each is a rule of the unit, and the check named
+beside it fails when the rule is broken.
 
-``done_after_accept`` fails at cycle 6 of the counterexample, counted from the
-reset cycle. A ``REG_MR`` is offered in the first cycle after reset, while
-``mr_cmd_ready`` is still low. The command state machine leaves idle on
-``mr_cmd_valid`` alone, so it runs the command and raises ``mr_done`` without
-a handshake. The sender still holds the command, so it is accepted once the
-machine is idle again and runs a second time, which by the command table ends
-with ``error`` = 1 because the key is now valid. Random simulation of the
-harness finds the same case.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
 
-4.2 nr_mpt deregistration during a walk issue
----------------------------------------------
+   * - Case
+     - Check that finds it
+     - Rule of the RTL
+   * - A ``REG_MR`` is offered in the first cycle after reset, while
+       ``mr_cmd_ready`` is still low. A command state machine that leaves
+       idle on ``mr_cmd_valid`` alone runs the command and raises
+       ``mr_done`` without a handshake, and then runs it a second time,
+       which ends with ``error`` = 1 because the key is valid.
+     - ``done_after_accept`` at cycle 6, and random simulation of the
+       harness
+     - The command state machine of ``nr_mpt`` leaves idle only on the
+       handshake.
+   * - A ``REG_MR`` of key index 2 completes and a ``DEREG_MR`` of the same
+       key is accepted. A page-table read under key index 2 is issued in the
+       cycle after the command has looked for walks and found none, and
+       ``mr_done`` is raised one cycle later with the read in flight.
+     - ``dereg_after_walks`` at cycle 12
+     - The command waits while any entry under the key index has a walk
+       queued or in flight (``nr_mpt`` datasheet, section 5).
+   * - An arm waits in the request register of ``nr_tmr`` while wheel steps
+       and walks take the issue slot, so its deadline falls behind the
+       cursor. With its entry in the bucket being walked, the arm is taken
+       as a relink, which unlinks the entry from the detached list.
+     - The unit's assertion ``walk_not_early`` in the Verilator run of the
+       ``nr_tmr`` harness. The bounded proof does not reach it.
+     - A relink is made only when the cursor has not reached the entry's
+       bucket. Otherwise the deadline is recorded and the walk reads it.
 
-``dereg_after_walks`` fails at cycle 12 of the counterexample. A ``REG_MR``
-of key index 2 completes and a ``DEREG_MR`` of the same key is accepted. The
-command waits for walks for one cycle (cycle 9), finds none, and moves on. In
-the next cycle a page-table read under key index 2 is issued, which that
-check did not see, and ``mr_done`` is raised one cycle later with the read
-still in flight. The unit's own description requires the command to complete
-only when no walk under the key index is in flight. Whether the late walk is
-marked dropped is not visible at the ports and was not checked.
+Whether a walk issued late under a deregistered key is marked dropped is not
+visible at the ports of ``nr_mpt`` and is not checked.
 
-4.3 nr_tmr assertion in simulation
-----------------------------------
-
-The Verilator run of the ``nr_tmr`` harness stopped on the unit's own
-assertion ``walk_not_early`` (relink of an entry in the bucket being
-drained), while the bounded proof passed. The unit was wrong. An arm waits
-in the request register while wheel steps and walks take the issue slot, so
-its deadline can fall behind the cursor. When its entry sat in the bucket
-being walked, the deadline was earlier than that bucket's drain time and the
-arm was taken as a relink, which unlinked the entry from the detached list.
-A relink is now made only when the cursor has not reached the entry's
-bucket. Otherwise the deadline is recorded and the walk reads it.
-
-4.4 Deregistration not reached
-------------------------------
-
-With the marker set when a ``DEREG_MR`` completed, the ``nr_mpt`` cover task
-did not reach the answer to a marked request within its depth, so
-``no_translation_after_dereg`` was vacuous in the bounded proof. A
-``DEREG_MR`` completes 12 cycles after reset at the earliest, and a marked
-request needs several cycles more to be answered. A cover run at a depth of
-20 cycles reached cycle 18 in 8 minutes without reaching it.
-
-The property is now stated from the acceptance of the command, which is the
-point from which the unit's own description makes the key invalid (the key
-table is written in the second cycle after acceptance). A marked request is
-answered from cycle 11, so the property is exercised within the 14 cycles of
-the proof. The completion rule is still checked by ``dereg_after_walks``.
+``no_translation_after_dereg`` is stated from the acceptance of the
+``DEREG_MR``, which is the point from which the unit's own description makes
+the key invalid (the key table is written in the second cycle after
+acceptance). A ``DEREG_MR`` completes 12 cycles after reset at the earliest,
+and a request marked from the completion could not be answered within the
+depth, so that form of the property would be vacuous. A marked request is
+answered from cycle 11 in the stated form. The completion rule is checked by
+``dereg_after_walks``.
 
 5. Not covered
 ==============
