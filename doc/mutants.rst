@@ -195,21 +195,12 @@ other than ``killed``.
 3. Results
 ==========
 
-3.1 History of the table
-------------------------
+3.1 Rows changed since the draw
+-------------------------------
 
-The first run judged only the 12 rows of the five unit testbenches, because
-none of the top-level tests passed on the design of that time. Eight were
-killed, three survived (M10, M12 and M17) and one reached the wall-clock
-limit (M22). M10, M12 and M22 were then killed by new checks: receive-WQE
-strides in the ``nr_rsp`` testbench (M10), an LRU victim check in the
-``nr_ctx`` testbench (M12) and a cycle watchdog in the ``nr_rsp`` testbench
-(M22). M17 was moved to a reduced build of the ``nr_rdat`` testbench, which
-failed on the unmodified design, so M17 went back to ``pending``.
-
-Two rows then left the table as line gone while their job was still in the
-design. They came back as new rows, with the same operator on the line that
-now does the job, as listed below.
+Two rows left the table as line gone while their job was still in the
+design. They are back as new rows, with the same operator on the line that
+does the job, as listed below.
 
 =====  ========  ====================================================  ====================================
 Row    Back as   Line at the draw                                      Line now
@@ -225,8 +216,8 @@ M17    M31       ``nr_rdat_exec.sv``: beats of a Read piece for the    ``nr_rdat
 
 M17 survived its only judged run. M02 was never run before it left.
 
-Other rows followed the RTL, with the same operator on the line that now
-does the job. M03, M12, M13, M14, M15, M24, M27 and M28 moved into the files
+Other rows followed the RTL, with the same operator on the line that does
+the job. M03, M12, M13, M14, M15, M24, M27 and M28 moved into the files
 split from their units. The text of five rows changed with the code, as listed
 below. M03, M19, M24 and M27 changed in indentation only.
 
@@ -250,7 +241,7 @@ M09's text occurs twice in its file, in the reset branch and as the default
 clear. The row was drawn on the reset branch, so it carries that line number.
 No fault and no operator was changed.
 
-Two rows now name another test than at the draw, because the named test never
+Two rows name another test than at the draw, because the named test never
 reaches the faulted behaviour. M13 (the optional attributes of a move from
 RTS to RTS) names ``qp_transitions`` in place of ``send_basic``, which never
 modifies a QP in RTS. M30 (the size of a CQ ring) names ``cq_overrun`` in
@@ -268,13 +259,13 @@ therefore keep their top-level tests.
 ------------------------------
 
 The table below gives the run of ``make mutants`` in a whole ``.ci/run`` on a
-clean clone of this tree on eight cores, beside ``make formal``, with the
-baseline taken from the suite's logs. 28 of the 30 rows were killed, 2
-survived (M26 ``known`` and M27 ``waived``), and no ``ci`` row was left
-alive. Formal and the mutant rows took about 20 minutes of that run, which
-took 43.3 minutes in all. The two top-level mutant builds that change the
-header of the inlined engine class (M18 and M23) still compile the whole
-testbench. Seen gives what stopped the run.
+clean clone of the code of commit ``b06353c`` on eight cores, beside ``make
+formal``, with the baseline taken from the suite's logs. 28 of the 30 rows
+were killed, 2 survived (M26 ``known`` and M27 ``waived``), and no ``ci`` row
+was left alive. Formal and the mutant rows took about 20 minutes of that
+run, which took 43.3 minutes in all. The two top-level mutant builds that
+change the header of the inlined engine class (M18 and M23) compile the
+whole testbench. Seen gives what stopped the run.
 
 =====  ========  ===========================  ========  ========  ======================================
 Row    Unit      Test                         Status    Result    Seen
@@ -323,7 +314,7 @@ Row    Outcome
 M13    Survived ``send_basic``, which never moves a QP from RTS to RTS.
        Killed by ``qp_transitions``, which refuses a modify with a wrong
        current state (status 3 where 2 is expected)
-M26    Survived ``send_write_sweep``, which has no paced QP. It now names
+M26    Survived ``send_write_sweep``, which has no paced QP. It names
        ``static_rate_pacing``, whose rate check can see a pacing delay two
        buckets short. It survived there too,
        and ``paced_sl_mix`` in a run outside CI. The calendar offset only
