@@ -456,10 +456,8 @@ Parked requests replay unless a parked response is ahead of them.
 Commands, doorbells and map loads still issue, so ``nr_cmd`` gets its
 answer unless the command itself needs a slice bus cycle or a writer READ
 while an owner has stopped taking slice requests. A command that is an RQ
-doorbell also needs a place on ``rx_req``. Such a command waits as long as the owner does. An owner that
-stops taking slice requests for long was seen once, in an ``nr_rtx`` that
-waited on ``nr_req`` for restart room (nr_rtx unit document, section 2.10),
-and that wait is now removed.
+doorbell also needs a place on ``rx_req``. Such a command waits as long as
+the owner does.
 
 A cycle of waits through the unit needs a consumer in the table that waits,
 directly or through other units, on a command or doorbell answer of
@@ -587,14 +585,11 @@ Host errors                               A QUERY whose image read fails (error 
                                           ``uevent`` or ``host_error`` answer appears
 ========================================  ====================================================
 
-Seeds 1 to 3 pass with the simulator options of the project's test target
-after loads for inbound work began to keep a deferred index back, each run
-taking about two minutes on a loaded host. With a copy of the RTL that never
-sets ``sq_deferred``, seed 1 fails in both inbound-deferred phases and in
-both builds. Seeds 1 to 8 passed before the host error outcomes were
-added. The image error
-check was seen to fail on seed 1 with a copy of the RTL that ignores the
-read error. As a check of the bench, four one-line faults
+Seeds 1 to 3 pass with the simulator options of the project's test target,
+each run taking about two minutes on a loaded host. With a copy of the RTL
+that never sets ``sq_deferred``, seed 1 fails in both inbound-deferred phases
+and in both builds, and with a copy that ignores the image read error, the
+image error check fails on seed 1. As a check of the bench, four one-line faults
 were built with the RTL assertions compiled out, and each was caught by the
 bench on seeds 1 and 2: no requester reservation (directed phase), strobes
 high on the alternate path (host memory stub), fetch not held behind writes
@@ -607,9 +602,10 @@ high on the alternate path (host memory stub), fetch not held behind writes
   RX lanes keep a held unit from stopping the other kind for four
   descriptors only (section 5.2). A parked response that waits for
   ``rx_rsp`` also holds back the parked requests behind it.
-* Timing at 400 MHz has not been checked. The decision stage holds the row
-  forward, the victim choice, the outcome decode and the queue updates in one
-  cycle and is the likely critical path.
+* Timing at 400 MHz has been checked before placement only, where no path
+  fails (physical design flow document, section 8). The decision stage holds
+  the row forward, the victim choice, the outcome decode and the queue
+  updates in one cycle and is the likely critical path after placement.
 * The unit testbench runs each host error case once per seed, with no
   traffic around it. Packets and doorbells parked on a failed load are run
   only by the top-level tests ``ctx_fetch_error`` and ``ctx_writeback_error``.
