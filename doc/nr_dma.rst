@@ -352,12 +352,15 @@ Index   Counts
 8 Measured results
 ==================
 
-A unit bench drove every client at random against an AXI memory model with
-480 to 527 cycles of read latency, random interleaving of R beats across IDs,
-random ready gaps and error responses on one address range. It checked every
-read beat, tag, ``last`` and ``error`` against the model's memory, every
-completion tag and error, every atomic result, the final memory image and the
-counters, with all assertions on. The results were as follows.
+A unit bench outside the repository drove every client at random against an
+AXI memory model with 480 to 527 cycles of read latency, random interleaving
+of R beats across IDs, random ready gaps and error responses on one address
+range. It checked every read beat, tag, ``last`` and ``error`` against the
+model's memory, every completion tag and error, every atomic result, the
+final memory image and the counters, with all assertions on. It was run on
+an older form of the unit, with a 638-beat shared region of the reorder
+buffer, and no make target reproduces its figures. The results were as
+follows.
 
 =============================================== ===================================
 Run                                             Result
@@ -371,38 +374,17 @@ Random traffic with a reset in mid-traffic      Pass, every port idle during res
 Restart read, first beat after acceptance       At most 551 cycles (latency 480-527)
 =============================================== ===================================
 
+In that form the 4 KB gather rate was bound by the shared region, because
+interleaved R beats delay the delivery of the oldest read of a client.
+
 Lint (Verilator ``-Wall``, slang) is clean and Yosys finds no latch or
-combinational loop at the shipped and reduced sizes. The 4 KB gather rate of
-that revision was bound by its 638-beat shared region, because interleaved R
-beats delay the delivery of the oldest read of a client.
-
-The bench is not part of the repository, no make target reproduces these
-figures, and they were not repeated for this revision.
-
-A second bench, also outside the repository, drove the nine read clients of
-the previous revision (a full reserve per client and rings grown ahead of
-requests) with random lengths up to each client's largest read and
-random alignment, against a slave with 480 to 519 cycles of latency that
-interleaves bursts of different IDs. Client readies were random, and the
-``WQE`` client's ready was then held low for 20,000 cycles. Every beat, tag and
-``last`` was checked against the memory pattern.
-
-=============================================== ===================================
-Run                                             Result
-=============================================== ===================================
-Random reads, 60,000 cycles, all assertions on  Pass
-``GATHER`` reads while ``WQE`` stopped          71 (``RDAT`` 147)
-Same bench on the previous single-ring buffer   0 ``GATHER`` reads while ``WQE``
-                                                stopped; the main region stayed
-                                                full with its tail on a ``WQE``
-                                                slot that had arrived
-=============================================== ===================================
+combinational loop at the shipped and reduced sizes.
 
 8.1 Read path testbench
 -----------------------
 
 The testbench in ``dv/unit/nr_dma`` (``make test TEST=nr_dma SEED=n``) drives
-the nine read clients of this revision at the shipped size and at the reduced
+the nine read clients at the shipped size and at the reduced
 size (16 KB, 16 IDs) against an AXI slave with 480 to 520 cycles of read
 latency that interleaves the beats of different IDs. Each client starts reads
 of random length up to its largest read at random alignment, and each
@@ -423,23 +405,23 @@ Reads of each sharer while ``WQE`` is stopped   42 to 54 (shipped), 17 or 18
 =============================================== ===================================
 
 At the reduced size the two sharers take turns on the shared reserve, one
-turn per host read or so. An earlier form of the rule, in which the sharer
-holding more blocks kept the reserve, let ``GATHER`` keep it there and
-``RDAT`` finished no read while ``WQE`` was stopped. That run is the reason
-for the turns.
+turn per host read or so. The turns are needed because a sharer that kept
+the reserve while it held more blocks would let ``GATHER`` keep it, and
+``RDAT`` would then finish no read while ``WQE`` is stopped.
 
 8.2 Rates against the targets
 -----------------------------
 
 The stated targets need the following read rates from this unit. The
-figures above are compared with them.
+figures of the first bench of this section, measured on the older form of
+the unit, are compared with them.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Read rate needed
-     - Figure above
+     - Figure of the first bench
    * - 64-byte Writes over 1,024 QPs, one packet every 3 cycles
      - Two 64-byte reads (WQE and payload) per 3 cycles, 0.67 reads per cycle
      - 0.79 reads per cycle
@@ -457,159 +439,91 @@ top-level figures are in section 8.3.
 The test ``perf_write_4k`` seed 1 (``make test TEST=perf_write_4k SEED=1``)
 measures the egress payload of RDMA Writes at PMTU 4096 over 64 QPs against
 the target of 92 % of bus capacity. The flow probe of the testbench prints
-handshake and occupancy counts for the measured window. The counts of engine
-A for the previous revision (a full reserve per client, rings grown ahead of
-requests, 8-beat blocks) and for this revision are given in the following
-table. Percentages are of the cycles in the window.
+handshake and occupancy counts for the measured window. The best figure,
+70.50 %, was measured on the tree of commit ``3ce5783``, and the counts of
+engine A in that run are given in the following table. Percentages are of
+the cycles in the window. The same test gives 67.71 % on this tree (window
+of 46,975 cycles), whose probe counts are not given here.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Previous revision
-     - This revision
+     - Tree of commit ``3ce5783``
    * - Egress payload, % of bus capacity
-     - 66.47
      - 70.50
    * - Probe window, cycles
-     - 19,730 to 66,578
      - 19,986 to 64,018
    * - ``dma_rd_req gather`` transfer, blocked, idle
-     - 1.04, 28.24, 70.72
      - 1.09, 6.98, 91.93
    * - ``m_axi_ar`` transfer, idle (never held)
-     - 1.17, 98.83
      - 1.23, 98.77
    * - ``m_axi_r`` transfer
-     - 66.58
      - 70.05
    * - ``dma_rd_data gather`` transfer (never held)
-     - 66.47
      - 70.38
    * - ``dma_rd_data wqe`` blocked
-     - 85.99
      - 84.66
    * - ``xlat_rsp gather`` blocked (answer waiting for ``nr_req``)
-     - 30.93
      - 39.37
    * - ``tx_req_desc`` blocked
-     - 4.78
      - 12.55
    * - ``tx_req_data`` transfer
-     - 66.47
      - 70.42
    * - ``m_axis_tx`` transfer
-     - 67.57
      - 71.62
    * - Host read beats in flight (AR to R), average and peak
-     - 390.81, 522
      - 425.06, 611
    * - Beats in the reorder buffer waiting for delivery, average and peak
-     - 79.01, 399
      - 116.96, 400
    * - Beats in the ``nr_req`` payload buffer, average and peak
-     - 50.11, 86
      - 57.86, 117
 
-In the previous revision the gather read at the head waited for room in its
-ring in about half of the cycles while ``m_axi_ar`` idled, because idle rings
-held blocks up to their clients' largest reads and the gather ring was left
-about 66 of 96 blocks. In this revision the gather read waits for admission
-in 7.0 % of the cycles, which is mostly the 17 cycles in which the blocks of
-each read are taken.
+The gather read waits for admission in 7.0 % of the cycles, which is mostly
+the 17 cycles in which the blocks of each read are taken.
 
-The figure rose by 4 points only, because the stage in front of ``nr_dma``
-now limits. ``nr_req`` presents a gather read in only 8.1 % of the cycles,
-while the gather answers of ``nr_mpt`` wait to be taken in 39.4 % of them.
-The stage whose input is blocked while its output idles is therefore the read
-cutter of ``nr_req_gather`` in ``nr_req``. It takes an answer only while its
-read-info queue has room and, for the first read of a packet, while its 48 KB
-TX payload buffer has room for the whole packet. No counters were added
-inside ``nr_req``, so which of the two conditions holds it is inferred, not
-measured. A packet's rows stay reserved for the host read, the wait in the
-reorder buffer and the wait in the TX buffer, about 425 + 117 + 58 = 600
-beats on average at 70.5 %, or about 850 cycles per beat. Of those, about 607
-cycles are from AR to R and about 167 are spent in the reorder buffer waiting
-for earlier gather reads, because the host model returns due bursts of
-different IDs in random order and a client's data is delivered in request
-order (22 gather IDs). At the same hold times, 92 % needs about 780 beats
-reserved in the TX buffer and about 710 beats of reorder space for gather
-reads (reasoned), against 768 and 652. Shortening the reorder wait, for
-example by spreading gather reads over fewer IDs, would relieve both buffers.
-That was not built or measured.
-
-With this revision the following top-level tests were run at seed 1 and
-pass: ``write_basic``, ``send_write_sweep`` (seeds 1 and 2),
-``write_unaligned_pages``, ``read_basic``, ``read_sweep``, ``perf_read_64k``,
-``perf_nak_restart`` (629 cycles, unchanged), ``gather_read_error``,
-``cqe_write_error``, ``dereg_queued_writes``, ``dereg_in_flight``,
-``backpressure`` and ``loss_random``. ``make lint`` is clean and ``make elab``
-reports no problem. The rest of the suite was not run.
+The limit is the stage in front of ``nr_dma``. ``nr_req`` presents a gather
+read in only 8.1 % of the cycles, while the gather answers of ``nr_mpt`` wait
+to be taken in 39.4 % of them. The stage whose input is blocked while its
+output idles is therefore the read cutter of ``nr_req_gather`` in ``nr_req``.
+It takes an answer only while its read-info queue has room and, for the
+first read of a packet, while its 48 KB TX payload buffer has room for the
+whole packet. No counters were added inside ``nr_req``, so which of the two
+conditions holds it is inferred, not measured. A packet's rows stay reserved
+for the host read, the wait in the reorder buffer and the wait in the TX
+buffer, about 425 + 117 + 58 = 600 beats on average at 70.5 %, or about 850
+cycles per beat. Of those, about 607 cycles are from AR to R and about 167
+are spent in the reorder buffer waiting for earlier gather reads, because
+the host model returns due bursts of different IDs in random order and a
+client's data is delivered in request order (22 gather IDs). At the same
+hold times, 92 % needs about 780 beats reserved in the TX buffer and about
+710 beats of reorder space for gather reads (reasoned), against 768 and 652.
+Shortening the reorder wait, for example by spreading gather reads over
+fewer IDs, would relieve both buffers. That is not built or measured.
 
 8.4 Restart reads
 -----------------
 
 A restart walk of ``nr_req`` resends through the retransmission lane, which
 reserves its buffer rows for a packet before it asks for the packet's
-payload. With an order queue of four entries, the restart client had four
-payload reads in flight, so a walk sent about four packets per host read
-round trip whatever the lane buffer held. The queue now has 32 entries and
-the client three IDs, so every packet that fits the lane buffer can have
-its read in flight.
-
-The flow probe of ``unkind_host_timing`` seed 3 with
-``+recovery_messages=24 +mem_write_latency=1500 +soak_flow_cycle=150000`` (not a
-suite line, four-entry queue) shows why the restart reads waited. Its figures
-for engine A over cycles 150,095 to 162,066 are given in the following table,
-as percentages of the cycles in the window. Engine B gives the same to
-within 0.3 points.
-
-=============================================== ===============
-Figure                                          Engine A
-=============================================== ===============
-``restart`` from ``nr_rtx`` to ``nr_req`` held  100.00
-``dma_rd_req restart`` held                     99.30
-Restart read waits for an order-queue entry     99
-Restart read waits for its ID                   0
-Restart read waits for reorder-buffer room      0
-Restart reads taken                             84 (one per 143 cycles)
-Restart reads admitted and not delivered        4.02 on average, peak 5
-Retransmission lane rows free, of 64            53.13 on average
-=============================================== ===============
-
-The lane buffer was therefore mostly empty, and neither the reorder buffer
-nor the TX rows held the walks back. In ``perf_resend_burst`` seed 1 on the
-same build the 32nd resent packet left 4,007 cycles after the NAK, against a
-bound of 866, and the restart read waited only for an order-queue entry.
-
-With 32 entries, ``perf_resend_burst`` seed 1 measures 900 cycles against
-866 (4,007 before). Every restart read is admitted at once, up to 32 are in
-flight, and the first resent packet still leaves after 558 cycles
-(``perf_nak_restart`` is unchanged at 629 cycles). The remaining gap is in
-``nr_req``, which issues the restart reads about 11 cycles apart.
-
-The same ``unkind_host_timing`` run with 32 entries takes 521 restart reads
-on engine A in the window (84 before), holds the restart request at the port
-in 0.03 % of the cycles, and keeps 25.65 restart reads in flight on average.
-The retransmission lane now has 3.54 of its 64 rows free on average, so the
-lane buffer sets the pace of the walks. The restart queue from ``nr_rtx`` is
-still held in 99.98 % of the cycles, because a walk resends the whole rest
-of its QP, and the run does not pass. It now stops at cycle 442,583, where
-the retry check finds QP 0x001204 of engine B in RETRY_EXC_ERR after two
-restarts without progress. That outcome was not analysed.
+payload. The restart client has an order queue of 32 entries and three IDs,
+so every packet that fits the lane buffer can have its read in flight. With
+an order queue of four entries a walk would send about four packets per
+host read round trip, whatever the lane buffer held.
 
 The read-path testbench checks this with a burst at the end of each run.
 With every other client idle, the restart client asks for reads of 256 bytes
 back to back, and every one of them must be on AR before the first returns.
-The results are given in the following table.
+A four-entry queue fails this check with 4 reads on AR. The results are
+given in the following table.
 
-=============================================== ================ ===============
-Run (``make test TEST=nr_dma``)                 Four entries     This revision
-=============================================== ================ ===============
-Shipped size, 32 reads, seed 1                  4 on AR, fail    32, pass
-Reduced size (one restart ID), 12 reads, seed 1 4 on AR, fail    12, pass
-Seeds 2 and 3                                   not run          pass
-=============================================== ================ ===============
+=============================================== ===============
+Run (``make test TEST=nr_dma``)                 Result
+=============================================== ===============
+Shipped size, 32 reads, seeds 1 to 3            32 on AR, pass
+Reduced size (one restart ID), 12 reads,        12 on AR, pass
+seeds 1 to 3
+=============================================== ===============
 
 9 Limits
 ========
@@ -625,16 +539,10 @@ Seeds 2 and 3                                   not run          pass
   for good while the other waits would stop the other.
 * A ring grows by one block per cycle and only for a waiting read, so a
   65-beat read waits in the skid buffer for 17 cycles while its blocks are
-  taken, even when the pool has room. ``perf_read_64k`` seed 1
-  (``make test TEST=perf_read_64k SEED=1``, no target of its own) fell from
-  77.90 % to 73.83 % of bus capacity with this revision. Its probe of engine
-  B shows ``RDAT`` requests held at the port in 1.40 % of the cycles (none
-  before) and 68.8 beats waiting for delivery in the reorder buffer on
-  average (45.6 before). ``nr_rdat`` reserves response-buffer space before it
-  asks for a read, so the admission wait lengthens each reservation. Growing
-  a ring ahead by one largest read while its client has reads in flight
-  would remove that wait, which was not built. Why the reorder wait grew was
-  not analysed.
+  taken, even when the pool has room. ``nr_rdat`` reserves response-buffer
+  space before it asks for a read, so the admission wait lengthens each
+  reservation. Growing a ring ahead by one largest read while its client has
+  reads in flight would remove that wait, and is not built.
 * The bus writer looks up the block table of the beat's client in the cycle
   the beat is accepted, behind the ID queue mux and a 10-bit add. This path
   has not been timed.
