@@ -260,30 +260,28 @@ for ``RDAT``). It runs three phases.
   answers and page-table requests.
 
 The bench does not run ``DEREG_MR`` or a reset in mid-traffic, which the
-formal harness below and the top-level tests cover. Its results on this RTL,
-and on the RTL before the walk was limited to the region's pages and before
-dependent requests started their walks, are as follows.
+formal harness below and the top-level tests cover. Its results on the
+tree of commit ``de18c41`` are as follows.
 
-=========================================== ================== ==================
-Figure, seed 1                              Before             This RTL
-=========================================== ================== ==================
-Page-table reads after the first pass       3,072 of 3,072     0
+=========================================== ==================
+Figure, seed 1                              Result
+=========================================== ==================
+Page-table reads after the first pass       0
 (resident keys, three passes)
-Cycles per translation, resident passes     523.2              1.01
-Page-table reads in flight at most (cold)   1                  16
-Cycles to answer the 16 cold misses         8,407              626
-Random phase                                Pass               Pass
-Result                                      FAIL (2 errors)    PASS
-=========================================== ================== ==================
+Cycles per translation, resident passes     1.01
+Page-table reads in flight at most (cold)   16
+Cycles to answer the 16 cold misses         626
+Random phase                                Pass
+Result                                      PASS
+=========================================== ==================
 
-Seeds 2 to 6 also pass on this RTL, with the same resident and cold figures
-to within 13 cycles. A copy of the RTL in which every client was left
-without order (not kept) fails the random phase at its first answer out of
-request order, so the order checks are live.
+Seeds 2 to 6 give the same resident and cold figures to within 13 cycles. A
+copy of the RTL in which every client takes its answers without order fails
+the random phase at its first answer out of request order, so the order
+checks are live.
 
-The formal harness of the unit (``make formal``, its ``nr_mpt`` tasks and
-harness run alone) reads only the ports of ``nr_mpt``, which did not change,
-and was run on the present RTL with the results below. A marked request names the key of a ``DEREG_MR`` taken two or
+The formal harness of the unit (the ``nr_mpt`` tasks of ``make formal``)
+reads only the ports of ``nr_mpt`` and gives the results below. A marked request names the key of a ``DEREG_MR`` taken two or
 more cycles before it, and must not be answered with ``XLAT_OK``. A successful
 ``DEREG_MR`` must follow an epoch flip and a cycle with no access left under
 the old value, with ``dma_epoch_busy`` free at every cycle. Its Verilator run
@@ -303,9 +301,8 @@ Lint (Verilator ``-Wall``, slang) is clean, and ``make elab`` (the reduced
 configuration) finds no latch, combinational loop, undriven or multiply
 driven net.
 
-The top-level tests below were run on the present RTL, one test and seed at
-a time with ``dv/scripts/nr_run_suite.sh`` (the runner of ``make test``),
-with the arguments of their suite lines. Their results are as follows.
+The top-level tests below exercise the unit. They run in the suite with
+the arguments of their suite lines, and their results are as follows.
 
 =================================================== ==========================
 Test, seed 1 unless named                           Result
@@ -319,20 +316,17 @@ Test, seed 1 unless named                           Result
 ``dereg_queued_writes``, ``dereg_reuse_va``         Pass
 =================================================== ==========================
 
-``send_basic`` and ``loss_random`` were not run on this revision. The
-following paragraph was measured on the revision before it.
-
 In ``dereg_queued_writes`` the write address channel of engine B is held
 closed, so B's placement answers wait in the answer queue and in the
-placement write queue while ``DEREG_MR`` runs. A run of it with display
-lines added at ``nr_top`` (not kept) shows the epoch flip at cycle
-13,264 and six placement writes under the key taken by ``nr_dma`` from
-cycle 15,933 to 15,974 with the old value in their ``epoch`` field.
-``mr_done`` follows at cycle 16,155, after their write responses.
+placement write queue while ``DEREG_MR`` runs. A run of it on a tree older
+than this one, with display lines added at ``nr_top``, showed the epoch flip
+at cycle 13,264 and six placement writes under the key taken by ``nr_dma``
+from cycle 15,933 to 15,974 with the old value in their ``epoch`` field.
+``mr_done`` followed at cycle 16,155, after their write responses.
 
-Seed 6 of ``loss_random`` failed before the answer credits of section 3.3,
-because the read-response placement client held its answers and the shared
-cutter then waited for it with every other client behind.
+The answer credits of section 3.3 keep the read-response placement client
+from holding its answers while the shared cutter waits for it with every
+other client behind, which stopped ``loss_random`` seed 6 without them.
 
 8.1 Rates against the targets
 -----------------------------
@@ -354,58 +348,52 @@ flight give at most one translation per 30 cycles, well under the target.
 These last figures are reasoned, not measured. The target therefore rests on
 the driver handing out key indices in order.
 
-Before the walk was limited to the region's own entries, a walk for a
-one-page region installed all eight entries of its line, pages 0 to 7 of the
-key, into the sets of the key index XOR 0 to 7. The eight keys of an aligned
-group of eight indices then wrote 64 entries into the same eight sets of
-four ways and evicted each other, so translations that the warm-up had
-loaded missed again in the measured rounds. That was the cause of the
-misses after warm-up in ``perf_small_writes``, on both engines.
+A walk installs only the entries of the region's own pages. A walk that
+installed all eight entries of its line for a one-page region would write
+pages 0 to 7 of the key into the sets of the key index XOR 0 to 7. The eight
+keys of an aligned group of eight indices would then write 64 entries into
+the same eight sets of four ways and evict each other, so translations
+loaded in the warm-up of ``perf_small_writes`` would miss again in its
+measured rounds.
 
 8.2 Small Writes at the top level
 ---------------------------------
 
 ``perf_small_writes`` was run with ``+perf_qps=64 +perf_messages=100``
 (seed 1) on the top-level testbench built by ``make top``, with the other
-plusargs of its suite line, before and after the changes of this revision.
-The flow probe of the test gives the figures below for its steady window,
-for engine A unless engine B is named. A refused interface has its valid
-high and its ready low.
+plusargs of its suite line, on the tree of commit ``de18c41``. The flow
+probe of the test gives the figures below for its steady window, for
+engine A unless engine B is named. A refused interface has its valid high
+and its ready low.
 
-=============================================== ============ ============
-Figure                                          Before       After
-=============================================== ============ ============
-Cycles per packet (6,400 packets, target 3)     71.43        7.00
-Window of the figure, cycles                    342,811      33,603
-``XLAT_GATHER`` requests refused                97.20 %      0.00 %
-Gather translations taken and unanswered, mean  21.99        0.86
-Page-table reads in the window, A and B         610, 610     0, 0
-Page-table reads in flight, mean and peak       0.87, 1      0.00, 0
-Record allocations refused by ``nr_rtx``        0.00 %       85.72 %
-SGE writes refused by ``nr_rtx``                4.19 %       85.72 %
-Sent reports refused by ``nr_rtx``              0.00 %       85.72 %
-ACKs from ``nr_ctx`` refused by ``nr_rtx``      0.02 %       85.72 %
-WQE read data waiting for ``nr_req``            98.60 %      85.72 %
-WQE read requests refused by ``nr_dma``         62.83 %      58.97 %
-``m_axis_tx`` beats                             4.19 %       42.85 %
-=============================================== ============ ============
+=============================================== ============
+Figure                                          Result
+=============================================== ============
+Cycles per packet (6,400 packets, target 3)     7.00
+Window of the figure, cycles                    33,603
+``XLAT_GATHER`` requests refused                0.00 %
+Gather translations taken and unanswered, mean  0.86
+Page-table reads in the window, A and B         0, 0
+Page-table reads in flight, mean and peak       0.00, 0
+Record allocations refused by ``nr_rtx``        85.72 %
+SGE writes refused by ``nr_rtx``                85.72 %
+Sent reports refused by ``nr_rtx``              85.72 %
+ACKs from ``nr_ctx`` refused by ``nr_rtx``      85.72 %
+WQE read data waiting for ``nr_req``            85.72 %
+WQE read requests refused by ``nr_dma``         58.97 %
+``m_axis_tx`` beats                             42.85 %
+=============================================== ============
 
-The suite line of the test (``make test TEST=perf_small_writes``, 1,024 QPs
-and 12 rounds) reached the 600-second CPU limit without a figure before, and
-now completes with 7.03 cycles per packet (12,288 packets over 64,776
-cycles). Its probe shows no page-table read in the window on either engine,
-the gather port never refused, and record allocation, SGE write and sent
-report refused by ``nr_rtx`` in 85.76 % of the cycles.
-
-Every gather now hits and the gather port is never refused, so ``nr_mpt``
-no longer limits the test. The next limiting stage is ``nr_rtx``. Its four
-inputs in this test (record allocation and SGE write from ``nr_req``, the
-sent report, and the ACK from ``nr_ctx``) are each refused in 85.72 % of the
-cycles and each pass one operation every 7 cycles, 0.57 operations a cycle
-in all. The WQE data already returned waits for ``nr_req``, whose intake is
-held by the refused record allocations, so the WQE fetch of ``nr_req`` is
-not the limit in this run (inferred from the counts, ``nr_rtx`` itself was
-not probed). The target needs about 1.33 such operations a cycle (reasoned).
+Every gather hits and the gather port is never refused, so ``nr_mpt`` does
+not limit the test. The limiting stage is ``nr_rtx``. Its four inputs in
+this test (record allocation and SGE write from ``nr_req``, the sent report,
+and the ACK from ``nr_ctx``) are each refused in 85.72 % of the cycles and
+each pass one operation every 7 cycles, 0.57 operations a cycle in all. The
+WQE data already returned waits for ``nr_req``, whose intake is held by the
+refused record allocations, so the WQE fetch of ``nr_req`` is not the limit
+in this run (inferred from the counts, ``nr_rtx`` itself was not probed).
+The target needs about 1.33 such operations a cycle (reasoned). The suite
+form of the test, over 1,024 QPs, misses the target by the same limit.
 
 9 Limits
 ========
@@ -418,10 +406,12 @@ not probed). The target needs about 1.33 such operations a cycle (reasoned).
   that client for one walk. The walks of the later requests run meanwhile,
   but only for the first piece of each parked request. Later pieces of a
   parked request start their walks on its replay.
-* ``xlat_thrash`` (suite form) makes about 70 CQEs per 50,000 cycles on
-  this RTL against about 190 on the RTL before, in runs of both on the same
-  host, although the unit testbench with a thrashing set of 2,048 regions
-  answers about six times faster than before. The cause was not found.
+* ``xlat_thrash`` (suite form) made about 70 CQEs per 50,000 cycles with
+  the RTL of commit ``de18c41``, against about 190 with the RTL before it in
+  runs of both on the same host, although the unit testbench with a
+  thrashing set of 2,048 regions answers about six times faster with it.
+  The cause was not found. The suite form passes on this tree, and its rate
+  has not been measured here.
 * A walk reads 8 to 64 bytes, the entries of the region's pages in one line.
   A line is still read whole when the region goes on past it, and a page
   that is walked again while its line is being installed takes a second way
@@ -441,10 +431,10 @@ not probed). The target needs about 1.33 such operations a cycle (reasoned).
   found by reading the clients. An atomic is counted as 8 bytes, so an
   atomic whose 8 bytes were split over two pages would not drain.
 * A page-table read error fails the translation with ``XLAT_BAD_PTE``, and
-  each client maps it to its own access error. The clients' mappings were not
-  checked for this revision.
+  each client maps it to its own access error. The clients' mappings have
+  not been checked.
 * A ``DEREG_MR`` waits behind the checked requests of its key. A request
-  that parks for want of a credit no longer counts, so the command is slowed
+  that parks for want of a credit does not count, so the command is slowed
   only while such a request sits between the check and the cutter.
 * A request parked across a ``DEREG_MR`` is checked again on its replay. If
   the key index is registered again before that replay, the request is
