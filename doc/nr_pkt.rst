@@ -350,7 +350,7 @@ Index   Count
 8. Verification
 ===============
 
-A throwaway loopback testbench was run (Verilator 5.052, assertions on). It
+A loopback testbench that is not kept was run (Verilator 5.052, assertions on). It
 programs the tables and eight slots (IPv4 and IPv6, tagged and untagged),
 checks READ and MODIFY on the slice bus (also while the lanes are busy), and
 sends random packets of every RC opcode on all four lanes with MAC
@@ -363,8 +363,8 @@ every descriptor, every payload (whole and a random sub-range through
 and their IPv4 checksums and ICRCs were checked with Python's ``zlib`` and
 with scapy's RoCE layer.
 
-The results were as follows. These runs predate the descriptor queue of
-section 3.3 and were not repeated with it.
+The results were as follows. The bench does not contain the descriptor
+queue of section 3.3, which is run at the top level only.
 
 ==========================================  ==================================
 Run                                         Result
@@ -391,22 +391,15 @@ made the testbench and both Python checks fail on every frame.
 Lint with ``verilator -Wall`` and slang is clean for both configurations. Yosys reads the unit with no latch or
 combinational loop.
 
-Inside ``nr_top``, the start rule of section 2.4 and the reset gating were
-run in the top-level tests ``reset_idle``, ``reset_mid_traffic``,
-``dr02_credit_wake_race`` and ``loss_random`` (seed 3), seed 1 where not
-stated. The reset tests pass. The other two stop on ``lane_kept_pace`` for
-lane 2, the response lane, whose output queue delivers two beats every three
-cycles. With that queue made three entries deep and read ahead by three
-beats, in a copy of the design that was not committed,
-``dr02_credit_wake_race``, ``write_basic`` and ``send_basic`` pass, including
-the packet check, and ``loss_random`` seed 3 keeps every frame whole until it
-stops on an unexpected ``RETRY_EXC_ERR`` completion of a Compare and Swap, a
-failure outside this unit that was not analysed.
+Inside ``nr_top``, the start rule of section 2.4 and the reset gating are
+run by the top-level tests, among them ``reset_idle``,
+``reset_mid_traffic``, ``dr02_credit_wake_race`` and ``loss_random``, which
+pass in the suite with ``lane_kept_pace`` and ``tvalid_held_in_frame`` on.
 
-The descriptor queue of section 3.3 was run in ``nr_top`` only, in the
+The descriptor queue of section 3.3 is run in ``nr_top`` only, by the
 top-level tests below (``make test TEST=name SEED=n``, seed 1 unless
-stated), with the 16-entry placement queues of ``nr_rtx``. Every run passes
-its own checks and the packet check.
+stated), which pass in the suite with the packet check. The figures of the
+table were measured on the tree of commit ``5a809a7``.
 
 ==================================  ==============================================
 Test                                Result
@@ -415,8 +408,8 @@ Test                                Result
                                     cycles, no restart
 ``rnr_record_starvation``           Last CQE at cycle 517,359, no retry limit reached
 ``packet_filters``, seeds 1 and 2   Every dropped frame counted under its check
-``perf_nak_restart``                629 cycles, as before
-``perf_read_64k``                   93.86 % of bus capacity, as before
+``perf_nak_restart``                Pass
+``perf_read_64k``                   93.86 % of bus capacity
 ``loss_random`` seeds 1 to 3,       Pass
 ``read_cut_timeout`` seeds 1 and
 2, ``backpressure``,
@@ -424,27 +417,13 @@ Test                                Result
 ``reset_first_cycle``
 ==================================  ==============================================
 
-With the eight-entry placement queues that ``nr_rtx`` had before,
-``ack_timer_long_read`` still fails, but the drops have moved. A probe of
-engine a at cycle 100,000 read 913 frames dropped for buffer space (counter
-14) and none for the descriptor queue (counter 15), so the RX buffer, not the
-queue, is what fills.
-
-A probe of ``rnr_record_starvation`` at cycle 500,000, in a run that
-otherwise passes, read 217 frames without payload dropped at engine a for
-their share of the queue (counter 15, of 32,174 frames received), and 255
-frames dropped at engine b for buffer space (counter 14). Engine a receives
-the RNR NAKs and ACKs of 1,024 QPs, and in the completion phase (the flow
-report of the test) ``nr_ctx`` passes one response to ``nr_rtx`` about every
-64 cycles, so the share fills. Whether
-the buffer of engine b was full or its head was held by a row in use
-(section 9) was not probed.
-
 Receive drops for room were counted by frame kind with the testbench probe
 ``nr_tb_drops`` (``+drop_probe``), which prints at the end of a passing run
 how many frames each engine dropped with checks 10 and 11 and how many of
 them were answers to its own requests (read responses, ACKs and atomic
-acknowledges). The runs below use the suite plusargs, seed 1 unless stated.
+acknowledges). The runs below were made with the suite plusargs, seed 1
+unless stated, on trees older than this one (commit ``c6bdfcc`` for the
+``rx_room_host_timing`` and ``unkind_host_timing`` rows).
 
 =================================  ======  ===============  ===============
 Test                               Engine  Check 10         Check 11
@@ -465,98 +444,33 @@ engine a of ``rnr_record_starvation``, dropped nothing for room.
 The probe also prints its counts when a run fails, and ``+drop_probe_qpn=n``
 prints every drop of a frame toward QPN n.
 
-A reserve for answers was tried in a copy of the design that was not
-committed. The last 32 free rows (one read response at PMTU 4096) and the
-last 32 entries of the share without payload were kept for answers, using a
-count of free rows beside the use map and the answer flag of the parse. The
-results were as follows.
-
-====================================  =======================================
-Test                                  Result with the reserve
-====================================  =======================================
-``rx_room_host_timing``               Pass. Check 10 dropped 372 frames (9
-                                      answers) at engine a and 1,094 (78) at
-                                      engine b. Check 11 dropped 33 (32 ACKs)
-                                      at engine a and 9 (no answer) at
-                                      engine b
-``unkind_host_timing`` seed 3         Fail. Engine b QP 0x1202 ends in
-                                      RETRY_EXC_ERR at about cycle 175,700 on
-                                      a link that lost nothing
-``rnr_record_starvation``             Pass, 274 requests dropped with check
-                                      10 at engine b
-``unkind_host_timing``                Pass, no drop for room
-``request_loss_replay`` seeds 1, 4    Pass, no drop for room
-``packet_filters`` seeds 1, 2         Pass
-``backpressure`` seeds 1, 2           Pass
-``loss_random``                       Pass
-``reset_mid_traffic``                 Pass
-``tx_gapless_lanes``                  Pass
-``perf_read_64k``                     93.86 % of bus capacity, as before
-``perf_write_4k``                     67.71 % of bus capacity, as before
-``perf_small_writes``                 7.00 cycles per packet, as before
-====================================  =======================================
-
-The reserve halved the read responses dropped in ``rx_room_host_timing`` but
-did not remove them. A reserve counted in rows does not give an answer
-contiguous room at the head, so an answer still fails where the head meets a
-row in use (inferred, the free count at each drop was not probed). In the
-failing run, engine a answered QP 0x1202 of engine b up to PSN 0xc297d8 at
-cycle 75,891 and sent nothing more toward it, while engine b resent PSNs
-0xc297d9 to 0xc29801 four times. Without the reserve engine a answered the
-same Send at PSN 0xc297d9 at cycle 103,213. Engine a therefore dropped the
-peer's requests on every resend instead of its own answers, most likely for
-the reserve, which was not probed. The reserve was not kept.
-
-Rings of their own for answers were then tried, in copies of the design that
-were not committed. The parse marked each frame as an answer (opcodes 0x0D to
-0x12) or a request, each ring had its own head, a frame that would run past
-the end of its ring started at the ring's first row, and requests and answers
-without payload each had a share of 128 entries (a queue of 768). Layout A
-split the buffer into two rings of 32 KB. Layouts B and C kept 8 KB for
-answers, 8 KB for requests and 48 KB shared, B trying a frame's own ring
-first and C the shared one. The results (seed 1 unless stated, drops as in
-the table above) are given in the following table.
-
-==============================  ======================  ====================  ====================
-Test                            A                       B                     C
-==============================  ======================  ====================  ====================
-``rx_room_host_timing`` a / b   329 (0) / 902 (0)       63 (1) / 261 (36)     470 (25) / 1,232 (96)
-``rx_room_lost_answers`` a / b  860 (20) / 1,268 (10)   467 (5) / 332 (42)    1,061 (16) / 1,095 (55)
-``unkind_host_timing`` seed 3   Fail                    Fail                  Pass
-``perf_read_64k``               93.86 %, 598 dropped    78.95 %, 201 dropped  93.86 %, no drop
-                                responses, 31
-                                restarts
-``perf_write_4k``               77.89 %, 20 restarts    78.14 %, 23 restarts  67.71 %, no restart
-==============================  ======================  ====================  ====================
-
+No room of the RX buffer or of the descriptor queue is kept for answers.
 With host reads of 480 cycles, ``perf_write_4k`` needs the whole buffer for
-requests and ``perf_read_64k`` needs it for answers: neither drops a frame at
-64 KB, and both drop at 56 KB or 32 KB, so room kept for answers inside the
-64 KB costs one of them. The higher ``perf_write_4k`` figures of A and B come
-from resent frames, and with A half of the QPs finished later than today. In
-``unkind_host_timing`` seed 3, B ended a QP of engine b in RETRY_EXC_ERR
-because engine a's rows were all held by b's requests for 5,000 to 7,000
-cycles, and A stopped engine b on the ``nr_rdat`` assertion
-``patch_unsent`` (a rewrite of a pool entry already sent) at about cycle
-199,155, a fault of ``nr_rdat`` that the other drop pattern brings out and
-whose cause was not found. C kept both figures but its 8 KB answer ring
-halved the answers dropped in two runs and raised them in
-``rx_room_lost_answers`` seed 2. Answers also wait behind requests in the
-descriptor queue, because ``nr_ctx`` takes descriptors in frame order, so a
-request held at the head of the queue holds every answer behind it. None of
-the layouts was kept.
+requests and ``perf_read_64k`` needs it for answers. Neither drops a frame
+at 64 KB, and both drop with rings of 56 KB or 32 KB (measured on copies of
+the design), so room kept for answers inside the 64 KB costs one of them. A
+reserve counted in free rows would not give an answer contiguous room at
+the head either, so an answer would still fail where the head meets a row in
+use (inferred). Answers also wait behind requests in the descriptor queue,
+because ``nr_ctx`` takes descriptors in frame order, so a request held at
+the head of the queue holds every answer behind it.
 
 9. Limits
 =========
 
 * ``m_axis_tx_tvalid`` stays high through a frame only while its lane keeps
-  the promise of section 2.4. In ``nr_top`` the three promise signals are
-  tied high today. The request and retransmission lanes of ``nr_req`` keep
-  it, because they offer a packet only once its payload is in the TX payload
-  buffer and their reads go ahead of writes. The response lane of
-  ``nr_rdat`` delivers two beats every three cycles from its two-entry
-  output queue, so a response longer than about nine beats breaks it, which
-  ``lane_kept_pace`` reports.
+  the promise of section 2.4. The request and retransmission lanes of
+  ``nr_req`` keep it, because they offer a packet only once its payload is in
+  the TX payload buffer and their reads go ahead of writes. The response
+  lane of ``nr_rdat`` keeps it because it offers a read response only once
+  all its rows are written and its row reads take the buffer port ahead of
+  the packer (``nr_rdat`` datasheet).
+* A copy of the design with separate answer rings in ``nr_pkt`` stopped
+  ``unkind_host_timing`` seed 3 (``+mem_write_latency=1500``) on the
+  ``nr_rdat`` assertion ``patch_unsent`` (a rewrite of a pool entry already
+  sent) at about cycle 199,155, on a tree older than this one. The drop
+  pattern of that copy brings out a fault of ``nr_rdat`` whose cause was not
+  found, and whether it remains in this tree is not known.
 * A row held for a long time blocks the head when it comes round, and frames
   with payload are dropped for space until the head steps past it.
 * IPv4 options, IPv6 extension headers and fragments are not accepted.
