@@ -277,6 +277,7 @@ Weaknesses found by reading, by probes or by the models:
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
 - A QP cancelled in `nr_rdat` by a move to Error or Reset reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
 - A duplicate Atomic holds the one execution stage of `nr_rdat` for its ring read, about 500 cycles, and also while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can stop the receive path of the others (`rsp_op`) for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
+- A copy of the design with separate rings for answers in `nr_pkt` stopped `unkind_host_timing` seed 3 (`+mem_write_latency=1500`) on the `nr_rdat` assertion `patch_unsent` (a rewrite of a pool entry already sent) at about cycle 199,155, on a tree older than this one. That drop pattern brings out a fault of `nr_rdat` whose cause was not found, and whether it remains in this tree is not known.
 - If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested, and whether the eviction can happen was not established).
 - In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
 - The responder placement queue retires in order across QPs, so one QP's slow write response delays other QPs' ACKs.
