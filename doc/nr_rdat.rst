@@ -230,11 +230,11 @@ allocation and the pool entry there was allocated for the fetch stage. The
 pool keeps one flag per entry for this. The key words of an entry reused by
 an ACK, NAK, replay or dropped obligation are those of the Read it held
 before, and such an entry can lie inside the range while it waits for the
-lane. Without the flag, a duplicate inside a Read that had already left
-restarted the reused entry. The fetch stage then returned to the old Read's
-order position and fetched again the Reads filed after it, whose pool
-entries had been reused as well, and their records went out with later Reads
-of any QP as the wrong payload. The Read is cut at the duplicate's PSN, its
+lane. Without the flag, a duplicate inside a Read that has already left
+would restart the reused entry. The fetch stage would then return to the old
+Read's order position and fetch again the Reads filed after it, whose pool
+entries have been reused as well, and their records would go out with later
+Reads of any QP as the wrong payload. The Read is cut at the duplicate's PSN, its
 intake entry is rewritten from the duplicate's PSN and RETH, and the fetch
 stage returns to its order position and takes it and every later entry
 again. The fetch stage changes its epoch at the return, and every record
@@ -340,28 +340,14 @@ any QP, Writes and Sends included, until ``nr_pkt`` drops arriving packets
 for RX buffer room. For this reason only a duplicate Atomic waits, and only
 for the QP's new Reads and Atomics (section 3.8).
 
-The figures below were taken in ``make test TEST=rx_room_lost_answers
-SEED=8`` (suite plusargs) with a temporary probe of the execution states of
-engine b, on a design in which every duplicate Read that restarted no Read
-waited for all entries of its QP, and a duplicate Atomic did the same.
-
-==========================================  ==========================
-Quantity                                    Value
-==========================================  ==========================
-Cycles waiting, cycles 112,000 to 124,000   9,711 of 12,000
-Cycles of ring reads in the same window     2,237
-Duplicate Atomics over the run              67, waiting 54,644 cycles
-                                            (at most 8,577)
-Ring read per duplicate Atomic              about 570 cycles
-Duplicate Reads over the run                52, waiting 17,877 cycles
-                                            (at most 9,363)
-Outcome                                     QP 0x000204 of engine a in
-                                            RETRY_EXC_ERR at cycle
-                                            186,123
-==========================================  ==========================
-
-Most of the waits of the duplicate Atomics were for duplicate Reads and
-replays of the same QP ahead of them in the pool, which write no ring.
+A wait of every duplicate Read that restarts no Read, and of every
+duplicate Atomic, for all entries of its QP would hold the stage in most
+cycles under resends. With such waits, ``rx_room_lost_answers`` seed 8
+(suite plusargs) kept the stage of engine b waiting in 9,711 of 12,000
+cycles (cycles 112,000 to 124,000) and ended QP 0x000204 of engine a in
+RETRY_EXC_ERR at cycle 186,123. Most of the waits of the duplicate Atomics
+there were for duplicate Reads and replays of the same QP ahead of them in
+the pool, which write no ring.
 
 4. Storage and rates
 ====================
@@ -577,31 +563,34 @@ a host read, an atomic or a release.
        entries are written.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
-register values (``make test``). The testbench held the placement-busy
-input of the earlier design low, so the deadlock of section 3.1 was found
-only at the top level. Without the wait, ``backpressure`` seed 2 (``make
-test TEST=backpressure SEED=2``), which stopped in that deadlock, passes, as
-do ``backpressure`` seed 1, ``loss_random`` seeds 1 and 2, ``atomics`` and
-``atomic_dup_after_later``. The faults once applied to copies of the earlier
-design were not applied again to this one. Random traffic over many QPs is
-not part of this testbench. The restart of a queued Read in place is run
-only in the patched cut case, where the same Read is cut later. It also
-reaches this unit in the top-level tests with Read resends
-(``read_duplicates``, ``read_sweep``, ``perf_read_64k``), where no probe has
-confirmed which duplicates took it, and no top-level test is known to cut a
-patched Read at the head of the pool. The case of a duplicate beside another
-QP fails on the design of section 3.10, where the other QP was answered
-about 3,100 cycles after the duplicate (seeds 1 and 2).
+register values (``make test``). The testbench models no payload writes of
+``nr_rsp``, so the deadlock of section 3.1 lies outside it. ``backpressure``
+seed 2 (``make test TEST=backpressure SEED=2``) reaches that deadlock when
+the stage waits for placed writes, and passes in the suite. Apart from the
+mutant rows of the unit, no fault has been applied to a copy of the present
+design to check the testbench. Random traffic over many QPs is not part of
+this testbench. The restart of a queued Read in place is run only in the
+patched cut case, where the same Read is cut later. It also reaches this
+unit in the top-level tests with Read resends (``read_duplicates``,
+``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
+duplicates took it, and no top-level test is known to cut a patched Read at
+the head of the pool.
 
-With the waits of section 3.10 removed, the top-level runs below pass
-(``make test TEST=name SEED=n``, with the suite plusargs of each line). The
-run of seed 8 completes every WR, with its last completion at cycle 131,746,
-29 restarts and no retry limit reached, and ``perf_read_64k`` still gives
-93.86 % of bus capacity. The flow probe of that run over cycles 112,247 to
-124,178 (``+soak_flow_cycle=112000``) shows engine b taking 202 obligations
-on ``rsp_op`` and holding it in 22.2 % of the cycles, where the design of
-section 3.10 took 20 and held it in 99.8 %. The rest of that hold is the
-ring reads of duplicate Atomics (inferred, not probed).
+The case of a duplicate beside another QP fails when duplicates wait as
+section 3.10 describes (the other QP answered about 3,100 cycles after the
+duplicate, seeds 1 and 2). The stale restart case fails without the fetched
+flags of section 3.7 at seeds 1 to 3, with the duplicate's three responses
+missing (255 responses where 258 are expected, 15 where 18 are expected at
+the reduced size), because the duplicate then restarts the ACK's entry and
+sends nothing itself.
+
+The top-level runs below reach the duplicate handling of this unit and
+passed on the tree of commit ``a4ea0ce`` (``make test TEST=name SEED=n``,
+with the suite plusargs of each line). In ``rx_room_lost_answers`` seed 8
+the flow probe over cycles 112,247 to 124,178 (``+soak_flow_cycle=112000``)
+shows engine b taking 202 obligations on ``rsp_op`` and holding it in
+22.2 % of the cycles. The rest of that hold is the ring reads of duplicate
+Atomics (inferred, not probed).
 
 .. list-table::
    :header-rows: 1
@@ -630,14 +619,6 @@ ring reads of duplicate Atomics (inferred, not probed).
        ``read_replay_room_drop``
      - 1
      -
-
-The stale restart case fails on the design without the fetched flags of
-section 3.7 at seeds 1 to 3, with the duplicate's three responses missing
-(255 responses where 258 are expected, 15 where 18 are expected at the
-reduced size), because the duplicate restarted the ACK's entry and sent
-nothing itself. With the flags, ``read_duplicates``, ``read_dup_order``,
-``read_cut_by_error``, ``read_cut_by_reset``, ``atomics``,
-``atomic_dup_after_later`` and ``loss_random`` seeds 1 to 4 pass.
 
 7. Not built
 ============
