@@ -739,26 +739,20 @@ answered back to back on one QP, once with one SGE and once with 16 SGEs. The
 first column gives the spacing of responses 16 to 48 as the tracker takes
 them, the second the cycles from the first response to the CQE. The target is
 one response every 5 cycles (line rate at PMTU 256). The spacing meets it
-with 16-entry placement queues, but 32 responses fit in those queues, so the
-figure that counts for a long Read is the time to the CQE, about 6.1 cycles a
-response. The rows with eight-entry queues were measured on the build before
-the queues were deepened.
+with the 16-entry placement queues, but 32 responses fit in those queues, so
+the figure that counts for a long Read is the time to the CQE, about 6.1
+cycles a response.
 
-=========================== ============ ==================== ===================
-Read of 64 responses        Job queues   Cycles per response  Cycles to the CQE
-=========================== ============ ==================== ===================
-One SGE                     16           3.3                  390
-16 SGEs                     16           3.4                  402
-One SGE                     8            5.4                  428
-16 SGEs                     8            5.6                  457
-=========================== ============ ==================== ===================
+=========================== ==================== ===================
+Read of 64 responses        Cycles per response  Cycles to the CQE
+=========================== ==================== ===================
+One SGE                     3.3                  390
+16 SGEs                     3.4                  402
+=========================== ==================== ===================
 
-Before the walk position was kept, and with an acknowledge pass for every
-response, the same Read took 614 cycles to the CQE with one SGE and 3,277
-with 16 SGEs (about 9.6 and 51 cycles per response, the spacing itself was
-not measured). The remaining limit is the issue rule of the pipeline: the
-two operations of each response belong to one slot and issue at least three
-cycles apart (reasoned from the issue rule, not probed).
+The limit is the issue rule of the pipeline. The two operations of each
+response belong to one slot and issue at least three cycles apart (reasoned
+from the issue rule, not probed).
 
 5 Verification
 ==============
