@@ -1023,58 +1023,64 @@ Error after halt    After a fatal NAK on a Write halts the QP with a
 =================== ======================================================
 
 The counters are compared with the counts the cases produce, and every
-case that moves the QP to Error expects one ``UEV_FLUSH_DONE``. Long read
-times out on the tracker whose every source waited for room in the job
-queue, and Timeout mid Read fails on the tracker that restarted a timed-out
-Read at its first PSN (seed 1, each run on a copy). The seven cases
-from Recovery PSN to Record reuse fail on the tracker as it was before the
-rules of section 2.4 and the deferred release of section 2.8 were built. Two
-Reads and Read gap fail on the tracker as it was when read responses were
-bounded by the newest sent PSN. The RNR cases expect a rewind, which the
-tracker that kept its records through the RNR wait never sent (found by
-reading, not run). The testbench fails on the release order that returned a
-record before its first-SGE pointer was read (Pool low in seed 3, later cases
-in seeds 1 and 2). ACK behind Reads fails on the tracker whose placed pass
-began at the PSN before the oldest unacknowledged one (three CQEs missing),
-and Fatal NAK behind a Read on the tracker that gave the NAK's status to the
-head record, on seeds 1 to 3. Answers lost in restart passes on both. ACK
-past pending Read, NAK past recovery and Atomic ACK lost fail on the tracker
-before the recovery PSN rule and the reload on new acknowledged PSNs of
-section 2.4 (seed 1): the ACK, the NAK and the gap restart nothing, and the
-count runs out one restart early. Atomic replayed passes on it. On the
-tracker before the SGE flag of section 2.8 and the write outcome of section
-2.3, Write error stops on the assertion that placement writes never fail,
-Late SGEs reads back SGEs that two records share, and Post at reset stops on
-``no_free_in_init`` (seed 1). Window error passes on that tracker too. Seeds
-1 to 3 pass with random initial state (``--x-initial unique``,
-``+verilator+rand+reset+2``). Restart owed fails on the tracker that claimed
-restart room for every response and expiry (the ACK is not taken while the
-queue is held, and six restarts follow instead of five, seed 1). Error after
-rewind and Error after halt fail on the tracker that completed such error
-records (seed 1). The first gave the failed Write its ``WC_LOC_PROT_ERR`` CQE
-ahead of the Send, and the second held the error record until the flush and
-then completed the Write a second time.
+case that moves the QP to Error expects one ``UEV_FLUSH_DONE``. Seeds 1 to 3
+pass with random initial state (``--x-initial unique``,
+``+verilator+rand+reset+2``).
+
+Each case below fails on a tracker that lacks the rule given (an earlier
+form of the unit or a copy of it), at the seeds given, so the case checks
+that rule. The RNR cases expect a
+rewind, which a tracker that kept its records through the RNR wait would
+never send (found by reading, not run).
+
+=========================== ================================================ ==================================
+Case                        Rule left out                                    Outcome without it
+=========================== ================================================ ==================================
+Long read                   Sources wait only for room in the queues they    Times out (seed 1)
+                            push (no wait for room in the job queue)
+Timeout mid Read            A timed-out Read with answers taken is not       Fails (seed 1)
+                            restarted at its first PSN
+Recovery PSN to Record      The rules of section 2.4 and the deferred        Fail
+reuse (seven cases)         release of section 2.8
+Two Reads, Read gap         Read responses are not bounded by the newest     Fail
+                            sent PSN
+Pool low and later cases    A record returns to the pool only after its      Fail (Pool low in seed 3, later
+                            first-SGE pointer is read                        cases in seeds 1 and 2)
+ACK behind Reads            The placed pass does not begin at the PSN        Three CQEs missing
+                            before the oldest unacknowledged one
+Fatal NAK behind a Read     The NAK's status is not given to the head        Fails (seeds 1 to 3)
+                            record
+ACK past pending Read, NAK  The recovery PSN rule and the reload on new      The ACK, the NAK and the gap
+past recovery, Atomic ACK   acknowledged PSNs of section 2.4                 restart nothing, and the count
+lost                                                                         runs out one restart early
+                                                                             (seed 1)
+Write error, Late SGEs,     The SGE flag of section 2.8 and the write        Write error stops on the assertion
+Post at reset               outcome of section 2.3                           that placement writes never fail,
+                                                                             Late SGEs reads back SGEs that
+                                                                             two records share, Post at reset
+                                                                             stops on ``no_free_in_init``
+                                                                             (seed 1)
+Restart owed                Restart room is not claimed for every response   The ACK is not taken while the
+                            and expiry                                       queue is held, and six restarts
+                                                                             follow instead of five (seed 1)
+Error after rewind          An error record behind a released WR completes   The failed Write gets its
+                            nothing                                          ``WC_LOC_PROT_ERR`` CQE ahead of
+                                                                             the Send (seed 1)
+Error after halt            An error record behind a halt completes nothing  The record is held until the
+                                                                             flush and the Write completes a
+                                                                             second time (seed 1)
+=========================== ================================================ ==================================
+
+Answers lost in restart passes on the trackers of the ACK behind Reads and
+Fatal NAK behind a Read rows, Atomic replayed on that of the recovery PSN
+row and Window error on that of the SGE flag row, so they do not check
+those rules.
 
 The top-level test ``unkind_host_timing`` (seed 3, ``+recovery_messages=24``,
-``+mem_write_latency=1500``) failed with 49 CQEs of engine A still owed at
-cycle 400,000 while responses waited for restart room. With the owed-restart
-table it passes, the last CQE is written at cycle 238,709, and 28 restarts
-are counted. The flow probe over cycles 90,218 to 102,162 of that run gives
-the following figures (percent of the window's cycles, and restarts taken).
-
-====================================  ===========  ===========
-Interface                             Engine A     Engine B
-====================================  ===========  ===========
-``rx_rsp`` blocked (%)                23.30        1.31
-``rx_req`` blocked (%)                80.33        38.43
-RX input of ``nr_ctx`` blocked (%)    97.73        39.00
-Restarts taken by ``nr_req``          1            1
-Restart reads held at ``nr_dma`` (%)  98.95        50.76
-====================================  ===========  ===========
-
-``nr_req`` still takes about one restart in 12,000 cycles, because its
-restart reads wait at ``nr_dma``. The responses that wait on engine A wait
-for placement, not for restart room.
+``+mem_write_latency=1500``, not a suite line) depends on the owed-restart
+table of ``nr_rtx``. A tracker that held responses and expiries for restart
+room instead leaves 49 CQEs of engine A owed at cycle 400,000 while
+responses wait for that room. With the table every WR completes.
 
 6 Not built
 ===========
@@ -1131,13 +1137,18 @@ for placement, not for restart room.
   PSN, and its status goes to the saved WR whichever packet it names.
 * Around an RNR wait one fault can cost two retries (*Protocol Models*,
   section 4.7).
-* The sequence-error NAK budget of *Nanning-RDMA Architecture*, section 9, has
-  not been measured again at the top level since pops run at one per cycle.
+* The sequence-error NAK figure is measured at the top level by
+  ``perf_nak_restart`` and ``perf_nak_window`` (``nr_req`` datasheet,
+  section 3), which include the pops of this unit.
 * A coalesced ACK over many records holds the pipeline for one cycle per
   record, so other slots' responses wait behind it.
-* Timing at 400 MHz has not been checked. Stage 2 holds the whole decision in
-  one cycle, and stage 1 puts three parallel 24-bit compares and a mux for
-  the response class behind the slice RAM read. A continuing loop pass
+* Timing at 400 MHz fails before placement, by 5,150 ps at 7,371 endpoints
+  in the synthesis of commit ``ca60399``. The slice RAM address comes
+  straight from the issue arbiter with no register and drives 384 regfile
+  tiles, and the loop-continue and stage-2 source decode nets fan out to the
+  whole next-slice mux. Stage 2 holds the whole decision in one cycle, and
+  stage 1 puts three parallel 24-bit compares and a mux for the response
+  class behind the slice RAM read. A continuing loop pass
   addresses the record RAMs from the next-pointer RAM output through a mux,
   and the release walk addresses the chain RAM from its own output.
 * The first access after reset is a FILL. A record allocation in that cycle
