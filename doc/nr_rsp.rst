@@ -454,7 +454,7 @@ Write of the same QP right behind it. The testbench checks that the event is
 raised once, that the Write is neither acknowledged nor placed, and that the
 RQ is flushed after the move to Error. Every Read, Atomic and duplicate
 obligation is also checked for its ring number and window against the
-model. With the latch not set by ``nr_rdat`` errors, this case failed on
+model. With the latch not set by ``nr_rdat`` errors, this case fails on
 seeds 1 to 3.
 
 A write error case follows. QP 0 is reloaded and sent six 64-byte Writes,
@@ -464,27 +464,27 @@ of the later packets have their responses. The testbench checks that only
 the packets before it are acknowledged, that it draws a NAK remote
 operational error with the MSN before it, that the error event is raised
 once, and that nothing after it is acknowledged. With the acknowledgement
-taken before the write responses, this case failed on seeds 1 and 2 with an
+taken before the write responses, this case fails on seeds 1 and 2 with an
 ACK at the failing packet's PSN.
 
 The drain check waits for every expected CQE and for 8 cycles after a move
 to Error, because the flush work of the MODIFY raises ``hold`` only when it
 reaches S3. Without that wait a flush could still run into the rate run.
 
-Seeds 1 to 10 pass after the write-response change (seeds 1 to 90 passed
-before it).
+Seeds 1 to 10 pass.
 
 The bad-rkey and short-buffer QPs are each followed, right behind the
 failing packet, by the rest of the failing message and a one-packet Write
 to the top 4 KB of the QP's region, which no other Write reaches. Any
 placement write there fails the test. With the slot stopped only when A2
-raised the error, every one of seeds 1 to 3 failed with a write of that
+raises the error, every one of seeds 1 to 3 fails with a write of that
 Write. With the stop taken when the error is found, seeds 1 to 10 pass.
 Packets behind the failing one pass S2 before the error is found and
 advance the slice, so the ePSN, MSN, ring and NAK-sent fields of a QP
-stopped by an error are not compared with the model. Its RQ indices are. Four deliberate faults were each caught (no NAK-sent
-flag, no S3 forward, CQE before write responses, and a per-slot
-placement-busy output, since removed, cleared early).
+stopped by an error are not compared with the model. Its RQ indices are.
+Four deliberate faults were each caught: no NAK-sent flag, no S3 forward, a
+CQE before the write responses, and, in an earlier form of the unit, an
+early clear of a per-slot placement-busy output.
 
 With A1 not waiting for the write responses of its entry, applied to a copy,
 seeds 1 and 2 each fail the Read and Atomic order check of the testbench
@@ -500,7 +500,7 @@ READ after the Reset must return zero indices and the receive CQ, RQ base
 and RQ sizes of the QP's FILL, which every slice READ of the testbench
 compares. A 600-byte Send with Immediate must then read its WQE at index 0
 of the QP's own ring, be placed, and complete on the QP's CQ. With the whole
-slice cleared on Reset, seeds 1 to 3 failed with a receive WQE read at
+slice cleared on Reset, seeds 1 to 3 fail with a receive WQE read at
 address 0 and an invalid request NAK.
 
 In the second group, four QPs each complete one Send and have the next one
@@ -510,18 +510,17 @@ buffer. The rest of the Send is delivered after the move, and one more WQE
 is posted. The WQE of the cut Send must complete once, with
 ``WC_WR_FLUSH_ERR`` (``WC_LOC_LEN_ERR`` for the short buffer), ahead of the
 flush of the later WQEs. With the flush starting at ``rq_ci``, seeds 1 to 3
-failed at the first case with the flush of WQE 2 where WQE 1 was expected.
+fail at the first case with the flush of WQE 2 where WQE 1 is expected.
 With the entry-stop latch taken as never set, applied to a copy, seeds 1
-and 2 failed in the short-buffer case with a second CQE for the WQE that
+and 2 fail in the short-buffer case with a second CQE for the WQE that
 the failing packet had completed. Seeds 1 to 10 pass with both groups.
 
 The testbench sets no MigReq bit, so the migration request of section 3.1 is
 run only at the top level. There, ``path_migration`` seed 1 with
 ``+ack_tick=256`` passes: the responder migrates on the first request from
 the alternate path, acknowledges the resent Write 295 cycles after its last
-packet and raises path migrated. Without that plusarg the requester gives up
-before the acknowledgement arrives (listed in the known issues). After the
-Loading state was added, seeds 1 to 3 of this testbench pass.
+packet and raises path migrated. The suite line of ``path_migration`` runs
+without that plusarg. Seeds 1 to 3 of this testbench pass.
 
 7. Not built
 ============
