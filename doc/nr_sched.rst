@@ -341,9 +341,10 @@ drain and a grant share the list read port and alternate.
 3 Timing structure
 ==================
 
-The path that failed at 400 MHz ran from ``grant_ready`` through the stall
-chain of the old three-stage grant pipeline to the slot phase flops. The grant
-pipeline now has no stall. ``grant_ready`` drives only the output queue, and
+Synthesis of commit ``04e9f8d`` before placement misses the 2,500 ps clock
+by 1,091.3 ps at 3,832 endpoints, and its failing paths have not been
+analysed. The grant pipeline has no stall, so that ``grant_ready`` does not
+reach the slot phase flops. ``grant_ready`` drives only the output queue, and
 the pop is decided from registered occupancy, the list counts, the SL debt
 flags and the arbiter state. The charge multiply (16 by 24 bits) is split
 into two partial products and a sum over three stages beside the update
@@ -418,19 +419,19 @@ duplicates and delays            an ACK, so the next ACK covers the loss
                                  paced QP whose next message waits in the
                                  calendar at the NAK)
 ``perf_nak_restart``             Passes: 629 cycles against 680
-``perf_write_4k``                Fails its target as before: 67.71 % of bus
-                                 capacity against 92
-``perf_small_writes``            Fails its target as before: 7.00 cycles
-                                 per packet against 3
+``perf_write_4k``                Fails its target: 67.71 % of bus capacity
+                                 against 92
+``perf_small_writes``            Fails its target: 7.00 cycles per packet
+                                 against 3
 ``sqd_drain``                    Passes
 ``window_wait_flush``,           Pass with the flush of a QP in SQ Error or
 ``window_hold_flush`` and        Error granted ahead of the SL lists, and a
-``credit_wait_flush`` seeds 1    listed QP's SL popped past its debt. Before
-and 6                            that change ``window_wait_flush`` and
-                                 ``credit_wait_flush`` failed (the held WR
-                                 was never flushed and no flush done was
-                                 raised in 50,000 cycles), and
-                                 ``window_hold_flush`` passed
+``credit_wait_flush`` seeds 1    listed QP's SL popped past its debt.
+and 6                            Without that grant ``window_wait_flush``
+                                 and ``credit_wait_flush`` fail (the held
+                                 WR is never flushed and no flush done is
+                                 raised in 50,000 cycles), while
+                                 ``window_hold_flush`` passes
 ``rnr_retry``,                   Pass
 ``rnr_infinite_modify_error``,
 ``rnr_flush_in_flight``,
@@ -479,7 +480,7 @@ and 2, ``loss_random`` seed 1
   restart PSN to its end at port rate, so under loss a paced QP exceeds its
   rate (see the table of section 4). Stopping the resend at the last packet
   sent needs the restart walk to end inside a record, which is not built.
-* The mode copy read by the grant pipeline is now written from the slice row
+* The mode copy read by the grant pipeline is written from the slice row
   at a MODIFY, so the ``nr_sched_update`` output to the grant stage patch
   depends on the slice read.
 * A QP already queued on an SL list when it is parked is still granted once,
