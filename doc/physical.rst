@@ -275,13 +275,13 @@ walk and the start of the next wheel step to ``u_clock.ref_plus_one_q``
 (+799.4 ps). Every address and data pin of the pointer and entry tiles is
 driven by a bank register, and the worst macro input is the read address of
 the bucket head tiles, which stage 2 drives through the placement logic
-(+1,345.7 ps). The run before the address registers (commit ``481ed30``)
-failed by 3,400.8 ps at 1,799 endpoints, all on the unbuffered nets from the
-issue and commit logic to 64 or 128 tiles. The six pins over the slew limit
-lie on one net.
+(+1,345.7 ps). The bank registers are needed for that figure. The tree of
+commit ``481ed30``, whose issue and commit logic drove the tiles directly,
+failed by 3,400.8 ps at 1,799 endpoints, all on the unbuffered nets to 64 or
+128 tiles. The six pins over the slew limit lie on one net.
 
-The three rows above were measured with the port constraints that came
-before section 4 (no clock latency, drive or load, a minimum output delay of
+The ``nr_tmr`` figures were measured with port constraints older than those
+of section 4 (no clock latency, drive or load, a minimum output delay of
 -25 ps) and with setup timed alone.
 
 ``nr_cq`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_cq`` with the
@@ -310,8 +310,8 @@ Before placement the reset net is ideal and the ports have no buffers, so
 both are left to the hold repair and the reset tree of the layout flow,
 which has not been run with these constraints.
 
-This section holds only the runs described in it. The units not in it have
-either no figure or one taken on an earlier tree.
+This section holds only the runs described in it. The other units have
+either no figure or one taken on a tree older than this one.
 
 ``nr_req`` was synthesized with ``make synth NR_SYNTH_TOPS=nr_req`` from
 commit ``31420fe5df3cb82111f04c964132e931996437de`` of ``main`` and has no
@@ -373,11 +373,11 @@ Global routing                              Stopped in pin access
 Detailed routing, extraction, checks        Not reached
 ==========================================  ============================================
 
-The run before this one (43,057 cells, on an earlier tree) reached detailed
-routing and was killed there (signal 9) at a peak of 15 GB, when the machine
-ran out of memory. It found no setup or hold violation after global routing,
-with a setup slack of +585.0 ps. The flow now routes with 4 threads
-(``NUM_CORES``) to cut that memory. The other eleven units have not been
+A run on a tree older than this one (43,057 cells) reached detailed routing
+and was killed there (signal 9) at a peak of 15 GB, when the machine ran out
+of memory. It found no setup or hold violation after global routing, with a
+setup slack of +585.0 ps. The flow routes with 4 threads (``NUM_CORES``) to
+cut that memory. The other eleven units have not been
 laid out.
 
 Two warnings of the kit bear on the fast-corner checks and were not
@@ -399,8 +399,8 @@ data.
 ===================
 
 No path of ``nr_cmd`` or ``nr_ctx`` fails 2,500 ps at the slow corner before
-placement, and neither does any path of ``nr_tmr`` since its RAM addresses
-are registered per bank (section 7.1). The other units are not covered here, so this section is not
+placement, and neither does any path of ``nr_tmr``, whose RAM addresses are
+registered per bank (section 7.1). The other units are not covered here, so this section is not
 complete. The following RTL structures affect the flow and are listed for
 the designers.
 
