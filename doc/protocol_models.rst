@@ -370,8 +370,9 @@ The whole run took 2 min 48 s and exited with status 0, and both shipped
 models finished well inside the five-minute limit of the script. The checkers
 of ``nr_retry`` and ``nr_rsp_pipe`` were also built and run alone without the
 limit, with the options of the script, at the same load. They gave the same
-results and counts in 33 s and 67 s. An earlier run of ``make model`` at a
-load average near 25 stopped both shipped models at the limit.
+results and counts in 33 s and 67 s. At a load average near 25 both shipped
+models have also been stopped at the limit, so a pass on a busier host is not
+assured.
 ``retry_wide_window`` reported 45,888 errors in all, among them new
 requests read as duplicates (section 4.3). Every variant runs with a fault
 budget of two to keep it short. The unit testbenches of ``nr_rtx`` and
