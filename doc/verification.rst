@@ -988,13 +988,10 @@ each ``CREATE_QP`` waits for the write that clears the QP's Read/Atomic ring.
 The commands are posted (section 2), so the setup is bound by the engine.
 In seed 1 of the suite form of ``cache_churn`` a pair then takes about 102
 cycles, where it took 204 cycles with the default latency of 100 cycles, and
-the 2,176 pairs are connected at cycle 240,103. The traffic that follows
-completed one CQE every 150 to 300 cycles on the RTL of that run, and the
-test passed at cycle 2,086,400, past the CPU limit. On the merged RTL, with
-the requester's WQE read chains, the ACK timer re-arm and the other changes
-of the same build, seed 1 passes with its 7,652 CQEs by about cycle
-1,120,000 in 331 s of CPU time (``make test``). ``xlat_thrash`` in its suite form passes at seed 1 after
-556,000 cycles.
+the 2,176 pairs are connected at cycle 240,103. Seed 1 passes with its
+7,652 CQEs by about cycle 1,120,000 in 331 s of CPU time (``make test``).
+``xlat_thrash`` in its suite form passes at seed 1 after 556,000 cycles.
+These figures were measured on a tree older than this one.
 
 4.4 Build and run time
 ----------------------
@@ -1025,69 +1022,43 @@ at ``-O0``. The top testbench compiles its design at ``-O1``. A design file
 compiles about three times faster at ``-O1`` than at ``-O2`` (13 s against
 38 s of CPU time for ``nr_top__16.cpp`` of 2.3 MB, under load), and
 ``xlat_thrash`` seed 1 runs 13 % slower (135 s of CPU time against 119 s,
-run side by side, with logs equal line for line). An earlier tree measured
-18 % on ``write_basic`` and kept ``-O2``, when the suite took about 4,800 s
-of CPU time. It now takes about 1,540 s, so the two top builds weigh more
-than the slower simulation. The test sequences of the top testbench formed one
-coroutine, which GCC compiled without optimization in about 600 s of CPU
-time at 363,000 lines (430 s of it in the lowering of exception handling)
-and in over 1,800 s at 498,000 lines, because that pass grows faster than
-the function. Each test now runs in a fork of its own, so every test is a
+run side by side, with logs equal line for line).
+
+Each test of the top testbench runs in a fork of its own, so every test is a
 coroutine of its own and the sequences spread over 84 files of at most
-about 2.5 MB. They hold about twice the code, but with the precompiled
-header of the unoptimized objects the whole top build takes 3.3 minutes on
-six cores and about 12 minutes of CPU time with the design objects in the
-compiler cache. On the tree before the forks, ``send_basic``,
+about 2.5 MB. The sequences of all tests in one coroutine took GCC about
+600 s of CPU time without optimization at 363,000 lines (430 s of it in the
+lowering of exception handling) and over 1,800 s at 498,000 lines, because
+that pass grows faster than the function. The forks hold about twice the
+code, but with the precompiled header of the unoptimized objects the whole
+top build takes 3.3 minutes on six cores and about 12 minutes of CPU time
+with the design objects in the compiler cache. ``send_basic``,
 ``write_basic``, ``read_basic``, ``atomics``, ``loss_random`` seed 3,
 ``rnr_retry``, ``retry_exhausted``, ``path_migration``, ``fence_after_read``,
-``request_loss_replay``, ``backpressure`` seed 2 and ``qp_transitions`` gave
-logs equal line for line with and without them. ``.ci/run`` builds the top, the unit testbenches, lint and elab in one
-``make`` call, so the serial tail of the ``nr_rtx`` build is gone.
+``request_loss_replay``, ``backpressure`` seed 2 and ``qp_transitions`` give
+logs equal line for line with and without the forks. ``.ci/run`` builds the
+top, the unit testbenches, lint and elab in one ``make`` call, so no build
+is left running alone at the end. The compile of the top's test sequences at
+``-O0`` is the longest single job (several minutes), and it becomes a tail
+if it starts last.
 
-The simulation speed of the two-engine testbench was measured as follows.
-Before is the tree without the testbench changes of this section, and each
-pair of runs was taken side by side.
+A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on an ``-O2``
+binary of a tree older than this one) puts nearly all of the time in the
+evaluation of the two ``nr_top`` instances. The testbench models stay below
+1 %, and the sampling of concurrent assertions takes about 6 %, with another
+2.4 % in the simulator's assertion enables. Recompiling the hottest third of
+the design with line information attributes, among those samples, the
+largest shares to the per-slot loops of ``nr_sched_hold`` (about 6 % of all
+samples), the ``nr_tmr`` flags, the ``nr_dma`` write path and reorder
+buffer, the ``nr_sched`` grant and lookups, the ``nr_mpt`` translation cache
+and the ``nr_ctx`` decision and miss stages (each 1.5 % to 2.5 %). The host
+memory model fills and compares host pages by 64-bit words, and touches each
+64-byte line once per backdoor access.
 
-=====================  ===================  ===================  =========
-Test and seed          Before               After                Cycles
-=====================  ===================  ===================  =========
-``write_basic`` 1      32.5 s (1,479 c/s)   29.7 s (1,614 c/s)   48,000
-``perf_write_4k`` 1    79.2 s (1,523 c/s)   73.7 s (1,635 c/s)   120,585
-``loss_random`` 1                           23.2 s (1,672 c/s)   38,800
-``xlat_thrash`` 1                           394 s (1,411 c/s)    556,000
-``cache_churn`` 1                           1,217 s (1,714 c/s)  2,086,400
-=====================  ===================  ===================  =========
-
-A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on the
-``-O2`` binary) puts nearly all of the time in the evaluation of the two
-``nr_top`` instances. The testbench models stay below 1 %, and the sampling
-of concurrent assertions takes about 6 %, with another 2.4 % in the
-simulator's assertion enables. Recompiling the hottest third of the design
-with line information attributes, among those samples, the largest shares to
-the per-slot loops of ``nr_sched_hold`` (about 6 % of all samples), the
-``nr_tmr`` flags, the ``nr_dma`` write path and reorder buffer, the
-``nr_sched`` grant and lookups, the ``nr_mpt`` translation cache and the
-``nr_ctx`` decision and miss stages (each 1.5 % to 2.5 %). The testbench
-changes that followed the profile fill and compare host pages by 64-bit
-words instead of bytes, and touch each 64-byte line of the host memory model
-once per backdoor access.
-
-The two-core time of ``.ci/run`` is estimated from these figures, and it
-has not been measured. The builds take about 2,650 s of CPU time (about
-1,800 s for the top, about 600 s for the unit testbenches, measured with the
-shared compiler cache, and about 240 s for lint and elab, reasoned from the
-two minutes they took on eight cores), or about 22 minutes on two cores, because no build is left
-running alone at the end. The compile of the top's test sequences at ``-O0``
-is the longest single job (several minutes), and it becomes a tail if it
-starts last. The last full suite took 4,783 s of CPU time, 1,200 s of it in
-``cache_churn`` and ``xlat_thrash`` at the CPU limit. ``xlat_thrash`` now
-passes in 394 s, and ``cache_churn`` still needs 1,217 s on this host
-(section 4.3 and the known issues), so the suite takes about 4,580 s of
-CPU time, or about 38 minutes on two cores. The whole run is therefore
-estimated at about 60 minutes, and it drops below that target only when
-``cache_churn`` and the three other tests that stop at the CPU limit
-(``ack_timer_long_read``, ``perf_small_writes`` and
-``rnr_record_starvation``) decide sooner.
+The simulation speed of the two-engine testbench, the CPU time of the whole
+CI run on eight cores and the reasoned lower bound of its two-core time are
+given in the measured results and known issues of the README. The two-core
+time has not been measured.
 
 4.5 Unit testbenches
 --------------------
@@ -1171,7 +1142,7 @@ The following items are not covered by any test yet:
   exhaustion, which the wire does not show. ``mig_request`` reads them back
   through ``QUERY_QP`` after a migration request only.
 - Exhaustion of the tracker records and its wake in ``nr_sched``, outside
-  ``rnr_record_starvation``, which fails.
+  ``rnr_record_starvation``.
 - A message held at the limit of 2^23 outstanding PSNs.
 - A Read whose response PSNs wrap.
 - The first cycle after reset on the AXI4 master's B and R channels, because
@@ -1187,6 +1158,6 @@ The following items are not covered by any test yet:
   ``reset_mid_traffic``, ``send_imm``, ``write_imm``, ``read_duplicates``,
   the RNR tests, the requester host error tests, ``key_checks``,
   ``recv_sges``, ``recv_too_small``, ``signaling_mixed``, ``dr18_pinned_set``,
-  the path and pacing tests and ``soak``. Each of them still fixes the SGE
+  the path and pacing tests and ``soak``. Each of them fixes the SGE
   count, the signaling or the depths, or draws the PMTU from part of its
   range.
