@@ -242,7 +242,7 @@ completions of its pieces return. A job spends about one host write latency in
 the completion stage, so 16 entries bound placement to one response every
 write latency divided by 16 cycles (about 6 cycles at the 100-cycle write
 latency of the top-level testbench, reasoned). With eight entries the RX
-buffer of ``nr_pkt`` overflowed in ``ack_timer_long_read`` (seed 1, 913
+buffer of ``nr_pkt`` overflows in ``ack_timer_long_read`` (seed 1, 913
 frames dropped for buffer space in the first 100,000 cycles).
 
 The Read is marked done after the write completions of the job return. The
@@ -270,8 +270,8 @@ testbench row probe in ``unkind_host_timing`` (seed 3, 24 recovery messages,
 host writes answered after 1,500 cycles, engine a, the windows of 10,000
 cycles that end at cycles 50,000 to 80,000). Hold is from the descriptor reaching
 ``nr_ctx`` to the release, and the last column is from the last placement
-read of the span to the release. The first row was measured with the release
-at the write completions.
+read of the span to the release. The first row was measured on a copy that
+releases the span at the write completions.
 
 =========================== ==================== =========================
 Release point               Hold (cycles)        After the read (cycles)
@@ -281,7 +281,7 @@ Data read by ``nr_dma``     550 to 1,232         8 to 40
 =========================== ==================== =========================
 
 Jobs still spend one host write latency in the completion stage, so the
-placement rate limit of 16 jobs per write latency given above is unchanged.
+placement rate limit of 16 jobs per write latency given above holds.
 
 A placement write whose completion reports an error (``SLVERR`` or
 ``DECERR``) is handled in the same way, with ``WC_LOC_QP_OP_ERR``. Write
@@ -600,7 +600,7 @@ are the following.
 * Each slot owes at most one go-back restart. A later one of the same slot
   replaces it, because both start at the head record and ``nr_req`` would
   discard the first at the second anyway. The retry count, the wake and the
-  timer arm are taken at each decision as before.
+  timer arm are taken at each decision.
 * An ACK timeout of a slot that owes a restart waits at the expiry input
   until that restart is sent or dropped, so a retry is never counted for a
   restart that has not reached ``nr_req``. Sequence-error and implicit NAKs
@@ -625,9 +625,8 @@ or dropped (``owed_never_lost``). With these rules a waiting loop depends
 only on ``nr_cq``, ``nr_sched``, ``nr_tmr``, ``nr_cmd`` and the release walk,
 none of which waits on ``nr_req``, and a full restart queue holds back no
 response other than an RNR NAK, no MODIFY, and only the ACK timeouts of a
-slot that still owes its restart. The order of the
-operations of one slot is unchanged, because loop passes still issue ahead of
-every other operation.
+slot that still owes its restart. The order of the operations of one slot
+is kept, because loop passes issue ahead of every other operation.
 
 3 Storage and accesses
 ======================
