@@ -476,31 +476,30 @@ through ``nr_sched`` and ``nr_req``, were not examined.
 
 The flow probe of ``unkind_host_timing`` seed 3 with ``+recovery_messages=24
 +mem_write_latency=1500 +soak_flow_cycle=90000`` (not a suite line) gives the
-figures below over cycles 90,218 to 102,162, with the single in-order RX
-input and with the two RX lanes. Blocked figures are percentages of the
-window's cycles. The totals are for the whole run.
+figures below over cycles 90,218 to 102,162, on the tree where the two RX
+lanes were added. Blocked figures are percentages of the window's cycles.
+The totals are for the whole run.
 
-=====================================  ==========  ==========  ==========  ==========
-Figure                                 A, before   A, lanes    B, before   B, lanes
-=====================================  ==========  ==========  ==========  ==========
-RX input (``rx``) blocked              88.30       97.71       96.74       99.24
-``rx_req`` blocked                     74.23       80.88       97.20       99.35
-``rx_rsp`` blocked                     18.98       20.76       13.80       1.41
-Requests taken by ``nr_rsp``           238         214         332         78
-Responses taken by ``nr_rtx``          60          63          57          13
-COUNTERS[14] at the end                1,789       2,076       1,624       1,653
-=====================================  ==========  ==========  ==========  ==========
+=====================================  ==========  ==========
+Figure                                 Engine A    Engine B
+=====================================  ==========  ==========
+RX input (``rx``) blocked              97.71       99.24
+``rx_req`` blocked                     80.88       99.35
+``rx_rsp`` blocked                     20.76       1.41
+Requests taken by ``nr_rsp``           214         78
+Responses taken by ``nr_rtx``          63          13
+COUNTERS[14] at the end                2,076       1,653
+=====================================  ==========  ==========
 
-Both runs pass. The last CQE is written at cycle 243,602 before and 243,567
-with the lanes, and the testbench counts 107 and 109 restarts. In this run
-the unit that stops taking descriptors is ``nr_rsp``, not ``nr_rtx``. With
-the lanes, ``nr_rsp`` of engine B waits for ``nr_rdat`` to take its response
-operations (``rsp_op`` blocked in 96.65 % of the window, 28.85 before), so
-the request lane stays full and the next request from ``nr_pkt`` holds the
-RX port with the responses behind it. Four places per lane cover short holds
-only. A hold that outlasts four more descriptors of the held kind still
-stops the other kind at the port, because ``nr_pkt`` offers both kinds on
-one queue.
+The run passes, with its last CQE at cycle 243,567 and 109 restarts counted
+by the testbench. In this run the unit that stops taking descriptors is
+``nr_rsp``, not ``nr_rtx``. ``nr_rsp`` of engine B waits for ``nr_rdat`` to
+take its response operations (``rsp_op`` blocked in 96.65 % of the window),
+so the request lane stays full and the next request from ``nr_pkt`` holds
+the RX port with the responses behind it. Four places per lane cover short
+holds only. A hold that outlasts four more descriptors of the held kind
+still stops the other kind at the port, because ``nr_pkt`` offers both kinds
+on one queue.
 
 6 Verification
 ==============

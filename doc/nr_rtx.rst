@@ -270,8 +270,8 @@ testbench row probe in ``unkind_host_timing`` (seed 3, 24 recovery messages,
 host writes answered after 1,500 cycles, engine a, the windows of 10,000
 cycles that end at cycles 50,000 to 80,000). Hold is from the descriptor reaching
 ``nr_ctx`` to the release, and the last column is from the last placement
-read of the span to the release. The first row was measured on a copy that
-releases the span at the write completions.
+read of the span to the release. The first row was measured on a form of
+the unit that released the span at the write completions.
 
 =========================== ==================== =========================
 Release point               Hold (cycles)        After the read (cycles)
