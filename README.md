@@ -235,7 +235,7 @@ Targets missed, with the best figure:
 - 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles. The target needs about 1.33 such operations a cycle (reasoned), and the re-pipelining of the tracker that it calls for is not built.
 - Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 895 cycles against 680 (`make test TEST=perf_nak_window SEED=9`, the same on the ASAP7 macro build). `perf_nak_window` sends one 160 KB Write at PMTU 4096 and loses one packet, and the seed sets which packet and how long the NAK is held. Over seeds 1 to 16 it gives 617 cycles when the NAK meets no gather read in flight and 617 to 895 when it follows up to eight 4 KB gather reads issued for later packets, and 5 of the 16 seeds exceed the bound. The restart read's data returns on the host read channel behind the data of those reads, and that channel carries one beat a cycle, the same as the egress port. The bound would hold for every timing only if the request lane kept fewer than about two 4 KB reads in flight per QP, which would cut one QP's Write rate to a quarter of the port or less (reasoned, `nr_req` datasheet, section 3), so the lane is not limited.
 
-Design items not built, or built another way than the architecture states:
+Design items not built, or built another way:
 
 - Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx`. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
 - A duplicate Read inside a Read that `nr_rdat` has fetched restarts that Read in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or another cut is already set, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
