@@ -222,7 +222,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
 Known failing tests, by name and seed:
 
-- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9 and `perf_nak_window@asap7` seed 9 complete with every CQE and page correct and fail only their figures (targets missed, below).
+- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9 and `perf_nak_window@asap7` seed 9 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` and `perf_nak_window` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
 - `rx_room_lost_answers` seed 13 fails only the restart PSN check. It requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took. A probe shows an ACK-timer restart decided while the responses still waited behind slow host writes, a walk that read the Read's record 1,400 cycles before the first response was taken, and a request that left the retransmission lane 1,775 cycles after the walk pushed it (the resend fault above). Why the request waited that long in the lane was not probed.
 - `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 fail only the restart PSN check. Each sends again a Read or Atomic whose answers the engine had taken. Their port traces fit the cause of seed 13, but the runs were not probed (cause not analysed).
