@@ -514,15 +514,14 @@ host read round trip, whatever the lane buffer held.
 The read-path testbench checks this with a burst at the end of each run.
 With every other client idle, the restart client asks for reads of 256 bytes
 back to back, and every one of them must be on AR before the first returns.
-A four-entry queue fails this check with 4 reads on AR. The results are
-given in the following table.
+The reduced size has one restart ID. A four-entry queue fails this check
+with 4 reads on AR. The results are given in the following table.
 
 =============================================== ===============
 Run (``make test TEST=nr_dma``)                 Result
 =============================================== ===============
 Shipped size, 32 reads, seeds 1 to 3            32 on AR, pass
-Reduced size (one restart ID), 12 reads,        12 on AR, pass
-seeds 1 to 3
+Reduced size, 12 reads, seeds 1 to 3            12 on AR, pass
 =============================================== ===============
 
 9 Limits

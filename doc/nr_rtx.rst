@@ -1028,47 +1028,61 @@ pass with random initial state (``--x-initial unique``,
 
 Each case below fails on a tracker that lacks the rule given (an earlier
 form of the unit or a copy of it), at the seeds given, so the case checks
-that rule. The RNR cases expect a
-rewind, which a tracker that kept its records through the RNR wait would
-never send (found by reading, not run).
+that rule. The RNR cases expect a rewind, which a tracker that kept its
+records through the RNR wait would never send (found by reading, not run).
 
-=========================== ================================================ ==================================
-Case                        Rule left out                                    Outcome without it
-=========================== ================================================ ==================================
-Long read                   Sources wait only for room in the queues they    Times out (seed 1)
-                            push (no wait for room in the job queue)
-Timeout mid Read            A timed-out Read with answers taken is not       Fails (seed 1)
-                            restarted at its first PSN
-Recovery PSN to Record      The rules of section 2.4 and the deferred        Fail
-reuse (seven cases)         release of section 2.8
-Two Reads, Read gap         Read responses are not bounded by the newest     Fail
-                            sent PSN
-Pool low and later cases    A record returns to the pool only after its      Fail (Pool low in seed 3, later
-                            first-SGE pointer is read                        cases in seeds 1 and 2)
-ACK behind Reads            The placed pass does not begin at the PSN        Three CQEs missing
-                            before the oldest unacknowledged one
-Fatal NAK behind a Read     The NAK's status is not given to the head        Fails (seeds 1 to 3)
-                            record
-ACK past pending Read, NAK  The recovery PSN rule and the reload on new      The ACK, the NAK and the gap
-past recovery, Atomic ACK   acknowledged PSNs of section 2.4                 restart nothing, and the count
-lost                                                                         runs out one restart early
-                                                                             (seed 1)
-Write error, Late SGEs,     The SGE flag of section 2.8 and the write        Write error stops on the assertion
-Post at reset               outcome of section 2.3                           that placement writes never fail,
-                                                                             Late SGEs reads back SGEs that
-                                                                             two records share, Post at reset
-                                                                             stops on ``no_free_in_init``
-                                                                             (seed 1)
-Restart owed                Restart room is not claimed for every response   The ACK is not taken while the
-                            and expiry                                       queue is held, and six restarts
-                                                                             follow instead of five (seed 1)
-Error after rewind          An error record behind a released WR completes   The failed Write gets its
-                            nothing                                          ``WC_LOC_PROT_ERR`` CQE ahead of
-                                                                             the Send (seed 1)
-Error after halt            An error record behind a halt completes nothing  The record is held until the
-                                                                             flush and the Write completes a
-                                                                             second time (seed 1)
-=========================== ================================================ ==================================
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Case
+     - Rule left out
+     - Outcome without it
+   * - Long read
+     - Sources wait only for room in the queues they push (no wait for room
+       in the job queue)
+     - Times out (seed 1)
+   * - Timeout mid Read
+     - A timed-out Read with answers taken is not restarted at its first PSN
+     - Fails (seed 1)
+   * - Recovery PSN to Record reuse (seven cases)
+     - The rules of section 2.4 and the deferred release of section 2.8
+     - Fail
+   * - Two Reads, Read gap
+     - Read responses are not bounded by the newest sent PSN
+     - Fail
+   * - Pool low and later cases
+     - A record returns to the pool only after its first-SGE pointer is read
+     - Fail (Pool low in seed 3, later cases in seeds 1 and 2)
+   * - ACK behind Reads
+     - The placed pass does not begin at the PSN before the oldest
+       unacknowledged one
+     - Three CQEs missing
+   * - Fatal NAK behind a Read
+     - The NAK's status is not given to the head record
+     - Fails (seeds 1 to 3)
+   * - ACK past pending Read, NAK past recovery, Atomic ACK lost
+     - The recovery PSN rule and the reload on new acknowledged PSNs of
+       section 2.4
+     - The ACK, the NAK and the gap restart nothing, and the count runs out
+       one restart early (seed 1)
+   * - Write error, Late SGEs, Post at reset
+     - The SGE flag of section 2.8 and the write outcome of section 2.3
+     - Write error stops on the assertion that placement writes never fail,
+       Late SGEs reads back SGEs that two records share, and Post at reset
+       stops on ``no_free_in_init`` (seed 1)
+   * - Restart owed
+     - Restart room is not claimed for every response and expiry
+     - The ACK is not taken while the queue is held, and six restarts follow
+       instead of five (seed 1)
+   * - Error after rewind
+     - An error record behind a released WR completes nothing
+     - The failed Write gets its ``WC_LOC_PROT_ERR`` CQE ahead of the Send
+       (seed 1)
+   * - Error after halt
+     - An error record behind a halt completes nothing
+     - The record is held until the flush, and the Write completes a second
+       time (seed 1)
 
 Answers lost in restart passes on the trackers of the ACK behind Reads and
 Fatal NAK behind a Read rows, Atomic replayed on that of the recovery PSN
