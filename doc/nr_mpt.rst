@@ -263,17 +263,16 @@ The bench does not run ``DEREG_MR`` or a reset in mid-traffic, which the
 formal harness below and the top-level tests cover. Its results on the
 tree of commit ``de18c41`` are as follows.
 
-=========================================== ==================
+=========================================== ================================
 Figure, seed 1                              Result
-=========================================== ==================
-Page-table reads after the first pass       0
-(resident keys, three passes)
+=========================================== ================================
+Page-table reads after the first pass       0 (resident keys, three passes)
 Cycles per translation, resident passes     1.01
 Page-table reads in flight at most (cold)   16
 Cycles to answer the 16 cold misses         626
 Random phase                                Pass
 Result                                      PASS
-=========================================== ==================
+=========================================== ================================
 
 Seeds 2 to 6 give the same resident and cold figures to within 13 cycles. A
 copy of the RTL in which every client takes its answers without order fails
