@@ -464,7 +464,7 @@ the head of the queue holds every answer behind it.
   the TX payload buffer and their reads go ahead of writes. The response
   lane of ``nr_rdat`` keeps it because it offers a read response only once
   all its rows are written and its row reads take the buffer port ahead of
-  the packer (``nr_rdat`` datasheet).
+  the packer (``nr_rdat`` datasheet, section 3.5).
 * A copy of the design with separate answer rings in ``nr_pkt`` stopped
   ``unkind_host_timing`` seed 3 (``+mem_write_latency=1500``) on the
   ``nr_rdat`` assertion ``patch_unsent`` (a rewrite of a pool entry already
