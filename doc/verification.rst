@@ -865,11 +865,15 @@ moment the access or frame is seen, and not only at the end.
   as the specification requires. It is seen at the ports as the first request
   of the QP with MigReq set after requests without it, and that resend on the
   new path is not counted as a restart.
-- Restart PSNs. The probe ``nr_tb_answers``, bound into ``nr_top``, reports
-  every answer that ``nr_ctx`` passes to ``nr_rtx``, so the answers that the
-  engine dropped for room or at lookup are left out. From them the check
-  keeps for each requester QP the oldest unacknowledged PSN, which never
-  passes the next answer owed by the oldest Read or Atomic. The first PSN of
+- Restart PSNs. The probe ``nr_tb_answers``, bound into ``nr_rtx``, reports
+  every answer that ``nr_ctx`` passes to ``nr_rtx`` in the cycle it first
+  reaches the tracker's decision stage. The answers that the engine dropped
+  for room or at lookup are therefore left out, and an answer counts from
+  the cycle the requester acts on it. An answer can wait in the tracker's
+  input queue longer than the 1,024 cycles allowed below, while it or the
+  response ahead of it waits for placement room or for a placing Read. From
+  them the check keeps for each requester QP the oldest unacknowledged PSN,
+  which never passes the next answer owed by the oldest Read or Atomic. The first PSN of
   every restart must follow a cause that allows it: a sequence-error NAK, a
   read-response gap, an ACK or atomic acknowledge past an owed Read or
   Atomic, or an ACK timeout once the QP has gone its timeout without

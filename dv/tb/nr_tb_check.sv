@@ -391,7 +391,9 @@ package nr_tb_chk_pkg;
   // Every restart must also begin at the oldest unacknowledged PSN
   // (interface specification, section 9.4), taken from the answers that the
   // engine passed on to its requester, so an answer dropped inside the
-  // engine for room is not counted. The first beat of the restart must
+  // engine for room is not counted. An answer counts from the cycle the
+  // requester acts on it, because one can wait there behind another
+  // response for longer than SendSlack. The first beat of the restart must
   // follow a cause that allows its PSN: a sequence-error NAK, a gap in read
   // responses, an ACK or atomic acknowledge past a Read or Atomic still owed
   // answers, or the ACK timer, which may fire once a stretch without
