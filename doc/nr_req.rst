@@ -614,6 +614,14 @@ figures).
   reader of ``nr_rtx``. A resend of one-packet messages shorter than 256
   bytes therefore runs below the port rate. The first record of a walk takes
   11 cycles, because it waits for its SGEs before the offset search.
+* A Read request in the retransmission lane keeps the PSN, address and
+  length that its walk gave it. Responses of that Read taken while the
+  request waits in the lane are asked for again, because the oldest
+  unacknowledged PSN stays at the first PSN of a Read until it retires and
+  the lane drops nothing of it. The peer answers them as duplicates, which
+  the tracker ignores. Moving the request to the read progress of its slot
+  as it leaves would need that progress from ``nr_rtx`` beside the oldest
+  unacknowledged PSN.
 * The epoch and oldest unacknowledged PSN reads are one cycle old, so a
   packet read in the cycle of an epoch change or an acknowledge can still
   leave, and a descriptor already offered is sent even if an acknowledge
