@@ -267,7 +267,11 @@ Test                               What it checks
                                    with the link 20 cycles each way. The seed picks the lost packet
                                    (the 17th on half of the seeds) and holds the NAK 0 to 63 cycles,
                                    so the NAK meets 0 to 8 gather reads in flight. Every ACK before
-                                   the NAK is dropped. The same bound as ``perf_nak_restart``
+                                   the NAK is dropped. The same bound as ``perf_nak_restart``. With
+                                   ``+window_nak_after_reads=N`` the NAK is held until A has issued
+                                   N reads of 64 beats for pages after the lost packet within the
+                                   last host read time, and goes on at the N-th. The run fails if
+                                   they do not come within 4,000 cycles
 ``perf_resend_burst``              64 one-packet Writes of 256 bytes at PMTU 256 from one aligned
                                    source, request 9 lost once. The 32 resent packets from the
                                    NAKed PSN fill the 8 KB retransmission lane and need one host

@@ -193,6 +193,8 @@ package nr_tb_pkg;
     bit                      corrupted;
     int unsigned             number;
     longint unsigned         due;
+    longint unsigned         own_due;
+    bit                      held;
     longint unsigned         first_cycle;
     longint unsigned         last_cycle;
 
@@ -548,7 +550,7 @@ package nr_tb_pkg;
     endfunction
 
     local function void enqueue(nr_tb_direction_e direction, nr_tb_frame frame,
-                                longint unsigned cycle, bit may_delay);
+                                longint unsigned cycle, int unsigned hold, bit may_delay);
       longint unsigned due;
       due = cycle + 64'(latency);
       if (may_delay && delay_at[direction].exists(frame.number)) begin
@@ -558,6 +560,9 @@ package nr_tb_pkg;
         due += 64'(rng.range(1, delay_max));
         delayed[direction]++;
       end
+      frame.own_due = due;
+      frame.held = hold != 0;
+      due += 64'(hold);
       if (due < last_due[direction]) due = last_due[direction];
       last_due[direction] = due;
       frame.due = due;
@@ -629,11 +634,11 @@ package nr_tb_pkg;
         corrupted[direction]++;
         note(direction, cycle, number, "corrupted");
       end
-      enqueue(direction, frame, cycle + 64'(hold), 1'b1);
+      enqueue(direction, frame, cycle, hold, 1'b1);
 
       if (dup) begin
         copy = frame.copy();
-        enqueue(direction, copy, cycle, 1'b0);
+        enqueue(direction, copy, cycle, 0, 1'b0);
         duplicated[direction]++;
         note(direction, cycle, number, "duplicated");
       end
@@ -648,7 +653,23 @@ package nr_tb_pkg;
       frame.set_bytes(data);
       frame.bad = bad;
       injected[direction]++;
-      enqueue(direction, frame, cycle, 1'b0);
+      enqueue(direction, frame, cycle, 0, 1'b0);
+    endfunction
+
+    // Ends the filter holds of one direction at cycle. A held frame becomes
+    // due then, or at its own due if that is later, and the frames that
+    // waited behind it keep their order.
+    function void release_held(nr_tb_direction_e direction, longint unsigned cycle);
+      longint unsigned due;
+      due = 0;
+      foreach (in_flight[direction][i]) begin
+        if (in_flight[direction][i].own_due > due) due = in_flight[direction][i].own_due;
+        if (in_flight[direction][i].held && cycle > due) due = cycle;
+        in_flight[direction][i].held = 1'b0;
+        if (due < in_flight[direction][i].due) in_flight[direction][i].due = due;
+        due = in_flight[direction][i].due;
+      end
+      if (in_flight[direction].size() != 0) last_due[direction] = due;
     endfunction
 
     function bit receive(nr_tb_direction_e direction, longint unsigned cycle,

@@ -9,6 +9,8 @@
   localparam int unsigned WindowCasePacket = 17;
   localparam int unsigned WindowLastLost = WindowPackets - 1;
   localparam int unsigned WindowHoldMax = 63;
+  localparam int unsigned WindowPageBeats = WindowPacketBytes / 64;
+  localparam int unsigned WindowGateCycles = 4000;
 
   // ---------------------------------------------------------------------------
   // Host reads and link faults
@@ -29,8 +31,67 @@
     window_read reads[$];
     window_read open [64][$];
 
+    // Gate of a held NAK
+    nr_tb_link       link;
+    int              page_of          [longint unsigned];
+    int              gate_page;
+    int unsigned     gate_reads;
+    longint unsigned gate_span;
+    longint unsigned gate_sent;
+    longint unsigned gate_due;
+    longint unsigned gate_end;
+    bit              gate_waiting;
+    bit              gate_met;
+    longint unsigned gate_cycle;
+    int unsigned     gate_seen;
+
     function new(int engine);
       this.engine = engine;
+    endfunction
+
+    // Full-page reads of source pages from gate_page on, issued within the
+    // last gate_span cycles
+    function int unsigned recent_reads(longint unsigned cycle);
+      int unsigned count;
+      count = 0;
+      for (int i = reads.size() - 1; i >= 0; i--) begin
+        if (reads[i].issued + gate_span <= cycle) break;
+        if (reads[i].beats == WindowPageBeats && page_of.exists(reads[i].addr >> 12) &&
+            page_of[reads[i].addr>>12] >= gate_page) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Called when the NAK is sent. Returns the cycles to hold it, which the
+    // N-th read cuts short. Reads are counted back from the cycle the NAK
+    // leaves the link, which is never before its link latency has passed.
+    function int unsigned gate_hold(longint unsigned cycle);
+      gate_sent = cycle;
+      gate_due = cycle + 64'(link.latency);
+      gate_seen = recent_reads(gate_due);
+      gate_cycle = gate_due;
+      if (gate_seen >= gate_reads) begin
+        gate_met = 1'b1;
+        return 0;
+      end
+      gate_waiting = 1'b1;
+      gate_end = cycle + 64'(WindowGateCycles);
+      return WindowGateCycles;
+    endfunction
+
+    local function void gate_check(longint unsigned cycle);
+      if (cycle >= gate_end) begin
+        gate_waiting = 1'b0;
+        return;
+      end
+      gate_seen = recent_reads(cycle > gate_due ? cycle : gate_due);
+      if (gate_seen < gate_reads) return;
+      gate_waiting = 1'b0;
+      gate_met = 1'b1;
+      gate_cycle = cycle > gate_due ? cycle : gate_due;
+      link.release_held(B_TO_A, cycle);
     endfunction
 
     virtual function void read_issued(int engine, int unsigned id, longint unsigned addr,
@@ -43,6 +104,7 @@
       read.issued = cycle;
       reads.push_back(read);
       open[id].push_back(read);
+      if (gate_waiting) gate_check(cycle);
     endfunction
 
     virtual function void read_returned(int engine, int unsigned id, longint unsigned first_cycle,
@@ -56,14 +118,18 @@
   endclass
 
   // The NAK filter of perf_nak_restart, which also holds the first NAK of
-  // the lost PSN back by hold cycles
+  // the lost PSN back by hold cycles, or until the gate of the read log
+  // opens when a read log is given
   class window_filter extends nr_tb_nak_filter;
-    int unsigned hold;
-    bit          nak_held;
+    int unsigned    hold;
+    bit             nak_held;
+    window_read_log gate;
 
-    function new(int unsigned lost, int unsigned acked_by_nak, int unsigned hold);
+    function new(int unsigned lost, int unsigned acked_by_nak, int unsigned hold,
+                 window_read_log gate);
       super.new(lost, acked_by_nak);
       this.hold = hold;
+      this.gate = gate;
     endfunction
 
     virtual function int unsigned delay(nr_tb_direction_e direction, nr_tb_frame_info info);
@@ -72,6 +138,7 @@
         return 0;
       end
       nak_held = 1'b1;
+      if (gate != null) return gate.gate_hold(info.last_cycle);
       return hold;
     endfunction
   endclass
@@ -86,9 +153,13 @@
   // 39th, and the NAK is held on the link for 0 to 63 cycles, so that over
   // the seeds the NAK meets the request lane with its gather reads in
   // flight and with none (+window_lost_packet and +window_nak_hold fix
-  // them). The figure is taken as in perf_nak_restart. Payload reads are
-  // the reads of the source pages, and the restart read is the first read
-  // of the lost packet's page after the NAK.
+  // them). With +window_nak_after_reads=N the NAK is held instead until
+  // the request lane has issued N full-page reads of packets after the
+  // lost one within one host read time, and is let go at the N-th. The
+  // test fails if they do not come within WindowGateCycles. The figure is
+  // taken as in perf_nak_restart. Payload reads are the reads of the
+  // source pages, and the restart read is the first read of the lost
+  // packet's page after the NAK.
   task automatic test_perf_nak_window();
     nr_tb_qp qa;
     nr_tb_qp qb;
@@ -108,6 +179,7 @@
     longint unsigned latest;
     int unsigned position;
     int unsigned hold;
+    int unsigned after_reads;
     int unsigned lost;
     int unsigned before_count;
     int unsigned before_beats;
@@ -126,21 +198,32 @@
         env.rng.range(WindowCasePacket + 1, WindowLastLost);
     position = int'(plusarg_int("window_lost_packet", position));
     hold = int'(plusarg_int("window_nak_hold", env.rng.range(0, WindowHoldMax)));
+    after_reads = int'(plusarg_int("window_nak_after_reads", 0));
     if (position < 1 || position > WindowLastLost) begin
       fail($sformatf("perf_nak_window: lost packet %0d outside 1 to %0d", position,
                      WindowLastLost));
     end
     lost = (qa.sq_psn + position - 1) & 32'h00ff_ffff;
-    $display("[test] perf_nak_window: start PSN %h, packet %0d of %0d lost (PSN %h), NAK held %0d cycles",
-             qa.sq_psn, position, WindowPackets, lost, hold);
+    if (after_reads != 0) begin
+      $display("[test] perf_nak_window: start PSN %h, packet %0d of %0d lost (PSN %h), NAK held until %0d reads of later packets",
+               qa.sq_psn, position, WindowPackets, lost, after_reads);
+    end else begin
+      $display("[test] perf_nak_window: start PSN %h, packet %0d of %0d lost (PSN %h), NAK held %0d cycles",
+               qa.sq_psn, position, WindowPackets, lost, hold);
+    end
 
     foreach (source.pages[k]) page_of[source.pages[k] >> 12] = k;
-    filter = new(lost, position - 1, hold);
+    reads = new(0);
+    reads.link = link;
+    reads.page_of = page_of;
+    reads.gate_page = int'(position);
+    reads.gate_reads = after_reads;
+    reads.gate_span = latency;
+    add_read_observer(reads);
+    filter = new(lost, position - 1, hold, after_reads != 0 ? reads : null);
     link.add_filter(filter);
     log = new(0);
     add_port_observer(log);
-    reads = new(0);
-    add_read_observer(reads);
     message(qa, qb, WqeWrite, WindowPackets * WindowPacketBytes, 1, 1'b1, 0, 1'b1, 1'b0, source,
             target);
     env.drivers[0].ring_sq(qa);
@@ -211,6 +294,24 @@
                longint'(restart.last) - longint'(nak_cycle));
     end else begin
       $display("[perf] perf_nak_window: no read of packet %0d after the NAK", position);
+    end
+
+    if (after_reads != 0) begin
+      if (!reads.gate_met) begin
+        foreach (reads.reads[i]) begin
+          read = reads.reads[i];
+          if (!page_of.exists(read.addr >> 12) || page_of[read.addr>>12] < int'(position)) continue;
+          $display("[perf] perf_nak_window: read of later packet %0d (%0d beats) issued %0d cycles from the NAK leaving B",
+                   page_of[read.addr>>12] + 1, read.beats,
+                   longint'(read.issued) - longint'(reads.gate_sent));
+        end
+        fail($sformatf("perf_nak_window: the NAK was let go after %0d cycles with %0d of %0d reads of later packets in the last %0d cycles",
+                       WindowGateCycles, reads.gate_seen, after_reads, latency));
+      end
+      $display("[perf] perf_nak_window: NAK sent at %0d, let go at %0d after %0d reads of later packets",
+               longint'(reads.gate_sent) - longint'(nak_cycle),
+               longint'(reads.gate_cycle) - longint'(nak_cycle), reads.gate_seen);
+      hold = int'(reads.gate_cycle - reads.gate_due);
     end
 
     limit = 200 + latency;
