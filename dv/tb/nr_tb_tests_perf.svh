@@ -17,6 +17,7 @@
   // ---------------------------------------------------------------------------
 
   class window_read;
+    int unsigned     id;
     longint unsigned addr;
     int unsigned     beats;
     longint unsigned issued;
@@ -77,7 +78,7 @@
         return 0;
       end
       gate_waiting = 1'b1;
-      gate_end = cycle + 64'(WindowGateCycles);
+      gate_end = gate_due + 64'(WindowGateCycles);
       return WindowGateCycles;
     endfunction
 
@@ -99,6 +100,7 @@
       window_read read;
       if (engine != this.engine) return;
       read = new;
+      read.id = id;
       read.addr = addr;
       read.beats = beats;
       read.issued = cycle;
@@ -156,8 +158,9 @@
   // them). With +window_nak_after_reads=N the NAK is held instead until
   // the request lane has issued N full-page reads of packets after the
   // lost one within one host read time, and is let go at the N-th. The
-  // test fails if they do not come within WindowGateCycles. The figure is
-  // taken as in perf_nak_restart. Payload reads are the reads of the
+  // test fails if they do not come within WindowGateCycles, and the flow
+  // tables cover the NAK to the resend (+flow_period sets their step). The
+  // figure is taken as in perf_nak_restart. Payload reads are the reads of the
   // source pages, and the restart read is the first read of the lost
   // packet's page after the NAK.
   task automatic test_perf_nak_window();
@@ -226,6 +229,7 @@
     add_port_observer(log);
     message(qa, qb, WqeWrite, WindowPackets * WindowPacketBytes, 1, 1'b1, 0, 1'b1, 1'b0, source,
             target);
+    flow_start();
     env.drivers[0].ring_sq(qa);
     env.finish("perf_nak_window");
 
@@ -250,6 +254,18 @@
     end
     if (!filter.lost_dropped || nak_cycle == 0 || resent_cycle == 0) begin
       fail($sformatf("perf_nak_window: no NAK for PSN %h and resend seen", lost));
+    end
+
+    if (after_reads != 0) flow_report("perf_nak_window", nak_cycle, resent_cycle);
+
+    // Frames on m_axis_tx between the NAK and the resend
+    foreach (log.sent[i]) begin
+      if (log.sent[i].last_cycle <= nak_cycle) continue;
+      if (log.sent[i].first_cycle >= resent_cycle) break;
+      $display("[perf] perf_nak_window: PSN %h (packet %0d) sent from %0d to %0d, before the resend",
+               log.sent[i].psn, ((log.sent[i].psn - lost) & 32'h00ff_ffff) + position,
+               longint'(log.sent[i].first_cycle) - longint'(nak_cycle),
+               longint'(log.sent[i].last_cycle) - longint'(nak_cycle));
     end
 
     // Payload reads around the NAK, cycles from the NAK's last beat
@@ -279,8 +295,8 @@
         restart = read;
       end
       if (read.issued + latency > nak_cycle && read.issued < resent_cycle) begin
-        $display("[perf] perf_nak_window: read of packet %0d (%0d beats) issued at %0d, data %0d to %0d",
-                 page + 1, read.beats, longint'(read.issued) - longint'(nak_cycle),
+        $display("[perf] perf_nak_window: read of packet %0d (%0d beats, ID %0d) issued at %0d, data %0d to %0d",
+                 page + 1, read.beats, read.id, longint'(read.issued) - longint'(nak_cycle),
                  longint'(read.first) - longint'(nak_cycle),
                  longint'(read.last) - longint'(nak_cycle));
       end
@@ -300,7 +316,10 @@
       if (!reads.gate_met) begin
         foreach (reads.reads[i]) begin
           read = reads.reads[i];
-          if (!page_of.exists(read.addr >> 12) || page_of[read.addr>>12] < int'(position)) continue;
+          if (!page_of.exists(read.addr >> 12) || page_of[read.addr>>12] < int'(position) ||
+              read.issued > reads.gate_end) begin
+            continue;
+          end
           $display("[perf] perf_nak_window: read of later packet %0d (%0d beats) issued %0d cycles from the NAK leaving B",
                    page_of[read.addr>>12] + 1, read.beats,
                    longint'(read.issued) - longint'(reads.gate_sent));
