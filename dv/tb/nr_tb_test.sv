@@ -1229,6 +1229,7 @@ module nr_tb_test;
     longint unsigned nak_cycle;
     longint unsigned resent[Burst];
     longint unsigned limit;
+    longint unsigned first_limit;
     longint unsigned frame;
     int unsigned lost;
     int unsigned found;
@@ -1265,6 +1266,9 @@ module nr_tb_test;
       if (nak_cycle == 0 || log.sent[i].first_cycle <= nak_cycle) continue;
       if (!is_request(log.sent[i].opcode)) continue;
       distance = (log.sent[i].psn - lost) & 32'h00ff_ffff;
+
+      // First sends that leave between the NAK and the restart are not resends
+      if (found == 0 && distance != 0) continue;
       if (distance < Burst && resent[distance] == 0) begin
         resent[distance] = log.sent[i].first_cycle;
         found++;
@@ -1279,10 +1283,16 @@ module nr_tb_test;
     // A frame of 256 bytes with its headers, FCS, preamble and gap takes six
     // cycles at the port rate.
     frame = 6;
-    limit = 200 + plusarg_int("mem_read_latency", 480) + (Burst - 1) * frame;
+    first_limit = 200 + plusarg_int("mem_read_latency", 480);
+    limit = first_limit + (Burst - 1) * frame;
     report_figure("perf_resend_burst", real'(resent[Burst-1] - nak_cycle), "cycles", $sformatf(
                   "%0d", limit), resent[Burst-1] - nak_cycle, resent[Burst-1] - nak_cycle <= limit,
                   $sformatf(" first resend after %0d cycles", resent[0] - nak_cycle));
+
+    // The NAK budget itself holds for the first resend
+    report_figure("perf_resend_burst first resend", real'(resent[0] - nak_cycle), "cycles",
+                  $sformatf("%0d", first_limit), resent[0] - nak_cycle,
+                  resent[0] - nak_cycle <= first_limit);
   endtask
 
   // Smallest ACK timeout code whose timeout, as the driver loads the table,
