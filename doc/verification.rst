@@ -277,7 +277,9 @@ Test                               What it checks
                                    NAKed PSN fill the 8 KB retransmission lane and need one host
                                    read each, so the 32nd must leave within 200 cycles plus one
                                    host read plus 31 frame times of 6 cycles after the NAK's last
-                                   beat on A's ``s_axis_rx``
+                                   beat on A's ``s_axis_rx``, and the first within 200 cycles plus
+                                   one host read. Frames that leave before the resend of the NAKed
+                                   PSN are not counted
 ``perf_read_64k``                  RDMA Reads of 64 KB at PMTU 4096 over 16 QPs. Payload of B's read
                                    responses as a share of bus capacity, a stated figure with no
                                    target. The ACK timeout code is the smallest that gives at least
