@@ -52,7 +52,9 @@ The unit has the following ports besides ``clk``, ``rst_n`` and ``csr``
 =========================  ===  ===============================================
 Port                       Dir  Use
 =========================  ===  ===============================================
-``rx_desc``                in   Parsed RX descriptor, one per cycle at most
+``rx_request``             in   Parsed RX request descriptor from ``nr_pkt``
+``rx_answer``              in   Parsed RX answer descriptor (Read response,
+                                ACK, atomic acknowledge) from ``nr_pkt``
 ``rx_req``, ``rx_rsp``     out  Descriptor with its slot, to ``nr_rsp`` and ``nr_rtx``
 ``rxb_free``               out  RX buffer span of a dropped packet
 ``db_lookup``              in   SQ doorbell (QPN, producer index)
@@ -402,11 +404,12 @@ The following conditions hold an operation back.
   the operations in the read and decision stages. RX descriptors, replays of
   parked descriptors and RQ doorbells (also as commands) take a place on the
   queue of their opcode, and doorbells and map loads one on the answer
-  queue. New RX descriptors wait in a lane of four entries per kind, so a
-  response that waits for ``rx_rsp`` holds back only the responses behind
-  it until the response lane is full. From then on, the next descriptor of
-  ``nr_pkt`` waits at the port whatever its kind. The same holds for
-  requests and ``rx_req``.
+  queue. ``nr_pkt`` offers requests on ``rx_request`` and answers on
+  ``rx_answer``, each from a queue of its own, and each port feeds a lane
+  of four entries. A response that waits for ``rx_rsp`` therefore holds
+  back only the responses behind it, and a request that waits for
+  ``rx_req`` only the requests behind it. When both lanes can issue they
+  take turns.
 * A parked descriptor at the head of the park queue waits for a place on
   the output queue of its kind and holds back the parked descriptors
   behind it, of either kind.
@@ -450,9 +453,9 @@ Event FIFO (aborts only)           ``nr_cmd`` taking the unit event
 Slice bus (command engine, fills)  Every owner's slice request FIFO
 =================================  ==========================================
 
-A stalled ``nr_rtx`` stops new responses, and stops new requests only once
-four responses wait in the response lane and ``nr_pkt`` offers another.
-Parked requests replay unless a parked response is ahead of them.
+A stalled ``nr_rtx`` stops new responses and never new requests, because
+the two kinds arrive on separate ports. Parked requests replay unless a
+parked response is ahead of them.
 Commands, doorbells and map loads still issue, so ``nr_cmd`` gets its
 answer unless the command itself needs a slice bus cycle or a writer READ
 while an owner has stopped taking slice requests. A command that is an RQ
@@ -597,10 +600,8 @@ high on the alternate path (host memory stub), fetch not held behind writes
 7 Not built and open points
 ===========================
 
-* ``nr_pkt`` offers requests and responses on one descriptor queue, so the
-  RX lanes keep a held unit from stopping the other kind for four
-  descriptors only (section 5.2). A parked response that waits for
-  ``rx_rsp`` also holds back the parked requests behind it.
+* A parked response that waits for ``rx_rsp`` holds back the parked
+  requests behind it, and the reverse.
 * Timing at 400 MHz has been checked before placement only, where no path
   fails (physical design flow document, section 8). The decision stage holds
   the row forward, the victim choice, the outcome decode and the queue

@@ -24,9 +24,9 @@ Module                      Function
 ``nr_pkt_tx_asm``           Payload staging, shifter, ICRC, output skid buffer
 ``nr_pkt_rx_parse``         Input register, filters, header parse
 ``nr_pkt_rx_icrc``          ICRC check and end-of-frame results
-``nr_pkt_rxbuf``            Payload realignment, row allocation, RAM, reads
+``nr_pkt_rxbuf``            Payload realignment, row allocation, RAMs, reads
 ``nr_pkt_rxbuf_release``    Release queues and use-map clear
-``nr_pkt_rx_commit``        Verdict, drop release, descriptor queue
+``nr_pkt_rx_commit``        Verdict, drop release, descriptor queues
 ``nr_pkt_rx_desc_fifo``     Descriptor queue RAM, prefetch and bypass
 ``nr_pkt_icrc_view``        Masked view of a beat for the ICRC
 ``nr_pkt_crc``              CRC-32 over 64-byte beats with a short last beat
@@ -201,9 +201,10 @@ No.  Check                  Failing case
 7    UDP port               Not 4791
 8    BTH                    TVer not 0, or an opcode outside the RC set
 9    ICRC                   CRC over the masked frame and ICRC not the residue
-10   Space                  A buffer row was still in use
-11   Descriptor queue       A frame without payload finds the share of such
-                            frames in the descriptor queue full (section 3.3)
+10   Space                  A buffer row was still in use (section 4)
+11   Descriptor queue       A request without payload, or an answer outside
+                            the answer area, finds its share full
+                            (section 3.3)
 ===  =====================  ==================================================
 
 Bytes after the IP length (Ethernet padding) are ignored. The UDP source port
@@ -219,51 +220,68 @@ opcode (``va``, ``rkey`` and ``dma_len`` from RETH, ``va``, ``rkey``,
 AETH, the AtomicAckETH value in ``swap_add``, ImmDt or IETH in ``imm`` with
 the first byte received in byte 0), the
 source IP in mapped form for IPv4, ``ipv6``, the matched GID index,
-``rxb_addr`` and ``pay_len`` (without pad and ICRC).
+``rxb_addr`` and ``pay_len`` (without pad and ICRC). Bit 17 of ``rxb_addr``
+is set for a frame stored in the answer area (section 4.2). Consumers treat
+``rxb_addr`` as an opaque address and may add offsets to it, which never
+reach bit 17.
 
-3.3 Descriptor queue
---------------------
+3.3 Descriptor queues
+---------------------
 
-Descriptors wait for ``nr_ctx`` in a queue whose depth follows from the RX
-buffer. A frame with payload holds at least one 128-byte row from its commit
-until a consumer frees the row, and that is always after its descriptor has
-left the queue. The queue therefore has one entry per row, and such a frame
-is dropped only when the buffer has no room for it (check 10), never for the
-queue, however long ``rx_ready`` stays low. Frames without payload (ACKs,
-NAKs, Read requests, Atomics and atomic acknowledges) take no row. They get a
-share of their own on top of the row entries, a quarter of the row count, and
-a frame without payload that finds its share taken is dropped with check 11.
-The sizes are given in the following table.
+Descriptors wait for ``nr_ctx`` in two queues. Answers to the engine's own
+requests (RDMA Read responses, Acknowledge and Atomic Acknowledge, opcodes
+0x0D to 0x12) leave on ``rx_answer``, and every other frame on
+``rx_request``. Each queue keeps frame order, and neither waits on the
+other, so an answer never waits behind a request that ``nr_ctx`` cannot
+take.
 
-==========================  ====================  ==================  =============
-Build                       Row entries           Share without       Depth
-                                                  payload
-==========================  ====================  ==================  =============
-Shipped (64 KB buffer)      512                   128                 640
-Reduced (8 KB buffer)       64                    16                  80
-==========================  ====================  ==================  =============
+A frame with payload holds at least one 128-byte row from its commit until a
+consumer frees the row, and that is always after its descriptor has left its
+queue. The request queue therefore has one entry per shared row, and a
+request with payload is dropped only when the shared rows have no room for it
+(check 10), never for the queue, however long ``rx_request_ready`` stays low.
+Requests without payload (Read requests and atomics) get a share of their
+own on top, a quarter of the shared row count.
 
-The share is counted when a descriptor is written and when ``nr_ctx`` takes
-one with a zero ``pay_len``. The assertion ``payload_never_refused`` checks
-that a frame with payload which passed every other check always finds an
-entry.
+The answer queue has one entry per row of the answer area (section 4.2), so
+an answer stored there always finds an entry. Every other answer (ACKs,
+atomic acknowledges and Read responses stored in the shared rows) counts
+against a share on top, as large as the request share and the area row count
+together. A frame that finds its share taken is dropped with check 11. The
+sizes are given in the following table.
 
-Each descriptor is 561 bits, so the shipped queue is a 640 by 561 RAM
-(about 44 KB) behind ``nr_ram_1r1w``, which the ASAP7 build tiles with 45
-``fakeregfile_128x64`` macros. A three-entry prefetch queue of flops sits
-between the RAM and ``rx_valid``. It covers the RAM read latency, so the
-queue takes and gives one descriptor per cycle. A descriptor that finds the
-RAM empty and no RAM read in flight is written into the prefetch queue
-directly, so a descriptor reaches ``rx_valid`` in the cycle after its commit
-whenever the queue is short.
+==========================  =========================  =========================
+Build                       Request queue              Answer queue
+                            (rows + share = depth)     (area rows + share = depth)
+==========================  =========================  =========================
+Shipped (64 KB shared)      512 + 128 = 640            64 + 192 = 256
+Reduced (8 KB shared)       64 + 16 = 80               64 + 80 = 144
+==========================  =========================  =========================
+
+A share is counted when a descriptor is written and when ``nr_ctx`` takes
+one that belongs to it. The assertions ``payload_never_refused`` and
+``area_never_refused`` check that a request with payload, and an answer in
+the answer area, which passed every other check always find an entry.
+
+Each descriptor is 563 bits, so the shipped request queue is a 640 by 563
+RAM (about 44 KB) behind ``nr_ram_1r1w``, which the ASAP7 build tiles with
+45 ``fakeregfile_128x64`` macros, and the answer queue takes 18 more. A
+three-entry prefetch queue of flops sits between each RAM and its port. It
+covers the RAM read latency, so a queue takes and gives one descriptor per
+cycle. A descriptor that finds the RAM empty and no RAM read in flight is
+written into the prefetch queue directly, so it reaches its port in the cycle
+after its commit whenever the queue is short.
 
 4. RX buffer
 ============
 
-The buffer holds ``Cfg.rxbuf_bytes`` in rows of 128 bytes (two beats), behind
-one ``nr_ram_sp``. Payload is realigned to byte 0 of a beat and written from
-the start of a row, so ``rxb_addr`` is always a multiple of 128 and a row never
-holds two packets. A use map holds one bit per row.
+4.1 Shared rows
+---------------
+
+The shared rows hold ``Cfg.rxbuf_bytes`` in rows of 128 bytes (two beats),
+behind one ``nr_ram_sp``. Payload is realigned to byte 0 of a beat and
+written from the start of a row, so ``rxb_addr`` is always a multiple of 128
+and a row never holds two packets. A use map holds one bit per row.
 
 Rows are taken in order from a head pointer. Each row is checked in the map as
 it is taken, and a frame that meets a row in use fails with the space reason.
@@ -274,11 +292,59 @@ has a two-entry queue, so it is ready again at once. Releases from the commit
 stage go first, and the three ports share the rest in turn, one release per
 cycle.
 
+4.2 Answer area
+---------------
+
+The answer area holds ``Cfg.rx_answer_bytes`` (8 KB, 64 rows, in both
+builds) in a second ``nr_ram_sp``, with a head pointer and use map bits of
+its own. It is not taken from the shared rows. An answer whose whole frame
+fits in the run of free rows at the area head is stored in the area, and
+every other answer and every request is stored in the shared rows as in
+section 4.1. The choice is made at the frame's first row, from the row count
+given by the IP length and a registered count of the free rows from the area
+head, less the row the area took in the cycle before. Rows released in the
+cycle before are counted one cycle later. An answer in the area therefore
+takes only free rows and never fails for space (assertion
+``area_claim_free``), and a request never takes an area row (assertion
+``area_only_answers``). Between frames the area head steps over rows in use,
+and a frame wraps from the last area row to the first.
+
+The area is added to the shared rows rather than taken from them, because
+with host reads of 480 cycles ``perf_write_4k`` needs all 64 KB for
+requests and ``perf_read_64k`` needs all 64 KB for answers.
+
+In ``rxb_addr`` the shared rows occupy bits 15:7 and the area rows bits 12:7
+with bit 17 set. Bit 16 stays clear for the carry of a consumer's offset past
+the end of the shared rows. Releases and reads decode the region from bit 17,
+and a span wraps within its own region. 8 KB holds two answer frames at PMTU
+4096 or eight at PMTU 1024. In the ASAP7 build the area RAM is tiled with 37
+``fakeram7_64x28`` macros, the smallest footprint for 64 rows of 1,024 bits.
+
+4.3 Room for answers
+--------------------
+
+The peer's requests can fill the shared rows and the request queue, but they
+never take an area row or an answer queue entry. An answer with payload is
+therefore dropped for room only when the answer area is too full for it,
+which only the engine's own earlier answers can make it, and the shared rows
+are full as well. An answer without payload is dropped only when the answer
+share is full of answers that ``nr_ctx`` has not taken. Area rows are freed
+when ``nr_rtx`` has placed a Read response, which depends on the host taking
+the writes and not on the peer's requests, because ``nr_ctx`` takes answers
+on their own port (nr_ctx datasheet, section 2.1). The answers in flight are
+bounded by the engine's own outstanding Reads and atomics. A resend of a
+Read therefore finds the area holding only answers of the engine's own that
+still wait for placement.
+
+4.4 RAM access
+--------------
+
 A read returns ``ceil((addr % 64 + len) / 64)`` beats as stored, with
 ``last`` on the final one. A read request is taken one cycle after the
 previous request has issued its last row read.
 
-The RAM accesses per cycle are as follows.
+The two RAMs share one access per cycle, so the rates are those of a single
+RAM. The RAM accesses per cycle are as follows.
 
 ====================  =========================  ==============================
 Access                Rate needed                Rule
@@ -343,8 +409,11 @@ Index   Count
 2       Frames sent from the retransmission lane
 3       Frames received
 4       Descriptors written (good packets)
-5-15    Drops for checks 1 to 11 of section 3.1, in that order. Counter 15
-        counts only frames without payload (section 3.3).
+5-15    Drops for checks 1 to 11 of section 3.1, in that order. Counter 14
+        counts frames of either kind that found no room in their rows
+        (section 4). Counter 15 counts requests without payload and answers
+        outside the answer area that found their share full (section 3.3).
+        Neither counter tells requests from answers.
 ======  ======================================================================
 
 8. Verification

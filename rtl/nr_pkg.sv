@@ -27,6 +27,7 @@ package nr_pkg;
     int unsigned num_sges;
     int unsigned rdat_entries;
     int unsigned rxbuf_bytes;
+    int unsigned rx_answer_bytes;
     int unsigned rob_bytes;
     int unsigned txbuf_bytes;
     int unsigned rspbuf_bytes;
@@ -42,62 +43,64 @@ package nr_pkg;
   } nr_cfg_t;
 
   localparam nr_cfg_t NR_CFG_DEFAULT = '{
-      num_qps:      65536,
-      num_slots:    2048,
-      ctx_ways:     8,
-      ctx_misses:   16,
-      park_depth:   64,
-      num_cqs:      1024,
-      num_keys:     4096,
-      xlat_entries: 1024,
-      xlat_ways:    4,
-      mpt_misses:   16,
-      num_records:  1024,
-      num_sges:     4096,
-      rdat_entries: 256,
-      rxbuf_bytes:  65536,
-      rob_bytes:    49152,
-      txbuf_bytes:  49152,
-      rspbuf_bytes: 40960,
-      axi_ids:      64,
-      num_gids:     16,
-      num_pkeys:    16,
-      num_sls:      16,
-      tmr_levels:   4,
-      tmr_buckets:  64,
-      pace_buckets: 64,
-      cmd_depth:    8,
-      event_depth:  16
+      num_qps:         65536,
+      num_slots:       2048,
+      ctx_ways:        8,
+      ctx_misses:      16,
+      park_depth:      64,
+      num_cqs:         1024,
+      num_keys:        4096,
+      xlat_entries:    1024,
+      xlat_ways:       4,
+      mpt_misses:      16,
+      num_records:     1024,
+      num_sges:        4096,
+      rdat_entries:    256,
+      rxbuf_bytes:     65536,
+      rx_answer_bytes: 8192,
+      rob_bytes:       49152,
+      txbuf_bytes:     49152,
+      rspbuf_bytes:    40960,
+      axi_ids:         64,
+      num_gids:        16,
+      num_pkeys:       16,
+      num_sls:         16,
+      tmr_levels:      4,
+      tmr_buckets:     64,
+      pace_buckets:    64,
+      cmd_depth:       8,
+      event_depth:     16
   };
 
   // Layout build: same widths and behaviour, fewer entries
   localparam nr_cfg_t NR_CFG_REDUCED = '{
-      num_qps:      65536,
-      num_slots:    64,
-      ctx_ways:     8,
-      ctx_misses:   4,
-      park_depth:   8,
-      num_cqs:      16,
-      num_keys:     64,
-      xlat_entries: 64,
-      xlat_ways:    4,
-      mpt_misses:   4,
-      num_records:  64,
-      num_sges:     256,
-      rdat_entries: 16,
-      rxbuf_bytes:  8192,
-      rob_bytes:    16384,
-      txbuf_bytes:  8192,
-      rspbuf_bytes: 8192,
-      axi_ids:      16,
-      num_gids:     4,
-      num_pkeys:    4,
-      num_sls:      16,
-      tmr_levels:   4,
-      tmr_buckets:  64,
-      pace_buckets: 16,
-      cmd_depth:    4,
-      event_depth:  4
+      num_qps:         65536,
+      num_slots:       64,
+      ctx_ways:        8,
+      ctx_misses:      4,
+      park_depth:      8,
+      num_cqs:         16,
+      num_keys:        64,
+      xlat_entries:    64,
+      xlat_ways:       4,
+      mpt_misses:      4,
+      num_records:     64,
+      num_sges:        256,
+      rdat_entries:    16,
+      rxbuf_bytes:     8192,
+      rx_answer_bytes: 8192,
+      rob_bytes:       16384,
+      txbuf_bytes:     8192,
+      rspbuf_bytes:    8192,
+      axi_ids:         16,
+      num_gids:        4,
+      num_pkeys:       4,
+      num_sls:         16,
+      tmr_levels:      4,
+      tmr_buckets:     64,
+      pace_buckets:    16,
+      cmd_depth:       4,
+      event_depth:     4
   };
 
   // ---------------------------------------------------------------------------
@@ -125,7 +128,11 @@ package nr_pkg;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned PLEN_W = 13;
   localparam int unsigned MLEN_W = 32;
-  localparam int unsigned RXB_ADDR_W = 16;
+  // RX buffer addresses keep the answer area flag in their top bit, two bits
+  // above the largest shared ring, so that a consumer's offset arithmetic
+  // past the end of a ring never reaches it.
+  localparam int unsigned RXB_ADDR_W = 18;
+  localparam int unsigned RXB_ANSWER_BIT = RXB_ADDR_W - 1;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned SL_W = 4;
   localparam int unsigned REG_ADDR_W = 20;
@@ -1307,6 +1314,11 @@ package nr_pkg;
   // Payload bytes per packet for an MTU code
   function automatic logic [PLEN_W-1:0] mtu_bytes(logic [2:0] code);
     return PLEN_W'(13'd128 << code);
+  endfunction
+
+  // Answers to the engine's own requests: Read responses, ACK, atomic ACK
+  function automatic logic opcode_is_answer(logic [7:0] opcode);
+    return opcode >= 8'(OP_READ_RSP_FIRST) && opcode <= 8'(OP_ATOMIC_ACK);
   endfunction
 
   // PSN a minus b modulo 2^24, read as signed

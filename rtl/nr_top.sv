@@ -174,9 +174,12 @@ module nr_top
   nr_uevent_t [NUM_UEV_SRC-1:0] uevent;
 
   // Receive path
-  logic                                 rx_valid;
-  logic                                 rx_ready;
-  nr_rx_desc_t                          rx_desc;
+  logic                                 rx_request_valid;
+  logic                                 rx_request_ready;
+  nr_rx_desc_t                          rx_request;
+  logic                                 rx_answer_valid;
+  logic                                 rx_answer_ready;
+  nr_rx_desc_t                          rx_answer;
   logic                                 rx_req_valid;
   logic                                 rx_req_ready;
   nr_rx_slot_desc_t                     rx_req;
@@ -421,9 +424,12 @@ module nr_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .csr                (csr),
-      .rx_valid           (rx_valid),
-      .rx_ready           (rx_ready),
-      .rx_desc            (rx_desc),
+      .rx_request_valid   (rx_request_valid),
+      .rx_request_ready   (rx_request_ready),
+      .rx_request         (rx_request),
+      .rx_answer_valid    (rx_answer_valid),
+      .rx_answer_ready    (rx_answer_ready),
+      .rx_answer          (rx_answer),
       .rx_req_valid       (rx_req_valid),
       .rx_req_ready       (rx_req_ready),
       .rx_req             (rx_req),
@@ -1027,9 +1033,12 @@ module nr_top
       .s_axis_rx_tuser  (s_axis_rx_tuser),
       .s_axis_rx_tvalid (s_axis_rx_tvalid),
       .s_axis_rx_tready (s_axis_rx_tready),
-      .rx_valid         (rx_valid),
-      .rx_ready         (rx_ready),
-      .rx_desc          (rx_desc),
+      .rx_request_valid (rx_request_valid),
+      .rx_request_ready (rx_request_ready),
+      .rx_request       (rx_request),
+      .rx_answer_valid  (rx_answer_valid),
+      .rx_answer_ready  (rx_answer_ready),
+      .rx_answer        (rx_answer),
       .rxb_free_valid   (rxb_free_valid),
       .rxb_free_ready   (rxb_free_ready),
       .rxb_free         (rxb_free),

@@ -32,6 +32,7 @@ module nr_tmr_formal
       num_sges: 256,
       rdat_entries: 16,
       rxbuf_bytes: 8192,
+      rx_answer_bytes: 8192,
       rob_bytes: 16384,
       txbuf_bytes: 8192,
       rspbuf_bytes: 8192,

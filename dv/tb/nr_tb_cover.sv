@@ -9,10 +9,13 @@ module nr_tb_cover
     input logic clk,
     input logic rst_n,
 
-    // Received packets
-    input logic        rx_valid,
-    input logic        rx_ready,
-    input nr_rx_desc_t rx_desc,
+    // Received packets, requests and answers
+    input logic        rx_request_valid,
+    input logic        rx_request_ready,
+    input nr_rx_desc_t rx_request,
+    input logic        rx_answer_valid,
+    input logic        rx_answer_ready,
+    input nr_rx_desc_t rx_answer,
 
     // Transmit lanes
     input logic        tx_req_desc_valid,
@@ -303,6 +306,21 @@ module nr_tb_cover
     end
   endfunction
 
+  function automatic void sample_received(nr_rx_desc_t desc);
+    received_opcode = desc.opcode;
+    opcode_received.sample();
+    if (desc.opcode inside {OP_ACK, OP_ATOMIC_ACK, OP_READ_RSP_FIRST, OP_READ_RSP_LAST,
+                            OP_READ_RSP_ONLY}) begin
+      received_syndrome = desc.syndrome;
+      aeth_received.sample();
+    end
+    if (is_full_segment(desc.opcode)) begin
+      segment_bytes = desc.pay_len;
+      segment_ipv6  = desc.ipv6;
+      path.sample();
+    end
+  endfunction
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (tx_req_desc_valid && tx_req_desc_ready) sample_sent(tx_req_desc);
@@ -315,20 +333,8 @@ module nr_tb_cover
         if (restart_seen_q) restart_point.sample();
       end
 
-      if (rx_valid && rx_ready) begin
-        received_opcode = rx_desc.opcode;
-        opcode_received.sample();
-        if (rx_desc.opcode inside {OP_ACK, OP_ATOMIC_ACK, OP_READ_RSP_FIRST, OP_READ_RSP_LAST,
-                                   OP_READ_RSP_ONLY}) begin
-          received_syndrome = rx_desc.syndrome;
-          aeth_received.sample();
-        end
-        if (is_full_segment(rx_desc.opcode)) begin
-          segment_bytes = rx_desc.pay_len;
-          segment_ipv6  = rx_desc.ipv6;
-          path.sample();
-        end
-      end
+      if (rx_request_valid && rx_request_ready) sample_received(rx_request);
+      if (rx_answer_valid && rx_answer_ready) sample_received(rx_answer);
 
       if (rec_alloc_valid && rec_alloc_ready && !rec_alloc.flush) begin
         send_sges = rec_alloc.num_sge;
@@ -407,9 +413,12 @@ endmodule
 bind nr_top nr_tb_cover u_tb_cover (
     .clk              (clk),
     .rst_n            (core_rst_n),
-    .rx_valid         (rx_valid),
-    .rx_ready         (rx_ready),
-    .rx_desc          (rx_desc),
+    .rx_request_valid (rx_request_valid),
+    .rx_request_ready (rx_request_ready),
+    .rx_request       (rx_request),
+    .rx_answer_valid  (rx_answer_valid),
+    .rx_answer_ready  (rx_answer_ready),
+    .rx_answer        (rx_answer),
     .tx_req_desc_valid(tx_req_desc_valid),
     .tx_req_desc_ready(tx_req_desc_ready),
     .tx_req_desc      (tx_req_desc),

@@ -35,8 +35,10 @@ module nr_tb_flow
     input logic [NUM_UEV_SRC-1:0] uevent_ready,
 
     // Receive path
-    input logic                    rx_valid,
-    input logic                    rx_ready,
+    input logic                    rx_request_valid,
+    input logic                    rx_request_ready,
+    input logic                    rx_answer_valid,
+    input logic                    rx_answer_ready,
     input logic                    rx_req_valid,
     input logic                    rx_req_ready,
     input logic                    rx_rsp_valid,
@@ -156,7 +158,7 @@ module nr_tb_flow
   // Interfaces
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned Fixed = 50;
+  localparam int unsigned Fixed = 51;
   localparam int unsigned Channels = Fixed + NUM_UEV_SRC + NUM_RXB_FREE + NUM_CQ_SRC +
       2 * NUM_DMA_RD + 3 * NUM_DMA_WR + 2 * NUM_XLAT;
 
@@ -168,7 +170,7 @@ module nr_tb_flow
     valid = {
       sq_db_valid, rq_db_valid, ctx_cmd_valid, ctx_cmd_rsp_valid, cq_cmd_valid, mr_cmd_valid,
       mr_done_valid, ev_msix_valid, db_lookup_valid, db_lookup_rsp_valid,
-      rx_valid, rx_req_valid, rx_rsp_valid, rxb_rd_req_valid, rxb_rd_data_valid,
+      rx_request_valid, rx_answer_valid, rx_req_valid, rx_rsp_valid, rxb_rd_req_valid, rxb_rd_data_valid,
       slice_req_valid,
       grant_valid, grant_ret_valid, wake_valid, rec_alloc_valid, sge_wr_valid,
       rec_alloc_rsp_valid, rec_rd_valid, rec_rd_rsp_valid, rec_sge_valid, restart_valid,
@@ -184,7 +186,7 @@ module nr_tb_flow
     ready = {
       sq_db_ready, rq_db_ready, ctx_cmd_ready, 1'b1, cq_cmd_ready, mr_cmd_ready,
       1'b1, ev_msix_ready, db_lookup_ready, db_lookup_rsp_ready,
-      rx_ready, rx_req_ready, rx_rsp_ready, rxb_rd_req_ready, rxb_rd_data_ready,
+      rx_request_ready, rx_answer_ready, rx_req_ready, rx_rsp_ready, rxb_rd_req_ready, rxb_rd_data_ready,
       &slice_req_ready,
       grant_ready, grant_ret_ready, wake_ready, rec_alloc_ready, sge_wr_ready,
       rec_alloc_rsp_ready, rec_rd_ready, rec_rd_rsp_ready, rec_sge_ready, restart_ready,
@@ -242,7 +244,7 @@ module nr_tb_flow
         "sq_db cmd>sched", "rq_db cmd>ctx", "ctx_cmd cmd>ctx", "ctx_cmd_rsp ctx>cmd",
         "cq_cmd cmd>cq", "mr_cmd cmd>mpt", "mr_done mpt>cmd", "ev_msix cmd>cq",
         "db_lookup sched>ctx", "db_lookup_rsp ctx>sched",
-        "rx pkt>ctx", "rx_req ctx>rsp", "rx_rsp ctx>rtx", "rxb_rd_req dma>pkt",
+        "rx_request pkt>ctx", "rx_answer pkt>ctx", "rx_req ctx>rsp", "rx_rsp ctx>rtx", "rxb_rd_req dma>pkt",
         "rxb_rd_data pkt>dma",
         "slice_req ctx>all",
         "grant sched>req", "grant_ret req>sched", "wake rtx>sched", "rec_alloc req>rtx",

@@ -11,9 +11,12 @@ module nr_tb_rows
     input logic clk,
     input logic core_rst_n,
 
-    input logic                                    rx_valid,
-    input logic                                    rx_ready,
-    input nr_rx_desc_t                             rx_desc,
+    input logic                                    rx_request_valid,
+    input logic                                    rx_request_ready,
+    input nr_rx_desc_t                             rx_request,
+    input logic                                    rx_answer_valid,
+    input logic                                    rx_answer_ready,
+    input nr_rx_desc_t                             rx_answer,
     input logic                                    rx_req_valid,
     input logic                                    rx_req_ready,
     input nr_rx_slot_desc_t                        rx_req,
@@ -162,10 +165,15 @@ module nr_tb_rows
       now = now_cycle();
 
       // Stored frames handed to lookup
-      if (rx_valid && rx_ready && rx_desc.pay_len != '0) begin
-        arrived[first_row(rx_desc.rxb_addr)]  = now;
-        accepted[first_row(rx_desc.rxb_addr)] = now;
-        rows_used += longint'(row_count(rx_desc.rxb_addr, rx_desc.pay_len));
+      if (rx_request_valid && rx_request_ready && rx_request.pay_len != '0) begin
+        arrived[first_row(rx_request.rxb_addr)]  = now;
+        accepted[first_row(rx_request.rxb_addr)] = now;
+        rows_used += longint'(row_count(rx_request.rxb_addr, rx_request.pay_len));
+      end
+      if (rx_answer_valid && rx_answer_ready && rx_answer.pay_len != '0) begin
+        arrived[first_row(rx_answer.rxb_addr)]  = now;
+        accepted[first_row(rx_answer.rxb_addr)] = now;
+        rows_used += longint'(row_count(rx_answer.rxb_addr, rx_answer.pay_len));
       end
       if (rx_req_valid && rx_req_ready && rx_req.desc.pay_len != '0) begin
         accepted[first_row(rx_req.desc.rxb_addr)] = now;

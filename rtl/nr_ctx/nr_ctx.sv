@@ -22,10 +22,13 @@ module nr_ctx
 
     input nr_csr_t csr,
 
-    // RX descriptors from nr_pkt
-    input  logic     rx_valid,
-    output logic     rx_ready,
-    input  rx_desc_t rx_desc,
+    // RX descriptors from nr_pkt, requests and answers apart
+    input  logic     rx_request_valid,
+    output logic     rx_request_ready,
+    input  rx_desc_t rx_request,
+    input  logic     rx_answer_valid,
+    output logic     rx_answer_ready,
+    input  rx_desc_t rx_answer,
 
     // Requests and RQ doorbells to nr_rsp, responses to nr_rtx
     output logic          rx_req_valid,
@@ -311,9 +314,12 @@ module nr_ctx
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rx_valid          (rx_valid),
-      .rx_ready          (rx_ready),
-      .rx_desc           (rx_desc),
+      .rx_request_valid  (rx_request_valid),
+      .rx_request_ready  (rx_request_ready),
+      .rx_request        (rx_request),
+      .rx_answer_valid   (rx_answer_valid),
+      .rx_answer_ready   (rx_answer_ready),
+      .rx_answer         (rx_answer),
       .db_lookup_valid   (db_lookup_valid),
       .db_lookup_ready   (db_lookup_ready),
       .db_lookup         (db_lookup),

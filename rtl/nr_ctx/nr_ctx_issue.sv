@@ -21,9 +21,12 @@ module nr_ctx_issue
     input logic rst_n,
 
     // New work
-    input  logic           rx_valid,
-    output logic           rx_ready,
-    input  rx_desc_t       rx_desc,
+    input  logic           rx_request_valid,
+    output logic           rx_request_ready,
+    input  rx_desc_t       rx_request,
+    input  logic           rx_answer_valid,
+    output logic           rx_answer_ready,
+    input  rx_desc_t       rx_answer,
     input  logic           db_lookup_valid,
     output logic           db_lookup_ready,
     input  db_lookup_req_t db_lookup,
@@ -86,9 +89,6 @@ module nr_ctx_issue
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned DbWaitW = $clog2(DbWaitDepth + 1);
 
-  logic                                     rx_is_response;
-  logic                                     rx_req_ready;
-  logic                                     rx_rsp_ready;
   logic                                     rx_req_in_valid;
   logic                                     rx_rsp_in_valid;
   rx_desc_t                                 rx_req_in;
@@ -118,21 +118,19 @@ module nr_ctx_issue
   // Input buffers
   // ---------------------------------------------------------------------------
 
-  // RX descriptors wait in the lane of their kind, so a response held by
-  // nr_rtx stops new requests only once its own lane is full, and the
-  // reverse. Order is kept within each lane only.
-  assign rx_is_response = ctx_is_response(rx_desc.opcode);
-  assign rx_ready       = rx_is_response ? rx_rsp_ready : rx_req_ready;
-
+  // Requests and answers arrive on ports of their own and wait in the lane
+  // of their kind, so an answer held by nr_rtx never stops requests, and a
+  // request held by nr_rsp never stops answers. Order is kept within each
+  // lane only.
   nr_fifo #(
       .T    (rx_desc_t),
       .Depth(LaneDepth)
   ) u_rx_req_in (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rx_valid && !rx_is_response),
-      .push_ready(rx_req_ready),
-      .push_data (rx_desc),
+      .push_valid(rx_request_valid),
+      .push_ready(rx_request_ready),
+      .push_data (rx_request),
       .pop_valid (rx_req_in_valid),
       .pop_ready (fire && pick_rx && !pick_rx_rsp),
       .pop_data  (rx_req_in),
@@ -145,9 +143,9 @@ module nr_ctx_issue
   ) u_rx_rsp_in (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rx_valid && rx_is_response),
-      .push_ready(rx_rsp_ready),
-      .push_data (rx_desc),
+      .push_valid(rx_answer_valid),
+      .push_ready(rx_answer_ready),
+      .push_data (rx_answer),
       .pop_valid (rx_rsp_in_valid),
       .pop_ready (fire && pick_rx && pick_rx_rsp),
       .pop_data  (rx_rsp_in),
@@ -379,6 +377,18 @@ module nr_ctx_issue
 `ifndef SYNTHESIS
   // Reset sampled by the assertions only
   // verilator lint_off SYNCASYNCNET
+  answers_on_answer_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_answer_valid |-> ctx_is_response(
+      rx_answer.opcode
+  ))
+  else $error("nr_ctx_issue request on the answer port");
+
+  requests_on_request_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_request_valid |-> !ctx_is_response(
+      rx_request.opcode
+  ))
+  else $error("nr_ctx_issue answer on the request port");
+
   reserved_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(db_wait_count) + 32'(db_reserved_q) <= DbWaitDepth)

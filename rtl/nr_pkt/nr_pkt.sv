@@ -73,10 +73,13 @@ module nr_pkt
     input  logic               s_axis_rx_tvalid,
     output logic               s_axis_rx_tready,
 
-    // Descriptors of good packets to nr_ctx
-    output logic     rx_valid,
-    input  logic     rx_ready,
-    output rx_desc_t rx_desc,
+    // Descriptors of good packets to nr_ctx, requests and answers apart
+    output logic     rx_request_valid,
+    input  logic     rx_request_ready,
+    output rx_desc_t rx_request,
+    output logic     rx_answer_valid,
+    input  logic     rx_answer_ready,
+    output rx_desc_t rx_answer,
 
     // RX buffer release and placement reads
     input  logic         [NUM_RXB_FREE-1:0] rxb_free_valid,
@@ -302,6 +305,7 @@ module nr_pkt
   logic                     param_enable;
   logic    [           6:0] param_hdr_len;
   logic    [           6:0] param_pay_beats;
+  logic                     param_answer;
   logic                     rx_hdr_valid;
   logic                     rx_hdr_pop;
   rx_hdr_t                  rx_hdr;
@@ -348,6 +352,7 @@ module nr_pkt
       .param_enable    (param_enable),
       .param_hdr_len   (param_hdr_len),
       .param_pay_beats (param_pay_beats),
+      .param_answer    (param_answer),
       .hdr_valid       (rx_hdr_valid),
       .hdr_pop         (rx_hdr_pop),
       .hdr             (rx_hdr),
@@ -373,6 +378,7 @@ module nr_pkt
       .param_enable     (param_enable),
       .param_hdr_len    (param_hdr_len),
       .param_pay_beats  (param_pay_beats),
+      .param_answer     (param_answer),
       .place_valid      (place_valid),
       .place_pop        (place_pop),
       .place_addr       (place_addr),
@@ -417,9 +423,12 @@ module nr_pkt
       .drop_ready      (drop_ready),
       .drop_addr       (drop_addr),
       .drop_rows       (drop_rows),
-      .rx_valid        (rx_valid),
-      .rx_ready        (rx_ready),
-      .rx_desc         (rx_desc),
+      .rx_request_valid(rx_request_valid),
+      .rx_request_ready(rx_request_ready),
+      .rx_request      (rx_request),
+      .rx_answer_valid (rx_answer_valid),
+      .rx_answer_ready (rx_answer_ready),
+      .rx_answer       (rx_answer),
       .count_good      (count_good),
       .count_drop      (count_drop),
       .drop_reason     (drop_reason)
@@ -481,7 +490,7 @@ module nr_pkt
   else $error("nr_pkt MAC port active in reset");
 
   no_descriptor_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !rx_valid)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !rx_request_valid && !rx_answer_valid)
   else $error("nr_pkt descriptor offered in reset");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -34,9 +34,13 @@ module nr_pkt_rx_commit
     output logic [RXB_ADDR_W-1:0] drop_addr,
     output logic [           5:0] drop_rows,
 
-    output logic     rx_valid,
-    input  logic     rx_ready,
-    output rx_desc_t rx_desc,
+    // Requests, and answers to the engine's own requests
+    output logic     rx_request_valid,
+    input  logic     rx_request_ready,
+    output rx_desc_t rx_request,
+    output logic     rx_answer_valid,
+    input  logic     rx_answer_ready,
+    output rx_desc_t rx_answer,
 
     // One pulse per frame: good, or dropped with the first failing check
     output logic       count_good,
@@ -46,12 +50,19 @@ module nr_pkt_rx_commit
 
   // A frame with payload holds at least one buffer row until its consumer
   // frees it, so one entry per row means such a frame is dropped only for
-  // buffer room. Frames without payload have their own share on top.
+  // buffer room. The request queue has an entry per shared row and a share
+  // for requests without payload. The answer queue has an entry per answer
+  // area row and a share for every other answer, ACKs and Read responses
+  // kept in the shared rows alike.
   localparam int unsigned RowBytes = 2 * DATA_W / 8;
   localparam int unsigned Rows = Cfg.rxbuf_bytes / RowBytes;
-  localparam int unsigned HeaderOnlyDepth = Rows / 4;
-  localparam int unsigned DescDepth = Rows + HeaderOnlyDepth;
-  localparam int unsigned HeaderOnlyWidth = $clog2(HeaderOnlyDepth + 1);
+  localparam int unsigned AreaRows = Cfg.rx_answer_bytes / RowBytes;
+  localparam int unsigned RequestShare = Rows / 4;
+  localparam int unsigned RequestDepth = Rows + RequestShare;
+  localparam int unsigned AnswerShare = RequestShare + AreaRows;
+  localparam int unsigned AnswerDepth = AreaRows + AnswerShare;
+  localparam int unsigned RequestShareWidth = $clog2(RequestShare + 1);
+  localparam int unsigned AnswerShareWidth = $clog2(AnswerShare + 1);
 
   // Drop reasons in the order they are checked
   localparam logic [3:0] DropBadFrame = 4'd0;
@@ -73,12 +84,18 @@ module nr_pkt_rx_commit
   logic     commit;
   logic     failed;
   logic     good;
-  logic     desc_ready;
+  logic     request_ready;
+  logic     answer_ready;
   logic     header_only;
-  logic     header_only_room_q;
+  logic     answer;
+  logic     in_area;
+  logic     request_share_room_q;
+  logic     answer_share_room_q;
   rx_desc_t desc;
 
   assign header_only = place_rows == '0;
+  assign answer      = opcode_is_answer(hdr.bth.opcode);
+  assign in_area     = place_addr[RXB_ANSWER_BIT] && !header_only;
 
   always_comb begin
     failed      = 1'b1;
@@ -103,8 +120,10 @@ module nr_pkt_rx_commit
       drop_reason = DropIcrc;
     end else if (place_space_fail) begin
       drop_reason = DropSpace;
+    end else if (answer) begin
+      failed = !answer_ready || (!in_area && !answer_share_room_q);
     end else begin
-      failed = !desc_ready || (header_only && !header_only_room_q);
+      failed = !request_ready || (header_only && !request_share_room_q);
     end
   end
 
@@ -199,41 +218,71 @@ module nr_pkt_rx_commit
 
   nr_pkt_rx_desc_fifo #(
       .T    (rx_desc_t),
-      .Depth(DescDepth)
+      .Depth(RequestDepth)
   ) u_desc_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(good),
-      .push_ready(desc_ready),
+      .push_valid(good && !answer),
+      .push_ready(request_ready),
       .push_data (desc),
-      .pop_valid (rx_valid),
-      .pop_ready (rx_ready),
-      .pop_data  (rx_desc),
+      .pop_valid (rx_request_valid),
+      .pop_ready (rx_request_ready),
+      .pop_data  (rx_request),
+      .count     ()
+  );
+
+  nr_pkt_rx_desc_fifo #(
+      .T    (rx_desc_t),
+      .Depth(AnswerDepth)
+  ) u_answer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(good && answer),
+      .push_ready(answer_ready),
+      .push_data (desc),
+      .pop_valid (rx_answer_valid),
+      .pop_ready (rx_answer_ready),
+      .pop_data  (rx_answer),
       .count     ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Share of frames without payload
+  // Shares
   // ---------------------------------------------------------------------------
 
-  logic [HeaderOnlyWidth-1:0] header_only_count_q;
-  logic [HeaderOnlyWidth-1:0] header_only_next;
-  logic                       header_only_push;
-  logic                       header_only_pop;
+  // Requests without payload, and answers outside the answer area
+  logic [RequestShareWidth-1:0] request_share_q;
+  logic [RequestShareWidth-1:0] request_share_next;
+  logic [ AnswerShareWidth-1:0] answer_share_q;
+  logic [ AnswerShareWidth-1:0] answer_share_next;
+  logic                         request_share_push;
+  logic                         request_share_pop;
+  logic                         answer_share_push;
+  logic                         answer_share_pop;
 
-  assign header_only_push = good && header_only;
-  assign header_only_pop = rx_valid && rx_ready && rx_desc.pay_len == '0;
-  assign header_only_next = header_only_count_q + HeaderOnlyWidth'(header_only_push) -
-      HeaderOnlyWidth'(header_only_pop);
+  assign request_share_push = good && !answer && header_only;
+  assign request_share_pop = rx_request_valid && rx_request_ready && rx_request.pay_len == '0;
+  assign request_share_next = request_share_q + RequestShareWidth'(request_share_push) -
+      RequestShareWidth'(request_share_pop);
+
+  assign answer_share_push = good && answer && !in_area;
+  assign answer_share_pop = rx_answer_valid && rx_answer_ready &&
+      (rx_answer.pay_len == '0 || !rx_answer.rxb_addr[RXB_ANSWER_BIT]);
+  assign answer_share_next = answer_share_q + AnswerShareWidth'(answer_share_push) -
+      AnswerShareWidth'(answer_share_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      header_only_count_q <= '0;
-      header_only_room_q  <= 1'b0;
+      request_share_q      <= '0;
+      request_share_room_q <= 1'b0;
+      answer_share_q       <= '0;
+      answer_share_room_q  <= 1'b0;
     end else begin
-      header_only_count_q <= header_only_next;
-      header_only_room_q  <= header_only_next < HeaderOnlyWidth'(HeaderOnlyDepth);
+      request_share_q      <= request_share_next;
+      request_share_room_q <= request_share_next < RequestShareWidth'(RequestShare);
+      answer_share_q       <= answer_share_next;
+      answer_share_room_q  <= answer_share_next < AnswerShareWidth'(AnswerShare);
     end
   end
 
@@ -245,22 +294,79 @@ module nr_pkt_rx_commit
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  rx_stable :
+  request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && !rx_ready |=> rx_valid && $stable(
-      rx_desc
+      rx_request_valid && !rx_request_ready |=> rx_request_valid && $stable(
+      rx_request
   ))
-  else $error("nr_pkt_rx_commit descriptor changed before acceptance");
+  else $error("nr_pkt_rx_commit request descriptor changed before acceptance");
 
-  // Every frame with payload that got its rows also gets an entry
+  answer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_answer_valid && !rx_answer_ready |=> rx_answer_valid && $stable(
+      rx_answer
+  ))
+  else $error("nr_pkt_rx_commit answer descriptor changed before acceptance");
+
+  // Every request with payload that got its rows also gets an entry
   payload_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !header_only && drop_reason == DropDescFull |-> !failed)
+      commit && !answer && !header_only && drop_reason == DropDescFull |-> !failed)
   else $error("nr_pkt_rx_commit frame with payload refused by the descriptor queue");
 
-  header_only_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(header_only_count_q) <= HeaderOnlyDepth)
-  else $error("nr_pkt_rx_commit %0d descriptors without payload queued", header_only_count_q);
+  // Every answer stored in the answer area also gets an entry
+  area_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && in_area && drop_reason == DropDescFull |-> !failed)
+  else $error("nr_pkt_rx_commit answer in the answer area refused by its queue");
+
+  area_holds_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && in_area |-> answer)
+  else $error("nr_pkt_rx_commit request stored in the answer area");
+
+  requests_on_request_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_request_valid |-> !opcode_is_answer(
+      rx_request.opcode
+  ))
+  else $error("nr_pkt_rx_commit answer in the request queue");
+
+  answers_on_answer_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_answer_valid |-> opcode_is_answer(
+      rx_answer.opcode
+  ))
+  else $error("nr_pkt_rx_commit request in the answer queue");
+
+  // Descriptors of each kind leave in frame order. The shadow queues hold
+  // the descriptors written, oldest first.
+  rx_desc_t request_order[$];
+  rx_desc_t answer_order [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_order.delete();
+      answer_order.delete();
+    end else begin
+      if (rx_request_valid && rx_request_ready) begin
+        request_in_order :
+        assert (request_order.size() != 0 && rx_request == request_order[0])
+        else $error("nr_pkt_rx_commit request descriptor out of frame order");
+        if (request_order.size() != 0) void'(request_order.pop_front());
+      end
+      if (rx_answer_valid && rx_answer_ready) begin
+        answer_in_order :
+        assert (answer_order.size() != 0 && rx_answer == answer_order[0])
+        else $error("nr_pkt_rx_commit answer descriptor out of frame order");
+        if (answer_order.size() != 0) void'(answer_order.pop_front());
+      end
+      if (good && !answer) request_order.push_back(desc);
+      if (good && answer) answer_order.push_back(desc);
+    end
+  end
+
+  share_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(request_share_q) <= RequestShare && 32'(answer_share_q) <= AnswerShare)
+  else $error("nr_pkt_rx_commit shares overbooked (%0d, %0d)", request_share_q, answer_share_q);
 
   good_has_rows :
   assert property (@(posedge clk) disable iff (!rst_n)

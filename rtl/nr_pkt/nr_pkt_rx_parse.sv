@@ -38,6 +38,7 @@ module nr_pkt_rx_parse
     output logic       param_enable,
     output logic [6:0] param_hdr_len,
     output logic [6:0] param_pay_beats,
+    output logic       param_answer,
 
     // Parsed headers and the end-of-frame checks, one of each per frame
     output logic    hdr_valid,
@@ -483,6 +484,7 @@ module nr_pkt_rx_parse
     logic       enable;
     logic [6:0] hdr_len;
     logic [6:0] pay_beats;
+    logic       answer;
   } param_t;
 
   param_t                            param_entry;
@@ -493,7 +495,8 @@ module nr_pkt_rx_parse
   assign param_entry = '{
           enable: p2_mac_ok_q && p2_ip_ok_q && len_ok && p2_udp_ok_q && p2_bth_ok_q,
           hdr_len: p2_hdr_len_q,
-          pay_beats: pay_beats
+          pay_beats: pay_beats,
+          answer: opcode_is_answer(p2_bth_q.opcode)
       };
 
   // Unused queue counts, ready flags and table outputs are left open.
@@ -532,6 +535,7 @@ module nr_pkt_rx_parse
   assign param_enable    = param_head.enable;
   assign param_hdr_len   = param_head.hdr_len;
   assign param_pay_beats = param_head.pay_beats;
+  assign param_answer    = param_head.answer;
 
   // ---------------------------------------------------------------------------
   // Store delay

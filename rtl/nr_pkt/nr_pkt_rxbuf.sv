@@ -23,6 +23,7 @@ module nr_pkt_rxbuf
     input  logic       param_enable,
     input  logic [6:0] param_hdr_len,
     input  logic [6:0] param_pay_beats,
+    input  logic       param_answer,
 
     // Where each frame went, offered once its rows are written
     output logic                  place_valid,
@@ -52,14 +53,20 @@ module nr_pkt_rxbuf
   localparam int unsigned BeatBytes = DATA_W / 8;
   localparam int unsigned RowBytes = 2 * BeatBytes;
   localparam int unsigned Rows = Cfg.rxbuf_bytes / RowBytes;
+  localparam int unsigned AreaRows = Cfg.rx_answer_bytes / RowBytes;
+  localparam int unsigned MapRows = Rows + AreaRows;
   localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned BlockWidth = RowWidth + 1;
+  localparam int unsigned AreaRowWidth = $clog2(AreaRows);
+  localparam int unsigned IndexWidth = (RowWidth > AreaRowWidth) ? RowWidth : AreaRowWidth;
+  localparam int unsigned MapWidth = $clog2(MapRows);
+  localparam int unsigned RunWidth = $clog2(AreaRows + 1);
+  localparam int unsigned BlockWidth = IndexWidth + 1;
   localparam int unsigned WriteDepth = 3;
   localparam int unsigned PlaceDepth = 4;
   localparam int unsigned SeqWidth = 5;
   localparam logic [6:0] IndexLimit = 7'h7f;
 
-  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [IndexWidth-1:0] row_t;
   typedef logic [SeqWidth-1:0] seq_t;
 
   // ---------------------------------------------------------------------------
@@ -88,6 +95,8 @@ module nr_pkt_rxbuf
   logic              x_odd;
   logic [DATA_W-1:0] x_high;
   logic [DATA_W-1:0] x_low;
+  logic              x_answer;
+  logic [       6:0] x_rows;
 
   // The index stops at its limit, so an oversized frame cannot wrap round
   // and store a second copy of its payload.
@@ -100,6 +109,8 @@ module nr_pkt_rxbuf
   assign emit_tail     = end_q && param_enable && end_index_q >= 7'(high_header) &&
       end_pay_index < param_pay_beats;
   assign param_pop = end_q;
+  assign x_answer = param_valid && param_answer;
+  assign x_rows = (param_pay_beats + 7'd1) >> 1;
 
   always_comb begin
     x_valid = emit_beat;
@@ -134,10 +145,12 @@ module nr_pkt_rxbuf
     end
   end
 
-  logic [DATA_W-1:0] shifted;
-  logic [       1:0] y_valid_q;
-  logic [       1:0] y_end_q;
-  logic [       1:0] y_odd_q;
+  logic [DATA_W-1:0]      shifted;
+  logic [       1:0]      y_valid_q;
+  logic [       1:0]      y_end_q;
+  logic [       1:0]      y_odd_q;
+  logic [       1:0]      y_answer_q;
+  logic [       1:0][6:0] y_rows_q;
 
   nr_pkt_shift u_shift (
       .clk     (clk),
@@ -152,13 +165,17 @@ module nr_pkt_rxbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      y_valid_q <= '0;
-      y_end_q   <= '0;
-      y_odd_q   <= '0;
+      y_valid_q  <= '0;
+      y_end_q    <= '0;
+      y_odd_q    <= '0;
+      y_answer_q <= '0;
+      y_rows_q   <= '0;
     end else begin
-      y_valid_q <= {y_valid_q[0], x_valid};
-      y_end_q   <= {y_end_q[0], x_end};
-      y_odd_q   <= {y_odd_q[0], x_odd};
+      y_valid_q  <= {y_valid_q[0], x_valid};
+      y_end_q    <= {y_end_q[0], x_end};
+      y_odd_q    <= {y_odd_q[0], x_odd};
+      y_answer_q <= {y_answer_q[0], x_answer};
+      y_rows_q   <= {y_rows_q[0], x_rows};
     end
   end
 
@@ -166,59 +183,108 @@ module nr_pkt_rxbuf
   // Row allocation and row assembly
   // ---------------------------------------------------------------------------
 
-  // A frame takes rows from the head in order. Each row is checked in the
-  // use map as it is taken, so a row still held by an earlier packet fails
-  // the frame instead of being overwritten. Between frames the head steps
-  // over rows in use.
+  // A frame takes rows from the head of its region in order. Each row is
+  // checked in the use map as it is taken, so a row still held by an earlier
+  // packet fails the frame instead of being overwritten. Between frames each
+  // head steps over rows in use. The use map holds the shared rows first and
+  // the answer area above them.
   typedef struct packed {
+    logic              area;
     row_t              row;
     logic [DATA_W-1:0] high;
     logic [DATA_W-1:0] low;
   } row_write_t;
 
   typedef struct packed {
+    logic       area;
     row_t       row;
     logic [5:0] rows;
     logic       fail;
     seq_t       seq;
   } place_t;
 
-  logic                    w_valid;
-  logic                    w_end;
-  logic                    w_odd;
-  logic       [  Rows-1:0] in_use_q;
-  logic       [  Rows-1:0] set_vector;
-  logic       [  Rows-1:0] clear_vector;
-  row_t                    head_q;
-  row_t                    start_row_q;
-  row_t                    row_q;
-  logic       [       5:0] rows_q;
-  logic                    fail_q;
-  logic                    active_q;
-  logic                    half_pending_q;
-  logic       [DATA_W-1:0] low_half_q;
-  logic                    claim;
-  logic                    claim_fail;
-  row_t                    frame_start;
-  logic       [       5:0] frame_rows;
-  logic                    frame_fail;
-  logic                    write_push;
-  row_write_t              write_entry;
-  logic                    write_push_ready;
-  seq_t                    push_count_q;
-  seq_t                    push_count_next;
-  logic                    skip;
+  logic                          w_valid;
+  logic                          w_end;
+  logic                          w_odd;
+  logic                          w_answer;
+  logic       [             6:0] w_rows;
+  logic       [     MapRows-1:0] in_use_q;
+  logic       [     MapRows-1:0] set_vector;
+  logic       [     MapRows-1:0] clear_vector;
+  logic       [    RowWidth-1:0] head_q;
+  logic       [AreaRowWidth-1:0] area_head_q;
+  row_t                          start_row_q;
+  row_t                          row_q;
+  logic       [             5:0] rows_q;
+  logic                          fail_q;
+  logic                          area_q;
+  logic                          active_q;
+  logic                          half_pending_q;
+  logic       [      DATA_W-1:0] low_half_q;
+  logic                          claim;
+  logic                          claim_fail;
+  logic       [    MapWidth-1:0] claim_index;
+  row_t                          claim_row;
+  logic                          area_fits;
+  logic                          frame_area;
+  row_t                          frame_start;
+  logic       [             5:0] frame_rows;
+  logic                          frame_fail;
+  logic                          write_push;
+  row_write_t                    write_entry;
+  logic                          write_push_ready;
+  seq_t                          push_count_q;
+  seq_t                          push_count_next;
+  logic                          skip;
+  logic                          area_skip;
+  logic                          head_used;
+  logic                          area_head_used;
+  logic       [    AreaRows-1:0] area_map;
+  logic       [    AreaRows-1:0] area_ahead;
+  logic       [    RunWidth-1:0] area_run;
+  logic       [    RunWidth-1:0] area_run_q;
+  logic                          area_claimed_q;
 
-  assign w_valid     = y_valid_q[1];
-  assign w_end       = y_end_q[1];
-  assign w_odd       = y_odd_q[1];
+  assign w_valid  = y_valid_q[1];
+  assign w_end    = y_end_q[1];
+  assign w_odd    = y_odd_q[1];
+  assign w_answer = y_answer_q[1];
+  assign w_rows   = y_rows_q[1];
+
+  // Free rows in a run from the answer area head. The run is registered, so
+  // a row the area took in the last cycle is taken off it here, and a row
+  // released in the last cycle is simply not counted yet.
+  assign area_map = in_use_q[MapRows-1:Rows];
+  assign area_ahead = AreaRows'({area_map, area_map} >> area_head_q);
+
+  always_comb begin
+    area_run = RunWidth'(AreaRows);
+    for (int index = AreaRows - 1; index >= 0; index--) begin
+      if (area_ahead[index]) begin
+        area_run = RunWidth'(index);
+      end
+    end
+  end
+
+  // An answer goes to the answer area when the run there holds the whole
+  // frame, and to the shared rows otherwise. A request never does.
+  assign area_fits = w_answer && w_rows != '0 &&
+      (8'(w_rows) + 8'(area_claimed_q)) <= 8'(area_run_q);
 
   // A frame's first event (its first beat, or its end when it stores
   // nothing) finds active_q low.
-  assign claim       = w_valid && !w_odd;
-  assign claim_fail  = claim && (in_use_q[head_q] || (active_q && fail_q));
-  assign frame_start = active_q ? start_row_q : head_q;
-  assign skip        = !w_valid && !active_q && in_use_q[head_q];
+  // Both heads are looked up in the use map from registers, so the region
+  // choice only selects between them.
+  assign head_used = in_use_q[MapWidth'(head_q)];
+  assign area_head_used = in_use_q[MapWidth'(Rows)+MapWidth'(area_head_q)];
+  assign claim = w_valid && !w_odd;
+  assign frame_area = active_q ? area_q : (claim && area_fits);
+  assign claim_row = frame_area ? row_t'(area_head_q) : row_t'(head_q);
+  assign claim_index = frame_area ? MapWidth'(Rows) + MapWidth'(area_head_q) : MapWidth'(head_q);
+  assign claim_fail = claim && ((frame_area ? area_head_used : head_used) || (active_q && fail_q));
+  assign frame_start = active_q ? start_row_q : claim_row;
+  assign skip = !w_valid && !active_q && head_used;
+  assign area_skip = !(active_q && area_q) && !(claim && frame_area) && area_head_used;
 
   always_comb begin
     frame_rows = active_q ? rows_q : 6'd0;
@@ -234,7 +300,7 @@ module nr_pkt_rxbuf
   always_comb begin
     set_vector = '0;
     if (claim && !claim_fail) begin
-      set_vector[head_q] = 1'b1;
+      set_vector[claim_index] = 1'b1;
     end
   end
 
@@ -243,7 +309,8 @@ module nr_pkt_rxbuf
   // when the ICRC spills into one more frame beat.
   always_comb begin
     write_push       = 1'b0;
-    write_entry.row  = claim ? head_q : row_q;
+    write_entry.area = claim ? frame_area : area_q;
+    write_entry.row  = claim ? claim_row : row_q;
     write_entry.low  = claim ? shifted : low_half_q;
     write_entry.high = shifted;
     if (w_valid && w_odd && !frame_fail) begin
@@ -261,10 +328,14 @@ module nr_pkt_rxbuf
     if (!rst_n) begin
       in_use_q       <= '0;
       head_q         <= '0;
+      area_head_q    <= '0;
+      area_run_q     <= '0;
+      area_claimed_q <= 1'b0;
       start_row_q    <= '0;
       row_q          <= '0;
       rows_q         <= '0;
       fail_q         <= 1'b0;
+      area_q         <= 1'b0;
       active_q       <= 1'b0;
       half_pending_q <= 1'b0;
       push_count_q   <= '0;
@@ -274,18 +345,24 @@ module nr_pkt_rxbuf
       end else if (claim && !claim_fail) begin
         half_pending_q <= 1'b1;
       end
-      in_use_q     <= (in_use_q | set_vector) & ~clear_vector;
-      push_count_q <= push_count_next;
-      if (claim || skip) begin
-        head_q <= head_q + row_t'(1);
+      in_use_q       <= (in_use_q | set_vector) & ~clear_vector;
+      push_count_q   <= push_count_next;
+      area_run_q     <= area_run;
+      area_claimed_q <= claim && frame_area;
+      if ((claim && !frame_area) || skip) begin
+        head_q <= head_q + 1'b1;
+      end
+      if ((claim && frame_area) || area_skip) begin
+        area_head_q <= area_head_q + 1'b1;
       end
       if (claim) begin
-        row_q <= head_q;
+        row_q <= claim_row;
       end
       if (w_valid || w_end) begin
         start_row_q <= frame_start;
         rows_q      <= frame_rows;
         fail_q      <= frame_fail;
+        area_q      <= frame_area;
       end
       if (w_end) begin
         active_q <= 1'b0;
@@ -313,6 +390,7 @@ module nr_pkt_rxbuf
   seq_t                              seq_distance;
 
   assign place_entry = '{
+          area: frame_area,
           row: frame_start,
           rows: frame_rows,
           fail: frame_fail,
@@ -338,9 +416,18 @@ module nr_pkt_rxbuf
   // verilator lint_on PINCONNECTEMPTY
 
   // The head is offered only after the RAM has taken its last row
-  assign seq_distance     = write_count_q - place_head.seq;
-  assign place_valid      = place_head_valid && !seq_distance[SeqWidth-1];
-  assign place_addr       = RXB_ADDR_W'({place_head.row, 7'd0});
+  assign seq_distance = write_count_q - place_head.seq;
+  assign place_valid  = place_head_valid && !seq_distance[SeqWidth-1];
+  always_comb begin
+    place_addr = '0;
+    if (place_head.area) begin
+      place_addr[RXB_ANSWER_BIT]   = 1'b1;
+      place_addr[AreaRowWidth+6:7] = place_head.row[AreaRowWidth-1:0];
+    end else begin
+      place_addr[RowWidth+6:7] = place_head.row[RowWidth-1:0];
+    end
+  end
+
   assign place_rows       = place_head.rows;
   assign place_space_fail = place_head.fail;
 
@@ -359,12 +446,14 @@ module nr_pkt_rxbuf
   logic                          req_pop;
   nr_rxb_span_t                  req;
   logic                          reading_q;
+  logic                          read_area_q;
   logic         [BlockWidth-1:0] block_q;
   logic         [           7:0] left_q;
   logic                          pair;
   logic                          read_want;
   logic                          read_go;
   logic                          inflight_q;
+  logic                          inflight_area_q;
   logic                          inflight_skip_low_q;
   logic                          inflight_skip_high_q;
   logic                          inflight_last_q;
@@ -402,13 +491,15 @@ module nr_pkt_rxbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reading_q <= 1'b0;
-      block_q   <= '0;
-      left_q    <= '0;
+      reading_q   <= 1'b0;
+      read_area_q <= 1'b0;
+      block_q     <= '0;
+      left_q      <= '0;
     end else if (req_pop) begin
-      reading_q <= 1'b1;
-      block_q   <= req.addr[BlockWidth+5:6];
-      left_q    <= 8'((14'(req.addr[5:0]) + 14'(req.len) + 14'd63) >> 6);
+      reading_q   <= 1'b1;
+      read_area_q <= req.addr[RXB_ANSWER_BIT];
+      block_q     <= req.addr[BlockWidth+5:6];
+      left_q      <= 8'((14'(req.addr[5:0]) + 14'(req.len) + 14'd63) >> 6);
     end else if (read_go) begin
       block_q <= block_q + (pair ? BlockWidth'(2) : BlockWidth'(1));
       left_q  <= left_q - (pair ? 8'd2 : 8'd1);
@@ -421,12 +512,14 @@ module nr_pkt_rxbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q           <= 1'b0;
+      inflight_area_q      <= 1'b0;
       inflight_skip_low_q  <= 1'b0;
       inflight_skip_high_q <= 1'b0;
       inflight_last_q      <= 1'b0;
     end else begin
       inflight_q <= read_go;
       if (read_go) begin
+        inflight_area_q      <= read_area_q;
         inflight_skip_low_q  <= block_q[0];
         inflight_skip_high_q <= !block_q[0] && !pair;
         inflight_last_q      <= left_q <= (pair ? 8'd2 : 8'd1);
@@ -483,9 +576,9 @@ module nr_pkt_rxbuf
   // RAM port
   // ---------------------------------------------------------------------------
 
-  // One access per cycle. Reads and writes alternate when both wait, and
-  // writes take every cycle once two rows are queued, so the write queue
-  // cannot fill while frames arrive at one beat per cycle.
+  // One access per cycle to either RAM. Reads and writes alternate when
+  // both wait, and writes take every cycle once two rows are queued, so the
+  // write queue cannot fill while frames arrive at one beat per cycle.
   logic                                  write_valid;
   logic                                  write_go;
   row_write_t                            write_head;
@@ -493,7 +586,10 @@ module nr_pkt_rxbuf
   logic                                  last_read_q;
   logic                                  ram_en;
   logic                                  ram_we;
+  logic                                  ram_area;
   row_t                                  ram_addr;
+  logic       [            2*DATA_W-1:0] shared_rdata;
+  logic       [            2*DATA_W-1:0] area_rdata;
 
   nr_fifo #(
       .T    (row_write_t),
@@ -511,10 +607,12 @@ module nr_pkt_rxbuf
   );
 
   assign write_go = write_valid && (32'(write_count) >= 2 || !read_want || last_read_q);
-  assign read_go  = read_want && !write_go;
-  assign ram_en   = write_go || read_go;
-  assign ram_we   = write_go;
+  assign read_go = read_want && !write_go;
+  assign ram_en = write_go || read_go;
+  assign ram_we = write_go;
+  assign ram_area = write_go ? write_head.area : read_area_q;
   assign ram_addr = write_go ? write_head.row : block_q[BlockWidth-1:1];
+  assign ram_rdata = inflight_area_q ? area_rdata : shared_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,11 +634,24 @@ module nr_pkt_rxbuf
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (ram_en),
+      .en   (ram_en && !ram_area),
       .we   (ram_we),
-      .addr (ram_addr),
+      .addr (ram_addr[RowWidth-1:0]),
       .wdata({write_head.high, write_head.low}),
-      .rdata(ram_rdata)
+      .rdata(shared_rdata)
+  );
+
+  nr_ram_sp #(
+      .Depth(AreaRows),
+      .Width(2 * DATA_W)
+  ) u_area_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ram_en && ram_area),
+      .we   (ram_we),
+      .addr (ram_addr[AreaRowWidth-1:0]),
+      .wdata({write_head.high, write_head.low}),
+      .rdata(area_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -548,7 +659,8 @@ module nr_pkt_rxbuf
   // ---------------------------------------------------------------------------
 
   nr_pkt_rxbuf_release #(
-      .Rows(Rows)
+      .Rows    (Rows),
+      .AreaRows(AreaRows)
   ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -573,6 +685,34 @@ module nr_pkt_rxbuf
   if (Rows < 64 || (Rows & (Rows - 1)) != 0) begin : g_bad_size
     $error("nr_pkt_rxbuf needs a power-of-two buffer of at least 64 rows");
   end
+
+  if (AreaRows < 64 || (AreaRows & (AreaRows - 1)) != 0) begin : g_bad_area
+    $error("nr_pkt_rxbuf needs a power-of-two answer area of at least 64 rows");
+  end
+
+  if (RowWidth + 8 > RXB_ANSWER_BIT || AreaRowWidth + 8 > RXB_ANSWER_BIT) begin : g_bad_flag
+    $error("nr_pkt_rxbuf answer flag too close to the row bits");
+  end
+
+  // A request never takes answer area rows
+  area_only_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) claim && frame_area |-> w_answer)
+  else $error("nr_pkt_rxbuf request placed in the answer area");
+
+  // The run checked at the first row holds every row of the frame
+  area_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim && frame_area |-> !claim_fail)
+  else $error("nr_pkt_rxbuf answer met a row in use in the answer area");
+
+  // Each frame lands in exactly one region, one row per claim
+  region_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim && active_q |-> (32'(claim_index) >= Rows) == area_q)
+  else $error("nr_pkt_rxbuf frame changed region");
+
+  one_row_per_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(set_vector))
+  else $error("nr_pkt_rxbuf more than one row taken in a cycle");
 
   params_when_used :
   assert property (@(posedge clk) disable iff (!rst_n)

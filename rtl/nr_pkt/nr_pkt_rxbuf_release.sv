@@ -6,7 +6,8 @@
 module nr_pkt_rxbuf_release
   import nr_pkg::*;
 #(
-    parameter int unsigned Rows = 512
+    parameter int unsigned Rows     = 512,
+    parameter int unsigned AreaRows = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,14 +21,27 @@ module nr_pkt_rxbuf_release
     output logic         [NUM_RXB_FREE-1:0] rxb_free_ready,
     input  nr_rxb_span_t [NUM_RXB_FREE-1:0] rxb_free,
 
-    output logic [Rows-1:0] clear_vector
+    output logic [Rows+AreaRows-1:0] clear_vector
 );
 
+  // The use map holds the shared rows in words 0 to SharedWords-1 and the
+  // answer area in the words above. A run wraps within its own region.
   localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned Words = Rows / 64;
-  localparam int unsigned WordWidth = (Words > 1) ? $clog2(Words) : 1;
+  localparam int unsigned AreaRowWidth = $clog2(AreaRows);
+  localparam int unsigned IndexWidth = (RowWidth > AreaRowWidth) ? RowWidth : AreaRowWidth;
+  localparam int unsigned SharedWords = Rows / 64;
+  localparam int unsigned AreaWords = AreaRows / 64;
+  localparam int unsigned Words = SharedWords + AreaWords;
+  localparam int unsigned WordWidth = $clog2(Words);
 
-  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [IndexWidth-1:0] row_t;
+
+  function automatic logic [IndexWidth:0] span_row(logic [RXB_ADDR_W-1:0] addr);
+    if (addr[RXB_ANSWER_BIT]) begin
+      return {1'b1, row_t'(addr[AreaRowWidth+6:7])};
+    end
+    return {1'b0, row_t'(addr[RowWidth+6:7])};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Release queues
@@ -42,18 +56,19 @@ module nr_pkt_rxbuf_release
   logic         [$clog2(NUM_RXB_FREE)-1:0] free_index;
   logic                                    drop_head_valid;
   logic                                    drop_pop;
-  logic         [            RowWidth+5:0] drop_head;
-  row_t                                    drop_row;
+  logic         [          IndexWidth+6:0] drop_head;
+  logic         [            IndexWidth:0] drop_row;
   logic                                    release_valid;
+  logic                                    release_area;
   row_t                                    release_row;
   logic         [                     5:0] release_rows;
 
-  assign drop_row = row_t'(drop_addr >> 7);
+  assign drop_row = span_row(drop_addr);
 
   // Unused queue counts, ready flags and table outputs are left open.
   // verilator lint_off PINCONNECTEMPTY
   nr_fifo #(
-      .T    (logic [RowWidth+5:0]),
+      .T    (logic [IndexWidth+6:0]),
       .Depth(2)
   ) u_drop_fifo (
       .clk       (clk),
@@ -103,10 +118,10 @@ module nr_pkt_rxbuf_release
   always_comb begin
     release_valid = drop_head_valid || free_valid != '0;
     if (drop_head_valid) begin
-      release_row  = drop_head[RowWidth+5:6];
+      {release_area, release_row} = drop_head[IndexWidth+6:6];
       release_rows = drop_head[5:0];
     end else begin
-      release_row  = row_t'(free_head[free_index].addr >> 7);
+      {release_area, release_row} = span_row(free_head[free_index].addr);
       release_rows = 6'((free_head[free_index].len + 13'd127) >> 7);
     end
   end
@@ -119,9 +134,12 @@ module nr_pkt_rxbuf_release
   // word. Stage 2 clears it from that word and the next.
   logic                 r1_valid_q;
   logic [WordWidth-1:0] r1_word_q;
+  logic [WordWidth-1:0] r1_next_q;
   logic [         95:0] r1_run_q;
   logic [         95:0] run;
   logic [         31:0] run_ones;
+  logic [WordWidth-1:0] first_word;
+  logic [WordWidth-1:0] next_word;
 
   always_comb begin
     run_ones = '0;
@@ -131,23 +149,34 @@ module nr_pkt_rxbuf_release
     run = 96'(run_ones) << release_row[5:0];
   end
 
+  always_comb begin
+    logic [31:0] offset;
+    if (release_area) begin
+      offset     = 32'(release_row[AreaRowWidth-1:0]) >> 6;
+      first_word = WordWidth'(SharedWords + offset);
+      next_word  = WordWidth'(SharedWords + ((offset + 1) & (AreaWords - 1)));
+    end else begin
+      offset     = 32'(release_row[RowWidth-1:0]) >> 6;
+      first_word = WordWidth'(offset);
+      next_word  = WordWidth'((offset + 1) & (SharedWords - 1));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
       r1_word_q  <= '0;
+      r1_next_q  <= '0;
       r1_run_q   <= '0;
     end else begin
       r1_valid_q <= release_valid;
       if (release_valid) begin
-        r1_word_q <= WordWidth'(32'(release_row) >> 6);
+        r1_word_q <= first_word;
+        r1_next_q <= next_word;
         r1_run_q  <= run;
       end
     end
   end
-
-  logic [WordWidth-1:0] next_word;
-
-  assign next_word = (Words > 1) ? WordWidth'(r1_word_q + 1'b1) : '0;
 
   always_comb begin
     clear_vector = '0;
@@ -156,7 +185,7 @@ module nr_pkt_rxbuf_release
         if (WordWidth'(word) == r1_word_q) begin
           clear_vector[64*word+:64] = clear_vector[64*word+:64] | r1_run_q[63:0];
         end
-        if (WordWidth'(word) == next_word) begin
+        if (WordWidth'(word) == r1_next_q) begin
           clear_vector[64*word+:64] = clear_vector[64*word+:64] | 64'(r1_run_q[95:64]);
         end
       end
@@ -171,8 +200,9 @@ module nr_pkt_rxbuf_release
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  if (Rows < 64 || (Rows & (Rows - 1)) != 0) begin : g_bad_size
-    $error("nr_pkt_rxbuf_release needs a power-of-two buffer of at least 64 rows");
+  if (Rows < 64 || (Rows & (Rows - 1)) != 0 || AreaRows < 64 || (AreaRows & (AreaRows - 1)) != 0)
+  begin : g_bad_size
+    $error("nr_pkt_rxbuf_release needs power-of-two regions of at least 64 rows");
   end
 
   for (genvar port = 0; port < NUM_RXB_FREE; port++) begin : g_free_checks

@@ -76,6 +76,9 @@ module nr_ctx_check
   logic                                              rx_valid;
   logic                                              rx_ready;
   nr_rx_desc_t                                       rx_desc;
+  logic                                              rx_answer_port;
+  logic                                              rx_request_ready;
+  logic                                              rx_answer_ready;
   logic                                              rx_req_valid;
   logic                                              rx_req_ready;
   nr_rx_slot_desc_t                                  rx_req;
@@ -123,15 +126,22 @@ module nr_ctx_check
   nr_uevent_t                                        uevent;
   logic              [CNT_CTX_NUM-1:0][  STAT_W-1:0] counters;
 
+  // The stimulus offers one descriptor at a time, on the port of its kind
+  assign rx_answer_port = opcode_is_answer(rx_desc.opcode);
+  assign rx_ready       = rx_answer_port ? rx_answer_ready : rx_request_ready;
+
   nr_ctx #(
       .Cfg(Cfg)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .csr                (csr),
-      .rx_valid           (rx_valid),
-      .rx_ready           (rx_ready),
-      .rx_desc            (rx_desc),
+      .rx_request_valid   (rx_valid && !rx_answer_port),
+      .rx_request_ready   (rx_request_ready),
+      .rx_request         (rx_desc),
+      .rx_answer_valid    (rx_valid && rx_answer_port),
+      .rx_answer_ready    (rx_answer_ready),
+      .rx_answer          (rx_desc),
       .rx_req_valid       (rx_req_valid),
       .rx_req_ready       (rx_req_ready),
       .rx_req             (rx_req),

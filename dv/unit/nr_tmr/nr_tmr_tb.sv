@@ -25,6 +25,7 @@ module nr_tmr_tb;
       num_sges: NR_CFG_REDUCED.num_sges,
       rdat_entries: NR_CFG_REDUCED.rdat_entries,
       rxbuf_bytes: NR_CFG_REDUCED.rxbuf_bytes,
+      rx_answer_bytes: NR_CFG_REDUCED.rx_answer_bytes,
       rob_bytes: NR_CFG_REDUCED.rob_bytes,
       txbuf_bytes: NR_CFG_REDUCED.txbuf_bytes,
       rspbuf_bytes: NR_CFG_REDUCED.rspbuf_bytes,
