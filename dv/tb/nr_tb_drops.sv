@@ -24,6 +24,8 @@ package nr_tb_drops_pkg;
     longint unsigned share       [4];
     longint unsigned first_answer;
     bit              reported;
+    int unsigned     qpn_answers [int unsigned];
+    int unsigned     psn_answers [longint unsigned];
 
     function void clear();
       foreach (space[k]) begin
@@ -31,6 +33,49 @@ package nr_tb_drops_pkg;
         share[k] = 0;
       end
       first_answer = 0;
+      qpn_answers.delete();
+      psn_answers.delete();
+    endfunction
+
+    function longint unsigned space_total();
+      return space[0] + space[1] + space[2] + space[3];
+    endfunction
+
+    function longint unsigned share_total();
+      return share[0] + share[1] + share[2] + share[3];
+    endfunction
+
+    // Answers are kept per QPN and per PSN, so a PSN dropped on every
+    // resend stands out
+    function void note_answer(int unsigned qpn, int unsigned psn);
+      longint unsigned key;
+      key = {8'd0, qpn[23:0], 8'd0, psn[23:0]};
+      if (qpn_answers.exists(qpn)) qpn_answers[qpn]++;
+      else qpn_answers[qpn] = 1;
+      if (psn_answers.exists(key)) psn_answers[key]++;
+      else psn_answers[key] = 1;
+    endfunction
+
+    // One line per QPN with its most dropped PSN
+    function void report_answers();
+      int unsigned psns;
+      int unsigned most;
+      int unsigned most_psn;
+      foreach (qpn_answers[qpn]) begin
+        psns = 0;
+        most = 0;
+        most_psn = 0;
+        foreach (psn_answers[key]) begin
+          if (key[55:32] != qpn[23:0]) continue;
+          psns++;
+          if (psn_answers[key] > most) begin
+            most = psn_answers[key];
+            most_psn = 32'(key[23:0]);
+          end
+        end
+        $display("[drops] engine %s QPN %06h: %0d answers dropped at %0d PSNs, PSN %06h %0d times",
+                 engine, qpn, qpn_answers[qpn], psns, most_psn, most);
+      end
     endfunction
 
     virtual function void report();
@@ -43,8 +88,12 @@ package nr_tb_drops_pkg;
              share[0] + share[1] + share[2] + share[3], share[1] + share[2] + share[3], share[2],
              share[3]);
       $display("first answer dropped at cycle %0d", first_answer);
+      report_answers();
     endfunction
   endclass
+
+  // Tallies of both engines, for tests that compare them with COUNTERS
+  nr_tb_drop_tally drop_tallies[$];
 
 endpackage
 
@@ -98,6 +147,7 @@ module nr_tb_drops
         if (path.substr(i, i + 6) == "u_node_") tally.engine = path.substr(i + 7, i + 7);
       end
       fail_reports.push_back(tally);
+      drop_tallies.push_back(tally);
     end
   end
 
@@ -110,7 +160,10 @@ module nr_tb_drops
       kind = kind_of(desc.opcode);
       if (drop_reason == DropSpace) tally.space[kind]++;
       else tally.share[kind]++;
-      if (kind != KindRequest && tally.first_answer == 0) tally.first_answer = now_cycle();
+      if (kind != KindRequest) begin
+        if (tally.first_answer == 0) tally.first_answer = now_cycle();
+        tally.note_answer(32'(desc.dest_qp), 32'(desc.psn));
+      end
       if (traced && longint'(desc.dest_qp) == traced_qpn) begin
         $display("[drops] cycle %0d engine %s %s drop opcode %02h QPN %06h PSN %06h payload %0d",
                  now_cycle(), tally.engine, drop_reason == DropSpace ? "space" : "share",

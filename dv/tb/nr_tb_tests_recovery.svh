@@ -823,6 +823,126 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Read answers dropped for room on every resend
+  // ---------------------------------------------------------------------------
+
+  // Receive drops for the share of the descriptor queue without payload (nr_pkt)
+  localparam int unsigned RxShareDropCounter = 15;
+
+  // Both room drop counters of both engines. With +drop_probe the probe's
+  // counts must equal them, because both are cleared only by reset.
+  task automatic report_room_counters(string what);
+    logic [31:0] space;
+    logic [31:0] share;
+    for (int e = 0; e < 2; e++) begin
+      env.drivers[e].read_counter(RxRoomDropCounter, space);
+      env.drivers[e].read_counter(RxShareDropCounter, share);
+      $display("[test] %s: engine %s COUNTERS[%0d] %0d, COUNTERS[%0d] %0d", what,
+               env.drivers[e].name(), RxRoomDropCounter, space, RxShareDropCounter, share);
+      foreach (nr_tb_drops_pkg::drop_tallies[t]) begin
+        if (nr_tb_drops_pkg::drop_tallies[t].engine != env.drivers[e].name()) continue;
+        if (nr_tb_drops_pkg::drop_tallies[t].space_total() != 64'(space) ||
+            nr_tb_drops_pkg::drop_tallies[t].share_total() != 64'(share)) begin
+          fail($sformatf("%s: drop probe of engine %s counts %0d and %0d, the counters %0d and %0d",
+                         what, env.drivers[e].name(),
+                         nr_tb_drops_pkg::drop_tallies[t].space_total(),
+                         nr_tb_drops_pkg::drop_tallies[t].share_total(), space, share));
+        end
+      end
+    end
+  endtask
+
+  // A's answers and B's Sends share A's receive buffer on a perfect link.
+  // Each of room_pairs pairs carries room_sends Sends from B of up to
+  // room_send_bytes, and room_requests WRs from A, half of them Reads of
+  // more than one response up to room_read_bytes, the rest Sends, Writes
+  // and atomics of up to 2,000 bytes, one in eight up to 20,000. A's host
+  // answers reads after 40 to 600 cycles and writes after
+  // room_write_latency, with the stalls and holds of unkind_host_timing and
+  // its write responses held for room_write_hold cycles in every 20,000.
+  // B's host answers after 40 and 100 cycles, so B answers every request of
+  // A at once. A rings its doorbells room_delay cycles after B, so that B's
+  // Sends already fill A's buffer when the first Read is answered. Nothing
+  // is lost on the link, so every WR must complete with SUCCESS and no QP
+  // may end in RETRY_EXC_ERR.
+  task automatic test_rx_room_read_resend();
+    nr_tb_qp qa[$];
+    nr_tb_qp qb[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    int ops[$];
+    int opcode;
+    int pairs;
+    int sends;
+    int requests;
+    int timeout;
+    int unsigned length;
+    int unsigned mtu;
+    int unsigned send_bytes;
+    int unsigned read_bytes;
+    string what;
+    what = "Read answers dropped for room";
+    pairs = int'(plusarg_int("room_pairs", 12));
+    sends = int'(plusarg_int("room_sends", 60));
+    requests = int'(plusarg_int("room_requests", 24));
+    send_bytes = int'(plusarg_int("room_send_bytes", 16384));
+    read_bytes = int'(plusarg_int("room_read_bytes", 16384));
+
+    start_env();
+    env.create_cqs(3, 4, 12);
+
+    retry_check.answers_kept = '{1'b1, 1'b1};
+    timeout = ack_timeout_code(plusarg_int("room_ack_cycles", 2048));
+
+    // Pairs
+    for (int i = 0; i < pairs; i++) begin
+      make_pair(a, b, int'(env.rng.range(3, 5)), env.rng.chance(500), 4, 1'b0, pick_psn(), 7, 7,
+                timeout, 8, 16);
+      qa.push_back(a);
+      qb.push_back(b);
+    end
+
+    // WRs of both engines
+    ops = {WqeSend, WqeWrite, WqeFetchAdd, WqeCmpSwap};
+    for (int m = 0; m < sends || m < requests; m++) begin
+      foreach (qa[i]) begin
+        if (m < sends) begin
+          message(qb[i], qa[i], WqeSend, env.rng.range(1, send_bytes), int'(env.rng.range(1, 4)),
+                  1'b1, 0, 1'b1, 1'b0);
+        end
+        if (m >= requests) continue;
+        mtu = qa[i].mtu_bytes();
+        if (env.rng.chance(500)) begin
+          opcode = WqeRead;
+          length = env.rng.range(mtu + 1, read_bytes > mtu + 1 ? read_bytes : mtu + 1);
+        end else begin
+          opcode = ops[env.rng.below(ops.size())];
+          length = env.rng.chance(125) ? env.rng.range(1, 20000) : env.rng.range(1, 2000);
+        end
+        message(qa[i], qb[i], opcode, length, int'(env.rng.range(1, 4)), 1'b1, 0, 1'b1, 1'b0);
+      end
+    end
+
+    // Unkind host of A, quick host of B
+    nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
+    nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
+    nr_tb_top.u_node_a.u_mem.set_holds(2000, int'(plusarg_int("room_write_hold", 5000)), 20000);
+    nr_tb_top.u_node_a.u_mem.set_jitter(560, 0);
+    nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
+    engines[0].mem_set_latency(40, int'(plusarg_int("room_write_latency", SlowWriteCycles)));
+    engines[1].mem_set_latency(40, 100);
+
+    // B's Sends first
+    foreach (qb[i]) env.drivers[1].ring_sq(qb[i]);
+    engines[0].wait_cycles(int'(plusarg_int("room_delay", 4000)));
+    foreach (qa[i]) env.drivers[0].ring_sq(qa[i]);
+
+    env.finish(what);
+    report_room_drops(what);
+    report_room_counters(what);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Atomic acknowledges lost on the link
   // ---------------------------------------------------------------------------
 

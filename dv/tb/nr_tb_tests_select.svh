@@ -83,6 +83,7 @@
       "read_replay_room_drop":      fork test_read_replay_room_drop(); join
       "rx_room_host_timing":        fork test_rx_room_host_timing(); join
       "rx_room_lost_answers":       fork test_rx_room_lost_answers(); join
+      "rx_room_read_resend":        fork test_rx_room_read_resend(); join
       "atomic_answer_lost":         fork test_atomic_answer_lost(); join
       "atomic_answer_always_lost":  fork test_atomic_answer_always_lost(); join
       "imm_wire_order":             fork test_imm_wire_order(); join
