@@ -543,7 +543,10 @@ cycles of random traffic follow (RX requests
 and responses, invalid QPNs and opcodes, SQ and RQ doorbells, CREATE, MODIFY,
 QUERY and DESTROY), and the bench waits until everything has drained. Half
 of the RX packets follow the previous packet's QP, so that several packets of
-one QP wait on the same fill.
+one QP wait on the same fill. The stimulus offers one RX descriptor at a
+time, on ``rx_answer`` or ``rx_request`` by its opcode, so the two ports are
+never offered a descriptor in the same cycle. Seeds 1 to 3 pass with the two
+ports.
 
 At the reset, the model drops everything in flight and takes the host images
 as the state of every QP. While the reset is held, no port may offer or take a

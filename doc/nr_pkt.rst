@@ -465,12 +465,6 @@ run by the top-level tests, among them ``reset_idle``,
 ``reset_mid_traffic``, ``dr02_credit_wake_race`` and ``loss_random``, which
 pass in the suite with ``lane_kept_pace`` and ``tvalid_held_in_frame`` on.
 
-The descriptor queue of section 3.3 is run in ``nr_top`` only, by the
-top-level tests below (``make test TEST=name SEED=n``, seed 1 unless
-stated), which pass in the suite with the packet check. The figures of the
-table were measured on the tree of commit ``5a809a7``.
-
-==================================  ==============================================
 Test                                Result
 ==================================  ==============================================
 ``ack_timer_long_read``             One Read request, 16,400 responses in 182,192
@@ -523,6 +517,82 @@ the head either, so an answer would still fail where the head meets a row in
 use (inferred). Answers also wait behind requests in the descriptor queue,
 because ``nr_ctx`` takes descriptors in frame order, so a request held at
 the head of the queue holds every answer behind it.
+=======
+The answer area and the two descriptor queues were run in ``nr_top`` in
+the top-level tests below (``make test TEST=name SEED=n`` with the suite
+plusargs, seed 1 unless stated). Every run passes its own checks and the
+packet check unless stated.
+
+==========================================  =======================================
+Test                                        Result
+==========================================  =======================================
+``send_basic``, ``read_basic``,             Pass
+``loss_random`` seeds 1 to 4,
+``backpressure``, ``packet_filters``,
+``ack_past_room_drop``,
+``read_replay_room_drop``,
+``atomic_replay_room_drop``,
+``unkind_host_timing``,
+``rnr_record_starvation``
+``rx_room_host_timing`` seeds 1, 2 and 5    Pass
+``rx_room_lost_answers`` seeds 1, 8 and 13  Pass
+``backpressure@asap7`` (``top_asap7``)      Pass
+``perf_read_64k``                           93.86 % of bus capacity, as before
+``perf_write_4k``                           67.71 % of bus capacity, as before
+``perf_small_writes``                       7.10 cycles per packet, as before
+``rx_room_read_resend`` seeds 1 to 3        Fail, a QP of engine a in
+                                            RETRY_EXC_ERR (below)
+==========================================  =======================================
+
+Receive drops for room are counted by frame kind with the testbench probe
+``nr_tb_drops`` (``+drop_probe``), which prints at the end of a run how many
+frames each engine dropped with checks 10 and 11 and how many of them were
+answers to its own requests. ``+drop_probe_qpn=n`` prints every drop of a
+frame toward QPN n. The runs below give the drops with the answer area and
+the two queues, and on the same tree without them (one buffer and one queue
+for both kinds), in the form frames (answers among them).
+
+==================================  ======  ===============  ===============  ===============  ===============
+Test                                Engine  Check 10         Check 10         Check 11         Check 11
+                                            before           after            before           after
+==================================  ======  ===============  ===============  ===============  ===============
+``rx_room_host_timing``             a       25 (12)          0                0                0
+``rx_room_host_timing``             b       824 (129)        305 (31)         55 (53)          0
+``rx_room_host_timing`` seed 2      a       179 (0)          227 (0)          0                0
+``rx_room_host_timing`` seed 2      b       0                0                0                101 (101)
+``rx_room_host_timing`` seed 5      a       307 (36)         0                93 (93)          0
+``rx_room_host_timing`` seed 5      b       209 (83)         111 (10)         1 (1)            0
+``rx_room_lost_answers``            a       428 (9)          96 (0)           0                0
+``rx_room_lost_answers``            b       696 (125)        295 (6)          45 (44)          0
+``rx_room_lost_answers`` seed 8     a       192 (139)        50 (16)          0                0
+``rx_room_lost_answers`` seed 8     b       324 (30)         0                0                0
+``rx_room_lost_answers`` seed 13    a       88 (39)          59 (43)          0                90 (90)
+``rx_room_lost_answers`` seed 13    b       332 (8)          1 (0)            0                0
+==================================  ======  ===============  ===============  ===============  ===============
+
+Over these runs the answers dropped for room fell from 801 to 297.
+``unkind_host_timing`` dropped no frame for room with the answer area (not
+run without it). Every
+answer dropped with check 10 was a Read response that found the answer area
+without a run long enough for it and the shared rows without room at their
+head. In ``rx_room_host_timing``, engine b, the row probe
+(``+row_probe_period=20000``) read at most 315 of the 512 shared rows in use
+while 305 frames were dropped for space, so the shared head was held by a
+row in use (section 9) rather than the rows being full, and ``nr_rtx`` held
+the rows it freed for 1,480 cycles on average and 5,357 at most. Answers
+dropped with check 11 rose in two runs (ACKs, and in ``rx_room_host_timing``
+seed 2 also 33 Read responses kept in the shared rows). There the answer
+queue held more than 192 answers outside the area, which ``nr_ctx`` and
+``nr_rtx`` had not taken (inferred, what held them was not probed).
+
+``rx_room_read_resend`` (seeds 1 to 3, twelve pairs, the peer's Sends
+filling the shared rows, ACK timeout 2,048 cycles) still ends a QP of engine
+a in RETRY_EXC_ERR. No answer was dropped more than twice at one PSN in these
+runs (the per-PSN counts of the drop probe). The failing QP lost no answer in
+seeds 1 and 2 and one answer once in seed 3, and the pcap of seeds 1 and 2
+shows engine a sending the Read at the restart PSN eight times and engine b
+answering none of the copies. That cause lies outside this unit and was not
+analysed.
 
 9. Limits
 =========
@@ -541,6 +611,12 @@ the head of the queue holds every answer behind it.
   pattern of that copy brings out a fault of ``nr_rdat`` whose cause was not
   found, and whether it remains in this tree is not known.
 * A row held for a long time blocks the head when it comes round, and frames
-  with payload are dropped for space until the head steps past it.
+  with payload are dropped for space until the head steps past it. This
+  holds in the shared rows and in the answer area alike.
+* The answer area keeps the peer's requests from taking room from answers,
+  but it does not make answer drops impossible. A Read response is still
+  dropped when the engine's own answers that wait for ``nr_rtx`` fill the
+  area and the shared rows have no room at their head, and an answer
+  outside the area when the answer share is full (section 8).
 * IPv4 options, IPv6 extension headers and fragments are not accepted.
 * Frames are not padded to the Ethernet minimum. The MAC pads them.
