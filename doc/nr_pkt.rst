@@ -247,7 +247,10 @@ The answer queue has one entry per row of the answer area (section 4.2), so
 an answer stored there always finds an entry. Every other answer (ACKs,
 atomic acknowledges and Read responses stored in the shared rows) counts
 against a share on top, as large as the request share and the area row count
-together. A frame that finds its share taken is dropped with check 11. The
+together. A frame that finds its share taken is dropped with check 11. One
+share serves both kinds of answer, because shares of 128 for answers without
+payload and 64 for Read responses, counted apart, dropped 396 answers with
+check 11 in the runs of section 8 where the single share dropped 191. The
 sizes are given in the following table.
 
 ==========================  =========================  =========================
