@@ -559,26 +559,30 @@ Test                               What it checks
                                    answers lost on the link, so that none of A's requests and none
                                    of the answers to them is lost. Every WR must complete, and a
                                    ``RETRY_EXC_ERR`` on A fails the run
-``rx_room_read_resend``            Twelve pairs at PMTU 1024 to 4096. B sends 60 Sends of up to
-                                   16 KB on each pair while A posts 24 WRs, half of them Reads of
-                                   more than one response up to 16 KB and the rest Sends, Writes
-                                   and atomics of up to 2,000 bytes (one in eight up to 20,000),
-                                   with retry count 7 and an ACK timeout of 2,048 cycles. A's host
-                                   answers reads after 40 to 600 cycles and writes after 1,100,
-                                   holds R for 2,000 and B for 5,000 cycles in every 20,000, is
-                                   ready on AR, AW and W 60 % of the cycles and interleaves read
-                                   data, and A's MAC holds TX for 3,000 cycles in every 20,000.
-                                   B's host answers after 40 and 100 cycles. B's Sends fill A's RX
-                                   buffer, so A drops answers to its own requests for room. The
-                                   link loses nothing, so every WR must complete with ``SUCCESS``
-                                   and a ``RETRY_EXC_ERR`` on either engine fails the run. The run
-                                   prints ``COUNTERS[14]`` and ``COUNTERS[15]`` of both engines,
-                                   and with ``+drop_probe`` the answers dropped per QPN and the
-                                   PSN dropped most often, and fails if the probe's counts differ
-                                   from the counters. The sizes are plusargs (``room_pairs``,
+``rx_room_read_resend``            Twelve pairs at PMTU 1024 to 4096. B sends 20 Sends of up to
+                                   8 KB on each pair at static rate code 60 while A posts 24 WRs,
+                                   half of them Reads of more than one response up to 16 KB and
+                                   the rest Sends, Writes and atomics of up to 2,000 bytes (one in
+                                   eight up to 20,000), with retry count 7 and an ACK timeout of
+                                   2,048 cycles. A's host answers reads after 40 to 600 cycles and
+                                   writes after 8,000, holds R for 2,000 and B for 5,000 cycles in
+                                   every 20,000, is ready on AR, AW and W 60 % of the cycles and
+                                   interleaves read data, and A's MAC holds TX for 3,000 cycles in
+                                   every 20,000. B's host answers after 40 and 100 cycles. B's
+                                   Sends fill A's RX buffer, so A drops answers to its own
+                                   requests for room. The link loses nothing, so every WR must
+                                   complete with ``SUCCESS`` and a ``RETRY_EXC_ERR`` on either
+                                   engine fails the run. The run prints ``COUNTERS[14]`` and
+                                   ``COUNTERS[15]`` of both engines, how many copies of A's Read
+                                   requests B took at its receive port and how long it took to
+                                   send the first response to each, and with ``+drop_probe`` the
+                                   answers dropped per QPN and the PSN dropped most often. It
+                                   fails if the probe's counts differ from the counters. The
+                                   values above are the defaults of plusargs (``room_pairs``,
                                    ``room_sends``, ``room_requests``, ``room_send_bytes``,
-                                   ``room_read_bytes``, ``room_write_latency``,
-                                   ``room_write_hold``, ``room_ack_cycles``, ``room_delay``)
+                                   ``room_read_bytes``, ``room_pace_code``,
+                                   ``room_write_latency``, ``room_write_hold``,
+                                   ``room_hold_period``, ``room_ack_cycles``, ``room_delay``)
 ``atomic_answer_lost``             A Write, an atomic, a Send, a 14,884-byte Write and a Send on
                                    one drawn pair with retry count 7, rung together. The atomic
                                    acknowledge is lost on the link a drawn 1 to 6 times while B

@@ -852,6 +852,54 @@
     end
   endtask
 
+  // Copies of A's Read requests taken at B's receive port, and the cycles
+  // from each to B's first response at that PSN on its transmit port
+  class read_answer_watch extends nr_tb_port_observer;
+    int unsigned     peer   [int unsigned];
+    longint unsigned asked  [longint unsigned];
+    longint unsigned delays [$];
+    int unsigned     copies;
+
+    local function longint unsigned key(int unsigned qpn, int unsigned psn);
+      return {8'd0, qpn[23:0], 8'd0, psn[23:0]};
+    endfunction
+
+    virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                     nr_tb_frame_info info);
+      longint unsigned k;
+      if (engine != 1) return;
+      if (!transmit && info.opcode == 8'h0c && peer.exists(info.dest_qpn)) begin
+        copies++;
+        k = key(peer[info.dest_qpn], info.psn);
+        if (!asked.exists(k)) asked[k] = info.last_cycle;
+      end else if (transmit && (info.opcode == 8'h0d || info.opcode == 8'h10)) begin
+        k = key(info.dest_qpn, info.psn);
+        if (!asked.exists(k)) return;
+        delays.push_back(info.first_cycle - asked[k]);
+        asked.delete(k);
+      end
+    endfunction
+
+    function string summary();
+      longint unsigned sorted[$];
+      sorted = delays;
+      sorted.sort();
+      if (sorted.size() == 0) return $sformatf("B took %0d copies of A's Read requests and answered none", copies);
+      return $sformatf(
+          "B took %0d copies of A's Read requests and sent a first response to %0d, after %0d cycles at the median and %0d at most",
+          copies, sorted.size(), sorted[sorted.size()/2], sorted[sorted.size()-1]);
+    endfunction
+  endclass
+
+  // Prints the watch's counts when a run fails
+  class read_answer_report extends nr_tb_fail_report;
+    read_answer_watch watch;
+
+    virtual function void report();
+      $display("[test] %s", watch.summary());
+    endfunction
+  endclass
+
   // A's answers and B's Sends share A's receive buffer on a perfect link.
   // Each of room_pairs pairs carries room_sends Sends from B of up to
   // room_send_bytes, and room_requests WRs from A, half of them Reads of
@@ -859,12 +907,13 @@
   // and atomics of up to 2,000 bytes, one in eight up to 20,000. A's host
   // answers reads after 40 to 600 cycles and writes after
   // room_write_latency, with the stalls and holds of unkind_host_timing and
-  // its write responses held for room_write_hold cycles in every 20,000.
-  // B's host answers after 40 and 100 cycles, so B answers every request of
-  // A at once. A rings its doorbells room_delay cycles after B, so that B's
-  // Sends already fill A's buffer when the first Read is answered. Nothing
-  // is lost on the link, so every WR must complete with SUCCESS and no QP
-  // may end in RETRY_EXC_ERR.
+  // its write responses held for room_write_hold cycles in every
+  // room_hold_period. B's host answers after 40 and 100 cycles, and B's QPs
+  // are paced with static rate code room_pace_code, so that B's Sends fill
+  // A's buffer while B's transmit port keeps room for its answers. A rings
+  // its doorbells room_delay cycles after B, so that the buffer is already
+  // full when the first Read is answered. Nothing is lost on the link, so
+  // every WR must complete with SUCCESS and no QP may end in RETRY_EXC_ERR.
   task automatic test_rx_room_read_resend();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
@@ -880,12 +929,16 @@
     int unsigned mtu;
     int unsigned send_bytes;
     int unsigned read_bytes;
+    int pace;
+    read_answer_watch watch;
+    read_answer_report watch_report;
     string what;
     what = "Read answers dropped for room";
+    pace = int'(plusarg_int("room_pace_code", 60));
     pairs = int'(plusarg_int("room_pairs", 12));
-    sends = int'(plusarg_int("room_sends", 60));
+    sends = int'(plusarg_int("room_sends", 20));
     requests = int'(plusarg_int("room_requests", 24));
-    send_bytes = int'(plusarg_int("room_send_bytes", 16384));
+    send_bytes = int'(plusarg_int("room_send_bytes", 8192));
     read_bytes = int'(plusarg_int("room_read_bytes", 16384));
 
     start_env();
@@ -894,10 +947,27 @@
     retry_check.answers_kept = '{1'b1, 1'b1};
     timeout = ack_timeout_code(plusarg_int("room_ack_cycles", 2048));
 
-    // Pairs
+    // Pairs, B's QPs paced
+    watch = new;
+    add_port_observer(watch);
+    watch_report = new;
+    watch_report.watch = watch;
+    fail_reports.push_back(watch_report);
     for (int i = 0; i < pairs; i++) begin
-      make_pair(a, b, int'(env.rng.range(3, 5)), env.rng.chance(500), 4, 1'b0, pick_psn(), 7, 7,
-                timeout, 8, 16);
+      a = env.new_qp(0, int'(next_qpn), 4);
+      b = env.new_qp(1, int'(next_qpn + 16'h1000), 4);
+      next_qpn++;
+      a.pmtu = int'(env.rng.range(3, 5));
+      a.ipv6 = env.rng.chance(500);
+      a.timeout = timeout;
+      b.timeout = timeout;
+      a.sq_psn = pick_psn();
+      b.sq_psn = pick_psn();
+      b.static_rate = pace;
+      env.connect(a, b);
+      watch.peer[b.qpn] = a.qpn;
+      $display("[test] pair %h-%h PMTU %0d %s SQ PSNs %06x and %06x", a.qpn, b.qpn, a.mtu_bytes(),
+               a.ipv6 ? "IPv6" : "IPv4", a.sq_psn, b.sq_psn);
       qa.push_back(a);
       qb.push_back(b);
     end
@@ -926,10 +996,11 @@
     // Unkind host of A, quick host of B
     nr_tb_top.u_node_a.u_mem.set_request_stall_per_mille(400);
     nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
-    nr_tb_top.u_node_a.u_mem.set_holds(2000, int'(plusarg_int("room_write_hold", 5000)), 20000);
+    nr_tb_top.u_node_a.u_mem.set_holds(2000, int'(plusarg_int("room_write_hold", 5000)),
+                                       int'(plusarg_int("room_hold_period", 20000)));
     nr_tb_top.u_node_a.u_mem.set_jitter(560, 0);
     nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
-    engines[0].mem_set_latency(40, int'(plusarg_int("room_write_latency", SlowWriteCycles)));
+    engines[0].mem_set_latency(40, int'(plusarg_int("room_write_latency", 8000)));
     engines[1].mem_set_latency(40, 100);
 
     // B's Sends first
@@ -940,6 +1011,7 @@
     env.finish(what);
     report_room_drops(what);
     report_room_counters(what);
+    $display("[test] %s: %s", what, watch.summary());
   endtask
 
   // ---------------------------------------------------------------------------
