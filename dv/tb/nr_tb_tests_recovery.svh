@@ -874,7 +874,9 @@
         if (!asked.exists(k)) asked[k] = info.last_cycle;
       end else if (transmit && (info.opcode == 8'h0d || info.opcode == 8'h10)) begin
         k = key(info.dest_qpn, info.psn);
-        if (!asked.exists(k)) return;
+
+        // A response that began before the copy arrived answers an earlier one
+        if (!asked.exists(k) || info.first_cycle < asked[k]) return;
         delays.push_back(info.first_cycle - asked[k]);
         asked.delete(k);
       end
