@@ -215,8 +215,8 @@ its cause.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission. Four mends keep those drops from repeating on every resend. The placement owners `nr_rtx` and `nr_rsp` release their RX buffer rows once `nr_dma` has read the data, not at the write response, which held rows for the host write latency. `nr_rtx` no longer holds a response or timer expiry for room in its restart queue to `nr_req`: a go-back restart that finds the queue full is owed in a table with one entry per QP. The restart reads of `nr_req` have 32 entries of order queue in `nr_dma` where they had four. `nr_rdat` no longer makes a duplicate Read or Atomic wait in its one execution stage until every pool entry of its QP is freed, a wait that held `rsp_op` and with it the receive path of every QP, so that the peer's resends were dropped for room on every pass (20 obligations taken in 12,000 cycles in `rx_room_lost_answers` seed 8, 202 after). `rx_room_host_timing` (six pairs both ways, unkind host timing, host write responses after 1,100 cycles) failed before the first three with a QP in RETRY_EXC_ERR on a link that lost none of its exchange, and `rx_room_lost_answers` seed 8 (the same with 2 % of A's answers lost) ended a QP the same way before the fourth. Both complete every WR now (they fail only the restart PSN check, next item), as does `unkind_host_timing` seed 3 with 1,500-cycle writes, which livelocked before. `nr_ctx` takes RX requests and responses into separate lanes of four descriptors each (`nr_ctx` datasheet, section 5.2). Left: `nr_pkt` has one descriptor queue and one RX buffer for both kinds, and answers are still dropped for room: 202 read responses in `rx_room_host_timing`, and 546 read responses plus 466 ACKs and atomic acknowledges in `unkind_host_timing` seed 3 with 1,500-cycle writes (`nr_pkt` datasheet, section 8). A reserve of rows and share entries for answers was tried and not kept, because it only halved those drops (rows are taken in order from a head pointer, so a count of free rows does not give an answer room at the head, inferred) and made the latter run end a QP of the peer in RETRY_EXC_ERR, its requests now dropped instead. Rings of their own for answers (two of 32 KB, or 8 KB each beside 48 KB shared) were tried and not kept either: with 480-cycle host reads `perf_write_4k` needs the whole 64 KB for requests and `perf_read_64k` needs it for answers, so any room kept for answers costs one of them, and answers also wait behind a held request at the head of the descriptor queue, which `nr_ctx` takes in frame order.
-- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until the Read retires. Responses taken between a restart's decision and its walk reading the Read's record would have the same effect (not seen in a run). Moving a reissued Read request to its slot's read progress as it leaves the lane would mend both, and is not built. The responder answers every such request as a duplicate, so no data is lost or written twice. The known failures of the restart PSN check below show this fault.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission, and each such restart takes a retry. Answers have an 8 KB answer area of the RX buffer and a descriptor queue of their own, which the peer's requests never take, and reach `nr_ctx` on a port of their own (`nr_pkt` datasheet, section 8). An answer is still dropped when the engine's own answers waiting for placement fill the area and the shared rows have no room at their head, or, without payload, when the answer share of its queue is full. Over six `rx_room` runs the area cut the answers dropped for room from 801 to 297, and raised the ACKs dropped for the answer share in two of them (101 in `rx_room_host_timing` seed 2, 90 in `rx_room_lost_answers` seed 13). `rx_room_read_resend` (twelve pairs, the peer's Sends filling the shared rows, host writes after 8,000 cycles) still ends a QP in RETRY_EXC_ERR on a link that lost nothing: at about 8 bytes a cycle of placement the area fills with the engine's own answers, the first response of a Read is dropped on every resend, and every restart takes a retry (known failures below). The reduced configuration, where the fault was first seen, is not simulated by the suite. The shared rows are taken in order from a head pointer, so a row held by a slow consumer stops the shared head while other rows are free: in `rx_room_host_timing` engine b dropped 305 frames for space with at most 315 of 512 shared rows in use.
+- Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until the Read retires. Responses taken between a restart's decision and its walk reading the Read's record would have the same effect (not seen in a run). Moving a reissued Read request to its slot's read progress as it leaves the lane would mend both, and is not built. The responder answers every such request as a duplicate, so no data is lost or written twice. The interface specification (section 9.4) lets a Read whose answers were taken but not yet written be sent, and the testbench's restart check accepts a restart that waited from its cause's PSN, so no test fails on this fault: the pcap of `rx_room_lost_answers` seed 13 shows its 20-response Read at PSN 0x8dfe99 sent twice whole.
 - A hang has been reported after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. It has not been reproduced. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and so do `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop`, in which the engine drops a Read's responses for room while ACKs cover that Read.
 - A QP of `request_loss_replay` seeds 4, 8, 10 and 12 ended in RETRY_EXC_ERR after its peer had acknowledged every PSN, on a tree older than this one. The QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. The cause was not analysed. Seed 4 runs in the suite and passes on this tree, and seeds 8, 10 and 12 are not in the suite.
 
@@ -224,10 +224,7 @@ Known failing tests, by name and seed:
 
 - `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9 and `perf_nak_window@asap7` seed 9 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` and `perf_nak_window` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
-- `rx_room_lost_answers` seed 13 fails only the restart PSN check. It requests a 20-response Read again from its first PSN, nine PSNs before the answers the engine took. A probe shows an ACK-timer restart decided while the responses still waited behind slow host writes, a walk that read the Read's record 1,400 cycles before the first response was taken, and a request that left the retransmission lane 1,775 cycles after the walk pushed it (the resend fault above). Why the request waited that long in the lane was not probed.
-- `rx_room_lost_answers` seeds 20, 22 and 30 and `rx_room_host_timing` seed 2 fail only the restart PSN check. Each sends again a Read or Atomic whose answers the engine had taken. Their port traces fit the cause of seed 13, but the runs were not probed (cause not analysed).
-- `rx_room_lost_answers` seed 26 and `rnr_record_starvation` seed 2 fail only the restart PSN check, with a restart on the ACK timer earlier than the check's view of the timer allows (cause not analysed).
-- Every CQE and page is correct in the runs that fail the restart PSN check.
+- `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing, because the engine drops the first response of its Read for space on every resend (the answers item above).
 
 Targets missed, with the best figure:
 
@@ -250,7 +247,7 @@ Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
 - `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
-- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8).
+- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). After an ACK timeout the timer stays idle until the first packet of the resend is reported sent, so a resend that waits in the restart queues takes no second retry before it leaves. This relies on every resend giving a sent report or an acknowledge (reasoned, not tested). After a sequence-error NAK or a response gap the timer keeps running, so a resend that waits longer than the timeout can still take a second retry. An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, because section 9.4 of the interface specification counts it as progress when it arrives. Answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
@@ -308,7 +305,7 @@ Verification:
 - Every request with immediate data is checked on the wire against its WQE. The bytes must be in WQE byte order, and SE must equal the WR's solicited flag.
 - `ack_behind_read_place` removes the Write's own ACK on the link, as a responder that coalesces it would, because the engine's own responder acknowledges each Write. `unkind_host_timing`, `ack_past_dropped_read` and `request_loss_replay` drop no received frame for room (COUNTERS[14] stays 0). `rx_room_host_timing` and `rx_room_lost_answers` run the same traffic with host write responses after 1,100 cycles and reach those drops. A test whose link loses none of an engine's requests or answers marks that engine, and any RETRY_EXC_ERR there fails.
 - The running retry check sets its acknowledged PSN to the PSN before every restart, so an ACK that repeats a PSN counts as progress there, a restart past a PSN that was not answered has its counts cleared there, and a QP that loops without RETRY_EXC_ERR is caught only by the completion limit. It counts a resend after an RNR NAK as an RNR retry only when the QP's send queue was read again after the NAK, and takes every ACK at the receive port as progress, so an ACK that the engine drops inside is still counted. It clears its counts on an ACK or sequence-error NAK past a Read or Atomic still owed answers when its PSN is newer than every PSN acknowledged before.
-- The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that `nr_ctx` passes to `nr_rtx`, so a drop inside `nr_rtx` itself is not seen. It accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), and resends after an RNR NAK and on a migrated path are not checked. It models neither restart-pending nor the recovery PSN, so a NAK or an ACK past an owed answer before the recovery PSN still counts as a cause, and it does not bound a cause in time (a timeout cause listed 27,000 cycles earlier is taken in `rx_room_host_timing` seed 1). A Read with all its answers stays in its list of answers that may still be writing until a restart passes it, so its timer view can run where the engine's is cancelled. A resend that goes on past PSNs acknowledged meanwhile is accepted when every PSN before its landing is acknowledged in the answers the engine took, counted at the cycle the check sees the request, so an acknowledge taken while the packet waited for the port also counts. A resend that lands exactly at the oldest unacknowledged PSN looks the same at the port as a new restart there, so an early ACK-timer restart at that PSN inside a resend would pass.
+- The restart PSN check catches a restart from another PSN than the oldest unacknowledged one, counted from the answers that reach the decision stage of the `nr_rtx` tracker, where the probe that feeds it is bound, so it takes the tracker's own timing of each answer and does not catch a tracker that holds answers back. A drop inside `nr_rtx` before that stage is not seen. It accepts the cases that the interface specification leaves open (75 of 315 restarts checked in 53 runs), and resends after an RNR NAK and on a migrated path are not checked. It models neither restart-pending nor the recovery PSN, so a NAK or an ACK past an owed answer before the recovery PSN still counts as a cause, and it does not bound a cause in time (a timeout cause listed 27,000 cycles earlier is taken in `rx_room_host_timing` seed 1). A Read with all its answers stays in its list of answers that may still be writing until a restart passes it, so its timer view can run where the engine's is cancelled. A resend that goes on past PSNs acknowledged meanwhile is accepted when every PSN before its landing is acknowledged in the answers the engine took, counted at the cycle the check sees the request, so an acknowledge taken while the packet waited for the port also counts. A resend that lands exactly at the oldest unacknowledged PSN looks the same at the port as a new restart there, so an early ACK-timer restart at that PSN inside a resend would pass.
 - `error_after_refused_record` and `dereg_during_read_place` also pass without the RTL mends of the faults they are named for, so they serve as regression tests only.
 - `dr28_rnr_park` probably passes without the scheduler's RNR park flag too, because `nr_req`'s own RNR-wait flag also refuses the grants it checks (reasoned, not run).
 - The flow probe sees only the unit ports. Tracker records, RX buffer use and space reserved but not yet filled in the reorder and payload buffers are not probed.
