@@ -65,9 +65,13 @@ contiguous from bit 0, and every beat but the last is full. The transmit port
 holds ``m_axis_tx_tvalid`` from the first beat of a frame to ``tlast``, so a
 frame is started only when all of its bytes are on chip. The receive port
 keeps ``s_axis_rx_tready`` high after reset. A frame that cannot be stored is
-dropped whole and counted. Requests and answers share the receive buffer and
-descriptor queue, so while the peer's requests fill them an answer to one of
-the engine's own requests can be dropped too, and retransmission recovers it.
+dropped whole and counted. Answers to the engine's own requests (RDMA Read
+responses, Acknowledge and Atomic Acknowledge) have an 8 KB answer area of the
+receive buffer and a descriptor queue of their own, which the peer's requests
+never take. An answer is therefore dropped for room only while the engine's
+own earlier answers fill that area and the shared buffer has no room for it,
+or, without payload, while the answer share of its queue is full, and
+retransmission recovers it.
 ``s_axis_rx_tuser`` on the last beat marks a bad frame, which is dropped and
 counted.
 
@@ -761,7 +765,11 @@ held until it has left. The retry count
 limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
-acknowledged before. An acknowledgement of PSNs behind a Read or Atomic that
+acknowledged before. An answer counts as progress in the cycle the requester
+acts on it, which can be later than its arrival at the port by the time it
+waits in the receive path behind other answers (for example behind a
+response waiting for placement), and an ACK timeout that expires meanwhile is
+acted on. An acknowledgement of PSNs behind a Read or Atomic that
 is still writing its data counts as progress when it arrives, and the WRs it
 covers complete, in posting order, once that Read or Atomic retires. An ACK
 that only repeats an acknowledged PSN is not progress. An ACK or
@@ -777,10 +785,13 @@ otherwise.
 The ACK timer of a QP runs only while a sent PSN is unacknowledged. It is
 armed by the first packet sent while it is idle, armed again with its whole
 timeout by every progress, and cancelled when progress leaves no sent PSN
-unacknowledged, even while WRs still wait to be sent. A go-back restart arms
-it again when the packet at its restart PSN is sent, so a resend that waits
-behind host reads does not use up a retry before it leaves. When that packet
-is left out because it was acknowledged meanwhile, the timer runs from that
+unacknowledged, even while WRs still wait to be sent. After an ACK timeout
+the timer stays idle until the first packet of the resulting resend is sent,
+so a resend that waits in the engine longer than the timeout does not use up
+a second retry before it leaves. A restart on a sequence-error NAK or a
+read-response gap leaves a running timer as it is, and the packet at its
+restart PSN arms it again when it is sent. When that packet is left out
+because it was acknowledged meanwhile, the timer runs from that
 acknowledge. A packet counts as sent when the engine hands it to its
 transmit path, where it can still wait for the port. A Read or Atomic counts
 as unacknowledged until its answers have been written, so a WR allocated but
