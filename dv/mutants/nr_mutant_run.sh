@@ -54,6 +54,19 @@ target_of() {
   fi
 }
 
+# CPU seconds of a command go to a file, and its output and status pass
+# through: file, command...
+timed() {
+  local file=$1 TIMEFORMAT='%U %S'
+  shift
+  { time "$@" 2>&4; } 4>&2 2>"$file"
+}
+
+# Whole CPU seconds in a file written by timed
+cpu_of() {
+  awk '{ printf "%d", $1 + $2 }' "$1" 2>/dev/null || echo 0
+}
+
 # Build one test in a tree: tree, build dir, test, jobs
 build_test() {
   make -C "$1" BUILD="$2" JOBS="$4" UNIT_JOBS="$4" "$(target_of "$3" "$2")" >"$2.make.log" 2>&1
@@ -173,7 +186,7 @@ suite_log() {
 }
 
 baseline() {
-  local key=$1 name=${1%%:*} seed=${1##*:} start took result
+  local key=$1 name=${1%%:*} seed=${1##*:} start took result note
   local build=$out/base-runs/${key/:/.}
   mkdir -p "$build"
   ln -sfn "$out/base/top" "$build/top"
@@ -183,7 +196,7 @@ baseline() {
     took=$(sed -n 's/^TIME: \([0-9]*\) s wall.*/\1/p' "$build/logs/$name.$seed.log" | tail -1)
   else
     start=$(date +%s)
-    result=$(run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
+    result=$(timed "$build.cpu" run_test "$out/src" "$build" "$name" "$seed" "${NR_MUTANT_BASE_LIMIT:-900}")
     took=$(($(date +%s) - start))
   fi
   # Simulated time of the end of a top-level run, in its cycles of 2,500 ps.
@@ -197,8 +210,10 @@ baseline() {
           printf "%d", $1 * scale / 2500 }' | head -1)
     [ -z "$cycles" ] || watchdog="+watchdog=$((4 * cycles + 20000))"
   fi
+  note="${took}s${cycles:+, $cycles cycles}"
+  [ ! -f "$build.cpu" ] || note+=", $(cpu_of "$build.cpu") s CPU"
   printf '%s\t%s\t%s\t%s\n' "${result%%$'\t'*}" "$((10 * took + 300))" "$watchdog" \
-    "${result#*$'\t'} (${took}s${cycles:+, $cycles cycles})" >"$build.base"
+    "${result#*$'\t'} ($note)" >"$build.base"
 }
 
 for key in $keys; do
@@ -248,12 +263,14 @@ judge() {
     NR_LINE=$at NR_NEW=${new[$id]} awk '
       NR == ENVIRON["NR_LINE"] { print ENVIRON["NR_NEW"]; next }
       { print }' "$path" >"$tree/${file[$id]}"
-    if ! build_test "$tree" "$out/$id/build" "$name" "$share"; then
+    if ! timed "$out/$id/build.cpu" build_test "$tree" "$out/$id/build" "$name" "$share"; then
       result="build-error" detail="log $out/$id/build.make.log"
     else
-      verdict=$(run_test "$tree" "$out/$id/build" "$name" "$seed" "${base_limit[$key]}" "${base_args[$key]}")
+      verdict=$(timed "$out/$id/run.cpu" run_test "$tree" "$out/$id/build" "$name" "$seed" \
+        "${base_limit[$key]}" "${base_args[$key]}")
       result=${verdict%%$'\t'*}
       detail="${detail:+$detail, }${verdict#*$'\t'}"
+      detail+=" (build $(cpu_of "$out/$id/build.cpu") s, run $(cpu_of "$out/$id/run.cpu") s CPU)"
       case "$result" in
         fail) result="killed" ;;
         pass) result="survived" ;;
@@ -334,5 +351,10 @@ for result in killed survived time-out no-result build-error not-judged line-gon
   summary+="${count[$result]:-0} $result, "
 done
 echo "${#ids[@]} rows: ${summary%, }"
+total() {
+  cat "$@" 2>/dev/null | awk '{ sum += $1 + $2 } END { printf "%d", sum }'
+}
+echo "CPU seconds: $(total "$out"/*/build.cpu) of row builds, $(total "$out"/*/run.cpu) of row runs," \
+  "$(total "$out"/base-runs/*.cpu) of baseline runs"
 echo "$bad ci rows not killed (results in $results)"
 [ $bad -eq 0 ]
