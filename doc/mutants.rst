@@ -154,13 +154,37 @@ free, shared among the rows that start at that moment, and at least one.
 Every build goes through ccache, and ``.ci/run`` puts the cache in the build
 folder, so the mutant builds reuse the objects of the CI build. A mutant that
 leaves the generated C++ headers unchanged recompiles only the few objects
-that hold its unit's code, and its top-level build takes about 75 seconds on
-an idle core, most of it in Verilator. Verilator inlines every unit into the
-engine class ``nr_top``, and every object of the top-level testbench includes
-that class header through the precompiled header and the symbol table. A
-mutant that lets Verilator fold a signal away (M18 and M23) removes members
-from the header and renumbers its temporaries, so its build misses the cache
-for every design object and compiles the whole testbench.
+that hold its unit's code. Verilator inlines every unit into the engine class
+``nr_top``, and every object of the top-level testbench includes that class
+header through the precompiled header and the symbol table. A mutant that
+lets Verilator fold a signal away (M18 and M23) removes members from the
+header and renumbers its temporaries, so its build misses the cache for every
+object and compiles the whole testbench.
+
+Each result line ends with the CPU seconds of the row's build and run, and
+the script ends with the sums over the row builds, the row runs and the
+baseline runs. The costs of the rows are listed below.
+
+The run of ``make mutants`` on this tree with two rows at once (``JOBS=2``,
+load average 4 to 22) took 4,812 s of CPU time and 57.5 minutes. Its rows
+are listed below by kind.
+
+=============================================  ====  ====================  ========
+Rows                                           Rows  Builds                Runs
+=============================================  ====  ====================  ========
+Top-level, engine class header unchanged       14    1,555 s, 95 to 137 s  187 s
+                                                     a row
+Top-level, engine class header changed (M18,   2     982 and 960 s         3 s
+M23)
+Unit testbench                                 14    898 s, 5 to 131 s     84 s
+                                                     a row
+=============================================  ====  ====================  ========
+
+About 75 s of each top-level row's build is Verilator on the whole design.
+The runs of the baseline took another 135 s, because that run had no suite
+logs for the top-level tests. M09 and M20 still survived their unit
+testbenches (``nr_mpt`` and ``nr_dma``) on this tree, so no further row can
+name a unit testbench in place of its top-level test.
 
 A top-level run of a mutant gets a cycle watchdog of four times the cycles
 of the unmodified run plus 20,000, given as ``+watchdog``, so that a hang

@@ -1030,9 +1030,9 @@ These figures were measured on a tree older than this one.
 4.4 Build and run time
 ----------------------
 
-The figures below were measured on a shared eight-core host under a load
-average of about 30, so CPU seconds are higher than on an idle machine and
-only figures taken side by side compare directly.
+The figures below were measured on a shared eight-core host under load
+averages of about 4 to 30, so CPU seconds are higher than on an idle machine
+and only figures taken side by side compare directly.
 
 The following build settings were compared.
 
@@ -1048,6 +1048,12 @@ Top testbench                  about 1,800 s     Design at ``-O2``, sequences at
 ``nr_top__1.cpp`` of the top   16, 29 and 51 s   ``-O1``, ``-Os`` and ``-O2``, compiled alone
 Top testbench                  820 s             Design and testbench files at ``-O1``, compiled
                                                  alone
+``nr_tb_test__46.cpp`` of the  11.9 and 10.7 s   ``-O0`` with and without exception handling,
+top                                              side by side
+Unit testbenches               986 s             Design at ``-Os``, ``make -j3 unit UNIT_JOBS=1``,
+                                                 empty compiler cache
+Unit testbenches               791 s             Design at ``-O1``, long sequences without
+                                                 exception handling, same command
 =============================  ================  ==================================================
 
 The test sequence of the ``nr_rtx`` unit testbench becomes two coroutines of
@@ -1076,6 +1082,48 @@ is left running alone at the end. The compile of the top's test sequences at
 ``-O0`` is the longest single job (several minutes), and it becomes a tail
 if it starts last.
 
+A top build from an empty compiler cache (``make top JOBS=3``, load average
+10 to 18) took 1,011 s of CPU time with exception handling in every object.
+Its parts are listed below, taken from the compiler time of each object and
+from the Verilator report.
+
+=============================================  =======  ========
+Part                                           Objects  CPU time
+=============================================  =======  ========
+Verilation                                              73 s
+Test sequences at ``-O0``                      86       407 s
+Constructors and reset code at ``-O0``         125      154 s
+Design (``nr_top``) at ``-O1``                 28       169 s
+Testbench models and classes at ``-O1``        102      154 s
+Precompiled headers and Verilator runtime      6        37 s
+Archive, link and make                                  17 s
+=============================================  =======  ========
+
+Nothing in the generated code, the testbench's C++ files or the Verilator
+runtime throws or catches an exception, so ``dv/tb/nr_tb_build.mk`` compiles
+the unoptimized objects and their precompiled header without exception
+handling. One test sequence file then compiles about a tenth faster side by
+side (table above). The whole build took 1,030 s under a load about 12 %
+higher, as its unchanged ``-O1`` objects show (363 s against 323 s), and its
+test sequences took 365 s against 407 s. ``send_basic``, ``write_basic``
+and ``loss_random`` seed 1 gave logs equal line for line on both builds.
+The same build with every object in the compiler cache takes 97 s, almost
+all of it in Verilator and the link.
+
+The unit testbenches compile their design code at ``-O1`` in place of the
+default ``-Os``, and the long sequences of ``nr_rtx`` without exception
+handling, which cut their build from 986 s to 791 s of CPU time. Every unit
+log of seeds 1 to 3 is equal line for line on both builds. ``nr_tmr`` runs
+about a third slower (30.0 s against 22.3 s of CPU time for seed 1, side by
+side) and ``nr_ctx`` about 4 % slower, so the 33 unit runs of the suite take
+about 25 s more of their 143 s.
+
+The macro top (``make top_asap7``) generates the same text for all 151 test
+sequence files as the top, but its symbol table holds the scopes of the
+macro tiles and its engine class header differs throughout. Every object
+includes both through the precompiled header, so the compiler cache shares
+no object between the two builds, and the macro top costs a whole build.
+
 A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on an ``-O2``
 binary of a tree older than this one) puts nearly all of the time in the
 evaluation of the two ``nr_top`` instances. The testbench models stay below
@@ -1089,10 +1137,72 @@ and the ``nr_ctx`` decision and miss stages (each 1.5 % to 2.5 %). The host
 memory model fills and compares host pages by 64-bit words, and touches each
 64-byte line once per backdoor access.
 
-The simulation speed of the two-engine testbench, the CPU time of the whole
-CI run on eight cores and the reasoned lower bound of its two-core time are
-given in the measured results and known issues of the README. The two-core
-time has not been measured.
+=====================  ===================  ===================  =========
+Test and seed          Before               After                Cycles
+=====================  ===================  ===================  =========
+``write_basic`` 1      32.5 s (1,479 c/s)   29.7 s (1,614 c/s)   48,000
+``perf_write_4k`` 1    79.2 s (1,523 c/s)   73.7 s (1,635 c/s)   120,585
+``loss_random`` 1                           23.2 s (1,672 c/s)   38,800
+``xlat_thrash`` 1                           394 s (1,411 c/s)    556,000
+``cache_churn`` 1                           1,217 s (1,714 c/s)  2,086,400
+=====================  ===================  ===================  =========
+
+A profile of ``write_basic`` and ``perf_write_4k`` (``perf`` on the
+``-O2`` binary) puts nearly all of the time in the evaluation of the two
+``nr_top`` instances. The testbench models stay below 1 %, and the sampling
+of concurrent assertions takes about 6 %, with another 2.4 % in the
+simulator's assertion enables. Recompiling the hottest third of the design
+with line information attributes, among those samples, the largest shares to
+the per-slot loops of ``nr_sched_hold`` (about 6 % of all samples), the
+``nr_tmr`` flags, the ``nr_dma`` write path and reorder buffer, the
+``nr_sched`` grant and lookups, the ``nr_mpt`` translation cache and the
+``nr_ctx`` decision and miss stages (each 1.5 % to 2.5 %). The testbench
+changes that followed the profile fill and compare host pages by 64-bit
+words instead of bytes, and touch each 64-byte line of the host memory model
+once per backdoor access.
+
+The CPU time of ``.ci/run`` is listed below by part. Before is the tree
+without the build flags of this section, after is the tree with them. Parts
+that these flags do not change were not measured again, and their figures
+come from the whole run on eight cores in the README, whose builds ran beside
+each other on all cores. The host was shared, at the load averages given.
+
+=====================  ==========  ==========  ================================================
+Part                   Before      After       How measured
+=====================  ==========  ==========  ================================================
+Top build              1,011 s     about       ``make top JOBS=3``, empty cache, load 10 to 18;
+                                   930 s       after is 1,030 s at 12 % more load, less the
+                                               load's share of the unchanged objects
+Macro top build        about       about       Not built; its objects match those of the top
+                       1,011 s     930 s       in number and text, only the headers differ
+                                               (the README's 2,085 s was taken with every
+                                               build on eight cores at once)
+Unit builds            986 s       791 s       ``make -j3 unit UNIT_JOBS=1``, empty cache
+Lint and elab          114 s       114 s       Not measured again
+Suite, unit runs       143 s       about       The 33 unit runs of the suite runner; after
+                                   168 s       adds the slowdown measured side by side
+Suite, top-level runs  about       same        Not measured again
+                       4,080 s
+Packet checks          about       same        Not measured again, estimated from the
+                       420 s                   eight-core run
+Formal                 604 s       same        Not measured again
+Mutant rows            not         4,812 s     ``make mutants JOBS=2``, load 4 to 22, with
+                       measured                135 s of baseline runs that ``.ci/run``
+                                               takes from the suite logs
+=====================  ==========  ==========  ================================================
+
+The mutant rows are the largest part, ahead of the suite. Two rows rebuild the
+whole top-level testbench (about 970 s each), and each other top-level row
+spends about 75 s in Verilator (Nanning-RDMA Mutant Testing, section 2).
+
+With these figures ``.ci/run`` needs about 12,700 s of CPU time, or about
+106 minutes on two cores. The builds run beside each other and the suite
+runs two tests at once, and its longest tests take minutes where the suite
+takes over an hour (section 4.3), so no long serial tail is expected. The
+two-core run itself (``taskset -c 0,1 .ci/run``) was not made on this shared
+host. The simulations of the top-level suite alone fill about 34 minutes of
+the 60 allowed on two cores, and the build flags of this section cannot
+shorten them.
 
 4.5 Unit testbenches
 --------------------
