@@ -139,7 +139,9 @@ sequence are compiled without optimization (`dv/tb/nr_tb_build.mk`,
 so Verilator makes it a function of its own and the sequences spread over
 many small files, where one function of every test took GCC over half an
 hour. The top rule passes `--output-groups 0` so that the sequences never
-share a file with design code, and compiles the design code at -O1. `make top_asap7`
+share a file with design code, and compiles the design code at -O1 and the
+unoptimized objects without exception handling. The unit testbenches compile
+their design code at -O1 too. `make top_asap7`
 builds the same testbench on the ASAP7 macro build (`NR_ASAP7` with the macro
 models), and a suite line whose name ends in `@asap7` runs its test there.
 `.ci/run` builds the top, the macro top, the unit testbenches, lint and elab
@@ -174,7 +176,7 @@ Known issues, never here.
 | Two-engine simulation speed, `write_basic` (43,065 cycles to its last CQE, 47,200 to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 3,400 cycles a CPU second (14 s of CPU time) | `make test TEST=write_basic` |
 | Suite of this tree, eight tests at once, in the CI run below | 197 passed, 0 failed, 13 known failures (`perf_write_4k`, `perf_small_writes`, `perf_nak_window` seeds 7 and 9 and seed 9 on the macro build, `fence_after_atomics` seed 1, `rx_room_lost_answers` seeds 13, 20, 22, 26 and 30, `rx_room_host_timing` seed 2, `rnr_record_starvation` seed 2) | `make test` |
 | Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of commit b06353c (which differs from this tree only in one case of the `nr_rtx` unit testbench) with an empty HOME, on eight cores with nothing else running | Passed in 43.3 minutes, with 283.8 minutes of user and 14.4 of system CPU time | `.ci/run` |
-| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. The eight-core run above used 298 minutes of CPU time, so two cores would need at least 149 minutes, over the 60 allowed. Measured parts on this host: a `top` build from an empty cache 1,854 CPU seconds, `top_asap7` 2,085, the unit builds 2,292 with Verilator's gate optimization on for the `nr_rtx` testbench (339 seconds of its verilation, 16.5 with the pass off as in this tree), formal 604, lint 60, elab 54 | `.ci/run` |
+| Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. Estimated at about 106 minutes, over the 60 allowed, from parts measured on this host that add up to about 12,700 CPU seconds: a `top` build from an empty cache about 930, `top_asap7` about 930, the unit builds 791, lint and elab 114, the top-level suite runs about 4,080 (from the eight-core run), the unit runs about 168, the packet checks about 420, formal 604 and the mutant rows 4,812 (top-level verification document, section 4.4) | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
 before placement, RAMs mapped to the kit's macros) is run unit by unit with
@@ -290,7 +292,7 @@ Sign-off:
 - `nr_rtx` misses the 2,500 ps clock before placement by 5,150 ps at 7,371 endpoints (commit ca60399, table above). The slice RAM address comes straight from the issue arbiter with no register and drives 384 regfile tiles, and the loop-continue and stage-2 source decode nets fan out to the whole next-slice mux. Deciding the non-loop issue a cycle early and registering the slot, with one address copy per 128-entry row group, registering a one-hot source decode in stage 1, and splitting the loop pass into a pop stage and an update stage with forwarding would address those paths (reasoned). None of it is built.
 - `nr_sched` misses the clock before placement by 1,091.3 ps at 3,832 endpoints (commit 04e9f8d, table above). Its failing paths have not been analysed.
 - Synthesis gives figures for nine units (table above), most of them of trees older than this one. `nr_dma`, `nr_req` and `nr_rdat` did not finish ABC, and `nr_top` was not run. The gate-level check (`make gls`) has not been run, although its reset testbench checks every ready and valid just after `rst_n` falls and 16 edges later. `make pnr UNITS=nr_cq` was stopped after 96 minutes in the pin access of global routing, on a host with a load average of about 23. Placement was done, setup was clean after clock tree synthesis, and hold after the clock tree failed at 1,715 endpoints, which repair fixed with 6,708 buffers. No DRC count and no slack after routing exist. The fast-corner library of the kit links a later release whose XOR, XNOR and half-adder arcs do not match the slow-corner one, and the macros have one corner only, so fast-corner hold through them may not use fast-corner data.
-- Coverage runs outside CI, although the requirements ask for it in CI, because with it the run would not fit the 60 minutes that CI allows on two cores. At a load average of 20 to 25 the builds of `make coverage` take 42 minutes and its 168 runs 23 minutes. The CI run without coverage used 298 minutes of CPU time on eight cores (43.3 minutes of wall-clock time), so on two cores it would take at least 149 minutes (measured results). The builds take about 104 CPU minutes, the simulations of the suite 68 and the mutant rows most of the rest (two rows recompile the whole top-level testbench, and each top-level row runs Verilator on the whole design). Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
+- Coverage runs outside CI, although the requirements ask for it in CI, because with it the run would not fit the 60 minutes that CI allows on two cores. At a load average of 20 to 25 the builds of `make coverage` take 42 minutes and its 168 runs 23 minutes. Without coverage the run needs about 12,700 CPU seconds, about 106 minutes on two cores (measured results), so `.ci/run` does not meet the 60 minutes allowed on two cores. The simulations of the top-level suite alone take about 68 CPU minutes, the mutant rows about 80 (two rows recompile the whole top-level testbench, and each other top-level row spends about 75 seconds in Verilator) and the builds about 46. Profiles of three top-level tests put 76 to 80 % of a simulation in the design's own evaluation and 9 to 10 % in the sampling for its concurrent assertions. The two-core run was not measured.
 - Coverage was measured on the RTL and tests of commit 3f4e662, older than this tree. `nr_mpt` (89.4 %) and `nr_sched` (89.7 %) have the lowest line figures. 6 of the 117 cover bins are not hit: the invalid-request, access and operational NAKs sent (`aeth_sent`), the local length completion, 16 receive SGEs and a Read response whose PSNs wrap. The engines send those NAKs, write the local length completion and take 16-SGE receive WQEs in other tests, so the cover module seems to miss them (cause not found), and no test sends a Read whose response PSNs wrap. `make coverage` therefore reports a failure for the unhit bins.
 - Every mutant row is run in CI. M27 is waived, because its fault shows only when a 4-bit grant sequence wraps with a stale WQE read in flight (reasoned, not proved, mutant testing document, section 3.3). M26 (the pacing calendar offset two buckets short) survives `static_rate_pacing` and `paced_sl_mix`. It halves the rate of a paced QP (1.126 bytes a cycle where the design sends 2.395), and neither the interface specification nor any test bounds a paced QP's rate from below. It is listed as `known` in the table.
 - `make model` passes as a whole, and each model finishes inside the script's 5-minute limit at a load average of 17 to 25. At a load average near 25 both models have also been seen to reach the limit, so a pass on a busier host is not assured.
