@@ -331,6 +331,9 @@ package nr_tb_chk_pkg;
     longint unsigned restart_after;
     bit              resending;
     bit              overtaken;
+    bit              late_valid;
+    int unsigned     late_next;
+    int unsigned     late_last;
     int unsigned     resend_next;
     int unsigned     firsts      [$];
     completed_mark   marks       [$];
@@ -432,6 +435,7 @@ package nr_tb_chk_pkg;
     int unsigned        wrong_restarts;
     int unsigned        continued_resends;
     int unsigned        skipped_resends;
+    int unsigned        late_copies;
     int unsigned        completed_resends;
     string              first_wrong;
     string              first_completed;
@@ -690,10 +694,29 @@ package nr_tb_chk_pkg;
       end
       if (continued) continued_resends++;
       if (skipped) skipped_resends++;
+
+      // A packet handed to the transmit path before a restart counts as sent
+      // and can leave after the resend's own copy of it. A resend that goes
+      // past the PSNs seen before it therefore leaves those PSNs open for one
+      // late copy each, in order.
+      if (s.late_valid && info.psn == s.late_next && !migrated) begin
+        late_copies++;
+        s.late_next = (stop + 1) & 32'h00ff_ffff;
+        if (psn_before(s.late_last, s.late_next)) s.late_valid = 1'b0;
+        s.sent_cycle = info.last_cycle;
+        return;
+      end
+      if (!s.resending || (s.started && !psn_before(s.highest, info.psn))) s.late_valid = 1'b0;
+
       resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
         if (starts_message(info.opcode)) s.firsts.push_back(info.psn);
-        if (s.resending) s.overtaken = 1'b1;
+        if (s.resending) begin
+          s.overtaken = 1'b1;
+          if (!s.late_valid) s.late_next = (s.highest + 1) & 32'h00ff_ffff;
+          s.late_valid = 1'b1;
+          s.late_last  = stop;
+        end
         s.started = 1'b1;
         s.highest = stop;
       end else begin
@@ -946,9 +969,9 @@ package nr_tb_chk_pkg;
           "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
           retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
       $display(
-          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request, %0d resends continued past acknowledged PSNs",
+          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request, %0d resends continued past acknowledged PSNs, %0d late copies of packets a resend overtook",
           retry.restart_checks, retry.timer_restarts, retry.dropped_restarts, retry.open_restarts,
-          retry.wrong_restarts, retry.continued_resends, retry.skipped_resends);
+          retry.wrong_restarts, retry.continued_resends, retry.skipped_resends, retry.late_copies);
       $display("[check] %0d requests at PSNs of completed WRs", retry.completed_resends);
       $display("[check] %0d requests with immediate data checked, %0d mismatches",
                immediate.checked, immediate.mismatches);
