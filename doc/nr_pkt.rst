@@ -594,8 +594,9 @@ a in RETRY_EXC_ERR. No answer was dropped more than twice at one PSN in these
 runs (the per-PSN counts of the drop probe). The failing QP lost no answer in
 seeds 1 and 2 and one answer once in seed 3, and the pcap of seeds 1 and 2
 shows engine a sending the Read at the restart PSN eight times and engine b
-answering none of the copies. That cause lies outside this unit and was not
-analysed.
+answering none of the copies in time. The copies wait in engine b's request
+queue while the ``nr_rdat`` execution stage is held by duplicate Atomics
+(the ``nr_rdat`` datasheet, section 3.10).
 
 9. Limits
 =========

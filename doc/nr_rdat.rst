@@ -349,6 +349,37 @@ RETRY_EXC_ERR at cycle 186,123. Most of the waits of the duplicate Atomics
 there were for duplicate Reads and replays of the same QP ahead of them in
 the pool, which write no ring.
 
+The wait that remains still holds every QP when the host read port is
+busy. In ``rx_room_read_resend`` seed 2 (``make test
+TEST=rx_room_read_resend SEED=2``, suite plusargs, with
+``+soak_flow_cycle=138000``) the flow probe of engine b gives the figures
+below over cycles 138,078 to 150,034. Blocked, idle and busy figures are
+percentages of the window's cycles.
+
+==========================================  ====================
+Figure                                      Engine B
+==========================================  ====================
+``rsp_op`` blocked                          99.58
+``rx_req`` and ``rx_request`` blocked       99.59
+``tx_rsp_desc`` idle                        76.07
+``dma_rd_req`` of this unit blocked         95.84
+``m_axi_r`` busy                            96.75
+Host read beats (gather, restart, Reads)    3,669, 3,479, 3,534
+==========================================  ====================
+
+The host read data channel is shared about equally by the gather of the
+engine's own Sends, their resends and the Read responses, so a Read
+response advances at about a third of 64 bytes a cycle and the lane is
+mostly idle. A temporary probe of the execution stage (not kept in the
+testbench) counted, over 33,000 cycles from cycle 125,000 of the same run,
+14,834 cycles in the drain of duplicate Atomics (one drain lasted 5,397
+cycles), 15,358 cycles waiting for room in the two-entry replay queue, whose
+values leave only when the lane reaches them in pool order, 2,421 cycles of
+ring reads and 108 idle cycles. The pool held at most 26 entries meanwhile.
+A Read request of engine a reached ``rsp_op`` about 16,500 cycles after its
+first copy left engine a, and the QP ended in RETRY_EXC_ERR under its
+2,048-cycle ACK timeout. Seeds 1 and 3 show the same holds.
+
 4. Storage and rates
 ====================
 
@@ -635,7 +666,17 @@ Atomics (inferred, not probed).
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
 * A duplicate Atomic holds the execution stage while it waits for the QP's
-  new Reads and Atomics to be freed and while it reads the ring, about 500
-  cycles of host read latency. The obligations of other QPs wait behind it,
-  and so do those behind an obligation of a restarted slot waiting for the
-  slot's cancelled entries.
+  new Reads and Atomics to be freed, while it reads the ring (about 500
+  cycles of host read latency), and while the replay queue holds two values
+  that the lane has not reached. The drain lasts as long as the QP's
+  earlier Reads take to leave, which is thousands of cycles when the host
+  read port is busy (section 3.10). The obligations of other QPs wait
+  behind it, and so do those behind an obligation of a restarted slot
+  waiting for the slot's cancelled entries. The mend is to give the
+  duplicate its pool entry at once, with its value marked pending, and to
+  note the pool index of the QP's last new Read or Atomic. A small table of
+  pending replays issues the ring read once the pool has freed that entry,
+  and writes the value against the replay's entry. The lane waits only at a
+  replay whose value has not arrived, which is then at most one ring write
+  and one ring read after the QP's last earlier response, and the stage
+  waits only when that table is full.
