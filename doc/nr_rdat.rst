@@ -680,3 +680,7 @@ Atomics (inferred, not probed).
   replay whose value has not arrived, which is then at most one ring write
   and one ring read after the QP's last earlier response, and the stage
   waits only when that table is full.
+  A deeper replay queue alone is not enough. A copy of the design with 16
+  replay values removed the replay waits, but in seed 2 the drain then
+  took 30,815 of the 36,000 cycles from cycle 124,000, and seeds 1 to 3
+  still ended a QP of engine a in RETRY_EXC_ERR.
