@@ -590,13 +590,13 @@ queue held more than 192 answers outside the area, which ``nr_ctx`` and
 
 ``rx_room_read_resend`` (seeds 1 to 3, twelve pairs, the peer's Sends
 filling the shared rows, ACK timeout 2,048 cycles) still ends a QP of engine
-a in RETRY_EXC_ERR. No answer was dropped more than twice at one PSN in these
-runs (the per-PSN counts of the drop probe). The failing QP lost no answer in
-seeds 1 and 2 and one answer once in seed 3, and the pcap of seeds 1 and 2
-shows engine a sending the Read at the restart PSN eight times and engine b
-answering none of the copies in time. The copies wait in engine b's request
-queue while the ``nr_rdat`` execution stage is held by duplicate Atomics
-(the ``nr_rdat`` datasheet, section 3.10).
+a in RETRY_EXC_ERR. In each seed the pcap shows the failing QP sending its
+Read at the restart PSN eight times and engine b answering it late or not
+at all. The copies wait in engine b's request queue while the ``nr_rdat``
+execution stage is held by duplicate Atomics (the ``nr_rdat`` datasheet,
+section 3.10). In seed 3 the answer came 18,260 cycles after the first copy,
+and engine a dropped its first response for space (check 10), so the QP
+still made no progress.
 
 9. Limits
 =========
