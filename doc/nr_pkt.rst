@@ -588,15 +588,18 @@ seed 2 also 33 Read responses kept in the shared rows). There the answer
 queue held more than 192 answers outside the area, which ``nr_ctx`` and
 ``nr_rtx`` had not taken (inferred, what held them was not probed).
 
-``rx_room_read_resend`` (seeds 1 to 3, twelve pairs, the peer's Sends
-filling the shared rows, ACK timeout 2,048 cycles) still ends a QP of engine
-a in RETRY_EXC_ERR. In each seed the pcap shows the failing QP sending its
-Read at the restart PSN eight times and engine b answering it late or not
-at all. The copies wait in engine b's request queue while the ``nr_rdat``
-execution stage is held by duplicate Atomics (the ``nr_rdat`` datasheet,
-section 3.10). In seed 3 the answer came 18,260 cycles after the first copy,
-and engine a dropped its first response for space (check 10), so the QP
-still made no progress.
+``rx_room_read_resend`` (twelve pairs, the peer's Sends filling the shared
+rows, ACK timeout 2,048 cycles) still ends a QP of engine a in RETRY_EXC_ERR
+in both of its forms. With the peer's Sends paced and host writes of engine
+a after 8,000 cycles (seeds 1, 3 and 5, the suite's default plusargs),
+engine a places at most about 8 bytes a cycle, the answer area fills with
+its own answers waiting for placement, and the first response of the Read
+is dropped for space on every resend. With the peer's Sends unpaced and
+host writes after 1,100 cycles (seed 2 with ``+room_pace_code=0
++room_sends=60 +room_send_bytes=16384 +room_write_latency=1100``), the copies
+of the Read wait in engine b's request queue while the ``nr_rdat`` execution
+stage is held by duplicate Atomics (``nr_rdat`` datasheet, section 3.10),
+and are answered too late.
 
 9. Limits
 =========

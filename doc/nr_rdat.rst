@@ -351,8 +351,10 @@ the pool, which write no ring.
 
 The wait that remains still holds every QP when the host read port is
 busy. In ``rx_room_read_resend`` seed 2 (``make test
-TEST=rx_room_read_resend SEED=2``, suite plusargs, with
-``+soak_flow_cycle=138000``) the flow probe of engine b gives the figures
+TEST=rx_room_read_resend SEED=2`` with ``+drop_probe +room_pace_code=0
++room_sends=60 +room_send_bytes=16384 +room_write_latency=1100
++soak_flow_cycle=138000``, the form of the test whose peer Sends are not
+paced) the flow probe of engine b gives the figures
 below over cycles 138,078 to 150,034. Blocked, idle and busy figures are
 percentages of the window's cycles.
 

@@ -331,6 +331,7 @@ package nr_tb_chk_pkg;
     longint unsigned restart_after;
     bit              resending;
     bit              overtaken;
+    bit              late_open;
     bit              late_valid;
     int unsigned     late_next;
     int unsigned     late_last;
@@ -696,23 +697,27 @@ package nr_tb_chk_pkg;
       if (skipped) skipped_resends++;
 
       // A packet handed to the transmit path before a restart counts as sent
-      // and can leave after the resend's own copy of it. A resend that goes
-      // past the PSNs seen before it therefore leaves those PSNs open for one
-      // late copy each, in order.
+      // and can leave after the resend's own copy of it. The new PSNs that a
+      // resend and the requests right after it send before any such late
+      // copy are therefore open for one late copy each, in order.
       if (s.late_valid && info.psn == s.late_next && !migrated) begin
         late_copies++;
+        s.late_open = 1'b0;
         s.late_next = (stop + 1) & 32'h00ff_ffff;
         if (psn_before(s.late_last, s.late_next)) s.late_valid = 1'b0;
         s.sent_cycle = info.last_cycle;
         return;
       end
-      if (!s.resending || (s.started && !psn_before(s.highest, info.psn))) s.late_valid = 1'b0;
+      if (s.started && !psn_before(s.highest, info.psn)) begin
+        s.late_open  = 1'b0;
+        s.late_valid = 1'b0;
+      end
 
       resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
         if (starts_message(info.opcode)) s.firsts.push_back(info.psn);
-        if (s.resending) begin
-          s.overtaken = 1'b1;
+        if (s.resending) s.overtaken = 1'b1;
+        if (s.resending || s.late_open) begin
           if (!s.late_valid) s.late_next = (s.highest + 1) & 32'h00ff_ffff;
           s.late_valid = 1'b1;
           s.late_last  = stop;
@@ -790,7 +795,10 @@ package nr_tb_chk_pkg;
       if (resent || skipped || (s.resending && info.psn == s.resend_next)) begin
         s.resend_next = (stop + 1) & 32'h00ff_ffff;
       end
-      if (psn_before(s.highest, s.resend_next)) s.resending = 1'b0;
+      if (psn_before(s.highest, s.resend_next)) begin
+        if (s.resending) s.late_open = 1'b1;
+        s.resending = 1'b0;
+      end
       if (info.opcode == 8'h0c) note_read(s, info.psn, stop);
       s.last = stop;
       s.sent_cycle = info.last_cycle;
