@@ -164,7 +164,7 @@ Known issues, never here.
 | Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1 and 5), `rx_room_lost_answers` (seeds 1, 2, 5, 7, 8, 10, 11, 12, 14 and 16), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read). The target is missed when gather reads of the same message are in flight (Known issues) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart@asap7` |
-| Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the 32nd resent packet (no target of its own; the test's bound is the NAK target plus the wire time of 31 packets, 866 cycles) | 750 cycles, met | `make test TEST=perf_resend_burst` |
+| Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the first and of the 32nd resent packet (the test's bounds are the NAK target, and for the 32nd that target plus the wire time of 31 packets, 866 cycles) | 562 and 750 cycles, met | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
 | Egress payload of 64 KB Reads answered for 16 QPs (no target of its own) | 93.86 % of bus capacity over a window of 59,325 cycles | `make test TEST=perf_read_64k` |
@@ -224,7 +224,7 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
 Known failing tests, by name and seed:
 
-- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9 and `perf_nak_window@asap7` seed 9 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` and `perf_nak_window` are compared as well.
+- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9, `perf_nak_window@asap7` seed 9, and the eight-read case of `perf_nak_window` (seeds 1 to 5 and seed 1 on the macro build) complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` and `perf_nak_window` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
 - `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing, because the engine drops the first response of its Read for space on every resend (the answers item above).
 
@@ -232,7 +232,7 @@ Targets missed, with the best figure:
 
 - RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`). The best figure measured, 70.50 %, is of the tree of commit 3ce5783. Every CQE and page is correct. The flow probe of that run shows gather reads held at the `nr_dma` port in 7.0 % of the cycles, while the read cutter of `nr_req` presents a gather read in only 8.1 % of them and translation answers wait for it. The cutter waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3). The target needs about 780 beats of that buffer against 768 (reasoned).
 - 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles. The target needs about 1.33 such operations a cycle (reasoned), and the re-pipelining of the tracker that it calls for is not built.
-- Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 895 cycles against 680 (`make test TEST=perf_nak_window SEED=9`, the same on the ASAP7 macro build). `perf_nak_window` sends one 160 KB Write at PMTU 4096 and loses one packet, and the seed sets which packet and how long the NAK is held. Over seeds 1 to 16 it gives 617 cycles when the NAK meets no gather read in flight and 617 to 895 when it follows up to eight 4 KB gather reads issued for later packets, and 5 of the 16 seeds exceed the bound. The restart read's data returns on the host read channel behind the data of those reads, and that channel carries one beat a cycle, the same as the egress port. The bound would hold for every timing only if the request lane kept fewer than about two 4 KB reads in flight per QP, which would cut one QP's Write rate to a quarter of the port or less (reasoned, `nr_req` datasheet, section 3), so the lane is not limited.
+- Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 931 cycles against 680 (`make test TEST=perf_nak_window SEED=5` with `+window_lost_packet=17 +window_nak_after_reads=8` in `NR_SIM_ARGS`, the NAK held on the link until the request lane has issued eight 4 KB gather reads of later packets; 733 to 931 cycles over seeds 1 to 8 with the 17th or 20th packet lost, 733 on the ASAP7 macro build). Without that hold the seed sets which packet is lost and how long the NAK is held, and seeds 1 to 16 give 617 to 895 cycles, 5 of them over the bound. The restart read's data returns on the host read channel behind the data of the gather reads that the request lane issued for later packets, which `nr_req` issues as fast as its TX payload buffer has room, faster than the channel's one beat a cycle. Nothing orders, limits or holds them against a restart. A mend that paces gather reads at the channel's rate and holds them from a restart until its first read was measured at 617 to 650 cycles over seeds 1 to 16 and 630 in the eight-read case, but with it a packet handed to the transmit path waits there for its payload long enough that the testbench's view of the ACK timer, which it arms at the packet's first beat, runs later than the engine's (interface specification, section 9.4), and `rx_room_lost_answers` seed 2 then fails the restart check. It is not in this tree.
 
 Design items not built, or built another way:
 
