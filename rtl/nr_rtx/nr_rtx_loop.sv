@@ -273,9 +273,6 @@ module nr_rtx_loop
     end
 
     case (action)
-      // The ACK timer is left as it is. A timer that fired stays idle until
-      // the first sent report of the resend, so a resend that waits longer
-      // than the timeout in the restart queues takes no second retry.
       END_RESTART: begin
         if (s.list_valid) begin
           restart_push           = 1'b1;
@@ -297,6 +294,9 @@ module nr_rtx_loop
             ns.rd_fresh = 1'b0;
           end else if (s.rd_valid) begin
             ns.rd_fresh = 1'b1;
+          end
+          if (!s.ack_armed) begin
+            arm_ack();
           end
         end
       end
@@ -525,12 +525,11 @@ module nr_rtx_loop
   logic sent_unacknowledged;
   assign sent_unacknowledged = ns.list_valid && psn_ge(ns.sent_psn, ns.una);
 
-  // A timeout restart leaves the timer idle until its resend is reported
   ack_timer_while_unacknowledged :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid && lp.mode == LOOP_ACK && !loop_continue && !loop_push && sent_unacknowledged &&
       !ns.rnr_wait && !ns.exc_wait && !ns.halted && !ns.flushing && !ns.dropping &&
-      !ns.restart_pending && s.timeout != '0 |-> ns.ack_armed)
+      s.timeout != '0 |-> ns.ack_armed)
   else $error("nr_rtx_loop ACK timer idle with a sent PSN unacknowledged");
   // verilator lint_on SYNCASYNCNET
 `endif
