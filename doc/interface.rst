@@ -785,13 +785,10 @@ otherwise.
 The ACK timer of a QP runs only while a sent PSN is unacknowledged. It is
 armed by the first packet sent while it is idle, armed again with its whole
 timeout by every progress, and cancelled when progress leaves no sent PSN
-unacknowledged, even while WRs still wait to be sent. After an ACK timeout
-the timer stays idle until the first packet of the resulting resend is sent,
-so a resend that waits in the engine longer than the timeout does not use up
-a second retry before it leaves. A restart on a sequence-error NAK or a
-read-response gap leaves a running timer as it is, and the packet at its
-restart PSN arms it again when it is sent. When that packet is left out
-because it was acknowledged meanwhile, the timer runs from that
+unacknowledged, even while WRs still wait to be sent. A go-back restart arms
+it again when the packet at its restart PSN is sent, so a resend that waits
+behind host reads does not use up a retry before it leaves. When that packet
+is left out because it was acknowledged meanwhile, the timer runs from that
 acknowledge. A packet counts as sent when the engine hands it to its
 transmit path, where it can still wait for the port. Such a packet is
 resent by a restart that begins before it, and leaves as well, so it can
