@@ -331,10 +331,6 @@ package nr_tb_chk_pkg;
     longint unsigned restart_after;
     bit              resending;
     bit              overtaken;
-    bit              late_open;
-    bit              late_valid;
-    int unsigned     late_next;
-    int unsigned     late_last;
     int unsigned     resend_next;
     int unsigned     firsts      [$];
     completed_mark   marks       [$];
@@ -436,7 +432,6 @@ package nr_tb_chk_pkg;
     int unsigned        wrong_restarts;
     int unsigned        continued_resends;
     int unsigned        skipped_resends;
-    int unsigned        late_copies;
     int unsigned        completed_resends;
     string              first_wrong;
     string              first_completed;
@@ -695,33 +690,10 @@ package nr_tb_chk_pkg;
       end
       if (continued) continued_resends++;
       if (skipped) skipped_resends++;
-
-      // A packet handed to the transmit path before a restart counts as sent
-      // and can leave after the resend's own copy of it. The new PSNs that a
-      // resend and the requests right after it send before any such late
-      // copy are therefore open for one late copy each, in order.
-      if (s.late_valid && info.psn == s.late_next && !migrated) begin
-        late_copies++;
-        s.late_open = 1'b0;
-        s.late_next = (stop + 1) & 32'h00ff_ffff;
-        if (psn_before(s.late_last, s.late_next)) s.late_valid = 1'b0;
-        s.sent_cycle = info.last_cycle;
-        return;
-      end
-      if (s.started && !psn_before(s.highest, info.psn)) begin
-        s.late_open  = 1'b0;
-        s.late_valid = 1'b0;
-      end
-
       resent = 1'b0;
       if (!s.started || psn_before(s.highest, info.psn)) begin
         if (starts_message(info.opcode)) s.firsts.push_back(info.psn);
         if (s.resending) s.overtaken = 1'b1;
-        if (s.resending || s.late_open) begin
-          if (!s.late_valid) s.late_next = (s.highest + 1) & 32'h00ff_ffff;
-          s.late_valid = 1'b1;
-          s.late_last  = stop;
-        end
         s.started = 1'b1;
         s.highest = stop;
       end else begin
@@ -795,10 +767,7 @@ package nr_tb_chk_pkg;
       if (resent || skipped || (s.resending && info.psn == s.resend_next)) begin
         s.resend_next = (stop + 1) & 32'h00ff_ffff;
       end
-      if (psn_before(s.highest, s.resend_next)) begin
-        if (s.resending) s.late_open = 1'b1;
-        s.resending = 1'b0;
-      end
+      if (psn_before(s.highest, s.resend_next)) s.resending = 1'b0;
       if (info.opcode == 8'h0c) note_read(s, info.psn, stop);
       s.last = stop;
       s.sent_cycle = info.last_cycle;
@@ -977,9 +946,9 @@ package nr_tb_chk_pkg;
           "[check] %0d restarts and %0d resends after RNR NAKs counted, %0d retry limits reached, %0d migrations",
           retry.restarts, retry.rnr_resends, retry.exhausted, retry.migrations);
       $display(
-          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request, %0d resends continued past acknowledged PSNs, %0d late copies of packets a resend overtook",
+          "[check] %0d restart PSNs checked, %0d on the ACK timer, %0d with answers seen at the port and not yet taken by the engine, %0d from a PSN other than that of their cause (cases the specification leaves open), %0d without a cause, %0d resends continued after a new request, %0d resends continued past acknowledged PSNs",
           retry.restart_checks, retry.timer_restarts, retry.dropped_restarts, retry.open_restarts,
-          retry.wrong_restarts, retry.continued_resends, retry.skipped_resends, retry.late_copies);
+          retry.wrong_restarts, retry.continued_resends, retry.skipped_resends);
       $display("[check] %0d requests at PSNs of completed WRs", retry.completed_resends);
       $display("[check] %0d requests with immediate data checked, %0d mismatches",
                immediate.checked, immediate.mismatches);
