@@ -468,59 +468,6 @@ run by the top-level tests, among them ``reset_idle``,
 ``reset_mid_traffic``, ``dr02_credit_wake_race`` and ``loss_random``, which
 pass in the suite with ``lane_kept_pace`` and ``tvalid_held_in_frame`` on.
 
-Test                                Result
-==================================  ==============================================
-``ack_timer_long_read``             One Read request, 16,400 responses in 182,192
-                                    cycles, no restart
-``rnr_record_starvation``           Last CQE at cycle 517,359, no retry limit reached
-``packet_filters``, seeds 1 and 2   Every dropped frame counted under its check
-``perf_nak_restart``                Pass
-``perf_read_64k``                   93.86 % of bus capacity
-``loss_random`` seeds 1 to 3,       Pass
-``read_cut_timeout`` seeds 1 and
-2, ``backpressure``,
-``reset_mid_traffic``,
-``reset_first_cycle``
-==================================  ==============================================
-
-Receive drops for room were counted by frame kind with the testbench probe
-``nr_tb_drops`` (``+drop_probe``), which prints at the end of a passing run
-how many frames each engine dropped with checks 10 and 11 and how many of
-them were answers to its own requests (read responses, ACKs and atomic
-acknowledges). The runs below were made with the suite plusargs, seed 1
-unless stated, on trees older than this one (commit ``c6bdfcc`` for the
-``rx_room_host_timing`` and ``unkind_host_timing`` rows).
-
-=================================  ======  ===============  ===============
-Test                               Engine  Check 10         Check 11
-                                           (answers)        (answers)
-=================================  ======  ===============  ===============
-``rx_room_host_timing``            a       642 (39)         0
-``rx_room_host_timing``            b       1,165 (163)      0
-``unkind_host_timing`` seed 3      a       2,076 (367)      241 (197)
-``unkind_host_timing`` seed 3      b       1,653 (179)      297 (269)
-``rnr_record_starvation``          b       240 (0)          0
-=================================  ======  ===============  ===============
-
-The seed 3 runs of ``unkind_host_timing`` add ``+mem_write_latency=1500``.
-Every answer dropped with check 10 was a read response, and those dropped
-with check 11 were ACKs and atomic acknowledges. Both engines of
-``unkind_host_timing`` seed 1 and ``request_loss_replay`` seeds 1 and 4, and
-engine a of ``rnr_record_starvation``, dropped nothing for room.
-The probe also prints its counts when a run fails, and ``+drop_probe_qpn=n``
-prints every drop of a frame toward QPN n.
-
-No room of the RX buffer or of the descriptor queue is kept for answers.
-With host reads of 480 cycles, ``perf_write_4k`` needs the whole buffer for
-requests and ``perf_read_64k`` needs it for answers. Neither drops a frame
-at 64 KB, and both drop with rings of 56 KB or 32 KB (measured on copies of
-the design), so room kept for answers inside the 64 KB costs one of them. A
-reserve counted in free rows would not give an answer contiguous room at
-the head either, so an answer would still fail where the head meets a row in
-use (inferred). Answers also wait behind requests in the descriptor queue,
-because ``nr_ctx`` takes descriptors in frame order, so a request held at
-the head of the queue holds every answer behind it.
-=======
 The answer area and the two descriptor queues were run in ``nr_top`` in
 the top-level tests below (``make test TEST=name SEED=n`` with the suite
 plusargs, seed 1 unless stated). Every run passes its own checks and the
