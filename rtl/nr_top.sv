@@ -116,6 +116,7 @@ module nr_top
   logic       [    NUM_XLAT-1:0]             dma_answer;
   logic       [      PLEN_W-1:0]             dma_answer_len;
   logic       [             1:0]             dma_epoch_busy;
+  logic                                      restart_read_wait;
 
   always_comb begin
     counters = '0;
@@ -570,6 +571,7 @@ module nr_top
       .restart_rd_data_valid (dma_rd_data_valid[DMA_RD_RESTART]),
       .restart_rd_data_ready (dma_rd_data_ready[DMA_RD_RESTART]),
       .restart_rd_data       (dma_rd_data[DMA_RD_RESTART]),
+      .restart_read_wait     (restart_read_wait),
       .rec_alloc_valid       (rec_alloc_valid),
       .rec_alloc_ready       (rec_alloc_ready),
       .rec_alloc             (rec_alloc),
@@ -880,6 +882,7 @@ module nr_top
       .rd_data_valid    (dma_rd_data_valid),
       .rd_data_ready    (dma_rd_data_ready),
       .rd_data          (dma_rd_data),
+      .payload_hold     (restart_read_wait),
       .wr_req_valid     (dma_wr_req_valid),
       .wr_req_ready     (dma_wr_req_ready),
       .wr_req           (dma_wr_req),

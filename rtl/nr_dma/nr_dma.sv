@@ -26,6 +26,9 @@ module nr_dma
     input  logic     [NUM_DMA_RD-1:0] rd_data_ready,
     output rd_data_t [NUM_DMA_RD-1:0] rd_data,
 
+    // Payload reads held while a restart waits for its first read
+    input logic payload_hold,
+
     // Write clients
     input  logic     [NUM_DMA_WR-1:0] wr_req_valid,
     output logic     [NUM_DMA_WR-1:0] wr_req_ready,
@@ -148,6 +151,7 @@ module nr_dma
       .need_beats      (need_beats),
       .desc_room       (desc_room),
       .id_room         (id_room),
+      .payload_hold    (payload_hold),
       .alloc_valid     (alloc_valid),
       .alloc_client    (alloc_client),
       .alloc_id        (alloc_id),

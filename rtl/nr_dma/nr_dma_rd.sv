@@ -10,7 +10,8 @@ module nr_dma_rd
     parameter type         rd_req_t    = nr_dma_rd_req_t,
     parameter int unsigned ReadIds     = Cfg.axi_ids - 1,
     parameter int unsigned CountWidth  = 11,
-    parameter int unsigned ClientWidth = 4
+    parameter int unsigned ClientWidth = 4,
+    parameter int unsigned PaceBeats   = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,9 @@ module nr_dma_rd
     output logic [NUM_DMA_RD-1:0][           6:0] need_beats,
     input  logic [NUM_DMA_RD-1:0]                 desc_room,
     input  logic [   ReadIds-1:0]                 id_room,
+
+    // Payload reads held while a restart waits for its first read
+    input logic payload_hold,
 
     // Allocation of one read
     output logic                      alloc_valid,
@@ -148,6 +152,42 @@ module nr_dma_rd
   end
 
   // ---------------------------------------------------------------------------
+  // Read pacing
+  // ---------------------------------------------------------------------------
+
+  // R returns one beat a cycle, so payload reads admitted faster than that
+  // only queue at the host, and a restart read behind them waits for all of
+  // their beats. The backlog counts the beats admitted and not yet due on a
+  // schedule of one beat a cycle. GATHER and RDAT are admitted only while it
+  // is at most PaceBeats and no restart waits for its first read. Other reads
+  // add to it and are never held.
+  localparam logic [NUM_DMA_RD-1:0] PacedClients = NUM_DMA_RD'((1 << DMA_RD_GATHER) |
+                                                               (1 << DMA_RD_RDAT));
+
+  logic [CountWidth-1:0] backlog_q;
+  logic [CountWidth-1:0] backlog_drained;
+  logic [CountWidth-1:0] backlog_added;
+  logic                  pace_open;
+
+  always_comb begin
+    backlog_drained = (backlog_q == '0) ? '0 : backlog_q - 1'b1;
+    backlog_added   = '0;
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      if (job_take[client]) backlog_added = CountWidth'(job[client].host_beats);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_q <= '0;
+    end else begin
+      backlog_q <= backlog_drained + backlog_added;
+    end
+  end
+
+  assign pace_open = backlog_q <= CountWidth'(PaceBeats) && !payload_hold;
+
+  // ---------------------------------------------------------------------------
   // Eligibility
   // ---------------------------------------------------------------------------
 
@@ -186,7 +226,8 @@ module nr_dma_rd
       need_beats[client] = job[client].host_beats;
       client_id[client] = AXI_ID_W'(id_base(client)) + AXI_ID_W'(id_pointer_q[client]);
       eligible[client] = job_valid[client] && desc_room[client] && id_room[client_id[client]] &&
-          (CountWidth'(job[client].host_beats) <= room[client]) && ar_push_ready;
+          (CountWidth'(job[client].host_beats) <= room[client]) && ar_push_ready &&
+          (pace_open || !PacedClients[client]);
     end
   end
 
@@ -228,12 +269,26 @@ module nr_dma_rd
     assign id_last[client] = PointerWidth'(id_count(client) - 1);
   end
 
+  // Restart reads stay on one ID until it is full. The host returns the
+  // reads of one ID in order, so the first packet of a walk is never
+  // overtaken by the next one on R.
+  logic restart_id_full;
+
+  assign restart_id_full = !id_room[client_id[DMA_RD_RESTART]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_pointer_q <= '0;
-    end else if (grant_valid) begin
-      id_pointer_q[grant_client] <= (id_pointer_q[grant_client] == id_last[grant_client]) ? '0 :
-          id_pointer_q[grant_client] + 1'b1;
+    end else begin
+      if (grant_valid && !restart_pick) begin
+        id_pointer_q[grant_client] <= (id_pointer_q[grant_client] == id_last[grant_client]) ? '0 :
+            id_pointer_q[grant_client] + 1'b1;
+      end
+      if (restart_id_full) begin
+        id_pointer_q[DMA_RD_RESTART] <=
+            (id_pointer_q[DMA_RD_RESTART] == id_last[DMA_RD_RESTART]) ? '0 :
+            id_pointer_q[DMA_RD_RESTART] + 1'b1;
+      end
     end
   end
 
@@ -338,6 +393,18 @@ module nr_dma_rd
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_take))
   else $error("nr_dma_rd more than one read granted");
+
+  // Every beat of the backlog is still in the reorder buffer, because R
+  // cannot return it earlier than the schedule does
+  backlog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(backlog_q) <= Cfg.rob_bytes / (DATA_W / 8))
+  else $error("nr_dma_rd read backlog past the reorder buffer");
+
+  paced_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_take & PacedClients) != '0 |-> backlog_q <= CountWidth'(PaceBeats) && !payload_hold)
+  else $error("nr_dma_rd payload read admitted past the pacing backlog or a hold");
   // verilator lint_on SYNCASYNCNET
 `endif
 

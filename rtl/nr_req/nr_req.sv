@@ -81,6 +81,9 @@ module nr_req
     output logic            restart_rd_data_ready,
     input  nr_dma_rd_data_t restart_rd_data,
 
+    // A restart waits for its first payload read
+    output logic restart_read_wait,
+
     // Tracker records in nr_rtx
     output logic           rec_alloc_valid,
     input  logic           rec_alloc_ready,
@@ -140,6 +143,7 @@ module nr_req
   localparam int unsigned PendDepth = 16;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned BatchDepth = 256;
+  localparam int unsigned WaitLimit = 64;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -759,5 +763,58 @@ module nr_req
       .tx_rtx_data           (tx_rtx_data),
       .tx_rtx_data_whole     (tx_rtx_data_whole)
   );
+
+  // ---------------------------------------------------------------------------
+  // Restart read wait
+  // ---------------------------------------------------------------------------
+
+  // From a restart taken from nr_rtx to the first read of a walk, nr_dma
+  // holds payload reads so that the restart read finds R nearly free. A
+  // restart that never reads (a Read request, a dropped walk) would hold them
+  // for good, so the wait ends after WaitLimit cycles.
+  localparam int unsigned WaitCountW = $clog2(WaitLimit + 1);
+
+  logic                  wait_q;
+  logic [WaitCountW-1:0] wait_count_q;
+  logic                  restart_read_taken;
+
+  assign restart_read_taken = restart_rd_req_valid && restart_rd_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q       <= 1'b0;
+      wait_count_q <= '0;
+    end else begin
+      if (restart_valid && restart_ready) begin
+        wait_q       <= 1'b1;
+        wait_count_q <= '0;
+      end else if (restart_read_taken || (restart_finish && restart_finish_ready) ||
+                   wait_count_q == WaitCountW'(WaitLimit)) begin
+        wait_q <= 1'b0;
+      end else if (wait_q) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign restart_read_wait = wait_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Reset sampled by the assertions only, not by the logic.
+  // verilator lint_off SYNCASYNCNET
+  restart_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count_q <= WaitCountW'(WaitLimit))
+  else $error("nr_req restart read wait past its limit");
+
+  restart_wait_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_valid && restart_ready |=> restart_read_wait)
+  else $error("nr_req restart taken without a read wait");
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -97,6 +97,7 @@ module nr_dma_read_check
   logic            [CNT_DMA_NUM-1:0][STAT_W-1:0] counters;
   logic            [   NUM_XLAT-1:0]             xlat_answer;
   logic            [     PLEN_W-1:0]             xlat_answer_len;
+  logic                                          payload_hold;
 
   // The write side, atomics and the epoch outputs are not exercised here
   // verilator lint_off PINCONNECTEMPTY
@@ -111,6 +112,7 @@ module nr_dma_read_check
       .rd_data_valid    (rd_data_valid),
       .rd_data_ready    (rd_data_ready),
       .rd_data          (rd_data),
+      .payload_hold     (payload_hold),
       .wr_req_valid     ('0),
       .wr_req_ready     (),
       .wr_req           ('0),
@@ -267,6 +269,27 @@ module nr_dma_read_check
 
   assign issuing  = cycle < RunCycles;
   assign stalling = cycle >= StallStart && cycle < StallStart + StallCycles;
+
+  // Restart holds of payload reads: now and then a hold of 1 to 64 cycles,
+  // as nr_req raises one from a restart to its first read
+  int unsigned hold_left;
+  int unsigned hold_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      payload_hold <= 1'b0;
+      hold_left   = 0;
+      hold_cycles = 0;
+    end else begin
+      if (hold_left != 0) begin
+        hold_left--;
+        hold_cycles++;
+      end else if (issuing && $urandom_range(999, 0) < 3) begin
+        hold_left = $urandom_range(64, 1);
+      end
+      payload_hold <= hold_left != 0;
+    end
+  end
 
   // A translated read is answered in the cycle it is presented, one answer
   // per cycle as nr_mpt gives them
@@ -460,7 +483,8 @@ module nr_dma_read_check
     if (counters[2] != STAT_W'(ar_count)) begin
       fail($sformatf("AR counter %0d, slave saw %0d", counters[2], ar_count));
     end
-    $display("[%s] %0d AR bursts, %0d R beats, %0d errors", Name, ar_count, beat_count, errors);
+    $display("[%s] %0d AR bursts, %0d R beats, payload reads held %0d cycles, %0d errors", Name,
+             ar_count, beat_count, hold_cycles, errors);
     done = 1'b1;
   end
 
