@@ -286,7 +286,7 @@ module nr_tb_flow
   // ---------------------------------------------------------------------------
 
   localparam int unsigned Restart = 6 + NUM_XLAT;
-  localparam int unsigned Gauges = Restart + 5;
+  localparam int unsigned Gauges = Restart + 6;
   localparam int unsigned Holders = NUM_HOLDERS;
 
   longint gauge[Gauges];
@@ -304,6 +304,7 @@ module nr_tb_flow
       Restart + 2: return "restart read waits for its ID (share)";
       Restart + 3: return "restart read waits for ROB room (share)";
       Restart + 4: return "retransmission lane rows free";
+      Restart + 5: return "host read beats ahead of R at one beat a cycle";
       default: return {"translation requests less answers ", xlat_name(index - 6)};
     endcase
   endfunction
@@ -385,6 +386,11 @@ module nr_tb_flow
         if (xlat_rsp_valid[c] && xlat_rsp_ready[c]) gauge[6+c] -= 1;
       end
       restart_probe();
+
+      // Beats issued on AR and not yet due on a schedule of one R beat a
+      // cycle from issue, the queue that a new read meets at the host
+      if (gauge[Restart+5] > 0) gauge[Restart+5] -= 1;
+      if (m_axi_arvalid && m_axi_arready) gauge[Restart+5] += longint'(m_axi_arlen) + 1;
       for (int g = 0; g < Gauges; g++) begin
         gauge_sum[g] += longint'(gauge[g]);
         if (gauge[g] > gauge_peak[g]) gauge_peak[g] = gauge[g];
