@@ -11,7 +11,7 @@ module nr_dma_rd
     parameter int unsigned ReadIds     = Cfg.axi_ids - 1,
     parameter int unsigned CountWidth  = 11,
     parameter int unsigned ClientWidth = 4,
-    parameter int unsigned PaceBeats   = 0
+    parameter int unsigned PaceBeats   = 65
 ) (
     input logic clk,
     input logic rst_n,
@@ -96,6 +96,10 @@ module nr_dma_rd
     $error("nr_dma_rd needs one read ID per client and at most 63");
   end
 
+  if (PaceBeats < 65) begin : g_bad_pace
+    $error("nr_dma_rd pacing must admit a 65-beat read with nothing ahead");
+  end
+
   // ---------------------------------------------------------------------------
   // Request shaping
   // ---------------------------------------------------------------------------
@@ -158,16 +162,18 @@ module nr_dma_rd
   // R returns one beat a cycle, so payload reads admitted faster than that
   // only queue at the host, and a restart read behind them waits for all of
   // their beats. The backlog counts the beats admitted and not yet due on a
-  // schedule of one beat a cycle. GATHER and RDAT are admitted only while it
-  // is at most PaceBeats and no restart waits for its first read. Other reads
-  // add to it and are never held.
-  localparam logic [NUM_DMA_RD-1:0] PacedClients = NUM_DMA_RD'((1 << DMA_RD_GATHER) |
-                                                               (1 << DMA_RD_RDAT));
+  // schedule of one beat a cycle. A GATHER read is admitted only while it
+  // leaves the backlog at most PaceBeats, one read of 4 KB at any alignment.
+  // GATHER and RDAT both wait while a restart waits for its first read.
+  // Other reads add to the backlog and are never held.
+  localparam logic [NUM_DMA_RD-1:0] PacedClients = NUM_DMA_RD'(1 << DMA_RD_GATHER);
+  localparam logic [NUM_DMA_RD-1:0] HeldClients = NUM_DMA_RD'((1 << DMA_RD_GATHER) |
+                                                              (1 << DMA_RD_RDAT));
 
   logic [CountWidth-1:0] backlog_q;
   logic [CountWidth-1:0] backlog_drained;
   logic [CountWidth-1:0] backlog_added;
-  logic                  pace_open;
+  logic [NUM_DMA_RD-1:0] pace_open;
 
   always_comb begin
     backlog_drained = (backlog_q == '0) ? '0 : backlog_q - 1'b1;
@@ -185,7 +191,13 @@ module nr_dma_rd
     end
   end
 
-  assign pace_open = backlog_q <= CountWidth'(PaceBeats) && !payload_hold;
+  always_comb begin
+    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
+      pace_open[client] = (!PacedClients[client] ||
+                           backlog_q <= CountWidth'(PaceBeats - 32'(job[client].host_beats))) &&
+          !(HeldClients[client] && payload_hold);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Eligibility
@@ -227,7 +239,7 @@ module nr_dma_rd
       client_id[client] = AXI_ID_W'(id_base(client)) + AXI_ID_W'(id_pointer_q[client]);
       eligible[client] = job_valid[client] && desc_room[client] && id_room[client_id[client]] &&
           (CountWidth'(job[client].host_beats) <= room[client]) && ar_push_ready &&
-          (pace_open || !PacedClients[client]);
+          pace_open[client];
     end
   end
 
@@ -403,8 +415,13 @@ module nr_dma_rd
 
   paced_admission :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_take & PacedClients) != '0 |-> backlog_q <= CountWidth'(PaceBeats) && !payload_hold)
-  else $error("nr_dma_rd payload read admitted past the pacing backlog or a hold");
+      (job_take & PacedClients) != '0 |-> 32'(backlog_q) + 32'(alloc_host_beats) <= PaceBeats)
+  else $error("nr_dma_rd payload read admitted past the pacing backlog");
+
+  held_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_hold |-> (job_take & HeldClients) == '0)
+  else $error("nr_dma_rd payload read admitted during a restart hold");
   // verilator lint_on SYNCASYNCNET
 `endif
 
