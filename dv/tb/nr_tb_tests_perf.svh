@@ -332,6 +332,7 @@
                longint'(reads.gate_cycle) - longint'(nak_cycle), reads.gate_seen);
       hold = int'(reads.gate_cycle - reads.gate_due);
     end
+
     flow_report("perf_nak_window", nak_cycle > latency ? nak_cycle - latency : 0, resent_cycle);
 
     limit = 200 + latency;
