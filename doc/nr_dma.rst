@@ -64,6 +64,11 @@ queues of the WQE and gather clients hold 256 reads, so each of them can keep
 packet the retransmission lane of ``nr_req`` can have in its 8 KB buffer
 (32 packets of 256 bytes), and its three IDs carry 36.
 
+Every client but ``DMA_RD_RESTART`` moves to its next ID with each read. The
+restart client stays on one ID until that ID is full, because the host
+returns the reads of one ID in order. The first read of a walk is therefore
+never overtaken on R by the reads that the walk issues after it.
+
 2.2 Arbitration and reservation
 -------------------------------
 
@@ -204,6 +209,47 @@ one cycle the writer wins and the reader picks another client or waits. If
 the reader was held back this way, it has priority in the next cycle and the
 writer waits one cycle. R is then back-pressured for that cycle through the
 skid buffer. This is the only conflict stall of the read path.
+
+2.6 Read pacing
+---------------
+
+R returns one beat a cycle. Reads issued faster than that wait at the host,
+and a restart read issued behind them waits for all of their beats. The
+arbiter therefore keeps a backlog, the number of beats admitted and not yet
+due on a schedule of one R beat a cycle from admission. Each admitted read
+adds its bus beats and the backlog falls by one a cycle down to zero. A
+``DMA_RD_GATHER`` read is eligible only while the backlog plus its own beats
+is at most 65, one 4 KB read at any alignment, so a 4 KB gather read waits
+until the reads ahead of it are due. ``DMA_RD_GATHER`` and ``DMA_RD_RDAT``
+both wait while ``payload_hold`` is high. The other clients are never held
+by the backlog but add to it, and ``DMA_RD_RESTART`` still wins the arbiter
+whenever it is eligible.
+
+``payload_hold`` is asserted by ``nr_req`` from the moment it takes a
+restart from ``nr_rtx`` until the walk's first read reaches this unit, for
+at most 64 cycles. The port is listed in the following table.
+
+================ ========= ===================================================
+Port             Direction Meaning
+================ ========= ===================================================
+``payload_hold`` in        Hold ``GATHER`` and ``RDAT`` reads at admission
+================ ========= ===================================================
+
+A restart read therefore finds ahead of it on R at most the rest of the
+gather read admitted before the hold, less the cycles of the hold, plus the
+reads of the other clients. ``RDAT`` is held but not paced, because pacing
+its reads lowered ``perf_read_64k`` (section 8.5). The backlog never exceeds
+the beats held in the reorder buffer, because R cannot return a beat before
+its schedule, and the assertion ``backlog_bound`` checks this.
+``paced_admission`` and ``held_admission`` check that no gather read is
+admitted past the backlog and no payload read during a hold.
+
+Pacing costs no steady-state throughput, because R cannot carry more than
+the schedule allows. It moves the wait from the host to the skid buffer in
+front of the arbiter, where the blocks of the waiting read are gathered in
+the same cycles. Eligibility compares the registered backlog with 65 less
+the registered beat count of the read, and the next backlog is one 10-bit
+add behind the grant. Neither path has been timed.
 
 3 Write path
 ============
@@ -524,6 +570,124 @@ Shipped size, 32 reads, seeds 1 to 3            32 on AR, pass
 Reduced size, 12 reads, seeds 1 to 3            12 on AR, pass
 =============================================== ===============
 
+8.5 Restart read behind payload reads
+-------------------------------------
+
+``perf_nak_window`` (``make test TEST=perf_nak_window SEED=n``) sends one
+160 KB Write at PMTU 4096 from one SGE, loses one packet and measures from
+the NAK's last beat on ``s_axis_rx`` to the first beat of the resent packet
+on ``m_axis_tx``, against 680 cycles. Before pacing, the request lane issued
+its 4 KB gather reads about 17 cycles apart, as fast as their blocks were
+taken, so up to eight of them (512 beats) were queued at the host when the
+NAK arrived. The restart read of the lost packet returned behind all of
+them, and behind the restart read of the next packet when the host chose
+that one first. The figures of engine A before and after this revision are
+given in the following table, in cycles from the NAK.
+
+==== ============ ========== ============= ========== =============
+Seed Lost packet  NAK held   Before        After      Payload reads
+                                                      before the NAK
+==== ============ ========== ============= ========== =============
+1    31           5          617           617        0
+2    28           6          617           617        1
+3    17           34         680           617        7
+4    31           30         617           617        0
+5    39           61         617           617        0
+6    17           41         679           617        7
+7    17           23         865           617        7
+8    17           22         631           617        7
+9    17           13         895           617        7
+10   21           7          679           650        4
+11   24           13         617           641        7
+12   34           35         617           617        0
+13   17           36         753           617        7
+14   17           41         738           617        7
+15   28           56         617           617        0
+16   17           51         704           617        7
+==== ============ ========== ============= ========== =============
+
+The last column counts the payload reads issued in the 480 cycles before
+the NAK after this revision. The case in which the NAK is held until the
+request lane has issued eight full-page reads of later packets within one
+host read time (``+window_lost_packet=17 +window_nak_after_reads=8``) gives
+630 cycles on seeds 1 to 16.
+
+The worst figure, 650 cycles on seed 10, comes from a gather read issued on
+AR 18 cycles after the NAK, before ``nr_req`` had taken the restart, so the
+hold did not cover it (inferred from the port timing, the hold itself was
+not probed). The restart read, issued 31 cycles later, found 33 of its beats
+still ahead of it and returned from 562 cycles on. Seed 11 rose from 617 to
+641 cycles the same way. Before pacing, its gather reads had all returned
+before the NAK, because they had been issued in one burst earlier.
+
+The flow probe of ``perf_nak_window`` seed 9 for engine A, from one host
+read time before the NAK to the resent packet, gives the following figures
+after this revision, as percentages of the 1,072 cycles of the window.
+
+=============================================== ===============
+Figure                                          Engine A
+=============================================== ===============
+``m_axi_ar`` transfer, idle                     1.59, 98.41
+``m_axi_r`` transfer                            77.52
+``dma_rd_req gather`` blocked                   56.90
+``dma_rd_data gather`` transfer                 71.08
+``dma_rd_data restart`` transfer                6.53
+Host read beats ahead of R, average and peak    33.00, 112
+Host read beats in flight, average and peak     417.51, 551
+=============================================== ===============
+
+The gather request now waits at the port of this unit, and no more than one
+gather read is ahead of R when the restart read is issued. The probe of the
+run before this revision was not taken, because the test printed no probe
+then. Its read log shows eight gather reads issued 17 to
+44 cycles apart, from 312 to 165 cycles before the NAK, whose data held R
+from 168 to 680 cycles after it.
+
+The other figures of the README were measured on the same build with the
+suite lines of their tests, against the figures of the build before. They
+are given in the following table.
+
+=============================================== ============ ============
+Test, seed 1                                    Before       After
+=============================================== ============ ============
+``perf_write_4k``, % of bus capacity            67.71        71.60
+``perf_read_64k``, % of bus capacity            93.86        93.86
+``perf_small_writes``, cycles per packet        7.10         7.10
+``perf_nak_restart``, cycles                    633          633
+``perf_resend_burst``, cycles                   750          750
+=============================================== ============ ============
+
+Pacing raised ``perf_write_4k``, because the gather reads no longer wait in
+the reorder buffer for earlier reads that the host returned later. The flow
+probe of engine A for the build before (cycles 19,474 to 66,322) and after
+(cycles 19,730 to 63,506) gives the following figures, as percentages of the
+cycles in the window.
+
+=============================================== ============ ============
+Figure                                          Before       After
+=============================================== ============ ============
+``m_axi_ar`` transfer, idle                     1.26, 98.74  1.33, 98.67
+``m_axi_r`` transfer                            67.75        71.67
+``dma_rd_req gather`` blocked                   7.08         46.36
+``xlat_rsp gather`` blocked                     35.08        46.36
+``tx_req_desc`` blocked                         9.43         5.50
+Host read beats in flight, average and peak     417.94, 633  368.29, 514
+Beats in the reorder buffer, average and peak   117.30, 413  18.42, 39
+``nr_req`` payload beats, average and peak      53.99, 119   54.14, 84
+Host read beats ahead of R, average and peak    not probed   23.44, 64
+=============================================== ============ ============
+
+The gather read now waits at the port of this unit for its place on R
+instead of at the host, and the reorder wait of about 117 beats per read is
+gone. R is still idle in 28 % of the cycles while a gather read waits at the
+port in 46 % of them, so ``nr_req`` presents its reads in bursts with gaps
+between them. Which stage in ``nr_req`` makes the gaps was not analysed.
+
+With ``RDAT`` paced like ``GATHER`` and a gather read admitted only at a
+backlog of zero, ``perf_read_64k`` gave 93.85 % and ``perf_small_writes``
+7.11 cycles per packet, so ``RDAT`` is only held and a gather read may be
+admitted while the backlog plus its beats stays within 65.
+
 9 Limits
 ========
 
@@ -554,3 +718,15 @@ Reduced size, 12 reads, seeds 1 to 3            12 on AR, pass
   front of the input skid buffers, in the client's cycle.
 * The B responses of the bench return in order. Reordering of B across IDs
   was not exercised.
+* The pacing schedule assumes that R returns one beat every cycle. Gaps on
+  R and the R beats of atomics are not counted, so the queue at the host
+  can then exceed the backlog.
+* ``GATHER`` reads wait while the reads of the unpaced clients alone keep
+  the backlog above 65 less their size, for example ``WQE`` reads of 9
+  beats every cycle. No test drives that case.
+* ``RDAT`` reads are not paced. A burst of responder reads issued before a
+  restart is taken still queues at the host ahead of the restart read.
+* The hold starts when ``nr_req`` takes the restart from ``nr_rtx``, after
+  the NAK has passed ``nr_pkt`` and ``nr_rtx``, so a gather read admitted in
+  that time can still be ahead of the restart read by up to 65 beats less
+  the hold (section 8.5).

@@ -297,6 +297,23 @@ walk only ends the restart and the grant is returned once. The assertion
 ``resume_of_live_grant`` checks that a resume never finds a parked grant that
 was already returned.
 
+From the cycle a restart is taken from ``nr_rtx`` until ``nr_dma`` takes a
+restart read or a walk is resumed, ``restart_read_wait`` is asserted, and
+``nr_dma`` holds the payload reads of the request lane and of ``nr_rdat`` at
+admission (``nr_dma`` datasheet, section 2.6). The first restart read then
+finds the host read channel nearly free. A restart that issues no read (a
+Read request, or one the slice pipeline drops) would otherwise hold them for
+good, so the wait ends after 64 cycles. A restart taken while an earlier
+walk is still reading ends its wait at that walk's next read. The
+assertions ``restart_wait_bound`` and ``restart_wait_start`` check the limit
+and the start. The port is listed in the following table.
+
+========================= ========= ==========================================
+Port                      Direction Meaning
+========================= ========= ==========================================
+``restart_read_wait``     out       A restart waits for its first payload read
+========================= ========= ==========================================
+
 1.7 RNR rewind
 --------------
 
@@ -567,18 +584,16 @@ First resent packet after the NAK, cycles              562
 
 A record costs the six cycles of the record reader of ``nr_rtx`` (three for
 the header and three for the SGE), which is the port rate for frames of 256
-bytes. ``perf_nak_restart`` measures 633 cycles against 680. It sends
-one-packet Writes, so no gather read of a later packet is in flight when the
-NAK arrives. With a 160 KB Write at PMTU
-4096 the request lane keeps up to eight 4 KB gather reads of later packets
-in flight, and the restart read's data returns on the host read channel
-behind them. ``perf_nak_window`` measures 617 cycles when the NAK meets no
-such read and up to 895 cycles (seed 9) when it follows eight of them, on
-both builds. The channel carries one beat a cycle, the same as the egress
-port, so the bound of 680 cycles would hold for every timing only if the
-lane kept fewer than about two 4 KB reads in flight per QP, which would cut
-one QP's Write rate to a quarter of the port or less (reasoned). The lane is
-not limited.
+bytes. ``perf_nak_restart`` (seed 1) measures 633 cycles against 680. That
+test sends one-packet Writes, so no gather read of a later packet is in
+flight when the NAK arrives. With a 160 KB Write at PMTU 4096 the request
+lane keeps up to eight 4 KB gather reads of later packets in flight. The
+host read channel carries one beat a cycle, so ``nr_dma`` admits them no
+faster than the channel returns them and holds them from a restart until
+its first read (``nr_dma`` datasheet, sections 2.6 and 8.5). The restart
+read then finds at most the rest of one gather read ahead of it. The lane
+itself is not limited, and ``perf_nak_window`` measures 617 to 650 cycles
+over seeds 1 to 16.
 
 Flush mode is run by ``flush_done_order`` (seed 1, PMTU 1024, ten WRs below
 the producer index at the move, fourteen posted after). The move is
