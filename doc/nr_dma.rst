@@ -610,7 +610,10 @@ The last column counts the payload reads issued in the 480 cycles before
 the NAK after this revision. The case in which the NAK is held until the
 request lane has issued eight full-page reads of later packets within one
 host read time (``+window_lost_packet=17 +window_nak_after_reads=8``) gives
-630 cycles on seeds 1 to 16.
+630 cycles on seeds 1 to 16. Seed 9 with the 17th packet lost and
+``+window_nak_hold`` from 0 to 63 gives 617 to 619 cycles, and with the
+lost packet from 18 to 39 and holds of 0, 21 and 42 cycles it gives 617 to
+658 cycles (130 runs, all within the bound).
 
 The worst figure, 650 cycles on seed 10, comes from a gather read issued on
 AR 18 cycles after the NAK, before ``nr_req`` had taken the restart, so the
@@ -619,6 +622,13 @@ not probed). The restart read, issued 31 cycles later, found 33 of its beats
 still ahead of it and returned from 562 cycles on. Seed 11 rose from 617 to
 641 cycles the same way. Before pacing, its gather reads had all returned
 before the NAK, because they had been issued in one burst earlier.
+
+The largest figure of the sweep, 658 cycles (18th packet lost, no hold),
+has a gather read on AR 26 cycles after the NAK and the restart read 23
+cycles later, so the hold begins less than 23 cycles before the restart
+read. A restart read can therefore find up to about 45 beats ahead of it,
+which puts the bound at about 662 cycles for a single QP (reasoned from
+the sweep, not proved).
 
 The flow probe of ``perf_nak_window`` seed 9 for engine A, from one host
 read time before the NAK to the resent packet, gives the following figures
