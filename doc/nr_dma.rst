@@ -631,27 +631,31 @@ which puts the bound at about 662 cycles for a single QP (reasoned from
 the sweep, not proved).
 
 The flow probe of ``perf_nak_window`` seed 9 for engine A, from one host
-read time before the NAK to the resent packet, gives the following figures
-after this revision, as percentages of the 1,072 cycles of the window.
+read time before the NAK to the resent packet, gives the following figures,
+as percentages of the cycles of the window (1,360 cycles before, 1,072
+after).
 
-=============================================== ===============
-Figure                                          Engine A
-=============================================== ===============
-``m_axi_ar`` transfer, idle                     1.59, 98.41
-``m_axi_r`` transfer                            77.52
-``dma_rd_req gather`` blocked                   56.90
-``dma_rd_data gather`` transfer                 71.08
-``dma_rd_data restart`` transfer                6.53
-Host read beats ahead of R, average and peak    33.00, 112
-Host read beats in flight, average and peak     417.51, 551
-=============================================== ===============
+=============================================== ============ ============
+Figure                                          Before       After
+=============================================== ============ ============
+``m_axi_ar`` transfer, idle                     1.32, 98.68  1.59, 98.41
+``m_axi_r`` transfer                            80.51        77.52
+``dma_rd_req gather`` blocked                   42.35        56.90
+``dma_rd_data gather`` transfer                 56.25        71.08
+``dma_rd_data restart`` transfer                5.29         6.53
+Host read beats ahead of R, average and peak    117.32, 366  33.00, 112
+Host read beats in flight, average and peak     474.66, 692  417.51, 551
+Beats in the reorder buffer, average and peak   126.67, 327  6.49, 9
+=============================================== ============ ============
 
-The gather request now waits at the port of this unit, and no more than one
-gather read is ahead of R when the restart read is issued. The probe of the
-run before this revision was not taken, because the test printed no probe
-then. Its read log shows eight gather reads issued 17 to
-44 cycles apart, from 312 to 165 cycles before the NAK, whose data held R
-from 168 to 680 cycles after it.
+Before, up to 366 beats were queued at the host and the restart read waited
+behind them. After, the gather request waits at the port of this unit, and
+no more than one gather read is ahead of R when the restart read is issued.
+
+The eight-reads case gave 673 to 1,119 cycles before this revision and
+missed the bound on 12 of seeds 1 to 16. On seed 13 the gate of the test
+never opened, because only five later reads fell within one host read
+time. After it, every seed gives 630 cycles.
 
 The other figures of the README were measured on the same build with the
 suite lines of their tests, against the figures of the build before. They
