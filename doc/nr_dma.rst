@@ -450,6 +450,14 @@ Reads of each sharer while ``WQE`` is stopped   42 to 54 (shipped), 17 or 18
                                                 (reduced), seeds 1 to 3
 =============================================== ===================================
 
+The bench also raises ``payload_hold`` now and then for 1 to 64 cycles, in
+about 5,000 to 5,900 cycles of each run. With read pacing and these holds,
+seeds 1 to 3 pass at both sizes (``dv/scripts/nr_run_suite.sh build nr_dma
+n``), and the sharers finish 44 to 59 reads each while ``WQE`` is stopped at
+the shipped size and 16 to 20 at the reduced size. The bench checks no
+pacing figure of its own, so pacing is checked there only by the
+assertions of section 2.6.
+
 At the reduced size the two sharers take turns on the shared reserve, one
 turn per host read or so. The turns are needed because a sharer that kept
 the reserve while it held more blocks would let ``GATHER`` keep it, and
