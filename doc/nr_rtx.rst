@@ -443,7 +443,9 @@ timer is armed as follows.
   message), and the next sent report arms it.
 * The first hold of a response that is progress behind a placing Read
   (section 2.2) arms it again.
-* A restart arms it when it is not armed.
+* A restart arms it when it is not armed, and a sequence-error NAK or
+  read-response gap whose acknowledge pass is progress arms it again as any
+  such pass does, although the pass ends in a restart.
 
 It is cancelled by the first drop pass of an RNR rewind, by a halt and by a
 move to SQE or Error. A Read whose responses take longer than the timeout

@@ -273,7 +273,14 @@ module nr_rtx_loop
     end
 
     case (action)
+      // A NAK that is also progress arms the timer again with its whole
+      // timeout, and the restart arms it when it is idle.
       END_RESTART: begin
+        if ((progress || lp.refill) && ns.list_valid && !s.rnr_wait && psn_ge(
+                s.sent_psn, ns.una
+            )) begin
+          arm_ack();
+        end
         if (s.list_valid) begin
           restart_push           = 1'b1;
           restart_data.slot      = lp.slot;
