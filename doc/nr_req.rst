@@ -243,6 +243,18 @@ both lanes have a report, except that a request-lane report already offered
 and stalled keeps the port until ``nr_rtx`` takes it, so an offered report
 never changes under a stall.
 
+A request-lane descriptor that is offered when a restart of its slot bumps
+the epoch stays offered and is sent, and the restart resends that packet as
+well. ``nr_pkt`` serves the retransmission lane first, so the resend's copy
+could leave ahead of it. While such a stale offer waits, the request lane
+raises ``stale_offer`` one cycle late, and the retransmission lane starts no
+new offer (``offer_hold``). A retransmission descriptor already offered stays
+offered. With the retransmission lane idle, ``nr_pkt`` takes the request
+lane behind ACK frames and at most one response frame, so the hold delays a
+resend by about two frames at most. Later packets of the slot are dropped as
+stale, so a resend never waits behind them. The assertion ``offer_held``
+checks that no new offer starts during a hold.
+
 1.6 Restart
 -----------
 

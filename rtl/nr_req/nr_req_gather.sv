@@ -68,6 +68,10 @@ module nr_req_gather
     input  logic     sent_ready,
     output nr_sent_t sent,
 
+    // Offer of an older epoch waiting for the port, and a hold on new offers
+    output logic stale_offer,
+    input  logic offer_hold,
+
     // Current epoch and oldest unacknowledged PSN of the head packet's
     // slot, read one cycle later
     output nr_slot_t              epoch_slot,
@@ -771,6 +775,8 @@ module nr_req_gather
       .sent_valid   (sent_valid),
       .sent_ready   (sent_ready),
       .sent         (sent),
+      .stale_offer  (stale_offer),
+      .offer_hold   (offer_hold),
       .epoch_slot   (epoch_slot),
       .epoch_value  (epoch_value),
       .una_psn      (una_psn),

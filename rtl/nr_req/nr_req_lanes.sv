@@ -187,6 +187,7 @@ module nr_req_lanes
   logic         normal_sent_valid;
   logic         normal_sent_ready;
   nr_sent_t     normal_sent;
+  logic         normal_stale_offer;
   logic         normal_error;
   nr_req_fail_t normal_error_info;
 
@@ -236,6 +237,8 @@ module nr_req_lanes
       .sent_valid    (normal_sent_valid),
       .sent_ready    (normal_sent_ready),
       .sent          (normal_sent),
+      .stale_offer   (normal_stale_offer),
+      .offer_hold    (1'b0),
       .epoch_slot    (normal_epoch_slot),
       .epoch_value   (normal_epoch),
       .una_psn       ('0),
@@ -317,6 +320,10 @@ module nr_req_lanes
   logic           rtx_sent_valid;
   logic           rtx_sent_ready;
   nr_sent_t       rtx_sent;
+  // The request lane is never held, so the resend lane's flag is not used
+  // verilator lint_off UNUSEDSIGNAL
+  logic           rtx_stale_offer_unused;
+  // verilator lint_on UNUSEDSIGNAL
 
   nr_req_restart #(
       .msg_t       (msg_t),
@@ -405,6 +412,8 @@ module nr_req_lanes
       .sent_valid    (rtx_sent_valid),
       .sent_ready    (rtx_sent_ready),
       .sent          (rtx_sent),
+      .stale_offer   (rtx_stale_offer_unused),
+      .offer_hold    (normal_stale_offer),
       .epoch_slot    (rtx_epoch_slot),
       .epoch_value   (rtx_epoch),
       .una_psn       (rtx_una_psn),

@@ -44,6 +44,10 @@ module nr_req_txbuf
     input  logic     sent_ready,
     output nr_sent_t sent,
 
+    // Offer of an older epoch waiting for the port, and a hold on new offers
+    output logic stale_offer,
+    input  logic offer_hold,
+
     // Current epoch and oldest unacknowledged PSN of the head packet's
     // slot, read one cycle later
     output nr_slot_t              epoch_slot,
@@ -253,13 +257,27 @@ module nr_req_txbuf
   assign cand_drop    = cand_ready && !offer_q && row_job_push_ready &&
       (cand_stale || cand_acked || cand_failed);
   assign cand_send    = cand_ready && (offer_q ||
-      (!cand_drop && sent_push_ready && row_job_push_ready && beat_job_push_ready));
+      (!cand_drop && !offer_hold && sent_push_ready && row_job_push_ready &&
+       beat_job_push_ready));
   assign cand_leaving = cand_drop || (cand_send && tx_desc_ready);
 
   assign tx_desc_valid = cand_send;
   assign tx_desc = cand_q.desc;
   assign head_pop = head_valid && (!cand_valid_q || cand_leaving);
   assign done_pop = cand_leaving && (cand_q.desc.pay_len != '0);
+
+  // A restart resends every record of its slot, including a packet that
+  // was offered before the restart and still waits for the port. Such an
+  // offer is flagged so that the retransmission lane starts no new offer
+  // until the port has taken it, because the resend's copy would otherwise
+  // leave first and the old packet would follow it as a duplicate.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_offer <= 1'b0;
+    end else begin
+      stale_offer <= cand_send && !tx_desc_ready && cand_stale;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,6 +535,10 @@ module nr_req_txbuf
   one_row_read :
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !read_pending_q)
   else $error("nr_req_txbuf row read while one is landing");
+
+  offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_hold |-> !(tx_desc_valid && !offer_q))
+  else $error("nr_req_txbuf new offer during a hold");
 
   row_job_room :
   assert property (@(posedge clk) disable iff (!rst_n)
