@@ -649,6 +649,13 @@ figures).
   the tracker ignores. Moving the request to the read progress of its slot
   as it leaves would need that progress from ``nr_rtx`` beside the oldest
   unacknowledged PSN.
+* The hold on new resend offers (1.5) stops the whole retransmission lane, so
+  a stale request-lane offer of one QP also delays the resends of other QPs,
+  by about two frames at most. It takes effect about three cycles after the
+  epoch change that makes the offer stale. A resend of the same slot cannot be
+  offered that soon, because its walk reads the record first, but no assertion
+  checks the order of the two copies. Only the restart check of the testbench,
+  at the transmit port, would see them leave out of order.
 * The epoch and oldest unacknowledged PSN reads are one cycle old, so a
   packet read in the cycle of an epoch change or an acknowledge can still
   leave, and a descriptor already offered is sent even if an acknowledge
