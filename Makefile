@@ -20,7 +20,7 @@ ASAP7_F     := rtl/asap7_models.f
 VFLAGS      := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
                --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test soak unit top top_asap7 model formal mutants coverage synth gls pnr clean
+.PHONY: all lint elab test soak unit top top_asap7 top_reduced top_reduced_asap7 model formal mutants coverage synth gls pnr clean
 
 all: lint elab test
 
@@ -66,18 +66,24 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRCS) $(UNIT_MK) $(shell find dv/unit 
 # Top-level testbench: both engines, link, host models, driver and reference model.
 # Verilator would otherwise join its output into JOBS files, which puts the
 # test sequences in one file with design code and compiles them optimized.
-# top_asap7 is the same testbench on the ASAP7 macro build.
+# top_asap7 is the same testbench on the ASAP7 macro build. top_reduced and
+# top_reduced_asap7 build both engines at the layout configuration
+# (NR_CFG_REDUCED). They are not part of CI.
 # The design code is compiled at -O1, which GCC compiles about three times
 # faster than -O2 for a simulation about 13 % slower, to keep CI short on few
 # cores. TOP_OPT=-O2 gives the faster simulation for long runs.
 TOP_BIN       := $(BUILD)/top/Vnr_tb_top
 TOP_ASAP7_BIN := $(BUILD)/top_asap7/Vnr_tb_top
+TOP_RED_BIN   := $(BUILD)/top_reduced/Vnr_tb_top
+TOP_RED7_BIN  := $(BUILD)/top_reduced_asap7/Vnr_tb_top
 TOP_OPT       ?= -O1
 
 $(TOP_ASAP7_BIN): TOP_DEFINES := +define+NR_ASAP7 $(shell cat $(ASAP7_F))
-$(TOP_ASAP7_BIN): $(ASAP7_F) $(shell cat $(ASAP7_F))
+$(TOP_RED_BIN):   TOP_DEFINES := +define+NR_TB_REDUCED
+$(TOP_RED7_BIN):  TOP_DEFINES := +define+NR_TB_REDUCED +define+NR_ASAP7 $(shell cat $(ASAP7_F))
+$(TOP_ASAP7_BIN) $(TOP_RED7_BIN): $(ASAP7_F) $(shell cat $(ASAP7_F))
 
-$(TOP_BIN) $(TOP_ASAP7_BIN): $(BUILD)/%/Vnr_tb_top: dv/tb/tb.f $(RTL_SRCS) \
+$(TOP_BIN) $(TOP_ASAP7_BIN) $(TOP_RED_BIN) $(TOP_RED7_BIN): $(BUILD)/%/Vnr_tb_top: dv/tb/tb.f $(RTL_SRCS) \
     $(shell find dv/tb dv/refmodel -type f 2>/dev/null)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --output-groups 0 -Irtl/common $(TOP_DEFINES) $(RTL_SRCS) \
@@ -91,9 +97,14 @@ top: $(TOP_BIN)
 
 top_asap7: $(TOP_ASAP7_BIN)
 
+top_reduced: $(TOP_RED_BIN)
+
+top_reduced_asap7: $(TOP_RED7_BIN)
+
 # make test runs the whole suite; make test TEST=name SEED=n runs one test.
-# One test builds the macro top only when its name ends in @asap7.
-TEST_TOPS   := top $(if $(TEST),$(if $(findstring @asap7,$(TEST)),top_asap7),top_asap7)
+# A name ending in @asap7, @reduced or @reduced_asap7 runs on that build.
+TEST_BUILD  := $(if $(findstring @,$(TEST)),top_$(lastword $(subst @, ,$(TEST))),top)
+TEST_TOPS   := $(if $(TEST),$(TEST_BUILD),top top_asap7)
 
 test: unit $(TEST_TOPS)
 	dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"

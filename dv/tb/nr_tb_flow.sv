@@ -7,7 +7,7 @@
 module nr_tb_flow
   import nr_pkg::*;
 #(
-    parameter int unsigned Slots = NR_CFG_DEFAULT.num_slots
+    parameter int unsigned Slots = nr_tb_pkg::EngineCfg.num_slots
 ) (
     input logic clk,
     input logic core_rst_n,

@@ -89,7 +89,9 @@ module nr_tb_node #(
   // Engine
   // ---------------------------------------------------------------------------
 
-  nr_top u_dut (
+  nr_top #(
+      .Cfg(EngineCfg)
+  ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_axil_awaddr   (s_axil_awaddr),

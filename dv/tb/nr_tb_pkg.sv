@@ -10,6 +10,13 @@ package nr_tb_pkg;
 
   localparam int unsigned ClockPeriodPs = 2500;
 
+  // NR_TB_REDUCED builds both engines at the layout configuration
+`ifdef NR_TB_REDUCED
+  localparam nr_pkg::nr_cfg_t EngineCfg = nr_pkg::NR_CFG_REDUCED;
+`else
+  localparam nr_pkg::nr_cfg_t EngineCfg = nr_pkg::NR_CFG_DEFAULT;
+`endif
+
   typedef byte unsigned nr_tb_bytes_t[$];
 
   typedef enum bit {
