@@ -474,11 +474,8 @@ package nr_tb_chk_pkg;
     endfunction
 
     local function longint unsigned ack_timeout(int engine, nr_tb_qp qp);
-      longint unsigned ticks;
       if (qp.timeout == 0) return 0;
-      ticks = (64'd1 << qp.timeout) >> 7;
-      if (ticks == 0) ticks = 1;
-      return ticks * 64'(env.drivers[engine].ack_tick);
+      return 64'(env.drivers[engine].ack_ticks[qp.timeout]) * 64'(env.drivers[engine].ack_tick);
     endfunction
 
     // The earliest cycle at which a request whose first beat left at cycle

@@ -456,6 +456,7 @@ package nr_tb_drv_pkg;
     bit                     check_events;
     logic            [31:0] mailbox[int];
     int unsigned            ack_tick;
+    int unsigned            ack_ticks       [32];
 
     // Posted commands
     bit                     posting;
@@ -487,6 +488,9 @@ package nr_tb_drv_pkg;
       engine.write32(addr, data, resp);
       if (resp != 2'b00) fail($sformatf("engine %s: write of %h answered %0d", name(), addr, resp));
       if (addr == RegAckTick) ack_tick = data;
+      if (addr >= RegAckTimerTable && addr < RegAckTimerTable + 20'd128) begin
+        ack_ticks[(addr-RegAckTimerTable)/4] = data;
+      end
     endtask
 
     task read_reg(logic [19:0] addr, output logic [31:0] data);

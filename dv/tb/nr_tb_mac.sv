@@ -44,6 +44,7 @@ module nr_tb_mac #(
   bit              pace;
   int unsigned     tx_hold_cycles;
   int unsigned     tx_hold_period;
+  int unsigned     rx_idle_per_mille;
 
   longint unsigned cycle;
   int unsigned     tx_frame_count;
@@ -64,6 +65,7 @@ module nr_tb_mac #(
     pace               = plusarg_int("mac_pace", 1) != 0;
     tx_hold_cycles     = int'(plusarg_int("mac_tx_hold_cycles", 0));
     tx_hold_period     = int'(plusarg_int("mac_tx_hold_period", 0));
+    rx_idle_per_mille  = int'(plusarg_int("mac_rx_idle_per_mille", 0));
   end
 
   // TX ready stays low for the first cycles of every period
@@ -74,6 +76,11 @@ module nr_tb_mac #(
 
   function automatic void set_tx_stall_per_mille(int unsigned per_mille);
     tx_stall_per_mille = per_mille;
+  endfunction
+
+  // RX tvalid stays low in this share of the cycles, inside frames too
+  function automatic void set_rx_idle_per_mille(int unsigned per_mille);
+    rx_idle_per_mille = per_mille;
   endfunction
 
   // Starts a new measurement window for the TX counters
@@ -179,6 +186,7 @@ module nr_tb_mac #(
   int unsigned     rx_beat;
   longint unsigned rx_backlog;
   bit              rx_ready_seen;
+  bit              rx_idle;
 
   function automatic void rx_push(nr_tb_frame frame);
     rx_queue.push_back(frame);
@@ -234,7 +242,8 @@ module nr_tb_mac #(
           rx_active  = rx_frame.length != 0;
           rx_backlog = pace ? wire_bits(rx_frame.length) : 0;
         end
-        if (rx_active) begin
+        rx_idle = rx_idle_per_mille != 0 && rng.chance(rx_idle_per_mille);
+        if (rx_active && !rx_idle) begin
           bytes = rx_beat_bytes();
           data  = rx_frame.beats[rx_beat];
           if (bytes < BeatBytes) data &= {512{1'b1}} >> (8 * (BeatBytes - bytes));

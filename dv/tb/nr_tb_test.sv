@@ -160,10 +160,61 @@ module nr_tb_test;
     end
   endtask
 
+  // With +buffer_pool_kb=n, buffers without a given VA or key are carved
+  // from one MR of n KB per engine and PD that has every access right. A
+  // run then registers a few keys, which the layout configuration (64 keys)
+  // needs for tests that register a key per buffer.
+  nr_tb_buffer     pools      [int];
+  longint unsigned pool_cursor[int];
+
+  task automatic pool_buffer(input int engine, input int unsigned length, input int pd,
+                             input bit aligned, output nr_tb_buffer result);
+    int id;
+    int unsigned bytes;
+    int first;
+    int last;
+    longint unsigned va;
+    nr_tb_buffer pool;
+    id = 65536 * engine + pd;
+    if (!pools.exists(id)) begin
+      bytes = 1024 * int'(plusarg_int("buffer_pool_kb", 0));
+      env.drivers[engine].reg_buffer(pool, va_cursor[engine], bytes,
+                                     AccLocalWrite | AccRemoteWrite | AccRemoteRead |
+                                     AccRemoteAtomic, pd);
+      va_cursor[engine] = (va_cursor[engine] + 64'(bytes) + 64'h2000) & ~64'hfff;
+      pools[id] = pool;
+      pool_cursor[id] = pool.va;
+    end
+    pool = pools[id];
+
+    // Same offsets and gaps as a buffer of its own
+    va = pool_cursor[id] + (aligned ? 0 : 64'(env.rng.below(4096)));
+    pool_cursor[id] = (va + 64'(length) + 64'h2000) & ~64'hfff;
+    if (va + 64'(length) > pool.va + 64'(pool.length)) begin
+      fail($sformatf("engine %0d: buffer pool of PD %0d is used up", engine, pd));
+      return;
+    end
+    result = new;
+    result.engine = engine;
+    result.va = va;
+    result.length = length;
+    result.key = pool.key;
+    result.pd = pd;
+    result.access = pool.access;
+    result.table_base = pool.table_base;
+    first = int'(((va & ~64'hfff) - pool.va) >> 12);
+    last = int'(((va + 64'(length == 0 ? 1 : length) - 1) - pool.va) >> 12);
+    for (int i = first; i <= last; i++) result.pages.push_back(pool.pages[i]);
+  endtask
+
   // A buffer at a random byte offset into a fresh VA range of the engine
   task automatic buffer(input int engine, input int unsigned length, input int access,
                         output nr_tb_buffer result, input int pd = 7, input bit aligned = 1'b0,
                         input longint unsigned va = 0, input int unsigned key = 0);
+    if (va == 0 && key == 0 && plusarg_int("buffer_pool_kb", 0) != 0) begin
+      pool_buffer(engine, length, pd, aligned, result);
+      return;
+    end
     if (va == 0) begin
       va = va_cursor[engine] + (aligned ? 0 : 64'(env.rng.below(4096)));
       va_cursor[engine] = (va + 64'(length) + 64'h2000) & ~64'hfff;

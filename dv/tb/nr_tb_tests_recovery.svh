@@ -852,13 +852,17 @@
     end
   endtask
 
-  // Copies of A's Read requests taken at B's receive port, and the cycles
-  // from each to B's first response at that PSN on its transmit port
+  // Copies of A's Read requests taken at B's receive port, the cycles from
+  // each to B's first response at that PSN on its transmit port, and how
+  // many got their last response from B after they arrived
   class read_answer_watch extends nr_tb_port_observer;
     int unsigned     peer   [int unsigned];
+    int unsigned     mtu    [int unsigned];
     longint unsigned asked  [longint unsigned];
+    longint unsigned ends   [longint unsigned];
     longint unsigned delays [$];
     int unsigned     copies;
+    int unsigned     full;
 
     local function longint unsigned key(int unsigned qpn, int unsigned psn);
       return {8'd0, qpn[23:0], 8'd0, psn[23:0]};
@@ -869,13 +873,28 @@
       longint unsigned k;
       if (engine != 1) return;
       if (!transmit && info.opcode == 8'h0c && peer.exists(info.dest_qpn)) begin
+        int unsigned requester;
+        int unsigned count;
         copies++;
-        k = key(peer[info.dest_qpn], info.psn);
+        requester = peer[info.dest_qpn];
+        k = key(requester, info.psn);
         if (!asked.exists(k)) asked[k] = info.last_cycle;
-      end else if (transmit && (info.opcode == 8'h0d || info.opcode == 8'h10)) begin
+
+        // Last response of this copy
+        count = (info.dma_length + mtu[requester] - 1) / mtu[requester];
+        if (count == 0) count = 1;
+        k = key(requester, (info.psn + count - 1) & 32'h00ff_ffff);
+        if (!ends.exists(k)) ends[k] = info.last_cycle;
+      end else if (transmit) begin
         k = key(info.dest_qpn, info.psn);
 
         // A response that began before the copy arrived answers an earlier one
+        if ((info.opcode == 8'h0f || info.opcode == 8'h10) && ends.exists(k) &&
+            info.first_cycle >= ends[k]) begin
+          full++;
+          ends.delete(k);
+        end
+        if (info.opcode != 8'h0d && info.opcode != 8'h10) return;
         if (!asked.exists(k) || info.first_cycle < asked[k]) return;
         delays.push_back(info.first_cycle - asked[k]);
         asked.delete(k);
@@ -888,8 +907,8 @@
       sorted.sort();
       if (sorted.size() == 0) return $sformatf("B took %0d copies of A's Read requests and answered none", copies);
       return $sformatf(
-          "B took %0d copies of A's Read requests and sent a first response to %0d, after %0d cycles at the median and %0d at most",
-          copies, sorted.size(), sorted[sorted.size()/2], sorted[sorted.size()-1]);
+          "B took %0d copies of A's Read requests and sent a first response to %0d, after %0d cycles at the median and %0d at most, and a last response to %0d",
+          copies, sorted.size(), sorted[sorted.size()/2], sorted[sorted.size()-1], full);
     endfunction
   endclass
 
@@ -916,12 +935,24 @@
   // its doorbells room_delay cycles after B, so that the buffer is already
   // full when the first Read is answered. Nothing is lost on the link, so
   // every WR must complete with SUCCESS and no QP may end in RETRY_EXC_ERR.
+  //
+  // The other knobs default to the form above. room_send_min is the
+  // smallest Send of B. With room_peer_mixed a third of B's WRs are Sends,
+  // the rest Writes, Reads and atomics of the sizes of A's.
+  // room_read_share is the share of Reads in A's WRs (per mille), and a
+  // room_read_bytes of 0 draws Reads with the sizes of the other WRs.
+  // room_write_jitter adds up to that many cycles to each of A's host
+  // writes. With room_ack_cycles_max each pair
+  // takes its own ACK timeout code, loaded into the top codes of both timer
+  // tables with a duration drawn from room_ack_cycles to room_ack_cycles_max.
+  // room_rx_idle holds A's receive stream idle in that share of the cycles.
   task automatic test_rx_room_read_resend();
     nr_tb_qp qa[$];
     nr_tb_qp qb[$];
     nr_tb_qp a;
     nr_tb_qp b;
     int ops[$];
+    int peer_ops[$];
     int opcode;
     int pairs;
     int sends;
@@ -931,6 +962,14 @@
     int unsigned mtu;
     int unsigned send_bytes;
     int unsigned read_bytes;
+    int unsigned send_min;
+    int unsigned read_share;
+    int unsigned ack_cycles;
+    int unsigned ack_cycles_max;
+    int unsigned tick;
+    int unsigned ticks;
+    int code;
+    bit peer_mixed;
     int pace;
     read_answer_watch watch;
     read_answer_report watch_report;
@@ -942,12 +981,18 @@
     requests = int'(plusarg_int("room_requests", 24));
     send_bytes = int'(plusarg_int("room_send_bytes", 8192));
     read_bytes = int'(plusarg_int("room_read_bytes", 16384));
+    send_min = int'(plusarg_int("room_send_min", 1));
+    read_share = int'(plusarg_int("room_read_share", 500));
+    peer_mixed = plusarg_int("room_peer_mixed", 0) != 0;
+    ack_cycles = int'(plusarg_int("room_ack_cycles", 2048));
+    ack_cycles_max = int'(plusarg_int("room_ack_cycles_max", 0));
+    tick = int'(plusarg_int("ack_tick", 64));
 
     start_env();
     env.create_cqs(3, 4, 12);
 
     retry_check.answers_kept = '{1'b1, 1'b1};
-    timeout = ack_timeout_code(plusarg_int("room_ack_cycles", 2048));
+    timeout = ack_timeout_code(ack_cycles);
 
     // Pairs, B's QPs paced
     watch = new;
@@ -963,11 +1008,25 @@
       a.ipv6 = env.rng.chance(500);
       a.timeout = timeout;
       b.timeout = timeout;
+
+      // Own timeout code of the pair
+      if (ack_cycles_max > ack_cycles) begin
+        code = 31 - i;
+        ticks = (env.rng.range(ack_cycles, ack_cycles_max) + tick - 1) / tick;
+        for (int e = 0; e < 2; e++) begin
+          env.drivers[e].write_reg(RegAckTimerTable + 20'(4 * code), ticks);
+        end
+        a.timeout = code;
+        b.timeout = code;
+        $display("[test] pair %h-%h ACK timeout code %0d, %0d ticks of %0d cycles", a.qpn, b.qpn,
+                 code, ticks, tick);
+      end
       a.sq_psn = pick_psn();
       b.sq_psn = pick_psn();
       b.static_rate = pace;
       env.connect(a, b);
       watch.peer[b.qpn] = a.qpn;
+      watch.mtu[a.qpn] = a.mtu_bytes();
       $display("[test] pair %h-%h PMTU %0d %s SQ PSNs %06x and %06x", a.qpn, b.qpn, a.mtu_bytes(),
                a.ipv6 ? "IPv6" : "IPv4", a.sq_psn, b.sq_psn);
       qa.push_back(a);
@@ -976,17 +1035,24 @@
 
     // WRs of both engines
     ops = {WqeSend, WqeWrite, WqeFetchAdd, WqeCmpSwap};
+    peer_ops = {WqeSend, WqeSend, WqeWrite, WqeRead, WqeFetchAdd, WqeCmpSwap};
     for (int m = 0; m < sends || m < requests; m++) begin
       foreach (qa[i]) begin
         if (m < sends) begin
-          message(qb[i], qa[i], WqeSend, env.rng.range(1, send_bytes), int'(env.rng.range(1, 4)),
-                  1'b1, 0, 1'b1, 1'b0);
+          opcode = peer_mixed ? peer_ops[env.rng.below(peer_ops.size())] : WqeSend;
+          if (opcode == WqeSend) length = env.rng.range(send_min, send_bytes);
+          else length = env.rng.chance(125) ? env.rng.range(1, 20000) : env.rng.range(1, 2000);
+          message(qb[i], qa[i], opcode, length, int'(env.rng.range(1, 4)), 1'b1, 0, 1'b1, 1'b0);
         end
         if (m >= requests) continue;
         mtu = qa[i].mtu_bytes();
-        if (env.rng.chance(500)) begin
+        if (env.rng.chance(read_share)) begin
           opcode = WqeRead;
-          length = env.rng.range(mtu + 1, read_bytes > mtu + 1 ? read_bytes : mtu + 1);
+          if (read_bytes == 0) begin
+            length = env.rng.chance(125) ? env.rng.range(1, 20000) : env.rng.range(1, 2000);
+          end else begin
+            length = env.rng.range(mtu + 1, read_bytes > mtu + 1 ? read_bytes : mtu + 1);
+          end
         end else begin
           opcode = ops[env.rng.below(ops.size())];
           length = env.rng.chance(125) ? env.rng.range(1, 20000) : env.rng.range(1, 2000);
@@ -1000,8 +1066,9 @@
     nr_tb_top.u_node_a.u_mem.set_interleave(1'b1);
     nr_tb_top.u_node_a.u_mem.set_holds(2000, int'(plusarg_int("room_write_hold", 5000)),
                                        int'(plusarg_int("room_hold_period", 20000)));
-    nr_tb_top.u_node_a.u_mem.set_jitter(560, 0);
+    nr_tb_top.u_node_a.u_mem.set_jitter(560, int'(plusarg_int("room_write_jitter", 0)));
     nr_tb_top.u_node_a.u_mac.set_tx_hold(3000, 20000);
+    nr_tb_top.u_node_a.u_mac.set_rx_idle_per_mille(int'(plusarg_int("room_rx_idle", 0)));
     engines[0].mem_set_latency(40, int'(plusarg_int("room_write_latency", 8000)));
     engines[1].mem_set_latency(40, 100);
 
