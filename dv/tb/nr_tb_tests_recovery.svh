@@ -945,6 +945,7 @@
   // writes. With room_ack_cycles_max each pair
   // takes its own ACK timeout code, loaded into the top codes of both timer
   // tables with a duration drawn from room_ack_cycles to room_ack_cycles_max.
+  // room_peer_ack_cycles gives B's QPs an ACK timeout of their own.
   // room_rx_idle holds A's receive stream idle in that share of the cycles.
   task automatic test_rx_room_read_resend();
     nr_tb_qp qa[$];
@@ -966,6 +967,7 @@
     int unsigned read_share;
     int unsigned ack_cycles;
     int unsigned ack_cycles_max;
+    int unsigned peer_ack_cycles;
     int unsigned tick;
     int unsigned ticks;
     int code;
@@ -986,6 +988,7 @@
     peer_mixed = plusarg_int("room_peer_mixed", 0) != 0;
     ack_cycles = int'(plusarg_int("room_ack_cycles", 2048));
     ack_cycles_max = int'(plusarg_int("room_ack_cycles_max", 0));
+    peer_ack_cycles = int'(plusarg_int("room_peer_ack_cycles", 0));
     tick = int'(plusarg_int("ack_tick", 64));
 
     start_env();
@@ -1021,6 +1024,7 @@
         $display("[test] pair %h-%h ACK timeout code %0d, %0d ticks of %0d cycles", a.qpn, b.qpn,
                  code, ticks, tick);
       end
+      if (peer_ack_cycles != 0) b.timeout = ack_timeout_code(peer_ack_cycles);
       a.sq_psn = pick_psn();
       b.sq_psn = pick_psn();
       b.static_rate = pace;
