@@ -20,7 +20,7 @@ ASAP7_F     := rtl/asap7_models.f
 VFLAGS      := --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
                --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test soak unit top top_asap7 top_reduced top_reduced_asap7 model formal mutants coverage synth gls pnr clean
+.PHONY: all lint elab test soak reduced unit top top_asap7 top_reduced top_reduced_asap7 model formal mutants coverage synth gls pnr clean
 
 all: lint elab test
 
@@ -120,6 +120,11 @@ soak: top
 	  dv/tests/cases/soak.txt >$(BUILD)/soak.txt
 	NR_SUITE=$(BUILD)/soak.txt NR_UNITS=0 NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
 	  NR_TEST_CPU_LIMIT=$(SOAK_TIMEOUT) dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
+
+# The room case of rx_room_read_resend at the layout configuration, outside
+# CI. make reduced TEST=name@reduced SEED=n runs one line.
+reduced: top_reduced
+	NR_SUITE=dv/tests/cases/reduced.txt NR_UNITS=0 dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -32,6 +32,7 @@ Plusarg                           Default         Effect
 ``mac_tx_stall_per_mille``        0               Chance of ``tready`` low on the transmit stream
 ``mac_tx_hold_cycles``            0               Cycles at the start of each period with ``tready`` low
 ``mac_tx_hold_period``            0               Period of the transmit hold (0 for none)
+``mac_rx_idle_per_mille``         0               Chance of ``tvalid`` low on the receive stream, inside frames too
 ``msix_stall_per_mille``          200             Chance of ``msix_ready`` low
 ``axil_delay_max``                3               Largest random delay of an AXI4-Lite channel
 ``link_*_per_mille``              0               Random drop, duplicate, delay and ICRC damage per frame
@@ -48,6 +49,7 @@ Plusarg                           Default         Effect
 ``probe_qpn``                     0               Probed QPN, in decimal
 ``flow_period``                   256             Cycles between snapshots of the flow probe
 ``soak_flow_cycle``               0               First cycle of a 12,000-cycle flow table in any test
+``buffer_pool_kb``                0               Size of one MR per engine and PD that buffers are cut from
 ================================  ==============  ==========================================================
 
 A context probe prints the non-zero ``COUNTERS`` of both engines. It then
@@ -582,7 +584,9 @@ Test                               What it checks
                                    ``room_sends``, ``room_requests``, ``room_send_bytes``,
                                    ``room_read_bytes``, ``room_pace_code``,
                                    ``room_write_latency``, ``room_write_hold``,
-                                   ``room_hold_period``, ``room_ack_cycles``, ``room_delay``)
+                                   ``room_hold_period``, ``room_ack_cycles``, ``room_delay``).
+                                   Further plusargs, all off by default, give the form run at
+                                   the layout configuration (section 4.6)
 ``atomic_answer_lost``             A Write, an atomic, a Send, a 14,884-byte Write and a Send on
                                    one drawn pair with retry count 7, rung together. The atomic
                                    acknowledge is lost on the link a drawn 1 to 6 times while B
@@ -1241,6 +1245,93 @@ Testbench                Cycle limit
 ``nr_rtx``               500,000
 ``nr_tmr``               2,000,000
 =======================  ==============
+
+4.6 Layout configuration
+------------------------
+
+``top_reduced`` is the top-level testbench with both engines built at
+``NR_CFG_REDUCED`` (define ``NR_TB_REDUCED``), and ``top_reduced_asap7``
+adds the macro models as ``top_asap7`` does. A suite line whose name ends in
+``@reduced`` or ``@reduced_asap7`` runs on that build. Neither build is run
+in CI. The layout configuration has 64 keys, 64 context slots, 16 CQs and an
+8 KB RX buffer beside the 8 KB answer area, so a test that registers a key
+for every buffer needs ``+buffer_pool_kb``. Of the suite, only
+``send_basic`` has been run on it.
+
+``make reduced`` runs the list ``dv/tests/cases/reduced.txt`` on
+``top_reduced``. Its lines are ``rx_room_read_resend`` in the form below, in
+which the Sends of B fill the RX buffer of A on a perfect link while A's
+Reads are answered. The plusargs of the form are given in the following
+table.
+
+============================  ===========  ===================================================
+Plusarg                       Value        Effect
+============================  ===========  ===================================================
+``buffer_pool_kb``            16384        Buffers cut from one MR per engine
+``room_pairs``                6            Pairs
+``room_sends``                60           Sends of B on each pair, each with its receive WR
+``room_send_min``             0            Smallest Send of B
+``room_send_bytes``           5000         Largest Send of B
+``room_peer_mixed``           0 or 1       A third of B's WRs Sends, the rest Writes, Reads
+                                           and atomics of the sizes of A's
+``room_requests``             24           WRs of A on each pair
+``room_read_share``           250          Reads among A's WRs (per mille)
+``room_read_bytes``           0            Reads of up to 2,000 bytes, one in eight up to
+                                           20,000, as A's other WRs
+``room_ack_cycles``           2304         Shortest ACK timeout of a pair
+``room_ack_cycles_max``       3328         Longest ACK timeout of a pair
+``room_write_latency``        40           Shortest write latency of A's host
+``room_write_jitter``         560          Added write latency of A's host, drawn per write
+``room_write_hold``           2500         B held by A's host in every hold period
+``room_hold_period``          20000        Hold period of A's host
+``room_rx_idle``              300          A's receive stream idle (per mille of cycles)
+``room_pace_code``            60           Static rate code of B's QPs
+============================  ===========  ===================================================
+
+Each pair takes its own ACK timeout code, whose entry in both timer tables
+is loaded with the pair's timeout, and the restart check reads the timeout
+of a QP from the table as loaded. With B's QPs unpaced, or paced with codes
+10 to 30, B sent a first response to 62 to 100 % of the copies of A's Read
+requests before the run ended, after 490 to 2,391 cycles at the median
+(seeds 1 to 3, each run ended by a QP of B in ``RETRY_EXC_ERR``). With code
+60, B sent the first and the last response to every copy in seeds 1 and 2,
+after 437 and 414 cycles at the median and 821 at most.
+
+The form was run with seeds 1 to 24 on ``top_reduced`` of this tree and of
+the same tree without the answer area of ``nr_pkt`` (nr_pkt datasheet,
+section 4.2). Seeds 4, 7, 20 and 23 stop at the first clock edge on a
+failed ``nr_sq_slice`` assertion, because the random initial state gives a
+slot number outside the 64 slots, and are counted below from runs with
+``+verilator+rand+reset+0``. A's answers dropped are summed over the runs
+of a row, and a run that fails ends early, so the sums of the two trees
+are not a like-for-like comparison. The results are given in the following
+table.
+
+=============  =========  ====  ===================================  ==========  ===========
+Peer's WRs     Answer     Pass  Failures (seeds)                     A answers   Most drops
+               area                                                  dropped     at one PSN
+=============  =========  ====  ===================================  ==========  ===========
+Sends only     yes        17    ``RETRY_EXC_ERR`` on B (3, 13, 16,   195         2
+                                20), 8th restart on B (14), restart
+                                PSN check on A (17, 22)
+Sends only     no         7     ``RETRY_EXC_ERR`` on A (4, 17),      2,470       12
+                                ``RETRY_EXC_ERR`` on B (13 seeds),
+                                8th restart on B (20), restart PSN
+                                check on A (13)
+Mixed          yes        23    Restart PSN check on A (14)          139         3
+Mixed          no         23    ``RETRY_EXC_ERR`` on B (24)          1,578       11
+=============  =========  ====  ===================================  ==========  ===========
+
+Without the answer area A's Read at PSN 0x00003e of QP 0x000204 (seed 17,
+PMTU 1024) and at PSN 0x35b4c3 of QP 0x000202 (seed 4, PMTU 2048) had its
+first response dropped for room on the first pass and on every resend, and
+the QP ended in ``RETRY_EXC_ERR`` on a link that lost nothing. With the
+answer area no answer was dropped more than three times at one PSN and no
+QP of A ended in ``RETRY_EXC_ERR``. A QP of B that ends in ``RETRY_EXC_ERR`` has a Send
+that reached A on eight passes and drew no answer while A dropped frames
+for room (seed 3, PSN 0x000048 of QP 0x001200, over about 26,000 cycles).
+Nothing gives a request of the peer room in the RX buffer within its retry
+count, so the retry count of B runs out.
 
 5. Cover points
 ===============
