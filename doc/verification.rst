@@ -1320,7 +1320,19 @@ Sends only     no         7     ``RETRY_EXC_ERR`` on A (4, 17),      2,470      
                                 check on A (13)
 Mixed          yes        23    Restart PSN check on A (14)          139         3
 Mixed          no         23    ``RETRY_EXC_ERR`` on B (24)          1,578       11
+Sends only,    yes        24    None                                 Not summed  Not counted
+B's timeout
+8,192 cycles
+Sends only,    no         20    Restart PSN check on A (3, 16, 20,   Not summed  Not counted
+B's timeout                     22)
+8,192 cycles
 =============  =========  ====  ===================================  ==========  ===========
+
+The last two rows add ``+room_peer_ack_cycles=8192``, which spaces B's
+resends so that its retry count lasts, with ``+completion_limit=1500000``
+and ``+watchdog=4000000``.
+``top_reduced_asap7`` gave the same result and the same number of frames
+dropped by A as ``top_reduced`` in each of the 24 seeds of the first row.
 
 Without the answer area A's Read at PSN 0x00003e of QP 0x000204 (seed 17,
 PMTU 1024) and at PSN 0x35b4c3 of QP 0x000202 (seed 4, PMTU 2048) had its
