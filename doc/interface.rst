@@ -53,7 +53,12 @@ holds no register completes with ``OKAY`` and reads zero.
 The AXI4 master issues INCR bursts of 64-byte beats (``AxSIZE`` 6) that never
 cross a 4 KB boundary. Unaligned writes use ``WSTRB``. Reads may be issued on
 up to 64 IDs with up to 48 KB of read data outstanding. Order is relied upon
-only between transactions of the same ID. Atomics use ``AWATOP``:
+only between transactions of the same ID. Gather reads are issued no faster than the R
+channel can return them at one beat a cycle, with one 4 KB read of slack,
+and gather and Read-response reads wait from a go-back restart until its
+first read is issued, for at most 64 cycles. The restart reads of a QP stay
+on one ID, so the sequence-error NAK bound assumes a slave that returns up
+to one R beat a cycle. Atomics use ``AWATOP``:
 ``AtomicCompare`` (``6'b110001``) for compare-and-swap and ``AtomicLoad`` ADD
 little-endian (``6'b100000``) for fetch-and-add, always 8 bytes on an 8-byte
 aligned address. The original value returns on the R channel with the
