@@ -795,7 +795,9 @@ it again when the packet at its restart PSN is sent, so a resend that waits
 behind host reads does not use up a retry before it leaves. When that packet
 is left out because it was acknowledged meanwhile, the timer runs from that
 acknowledge. A packet counts as sent when the engine hands it to its
-transmit path, where it can still wait for the port. A Read or Atomic counts
+transmit path, where it can still wait for the port. A restart that begins
+before such a packet has left resends it too, and the packet leaves ahead of
+every packet of that resend. A Read or Atomic counts
 as unacknowledged until its answers have been written, so a WR allocated but
 not yet sent never stops the timer of one ahead of it. A read response at the
 next expected PSN of the oldest Read in progress counts as progress, so a

@@ -144,6 +144,11 @@ unoptimized objects without exception handling. The unit testbenches compile
 their design code at -O1 too. `make top_asap7`
 builds the same testbench on the ASAP7 macro build (`NR_ASAP7` with the macro
 models), and a suite line whose name ends in `@asap7` runs its test there.
+`make top_reduced` and `make top_reduced_asap7` build it with both engines at
+the reduced configuration (`NR_CFG_REDUCED`, the layout configuration), a
+name ending in `@reduced` or `@reduced_asap7` runs there, and `make reduced`
+runs the lines of `dv/tests/cases/reduced.txt` on it. These two builds are
+outside CI.
 `.ci/run` builds the top, the macro top, the unit testbenches, lint and elab
 in one `make` call. Every test runs under a 600-second CPU limit and a
 900-second wall-clock limit, and its result line gives both times. A line of
@@ -162,8 +167,10 @@ Known issues, never here.
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
 | Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1, 2 and 5), `rx_room_lost_answers` (seeds 1, 2, 5, 7, 8, 10, 11, 12, 13, 14, 16, 20, 22, 26 and 30), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
-| Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read). The target is missed when gather reads of the same message are in flight (Known issues) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
+| Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart@asap7` |
+| The same NAK figure with gather reads of the same message in flight: one 160 KB Write at PMTU 4096, one packet lost, the NAK held 0 to 63 cycles by the seed (target as above) | 617 to 650 cycles over seeds 1 to 16; 617 for seeds 7 and 9 on the ASAP7 macro build | `make test TEST=perf_nak_window SEED=n` |
+| The same with the NAK held on the link until the request lane has issued eight 4 KB gather reads of later packets within the last 480 cycles | 630 cycles, 17th packet lost, seeds 1 to 16 and seed 1 on the ASAP7 macro build | `make test TEST=perf_nak_window SEED=n` with `+window_lost_packet=17 +window_nak_after_reads=8` in `NR_SIM_ARGS` |
 | Resend of 32 one-packet Writes of 256 bytes after a sequence-error NAK, from the NAK to the first beat of the first and of the 32nd resent packet (the test's bounds are the NAK target, and for the 32nd that target plus the wire time of 31 packets, 866 cycles) | 562 and 750 cycles, met | `make test TEST=perf_resend_burst` |
 | Six pairs both ways with unkind host timing and host write responses after 1,500 cycles (`unkind_host_timing` seed 3 with `+recovery_messages=24 +mem_write_latency=1500`, not a suite line) | Every WR completes | `make test TEST=unkind_host_timing SEED=3` with those plusargs |
 | Soak of 1,024 messages from A over 64 QPs with random link faults (`soak` seed 1, the first round of `make soak`) | Every message completes at cycle 394,497, with 309 CQEs at engine a and 440 at engine b checked against the reference model and 263 restarts, no retry limit reached. The link dropped 77 of 12,594 frames, duplicated 61, delayed 78 and damaged the ICRC of 19, and the packet check passes (74 s of CPU) | `make soak TEST=soak SOAK_MESSAGES=1024` |
@@ -224,16 +231,15 @@ Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
 Known failing tests, by name and seed:
 
-- `perf_write_4k` seed 1, `perf_small_writes` seed 1, `perf_nak_window` seeds 7 and 9, `perf_nak_window@asap7` seed 9, and the eight-read case of `perf_nak_window` (seeds 1 to 5 and seed 1 on the macro build) complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` and `perf_nak_window` are compared as well.
+- `perf_write_4k` seed 1 and `perf_small_writes` seed 1 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
 - `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing. The engine drops answers of its Reads for space (the answers item above), and engine b answers the copies of a Read thousands of cycles after they arrive. Seed 2 with the peer's Sends unpaced (plusargs in the suite) ends the same way because engine b answers too late: duplicate Atomics hold the `nr_rdat` execution stage, and with it the receive requests of every QP, while they wait for the QP's new Reads and Atomics to leave the pool and for room in the two-entry replay queue (`nr_rdat` datasheet, section 3.10).
 - `rnr_record_starvation` seed 2 fails only the restart PSN check: a timeout restart waits 20,800 cycles behind the restart path of 1,024 QPs in RNR backoff, and the ACK timer that `nr_rtx` armed at the decision runs out before the resend leaves and takes a second retry (the timer item under Weaknesses).
 
 Targets missed, with the best figure:
 
-- RDMA Write at PMTU 4096 over 64 QPs: 67.71 % of bus capacity against 92 % (`make test TEST=perf_write_4k`). The best figure measured, 70.50 %, is of the tree of commit 3ce5783. Every CQE and page is correct. The flow probe of that run shows gather reads held at the `nr_dma` port in 7.0 % of the cycles, while the read cutter of `nr_req` presents a gather read in only 8.1 % of them and translation answers wait for it. The cutter waits for room in the 48 KB TX payload buffer, whose rows stay booked through the host read, the reorder wait and the wait to send (inferred, `nr_dma` datasheet, section 8.3). The target needs about 780 beats of that buffer against 768 (reasoned).
+- RDMA Write at PMTU 4096 over 64 QPs: 71.60 % of bus capacity against 92 % (`make test TEST=perf_write_4k`). Every CQE and page is correct. The flow probe of engine a shows the host read channel busy in 71.7 % of the cycles and gather reads held at the `nr_dma` port in 46.4 % of them while they wait for their place on R, with 18.4 beats on average in the reorder buffer and 54.1 in the TX payload buffer of `nr_req`. R is idle in 28 % of the cycles, so `nr_req` presents its gather reads in bursts with gaps between them. Which stage of `nr_req` makes the gaps (its read cutter waits for room in the 48 KB TX payload buffer or its read-info queue) was not analysed.
 - 64-byte Writes spread over 1,024 QPs: 7.10 cycles per packet against 3, with each Write rung by a doorbell of its own, round after round over the QPs, and every eighth Write signaled (`make test TEST=perf_small_writes` with `+perf_spread=1` and the suite line's other arguments in `NR_SIM_ARGS`, seeds 1 and 2, windows of 65,425 cycles, and the same on the ASAP7 macro build). When every QP's twelve Writes are posted under one doorbell and leave in one grant, the figure is 7.00 on both builds (seeds 1 to 4, window of 64,505 cycles, the test without `+perf_spread`). The flow probe of the one-doorbell form places the limit at `nr_rtx`, which takes record allocations, SGE writes and sent reports one every 7 cycles each and refuses them in 85.7 % of the cycles. The target needs about 1.33 such operations a cycle (reasoned), and the re-pipelining of the tracker that it calls for is not built.
-- Sequence-error NAK to first retransmitted packet with gather reads of the same message in flight: up to 931 cycles against 680 (`make test TEST=perf_nak_window SEED=5` with `+window_lost_packet=17 +window_nak_after_reads=8` in `NR_SIM_ARGS`, the NAK held on the link until the request lane has issued eight 4 KB gather reads of later packets; 733 to 931 cycles over seeds 1 to 8 with the 17th or 20th packet lost, 733 on the ASAP7 macro build). Without that hold the seed sets which packet is lost and how long the NAK is held, and seeds 1 to 16 give 617 to 895 cycles, 5 of them over the bound. The restart read's data returns on the host read channel behind the data of the gather reads that the request lane issued for later packets, which `nr_req` issues as fast as its TX payload buffer has room, faster than the channel's one beat a cycle. Nothing orders, limits or holds them against a restart. A mend that paces gather reads at the channel's rate and holds them from a restart until its first read was measured at 617 to 650 cycles over seeds 1 to 16 and 630 in the eight-read case, but with it a packet handed to the transmit path waits there for its payload long enough that the testbench's view of the ACK timer, which it arms at the packet's first beat, runs later than the engine's (interface specification, section 9.4), and `rx_room_lost_answers` seed 2 then fails the restart check. It is not in this tree.
 
 Design items not built, or built another way:
 
@@ -250,7 +256,7 @@ Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
 - `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
-- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). `nr_rtx` also arms the timer when it decides a restart, where the interface specification (section 9.4) arms it when the packet at the restart PSN is sent, so a resend that waits in the restart queues longer than the timeout takes a second retry before it leaves (`rnr_record_starvation` seed 2, known failures). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
+- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). `nr_rtx` arms the timer when it decides a restart if it is idle, and again with its whole timeout when the NAK or response gap that causes the restart is progress, where the interface specification (section 9.4) arms it when the packet at the restart PSN is sent, so a resend that waits in the restart queues longer than the timeout takes a second retry before it leaves (`rnr_record_starvation` seed 2, known failures). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, because section 9.4 of the interface specification counts it as progress when it arrives. Answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
@@ -270,6 +276,7 @@ Weaknesses found by reading, by probes or by the models:
 - A WR that fails in `nr_req` gets an error record, which `nr_rtx` does not refuse behind a refused request of its slot. `nr_req` writes it only while the slot has no record request outstanding and no refusal waiting to be rolled back (assertion `error_record_alone`), so it never passes a refused WQE. An error record that arrives after a fatal NAK halted the QP, or after an RNR NAK released the failed WR, completes nothing, and the flush completes that WR once in posting order, with `WC_WR_FLUSH_ERR`, so in the RNR case no CQE carries the failure's own status (the QP error event reports it). These two orders run only in the `nr_rtx` unit testbench. After an RNR NAK the flush reads from the rewound index only if the rewind reaches `nr_req` before the grant of the flush, which holds unless the rewind waits behind a restart of another QP (reasoned, not tested). An error record of a resend whose WR an acknowledge of its first copy completed meanwhile is taken as the record of a listed WR. With later records listed it leaves the send queue stopped in `nr_req` while the QP is neither halted nor moved to Error (a hang), and with the list empty it completes the WR twice (reasoned from the code, not tested). With exhausted retries an error record still completes its WR with its own status after `WC_RETRY_EXC_ERR`, not with `WC_WR_FLUSH_ERR`.
 - The resend drop compares each resend packet's PSN with a table read in the candidate stage of the TX payload buffer, in front of its row-read address path. The 24-bit compare was not synthesized, and the 2,048 by 24-bit two-port table was not checked for its macro tiling in the ASAP7 build.
 - `nr_dma` gives the gather and Read-responder clients one shared reserve of the reorder buffer, on the argument that both book their own downstream buffer before they issue a read and so always take their data. No test stalls one of them. Every 4 KB read waits about 16 cycles while its blocks are taken one a cycle.
+- `nr_dma` admits a gather read only while the beats admitted and not yet due on a schedule of one R beat a cycle, with its own, stay within 65, and holds gather and Read-responder reads from a restart taken by `nr_req` until its first restart read, for at most 64 cycles (`nr_dma` datasheet, section 2.6). The hold starts when `nr_req` takes the restart, less than 23 cycles before the restart read, so a gather read issued 18 to 26 cycles after the NAK still goes ahead of it (the 650-cycle seeds of `perf_nak_window`; about 662 cycles is the worst case for one QP estimated from a sweep of 130 runs, not proved). Read-responder reads are held but not paced, so a burst of them issued before a restart still queues ahead of the restart read. The hold stops the gather and responder reads of every QP for up to 64 cycles per restart. The schedule ignores gaps on R and atomic beats, and gather reads can wait for good if other clients' reads alone keep R full (no test drives that case). The restart reads stay on one ID until it is full, so the NAK bound assumes a host that returns one ID's reads in order. While a request-lane packet that a restart made stale waits for the port, the retransmission lane starts no new packet, so that packet leaves ahead of the resend that also carries it. This can hold other QPs' resends for about two frames, and no RTL assertion checks the order of the two copies (the testbench's restart check does). None of these paths has been timed.
 - Restart reads in `nr_dma` have a 32-entry order queue and three read IDs, one taken from the receive WQE client. A restart walk reads one record every six cycles for one SGE and three more for every further SGE, the pace of the record reader of `nr_rtx`, so a resend of one-packet messages shorter than 256 bytes runs below the port rate. The `nr_dma` bus writer's block-table lookup has not been timed.
 - `nr_sched` counts grants out per SL and needs exactly one return per grant. An SL in debt pays one quantum per grant turnaround of another SL, so DRR is not work-conserving for SLs in debt. The scheduler charges a multi-SGE WQE only its first SGE's length and keeps the grant start in 32 bits, which wraps after about 10.7 seconds.
 - A QP moved to SQ Error or Error while it was listed in its SL stays linked there, so its SL is served past its debt until that QP is popped, and the other QPs popped from it meanwhile are granted and charged as usual, which can exceed the share bound of the interface specification for that time. The exemption is counted against the SL the QP has at the move. A QP waiting in the pacing calendar at the move is flushed when its bucket comes due, up to 63 `PACE_TICK` periods later.
