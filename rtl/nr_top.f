@@ -92,6 +92,7 @@ rtl/nr_rdat/nr_rdat_lane.sv
 rtl/nr_rdat/nr_rdat_pack.sv
 rtl/nr_rdat/nr_rdat_pool.sv
 rtl/nr_rdat/nr_rdat_ring.sv
+rtl/nr_rdat/nr_rdat_replay.sv
 rtl/nr_rdat/nr_rdat.sv
 rtl/nr_mpt/nr_mpt_walk.sv
 rtl/nr_mpt/nr_mpt_xlat.sv

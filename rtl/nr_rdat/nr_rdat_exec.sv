@@ -8,6 +8,7 @@ module nr_rdat_exec
 #(
     parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
     parameter int unsigned QueueDepth = 8,
+    parameter int unsigned ReplayDepth = 8,
     parameter type rsp_op_t = nr_rsp_op_t,
     parameter type tx_desc_t = nr_tx_desc_t
 ) (
@@ -194,23 +195,23 @@ module nr_rdat_exec
   // reads it packet by packet. nr_rsp passes a Read or Atomic on only after
   // every earlier payload write of its QP has its response, so nothing here
   // waits for them (ordering rule 3).
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     E_IDLE,
     E_COUNT,
     E_FIND,
     E_PROBE,
     E_PATCH,
-    E_DRAIN,
-    E_LOOKUP,
     E_PUSH
   } nr_rdat_exec_state_e;
 
   nr_rdat_exec_state_e                  state_q;
   logic                                 cur_valid_q;
   rsp_op_t                              cur_q;
-  logic                                 cur_found_q;
-  logic                [          63:0] cur_value_q;
-  logic                                 replay_push_ready;
+  logic                                 replay_push;
+  logic                                 replay_ready;
+  logic                                 replay_valid;
+  logic                                 replay_found;
+  logic                [          63:0] replay_value;
   logic                                 cur_over_q;
   logic                                 cur_drop_q;
   logic                                 cur_merged_q;
@@ -351,11 +352,11 @@ module nr_rdat_exec
     job_in.position   = push_position;
     job_in.indexed    = (cur_q.op == RSPOP_READ) || (cur_q.op == RSPOP_ATOMIC);
     job_in.counted    = job_in.indexed;
-    // A duplicate Atomic is answered from the ring, or refused when the ring
-    // holds no entry for its PSN
+    // A duplicate Atomic takes its entry at once and is answered from the
+    // ring once its value has been read
     if (cur_q.op == RSPOP_DUP_ATOMIC) begin
-      job_in.kind     = cur_found_q ? JOB_REPLAY : JOB_PACKET;
-      job_in.syndrome = cur_found_q ? SyndromeAck : {1'b0, AETH_TYPE_NAK, NAK_INVALID_REQUEST};
+      job_in.kind     = JOB_REPLAY;
+      job_in.syndrome = SyndromeAck;
     end
     // A new Read or Atomic beyond the QP's limit is refused, and no longer
     // counts against it.
@@ -462,16 +463,58 @@ module nr_rdat_exec
       .outstanding       (outstanding)
   );
 
-  assign lookup_valid = (state_q == E_LOOKUP);
-  assign lookup_qpn = cur_q.qpn;
-  assign lookup_psn = cur_q.psn;
-  assign lookup_head = cur_q.ring_index[3:0];
-  assign lookup_count = cur_q.ring_count;
+  // ---------------------------------------------------------------------------
+  // Duplicate Atomics
+  // ---------------------------------------------------------------------------
+
+  // A duplicate Atomic's ring read must follow the ring writes of the QP's
+  // earlier Reads and Atomics (ordering rule 8). The table issues it once
+  // the pool has freed the QP's last new Read or Atomic allocated before the
+  // duplicate, and keeps the value against the duplicate's pool entry, so
+  // only the lane waits, and only at that entry.
+  assign replay_push = job_push && job_in.kind == JOB_REPLAY;
+
+  nr_rdat_replay #(
+      .Cfg  (Cfg),
+      .Depth(ReplayDepth)
+  ) u_replay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (alloc_valid),
+      .alloc_slot  (alloc_slot),
+      .alloc_index (alloc_index),
+      .alloc_ring  (alloc_ring),
+      .ring_held   (ring_held),
+      .find_valid  (queue_pop && queue_head.op == RSPOP_DUP_ATOMIC),
+      .find_slot   (queue_head.slot),
+      .push_valid  (replay_push),
+      .push_ready  (replay_ready),
+      .push_slot   (cur_q.slot),
+      .push_qpn    (cur_q.qpn),
+      .push_psn    (cur_q.psn),
+      .push_head   (cur_q.ring_index[3:0]),
+      .push_count  (cur_q.ring_count),
+      .free_valid  (free_valid),
+      .free_index  (free_index),
+      .lookup_valid(lookup_valid),
+      .lookup_qpn  (lookup_qpn),
+      .lookup_psn  (lookup_psn),
+      .lookup_head (lookup_head),
+      .lookup_count(lookup_count),
+      .lookup_done (lookup_done),
+      .lookup_found(lookup_found),
+      .lookup_value(lookup_value),
+      .head_valid  (job_valid && job.kind == JOB_REPLAY),
+      .head_index  (job_index),
+      .value_valid (replay_valid),
+      .value_found (replay_found),
+      .value       (replay_value)
+  );
 
   // A stop raised by the lane for a failed Read or Atomic goes first
   assign fetch_push = job_push && (job_in.kind == JOB_READ || job_in.kind == JOB_ATOMIC);
   assign job_push = (state_q == E_PUSH) && job_push_ready &&
-      (job_in.kind != JOB_REPLAY || replay_push_ready) &&
+      (job_in.kind != JOB_REPLAY || replay_ready) &&
       ((job_in.kind != JOB_READ && job_in.kind != JOB_ATOMIC) || fetch_push_ready) &&
       (!cur_over_q || (stop_ready && !lane_stop_valid));
 
@@ -627,8 +670,7 @@ module nr_rdat_exec
           cur_merged_q <= 1'b0;
           if (queue_pop) begin
             cur_valid_q <= 1'b1;
-            state_q     <= head_indexed ? E_COUNT :
-                (queue_head.op == RSPOP_DUP_ATOMIC) ? E_DRAIN : E_PUSH;
+            state_q     <= head_indexed ? E_COUNT : E_PUSH;
             if (queue_head.op == RSPOP_DUP_READ) begin
               state_q <= E_FIND;
             end
@@ -655,19 +697,6 @@ module nr_rdat_exec
           cur_merged_q <= patch_ok || restart;
           state_q      <= E_PUSH;
         end
-        E_DRAIN: begin
-          // Every new Read and Atomic of the QP freed, so the ring read
-          // follows the QP's ring writes (ordering rule 8). Other entries of
-          // the QP write no ring and leave ahead of the replay in pool order.
-          if (!ring_held[cur_q.slot[SlotIndexW-1:0]]) begin
-            state_q <= E_LOOKUP;
-          end
-        end
-        E_LOOKUP: begin
-          if (lookup_done) begin
-            state_q <= E_PUSH;
-          end
-        end
         E_PUSH: begin
           if (job_push) begin
             cur_valid_q <= 1'b0;
@@ -689,12 +718,6 @@ module nr_rdat_exec
       cur_q     <= queue_head;
       cur_end_q <= queue_head.psn + queue_head.num_rsp;
     end
-    if (state_q == E_IDLE) begin
-      cur_found_q <= 1'b0;
-    end else if (state_q == E_LOOKUP && lookup_done) begin
-      cur_found_q <= lookup_found;
-      cur_value_q <= lookup_value;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -712,9 +735,9 @@ module nr_rdat_exec
       .entry_valid        (queued_valid),
       .entry_ready        (queued_ready),
       .entry              (queued),
-      .replay_push        (job_push && job_in.kind == JOB_REPLAY),
-      .replay_push_ready  (replay_push_ready),
-      .replay_push_value  (cur_value_q),
+      .replay_valid       (replay_valid),
+      .replay_found       (replay_found),
+      .replay_value       (replay_value),
       .job_valid          (job_valid),
       .job                (job),
       .job_index          (job_index),

@@ -50,7 +50,7 @@ module nr_rdat_lane
     input  nr_dma_atomic_rsp_t        atomic_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                      replay_valid,
-    output logic                      replay_pop,
+    input  logic                      replay_found,
     input  logic               [63:0] replay_value,
 
     // Payload buffer: packets written, row reads, rows released
@@ -102,6 +102,7 @@ module nr_rdat_lane
   localparam logic [7:0] SyndromeAck = {1'b0, AETH_TYPE_ACK, AETH_CREDIT_INVALID};
   localparam logic [7:0] SyndromeAccess = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_ACCESS};
   localparam logic [7:0] SyndromeOperation = {1'b0, AETH_TYPE_NAK, NAK_REMOTE_OP};
+  localparam logic [7:0] SyndromeInvalid = {1'b0, AETH_TYPE_NAK, NAK_INVALID_REQUEST};
 
   // ---------------------------------------------------------------------------
   // Steps
@@ -239,7 +240,6 @@ module nr_rdat_lane
   assign record_ready = step && fetched;
   assign done_ready = step && fetched && record.has_packet && !record.fail && job_read && has_rows;
   assign atomic_rsp_ready = step && job_atomic && record.has_packet && !record.fail;
-  assign replay_pop = step && job_replay;
   assign job_pop = step && job_end;
   assign job_pop_done = !ring_write;
 
@@ -292,10 +292,11 @@ module nr_rdat_lane
         desc_q.syndrome <= SyndromeAck;
         desc_q.pay_len  <= record.len;
       end
+      // A duplicate Atomic with no entry in the ring window is refused
       if (job_replay) begin
-        desc_q.opcode   <= OP_ATOMIC_ACK;
-        desc_q.syndrome <= SyndromeAck;
-        desc_q.swap_add <= replay_value;
+        desc_q.opcode   <= replay_found ? OP_ATOMIC_ACK : OP_ACK;
+        desc_q.syndrome <= replay_found ? SyndromeAck : SyndromeInvalid;
+        desc_q.swap_add <= replay_found ? replay_value : '0;
       end
       if (job_atomic) begin
         desc_q.opcode   <= OP_ATOMIC_ACK;

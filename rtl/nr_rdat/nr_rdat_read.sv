@@ -14,13 +14,14 @@ module nr_rdat_read
     input logic clk,
     input logic rst_n,
 
-    // Reads and Atomics to fetch, and saved values to replay, in pool order
+    // Reads and Atomics to fetch in pool order, and the saved value of a
+    // replay at the head of the pool
     input  logic          entry_valid,
     output logic          entry_ready,
     input  fetch_t        entry,
-    input  logic          replay_push,
-    output logic          replay_push_ready,
-    input  logic   [63:0] replay_push_value,
+    input  logic          replay_valid,
+    input  logic          replay_found,
+    input  logic   [63:0] replay_value,
 
     // Oldest pool entry not yet sent
     input  logic                                   job_valid,
@@ -214,29 +215,6 @@ module nr_rdat_read
   // Response lane
   // ---------------------------------------------------------------------------
 
-  logic        replay_valid;
-  logic        replay_pop;
-  logic [63:0] replay_value;
-  // Occupancy is not needed, the queue's own ready covers it
-  // verilator lint_off UNUSEDSIGNAL
-  logic [ 1:0] replay_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  nr_fifo #(
-      .T    (logic [63:0]),
-      .Depth(2)
-  ) u_replay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(replay_push),
-      .push_ready(replay_push_ready),
-      .push_data (replay_push_value),
-      .pop_valid (replay_valid),
-      .pop_ready (replay_pop),
-      .pop_data  (replay_value),
-      .count     (replay_count)
-  );
-
   nr_rdat_lane #(
       .Cfg      (Cfg),
       .job_t    (job_t),
@@ -269,7 +247,7 @@ module nr_rdat_read
       .atomic_rsp_ready (atomic_rsp_ready),
       .atomic_rsp       (atomic_rsp),
       .replay_valid     (replay_valid),
-      .replay_pop       (replay_pop),
+      .replay_found     (replay_found),
       .replay_value     (replay_value),
       .done_valid       (done_valid),
       .done_ready       (done_ready),

@@ -310,6 +310,16 @@ module nr_rdat_tb;
     end
   end
 
+  // Translations asked for, per slot
+  int unsigned xlat_asked[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && xlat_req_valid && xlat_req_ready) begin
+      if (!xlat_asked.exists(int'(xlat_req.slot))) xlat_asked[int'(xlat_req.slot)] = 0;
+      xlat_asked[int'(xlat_req.slot)]++;
+    end
+  end
+
   // Translated bytes that good pieces hand out, and the bytes that come back
   // as host reads, atomics or releases
   longint unsigned xlat_bytes;
@@ -483,6 +493,41 @@ module nr_rdat_tb;
     end
   end
 
+  // A ring read must follow the write responses of every ring write of its
+  // QP. Writes of the QP that come later cannot be issued before the read
+  // returns, because they follow the duplicate's answer in pool order, so no
+  // write of the QP may be open when its ring is read.
+  int unsigned ring_open    [nr_qpn_t];
+  nr_qpn_t     ring_tag_qpn [int unsigned];
+  int unsigned ring_reads;
+
+  function automatic nr_qpn_t ring_qpn(longint unsigned address);
+    return nr_qpn_t'((address - CtxBase) / CTX_IMAGE_BYTES);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ring_wr_req_valid && ring_wr_req_ready) begin
+      nr_qpn_t qpn;
+      qpn = ring_qpn(ring_wr_req.addr);
+      if (!ring_open.exists(qpn)) ring_open[qpn] = 0;
+      ring_open[qpn]++;
+      ring_tag_qpn[int'(ring_wr_req.tag)] = qpn;
+    end
+    if (rst_n && ring_wr_done_valid) begin
+      nr_qpn_t qpn;
+      qpn = ring_tag_qpn[int'(ring_wr_done.tag)];
+      if (ring_open[qpn] == 0) fail("ring write response without a write");
+      else ring_open[qpn]--;
+    end
+    if (rst_n && ring_rd_req_valid && ring_rd_req_ready) begin
+      nr_qpn_t qpn;
+      qpn = ring_qpn(ring_rd_req.addr);
+      ring_reads++;
+      if (ring_open.exists(qpn) && ring_open[qpn] != 0)
+        fail($sformatf("ring of QP %h read with %0d of its writes open", qpn, ring_open[qpn]));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Responses leaving the unit
   // ---------------------------------------------------------------------------
@@ -545,11 +590,14 @@ module nr_rdat_tb;
 
   nr_uevent_t events[$];
 
-  // Returns of the fetch stage for a restarted Read
+  // Returns of the fetch stage for a restarted Read, and cycles with the
+  // replay table full
   int unsigned returns;
+  int unsigned replay_full;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_exec.restart) returns++;
+    if (rst_n && !u_dut.u_exec.replay_ready) replay_full++;
   end
 
   always @(posedge clk) begin
@@ -1793,6 +1841,85 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 17: duplicate Atomics beside another QP
+  // ---------------------------------------------------------------------------
+
+  // The ring write of a FetchAdd is answered only after 3,000 cycles. One
+  // duplicate of it arrives, then Reads of another QP, then nine more
+  // duplicates, more than the replay table holds. The duplicates wait for
+  // that write, but the other QP's Reads must all be taken and translated
+  // meanwhile. Every answer then follows, the duplicates with the saved
+  // value.
+  task automatic case_atomic_beside();
+    localparam int unsigned Slot = 57;
+    localparam int unsigned Other = 58;
+    localparam nr_qpn_t Qpn = 24'h000707;
+    localparam nr_qpn_t OtherQpn = 24'h000708;
+    localparam int unsigned Delay = 3000;
+    localparam int unsigned Reads = 10;
+    localparam int unsigned Duplicates = 10;
+    localparam longint unsigned Va = 64'h2600_0000;
+    localparam longint unsigned Word = 64'h3000_0010;
+    localparam nr_psn_t AtomicPsn = 24'd702;
+    logic [63:0]     original;
+    longint unsigned start;
+    longint unsigned took;
+    int unsigned     asked;
+    int unsigned     full;
+    slice_fill(Slot);
+    slice_fill(Other);
+    ring_done_delay = Delay;
+    original = host_word(Word);
+    if (!xlat_asked.exists(Other)) xlat_asked[Other] = 0;
+    asked = xlat_asked[Other];
+
+    send_op(read_op(Slot, Qpn, 24'd700, Va, 2 * MtuBytes, 16, 0));
+    send_op(atomic_op(Slot, Qpn, AtomicPsn, Word, 64'd9, 0));
+    wait_packets(Slot, 3);
+
+    start = cycle;
+    send_op(atomic_op(Slot, Qpn, AtomicPsn, Word, 64'd9, 1));
+    for (int i = 0; i < Reads; i++)
+    send_op(read_op(Other, OtherQpn, 24'd50 + PSN_W'(i), Va + 64'(i * MtuBytes), MtuBytes, 16, 0));
+    while (xlat_asked[Other] - asked < Reads && cycle - start < Timeout) @(posedge clk);
+    took = cycle - start;
+    full = replay_full;
+    for (int i = 1; i < Duplicates; i++) send_op(atomic_op(Slot, Qpn, AtomicPsn, Word, 64'd9, 1));
+    wait_quiet("atomic beside");
+    ring_done_delay = 20;
+
+    if (took >= Delay / 2)
+      fail($sformatf("atomic beside: other QP's Reads translated after %0d cycles", took));
+`ifndef NR_RDAT_REDUCED
+    // The reduced pool fills before the table does
+    if (replay_full == full) fail("atomic beside: replay table never full");
+`endif
+    if (got[Slot].size() != 3 + Duplicates) begin
+      fail($sformatf("atomic beside: %0d answers, expected %0d", got[Slot].size(), 3 + Duplicates));
+    end else begin
+      for (int k = 0; k < 2; k++)
+      check_read_packet("atomic beside Read", got[Slot][k], 24'd700, k, 2, Va, 2 * MtuBytes);
+      for (int k = 2; k < 3 + Duplicates; k++) begin
+        check_plain("atomic beside answer", got[Slot][k], OP_ATOMIC_ACK, AtomicPsn, SyndromeAck);
+        if (got[Slot][k].desc.swap_add != original)
+          fail($sformatf("atomic beside: answer %0d value %h, expected %h", k,
+                         got[Slot][k].desc.swap_add, original));
+      end
+    end
+    if (host_word(Word) != original + 64'd9 || atomic_count[Word] != 1)
+      fail("atomic beside: FetchAdd not executed exactly once");
+    if (got[Other].size() != Reads) begin
+      fail($sformatf("atomic beside: %0d packets of the other QP", got[Other].size()));
+    end else begin
+      for (int i = 0; i < Reads; i++)
+      check_read_packet("atomic beside other", got[Other][i], 24'd50 + PSN_W'(i), 0, 1,
+                        Va + 64'(i * MtuBytes), MtuBytes);
+    end
+    got[Slot].delete();
+    got[Other].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1811,6 +1938,8 @@ module nr_rdat_tb;
     rsp_op           = '0;
     ring_write_count = 0;
     returns          = 0;
+    replay_full      = 0;
+    ring_reads       = 0;
     got_total        = 0;
     xlat_bytes       = 0;
     used_bytes       = 0;
@@ -1836,6 +1965,7 @@ module nr_rdat_tb;
     case_cancel_reset();
     case_error_after_nak();
     case_duplicate_beside();
+    case_atomic_beside();
     case_stale_restart();
     case_patched_cut(1);
     case_patched_cut(0);
@@ -1847,8 +1977,11 @@ module nr_rdat_tb;
         fail($sformatf("slot %0d: %0d stray responses", slot, got[slot].size()));
     end
     if (hold != '0) fail("hold still set at the end");
-    $display("nr_rdat_tb: seed %0d, %0d responses, %0d ring writes, %0d cycles", seed, got_total,
-             ring_write_count, cycle);
+`ifndef NR_RDAT_ORDER
+    if (ring_reads == 0) fail("no ring read at all");
+`endif
+    $display("nr_rdat_tb: seed %0d, %0d responses, %0d ring writes, %0d ring reads, %0d cycles",
+             seed, got_total, ring_write_count, ring_reads, cycle);
     if (nr_tb_error_count() != 0) fail("design assertion failed, see the first %Error above");
     nr_unit_pkg::finish("nr_rdat_tb", errors);
   end
