@@ -543,10 +543,11 @@ engine a places at most about 8 bytes a cycle, the answer area fills with
 its own answers waiting for placement, and the first response of the Read
 is dropped for space on every resend. With the peer's Sends unpaced and
 host writes after 1,100 cycles (seed 2 with ``+room_pace_code=0
-+room_sends=60 +room_send_bytes=16384 +room_write_latency=1100``), the copies
-of the Read wait in engine b's request queue while the ``nr_rdat`` execution
-stage is held by duplicate Atomics (``nr_rdat`` datasheet, section 3.10),
-and are answered too late.
++room_sends=60 +room_send_bytes=16384 +room_write_latency=1100``), the
+Reads of engine b wait for a host read channel shared with the gather and
+the resends of its own Sends, and copies of a Read can cut it and move it
+to the back of the ``nr_rdat`` pool (``nr_rdat`` datasheet, section 7), so
+the Read is answered too late.
 
 9. Limits
 =========

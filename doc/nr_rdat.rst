@@ -33,6 +33,8 @@ Block               Function
                     (256 in the shipped build)
 ``nr_rdat_ring``    Writes the QP's Read/Atomic ring and reads it back for
                     duplicate Atomics
+``nr_rdat_replay``  Table of duplicate Atomics waiting for their ring read,
+                    and their values kept by pool entry
 ==================  ==========================================================
 
 2. Ordering
@@ -275,7 +277,7 @@ sends in pool order, so its responses leave after every earlier response of
 the QP, and a Read reads no ring. A wait for the QP's entries to be freed
 would give the same order on the wire, but the execution stage serves every
 QP, so the wait would hold the obligations of every QP behind it (section
-3.10).
+3.11).
 
 3.8 Read/Atomic ring
 --------------------
@@ -288,21 +290,79 @@ Atomic, the original value) is written as one 16-byte write. Up to four ring
 writes are open at a time. A Read or Atomic that ends in a NAK writes no
 entry.
 
-A duplicate Atomic waits until no new Read or Atomic of the QP is left in
-the pool, so its ring read follows every ring write of the QP (ordering rule
-8). A per-slot flag, set when a new Read or Atomic takes an entry and cleared
-when the slot's last such entry is freed, gives this. Other entries of the
-QP write no ring, and the replay leaves behind them in pool order, so the
-duplicate does not wait for them. It then reads the whole ring (256 bytes)
-and compares the first PSN of every valid atomic entry among the
-``ring_count`` entries written before ``ring_index``. Only
-that window counts, so an entry left by an earlier QP with the same QPN, or
-written before a reset of this one, never matches. A match is answered with
-``OP_ATOMIC_ACK`` and the saved original value, and nothing is executed
-again. No match is answered with a NAK invalid request.
+A duplicate Atomic takes a pool entry (a replay) as soon as it reaches the
+execution stage, and its ring read is left to the replay table of section
+3.9. The ring read reads the whole ring (256 bytes) and compares the first
+PSN of every valid atomic entry among the ``ring_count`` entries written
+before ``ring_index``. Only that window counts, so an entry left by an
+earlier QP with the same QPN, or written before a reset of this one, never
+matches. A match is answered with ``OP_ATOMIC_ACK`` and the saved original
+value, and nothing is executed again. No match is answered with a NAK
+invalid request. Either answer leaves from the replay's pool entry, so it
+follows every earlier response of the QP.
 
-3.9 Cancelled QPs
------------------
+3.9 Replay table
+----------------
+
+The ring read of a duplicate Atomic must follow the write responses of the
+ring writes of every new Read and Atomic of its QP allocated before it
+(ordering rule 8). Entries are freed in pool order, and a new Read or
+Atomic is freed only once its ring write has its response, so it is enough
+to wait until the QP's last new Read or Atomic allocated before the
+duplicate (the barrier entry) has been freed. A per-slot RAM, written with
+the pool index of every new Read or Atomic, is read when the duplicate
+enters execution. The replay then takes a table entry with its pool index,
+the barrier index, its QPN, PSN, ``ring_index`` and ``ring_count``.
+
+The entry waits for the barrier only while the slot's ring flag shows a new
+Read or Atomic in the pool. That flag clears two cycles after the free, so
+a free of the barrier in the cycle of the push or the cycle before counts as
+already done. A waiting entry watches the pool's frees and stops waiting
+when the barrier index is freed. The barrier index cannot be reused before
+that free, because the pool allocates in order and the replay's own entry
+lies behind it.
+
+Entries that no longer wait take the ring read port in round-robin order,
+one ring read at a time. The result (found and the original value) is
+written into a value RAM at the replay's pool index, a per-entry flag marks
+it as arrived, and the table entry is released. The flag is cleared when the
+pool entry is allocated. The response lane reads the value RAM at its head
+entry while that entry is a replay, and takes the value one cycle after a
+read that found the flag set. A replay is answered, or refused, only from
+its own value. A replay of a QP cancelled in the meantime sends nothing,
+but the lane still waits for its value, because the entry must not be
+reused before the value has been written.
+
+The execution stage waits for a replay only while the table is full. The
+response lane waits at a replay whose value has not arrived. When the lane
+reaches it, every entry allocated before it has been handed on, so the wait
+is at most the barrier's ring write, behind the ring writes queued ahead of
+it, and one ring read, plus the ring reads of other replays ahead of it.
+
+The table has ``ReplayDepth`` entries (32). In ``rx_room_read_resend``
+seed 2 (plusargs of section 3.11) a temporary probe of a copy with 64
+entries saw at most 17 replays in the table, and a copy with 8 entries held
+the execution stage for room in 4,357 of the 18,000 cycles from cycle
+125,000. The following assertions in ``nr_rdat_replay`` hold its rules.
+
+========================  ====================================================
+Assertion                 Rule
+========================  ====================================================
+``push_with_room``        A replay is pushed only into a free table entry
+``push_not_ring``         A replay takes its own pool entry, and it is not a
+                          new Read or Atomic
+``alloc_not_pending``     No pool entry is allocated while a table entry
+                          names it
+``value_once``            A value is written once per allocation, by the
+                          entry in its ring read
+``lookup_after_barrier``  One cycle after a ring read starts, the slot's ring
+                          flag is clear unless the slot has taken a new Read
+                          or Atomic since the replay was pushed
+``lookup_stable``         The search fields stay still during a ring read
+========================  ====================================================
+
+3.10 Cancelled QPs
+------------------
 
 A MODIFY to SQ Error, Error or Reset cancels the QP's Reads and Atomics.
 The QP is stopped and failed as after a failed Read (section 3.6), but no
@@ -330,57 +390,53 @@ run inside the new connection. The cancelled entries leave the pool in
 pool order, so the slot is held, and DESTROY_QP waits, until the entries of
 other QPs allocated before them have been sent.
 
-3.10 Waits and the receive path
+3.11 Waits and the receive path
 -------------------------------
 
 The execution stage serves every QP, and ``nr_rsp`` passes the obligations
 of all QPs on one port in order. An obligation that waits in the stage
 therefore fills the response queue, and ``nr_rsp`` then takes no packet of
 any QP, Writes and Sends included, until ``nr_pkt`` drops arriving packets
-for RX buffer room. For this reason only a duplicate Atomic waits, and only
-for the QP's new Reads and Atomics (section 3.8).
+for RX buffer room. For this reason no duplicate waits in the stage for the
+entries of its QP. A duplicate Read runs at once (section 3.7), and a
+duplicate Atomic takes its pool entry at once and waits for its ring read
+in the replay table (section 3.9). The stage waits only for a full pool,
+intake or replay table, for room for a QP error event, and for the
+cancelled entries of a restarted slot.
 
-A wait of every duplicate Read that restarts no Read, and of every
-duplicate Atomic, for all entries of its QP would hold the stage in most
-cycles under resends. With such waits, ``rx_room_lost_answers`` seed 8
+A wait of every duplicate for all entries of its QP would hold the stage in
+most cycles under resends. With such waits, ``rx_room_lost_answers`` seed 8
 (suite plusargs) kept the stage of engine b waiting in 9,711 of 12,000
 cycles (cycles 112,000 to 124,000) and ended QP 0x000204 of engine a in
-RETRY_EXC_ERR at cycle 186,123. Most of the waits of the duplicate Atomics
-there were for duplicate Reads and replays of the same QP ahead of them in
-the pool, which write no ring.
+RETRY_EXC_ERR at cycle 186,123.
 
-The wait that remains still holds every QP when the host read port is
-busy. In ``rx_room_read_resend`` seed 2 (``make test
-TEST=rx_room_read_resend SEED=2`` with ``+drop_probe +room_pace_code=0
-+room_sends=60 +room_send_bytes=16384 +room_write_latency=1100
-+soak_flow_cycle=138000``, the form of the test whose peer Sends are not
-paced) the flow probe of engine b gives the figures
-below over cycles 138,078 to 150,034. Blocked, idle and busy figures are
-percentages of the window's cycles.
+With the host read port busy, the QP's Reads ahead of a duplicate Atomic
+take long to leave, so its replay waits long for its barrier, and the
+replay table must be deep enough for that (section 3.9). In
+``rx_room_read_resend`` seed 2 (``make test TEST=rx_room_read_resend
+SEED=2`` with ``+drop_probe +room_pace_code=0 +room_sends=60
++room_send_bytes=16384 +room_write_latency=1100 +soak_flow_cycle=138000``,
+the form of the test whose peer Sends are not paced) the flow probe of
+engine b gives the figures below over cycles 138,078 to 150,034. Blocked,
+idle and busy figures are percentages of the window's cycles.
 
 ==========================================  ====================
 Figure                                      Engine B
 ==========================================  ====================
-``rsp_op`` blocked                          99.58
-``rx_req`` and ``rx_request`` blocked       99.59
-``tx_rsp_desc`` idle                        76.07
-``dma_rd_req`` of this unit blocked         95.84
-``m_axi_r`` busy                            96.75
-Host read beats (gather, restart, Reads)    3,669, 3,479, 3,534
+``rsp_op`` blocked                          0.19
+``rx_req`` blocked                          0.28
+``rx_request`` blocked                      0.00
+``tx_rsp_desc`` idle                        84.31
+``dma_rd_req`` of this unit blocked         97.56
+``m_axi_r`` busy                            96.43
+Host read beats (gather, restart, Reads)    3,567, 3,544, 3,605
 ==========================================  ====================
 
-The host read data channel is shared about equally by the gather of the
-engine's own Sends, their resends and the Read responses, so a Read
-response advances at about a third of 64 bytes a cycle and the lane is
-mostly idle. A temporary probe of the execution stage (not kept in the
-testbench) counted, over 33,000 cycles from cycle 125,000 of the same run,
-14,834 cycles in the drain of duplicate Atomics (one drain lasted 5,397
-cycles), 15,358 cycles waiting for room in the two-entry replay queue, whose
-values leave only when the lane reaches them in pool order, 2,421 cycles of
-ring reads and 108 idle cycles. The pool held at most 26 entries meanwhile.
-A Read request of engine a reached ``rsp_op`` about 16,500 cycles after its
-first copy left engine a, and the QP ended in RETRY_EXC_ERR under its
-2,048-cycle ACK timeout. Seeds 1 and 3 show the same holds.
+The receive path of engine b is no longer held. The host read data channel
+is shared about equally by the gather of the engine's own Sends, their
+resends and the Read responses, so a Read response advances at about a
+third of 64 bytes a cycle and the lane is mostly idle. The test still ends
+a QP of engine a in RETRY_EXC_ERR (section 7).
 
 4. Storage and rates
 ====================
@@ -399,8 +455,16 @@ Fetched flags       rdat_entries bits      Flops        One write per allocation
                                                         read per duplicate Read
 Last entry (two     num_slots x            1r1w RAM     Each written per allocation,
 copies)             log2(rdat_entries)                  read per retire or per free
-Last new Read or    num_slots x            1r1w RAM     Written per new Read or
-Atomic              log2(rdat_entries)                  Atomic, read per free
+Last new Read or    num_slots x            1r1w RAM     Each written per new Read or
+Atomic (two         log2(rdat_entries)                  Atomic, read per free or
+copies)                                                 per duplicate Atomic
+Replay table        32 replays             Flops        One push, one ring read
+                                                        start, one value written
+Replay values       rdat_entries x 65      1r1w RAM     One write per ring read,
+                    bits                                one read per cycle at a
+                                                        replay at the head
+Value flags         rdat_entries bits      Flops        Cleared per allocation, set
+                                                        per ring read
 Response queue      8 obligations and      Flops        One push, one pop
                     cancel flags
 Intake              rdat_entries x         1r1w RAM     One write per allocation or
@@ -455,8 +519,10 @@ because both write the tail RAM. The fetch stage takes no new entry in the
 cycle in which a duplicate Read is compared with its candidate, so that a
 restart never races the read of the same entry. Every duplicate Read spends
 three cycles in the lookup. A return for a restart holds the fetch stage
-until a translation request on offer is taken. These are the only stalls
-besides full queues, the pool, the translation window and the buffer.
+until a translation request on offer is taken. The response lane waits at a
+replay until its value has been read from the ring (section 3.9), and a
+replay is answered no earlier than the cycle after it reaches the head. These are the only stalls besides full queues, the pool, the replay
+table, the translation window and the buffer.
 
 5. Slice port
 =============
@@ -472,7 +538,7 @@ FILL                                Loads the tail RAM from ``ring_head``,
                                     starts the slot afresh
 FREE                                Starts the slot afresh
 MODIFY to SQ Error or Error         Cancels the QP's work unless it has
-                                    sent a fatal NAK (section 3.9)
+                                    sent a fatal NAK (section 3.10)
 MODIFY to Reset                     Cancels the QP's work, clears the tail
 MODIFY to Init                      Starts the slot afresh
 ==================================  ==========================================
@@ -491,7 +557,9 @@ same testbench at the reduced configuration (8 KB payload buffer, 16 pool
 entries), and ``nr_rdat_order`` runs the restart order case alone. After
 each cancel case the testbench also checks that no buffer row is left
 reserved and that every byte handed out by a good translation came back as
-a host read, an atomic or a release.
+a host read, an atomic or a release. Throughout every case a monitor fails
+any ring read issued while a ring write of the same QP has not had its
+write response.
 
 .. list-table::
    :header-rows: 1
@@ -572,6 +640,15 @@ a host read, an atomic or a release.
        another QP. The other QP's response must arrive within 1,500 cycles
        of the duplicate, both answers of the first QP are checked, and the
        other QP's Read is answered in full.
+   * - Duplicate Atomics beside another QP
+     - With ring write responses delayed by 3,000 cycles, a two-packet Read
+       and a FetchAdd of one QP are answered. One duplicate of the FetchAdd
+       follows, then ten one-packet Reads of another QP, then nine more
+       duplicates. The other QP's Reads must all be translated within 1,500
+       cycles of the first duplicate, and at the shipped size the replay
+       table must fill. Every duplicate is answered with the original
+       value, the FetchAdd executes once, and the other QP's Reads are
+       answered in full.
    * - Stale restart
      - A 4-packet Read is answered in full. With the lane stopped, a Read
        and ACKs of the same QP then fill the pool round until an ACK takes
@@ -599,18 +676,27 @@ Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench models no payload writes of
 ``nr_rsp``, so the deadlock of section 3.1 lies outside it. ``backpressure``
 seed 2 (``make test TEST=backpressure SEED=2``) reaches that deadlock when
-the stage waits for placed writes, and passes in the suite. Apart from the
-mutant rows of the unit, no fault has been applied to a copy of the present
-design to check the testbench. Random traffic over many QPs is not part of
-this testbench. The restart of a queued Read in place is run only in the
+the stage waits for placed writes, and passes in the suite. Besides the
+mutant rows of the unit, two faults were applied to copies of
+``nr_rdat_replay`` to check the testbench (``nr_rdat`` seed 1). With the
+barrier wait removed, ``lookup_after_barrier``, the ring-order monitor in
+the duplicate Atomics case and the saved-value check of the ring case fail.
+With a value offered before it has arrived, the saved-value checks of the
+ring case and of the duplicate Atomics case fail. No other fault has been
+applied to a copy of the present design. Random traffic over many QPs is
+not part of this testbench. The restart of a queued Read in place is run only in the
 patched cut case, where the same Read is cut later. It also reaches this
 unit in the top-level tests with Read resends (``read_duplicates``,
 ``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
 duplicates took it, and no top-level test is known to cut a patched Read at
 the head of the pool.
 
-The case of a duplicate beside another QP fails when duplicates wait as
-section 3.10 describes (the other QP answered about 3,100 cycles after the
+The case of duplicate Atomics beside another QP fails when a duplicate
+Atomic holds the execution stage until the new Reads and Atomics of its QP
+have been freed (the other QP's Reads were translated 3,088 cycles after the
+first duplicate in ``nr_rdat`` seed 1, and 3,098 in ``nr_rdat_reduced`` seed
+1). The case of a duplicate beside
+another QP fails when duplicates wait as section 3.11 describes (the other QP answered about 3,100 cycles after the
 duplicate, seeds 1 and 2). The stale restart case fails without the fetched
 flags of section 3.7 at seeds 1 to 3, with the duplicate's three responses
 missing (255 responses where 258 are expected, 15 where 18 are expected at
@@ -663,26 +749,30 @@ Atomics (inferred, not probed).
 * A duplicate that cuts a Read the fetch stage cannot return to (an Atomic
   taken after that Read, or a restart of it already under way) runs in its
   own pool entry after every entry allocated before it, so the responses of
-  later entries of the same QP leave before it.
+  later entries of the same QP leave before it. The Read is cut even when
+  it has not yet handed on any response at or after the duplicate's PSN,
+  where sending nothing for the duplicate would keep the order and the data
+  already read. The new entry then waits behind every entry in the pool,
+  and its host reads start again. The Atomic that prevents the return can
+  belong to any QP. In ``rx_room_read_resend`` seed 2 (plusargs of section
+  3.11) a 6-packet Read of QP 0x001203 was allocated in engine b at cycle
+  151,110. Two copies restarted it in place while it was queued. A copy at
+  cycle 159,486 found it taken by the fetch stage with an Atomic taken after
+  it, so the Read was cut at its first PSN with nothing sent, and the copy
+  ran in a new entry. A copy at cycle 166,610 did the same to that entry.
+  No response of the Read had left when QP 0x000203 of engine a ended in
+  RETRY_EXC_ERR at about cycle 172,900 (found with a temporary probe of the
+  execution stage).
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
-* A duplicate Atomic holds the execution stage while it waits for the QP's
-  new Reads and Atomics to be freed, while it reads the ring (about 500
-  cycles of host read latency), and while the replay queue holds two values
-  that the lane has not reached. The drain lasts as long as the QP's
-  earlier Reads take to leave, which is thousands of cycles when the host
-  read port is busy (section 3.10). The obligations of other QPs wait
-  behind it, and so do those behind an obligation of a restarted slot
-  waiting for the slot's cancelled entries. The mend is to give the
-  duplicate its pool entry at once, with its value marked pending, and to
-  note the pool index of the QP's last new Read or Atomic. A small table of
-  pending replays issues the ring read once the pool has freed that entry,
-  and writes the value against the replay's entry. The lane waits only at a
-  replay whose value has not arrived, which is then at most one ring write
-  and one ring read after the QP's last earlier response, and the stage
-  waits only when that table is full.
-  A deeper replay queue alone is not enough. A copy of the design with 16
-  replay values removed the replay waits, but in seed 2 the drain then
-  took 30,815 of the 36,000 cycles from cycle 124,000, and seeds 1 to 3
-  still ended a QP of engine a in RETRY_EXC_ERR.
+* An obligation of a restarted slot waits in the execution stage for the
+  slot's cancelled entries to leave the pool, and the obligations of every
+  other QP wait behind it.
+* The response lane waits at a replay whose value has not arrived (section
+  3.9), and because responses leave in pool order over all QPs, the
+  responses of later entries of every QP wait with it.
+* Ring reads are issued one at a time, so duplicate Atomics are answered
+  at no more than one per ring read (about 500 cycles of host read latency
+  in the testbench). More than 32 replays waiting for their ring reads
+  hold the execution stage.

@@ -29,7 +29,7 @@ Every response obligation (ACK, NAK, Read, Atomic, duplicates) leaves on
 obligations of one QP are in PSN order.
 The port carries the obligations of every QP, so an obligation that
 ``nr_rdat`` does not take holds the placement queue, and with it the packets
-of every QP behind it (the ``nr_rdat`` datasheet, section 3.10).
+of every QP behind it (the ``nr_rdat`` datasheet, section 3.11).
 
 QP errors found by ``nr_rdat`` (a Read or Atomic beyond
 ``max_dest_rd_atomic``) arrive on the internal ``rdat_error`` channel. The

@@ -8,7 +8,7 @@ module nr_rdat_exec
 #(
     parameter nr_cfg_t Cfg = NR_CFG_DEFAULT,
     parameter int unsigned QueueDepth = 8,
-    parameter int unsigned ReplayDepth = 8,
+    parameter int unsigned ReplayDepth = 32,
     parameter type rsp_op_t = nr_rsp_op_t,
     parameter type tx_desc_t = nr_tx_desc_t
 ) (

@@ -1845,11 +1845,10 @@ module nr_rdat_tb;
   // ---------------------------------------------------------------------------
 
   // The ring write of a FetchAdd is answered only after 3,000 cycles. One
-  // duplicate of it arrives, then Reads of another QP, then nine more
-  // duplicates, more than the replay table holds. The duplicates wait for
-  // that write, but the other QP's Reads must all be taken and translated
-  // meanwhile. Every answer then follows, the duplicates with the saved
-  // value.
+  // duplicate of it arrives, then Reads of another QP, then more duplicates
+  // than the replay table holds. The duplicates wait for that write, but
+  // the other QP's Reads must all be taken and translated meanwhile. Every
+  // answer then follows, the duplicates with the saved value.
   task automatic case_atomic_beside();
     localparam int unsigned Slot = 57;
     localparam int unsigned Other = 58;
@@ -1857,7 +1856,6 @@ module nr_rdat_tb;
     localparam nr_qpn_t OtherQpn = 24'h000708;
     localparam int unsigned Delay = 3000;
     localparam int unsigned Reads = 10;
-    localparam int unsigned Duplicates = 10;
     localparam longint unsigned Va = 64'h2600_0000;
     localparam longint unsigned Word = 64'h3000_0010;
     localparam nr_psn_t AtomicPsn = 24'd702;
@@ -1866,6 +1864,8 @@ module nr_rdat_tb;
     longint unsigned took;
     int unsigned     asked;
     int unsigned     full;
+    int unsigned     duplicates;
+    duplicates = u_dut.u_exec.ReplayDepth + 2;
     slice_fill(Slot);
     slice_fill(Other);
     ring_done_delay = Delay;
@@ -1884,7 +1884,7 @@ module nr_rdat_tb;
     while (xlat_asked[Other] - asked < Reads && cycle - start < Timeout) @(posedge clk);
     took = cycle - start;
     full = replay_full;
-    for (int i = 1; i < Duplicates; i++) send_op(atomic_op(Slot, Qpn, AtomicPsn, Word, 64'd9, 1));
+    for (int i = 1; i < duplicates; i++) send_op(atomic_op(Slot, Qpn, AtomicPsn, Word, 64'd9, 1));
     wait_quiet("atomic beside");
     ring_done_delay = 20;
 
@@ -1894,12 +1894,12 @@ module nr_rdat_tb;
     // The reduced pool fills before the table does
     if (replay_full == full) fail("atomic beside: replay table never full");
 `endif
-    if (got[Slot].size() != 3 + Duplicates) begin
-      fail($sformatf("atomic beside: %0d answers, expected %0d", got[Slot].size(), 3 + Duplicates));
+    if (got[Slot].size() != 3 + duplicates) begin
+      fail($sformatf("atomic beside: %0d answers, expected %0d", got[Slot].size(), 3 + duplicates));
     end else begin
       for (int k = 0; k < 2; k++)
       check_read_packet("atomic beside Read", got[Slot][k], 24'd700, k, 2, Va, 2 * MtuBytes);
-      for (int k = 2; k < 3 + Duplicates; k++) begin
+      for (int k = 2; k < 3 + duplicates; k++) begin
         check_plain("atomic beside answer", got[Slot][k], OP_ATOMIC_ACK, AtomicPsn, SyndromeAck);
         if (got[Slot][k].desc.swap_add != original)
           fail($sformatf("atomic beside: answer %0d value %h, expected %h", k,
