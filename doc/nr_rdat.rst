@@ -649,6 +649,12 @@ write response.
        table must fill. Every duplicate is answered with the original
        value, the FetchAdd executes once, and the other QP's Reads are
        answered in full.
+   * - Error with a replay waiting
+     - With ring write responses delayed by 3,000 cycles, a FetchAdd is
+       answered, its duplicate and a two-packet Read of another QP follow,
+       and the QP moves to Error while the duplicate waits. The duplicate
+       sends nothing after its one ring read, the other QP's Read is
+       answered in full, and no QP error event is raised.
    * - Stale restart
      - A 4-packet Read is answered in full. With the lane stopped, a Read
        and ACKs of the same QP then fill the pool round until an ACK takes

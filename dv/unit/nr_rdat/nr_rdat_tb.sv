@@ -1920,6 +1920,59 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case 18: move to Error with a replay waiting
+  // ---------------------------------------------------------------------------
+
+  // A duplicate FetchAdd waits for the ring write of its Atomic, answered
+  // after 3,000 cycles, when its QP moves to Error. The replay must send
+  // nothing, and a Read of another QP behind it must be answered in full
+  // once the replay's ring read is done.
+  task automatic case_cancel_replay();
+    localparam int unsigned Slot = 59;
+    localparam int unsigned Other = 61;
+    localparam nr_qpn_t Qpn = 24'h000709;
+    localparam longint unsigned Va = 64'h2700_0000;
+    localparam longint unsigned Word = 64'h3000_0018;
+    logic [63:0] original;
+    int unsigned reads_before;
+    slice_fill(Slot);
+    slice_fill(Other);
+    ring_done_delay = 3000;
+    original        = host_word(Word);
+    reads_before    = ring_reads;
+
+    send_op(atomic_op(Slot, Qpn, 24'd800, Word, 64'd4, 0));
+    wait_packets(Slot, 1);
+    send_op(atomic_op(Slot, Qpn, 24'd800, Word, 64'd4, 1));
+    send_op(read_op(Other, 24'h00070a, 24'd90, Va, 2 * MtuBytes, 16, 0));
+    repeat (100) @(posedge clk);
+    slice_modify(Slot, QPS_ERR);
+    wait_quiet("cancel replay");
+    ring_done_delay = 20;
+
+    if (got[Slot].size() != 1) begin
+      fail($sformatf("cancel replay: %0d answers, expected the FetchAdd's alone", got[Slot].size()));
+    end else begin
+      check_plain("cancel replay FetchAdd", got[Slot][0], OP_ATOMIC_ACK, 24'd800, SyndromeAck);
+      if (got[Slot][0].desc.swap_add != original) fail("cancel replay: original value");
+    end
+    if (host_word(Word) != original + 64'd4 || atomic_count[Word] != 1)
+      fail("cancel replay: FetchAdd not executed exactly once");
+    if (ring_reads != reads_before + 1)
+      fail($sformatf("cancel replay: %0d ring reads, expected 1", ring_reads - reads_before));
+    if (got[Other].size() != 2) begin
+      fail($sformatf("cancel replay: other QP sent %0d packets, expected 2", got[Other].size()));
+    end else begin
+      for (int k = 0; k < 2; k++)
+      check_read_packet("cancel replay other", got[Other][k], 24'd90, k, 2, Va, 2 * MtuBytes);
+    end
+    if (events.size() != 0) fail("cancel replay: QP error event raised");
+    got[Slot].delete();
+    got[Other].delete();
+    slice_fill(Slot);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1966,6 +2019,7 @@ module nr_rdat_tb;
     case_error_after_nak();
     case_duplicate_beside();
     case_atomic_beside();
+    case_cancel_replay();
     case_stale_restart();
     case_patched_cut(1);
     case_patched_cut(0);
