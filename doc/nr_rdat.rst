@@ -323,13 +323,13 @@ that free, because the pool allocates in order and the replay's own entry
 lies behind it.
 
 Entries that no longer wait take the ring read port in round-robin order,
-one ring read at a time. The result (found and the original value) is
-written into a value RAM at the replay's pool index, a per-entry flag marks
-it as arrived, and the table entry is released. The flag is cleared when the
-pool entry is allocated. The response lane reads the value RAM at its head
-entry while that entry is a replay, and takes the value one cycle after a
-read that found the flag set. A replay is answered, or refused, only from
-its own value. A replay of a QP cancelled in the meantime sends nothing,
+one ring read at a time. The original value is written into a value RAM at
+the replay's pool index, two flags of that pool entry record that the
+result has arrived and whether the ring held a match, and the table entry
+is released. The arrival flag is cleared when the pool entry is allocated.
+The response lane reads the value RAM at its head entry while that entry is
+a replay, and takes the value one cycle after a read that found the arrival
+flag set. A replay is answered, or refused, only from its own result. A replay of a QP cancelled in the meantime sends nothing,
 but the lane still waits for its value, because the entry must not be
 reused before the value has been written.
 
@@ -460,11 +460,11 @@ Atomic (two         log2(rdat_entries)                  Atomic, read per free or
 copies)                                                 per duplicate Atomic
 Replay table        32 replays             Flops        One push, one ring read
                                                         start, one value written
-Replay values       rdat_entries x 65      1r1w RAM     One write per ring read,
+Replay values       rdat_entries x 64      1r1w RAM     One write per ring read,
                     bits                                one read per cycle at a
                                                         replay at the head
-Value flags         rdat_entries bits      Flops        Cleared per allocation, set
-                                                        per ring read
+Arrival and found   2 x rdat_entries bits  Flops        Written per allocation and
+flags                                                   per ring read
 Response queue      8 obligations and      Flops        One push, one pop
                     cancel flags
 Intake              rdat_entries x         1r1w RAM     One write per allocation or

@@ -59,7 +59,6 @@ module nr_rdat_replay
   localparam int unsigned PoolEntries = Cfg.rdat_entries;
   localparam int unsigned PoolIndexW = $clog2(PoolEntries);
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned ValueW = 65;
 
   typedef struct packed {
     logic [PoolIndexW-1:0] pool;
@@ -239,10 +238,13 @@ module nr_rdat_replay
   // Values by pool entry
   // ---------------------------------------------------------------------------
 
+  // Found flags are kept in flops, so the value RAM fits the 64-bit macro
+  // width
   logic [PoolEntries-1:0] arrived_q;
+  logic [PoolEntries-1:0] found_q;
   logic [ PoolIndexW-1:0] write_index;
-  logic [     ValueW-1:0] read_data;
   logic                   read_ok_q;
+  logic                   read_found_q;
   logic [ PoolIndexW-1:0] read_index_q;
 
   assign write_index = table_q[active_entry_q].pool;
@@ -250,28 +252,30 @@ module nr_rdat_replay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrived_q <= '0;
+      found_q   <= '0;
     end else begin
       if (alloc_valid) begin
         arrived_q[alloc_index] <= 1'b0;
       end
       if (lookup_done) begin
         arrived_q[write_index] <= 1'b1;
+        found_q[write_index]   <= lookup_found;
       end
     end
   end
 
   nr_ram_1r1w #(
       .Depth(PoolEntries),
-      .Width(ValueW)
+      .Width(64)
   ) u_values (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (lookup_done),
       .waddr(write_index),
-      .wdata({lookup_found, lookup_value}),
+      .wdata(lookup_value),
       .re   (head_valid),
       .raddr(head_index),
-      .rdata(read_data)
+      .rdata(value)
   );
 
   // A value is offered one cycle after a read of its entry that found it
@@ -279,16 +283,17 @@ module nr_rdat_replay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ok_q    <= 1'b0;
+      read_found_q <= 1'b0;
       read_index_q <= '0;
     end else begin
       read_ok_q    <= head_valid && arrived_q[head_index];
+      read_found_q <= found_q[head_index];
       read_index_q <= head_index;
     end
   end
 
   assign value_valid = head_valid && read_ok_q && read_index_q == head_index;
-  assign value_found = read_data[ValueW-1];
-  assign value       = read_data[63:0];
+  assign value_found = read_found_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
