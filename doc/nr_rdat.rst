@@ -710,12 +710,12 @@ the reduced size), because the duplicate then restarts the ACK's entry and
 sends nothing itself.
 
 The top-level runs below reach the duplicate handling of this unit and
-passed on the tree of commit ``a4ea0ce`` (``make test TEST=name SEED=n``,
-with the suite plusargs of each line). In ``rx_room_lost_answers`` seed 8
-the flow probe over cycles 112,247 to 124,178 (``+soak_flow_cycle=112000``)
-shows engine b taking 202 obligations on ``rsp_op`` and holding it in
-22.2 % of the cycles. The rest of that hold is the ring reads of duplicate
-Atomics (inferred, not probed).
+pass on the present design (``make test TEST=name SEED=n``, with the suite
+plusargs of each line and the extra plusargs given). ``perf_read_64k``
+reports 93.86 % of bus capacity. ``rx_room_read_resend`` seed 2 fails as
+section 7 describes. On the ASAP7 macro build (``make top_asap7``), where
+the replay RAMs map onto macros, ``atomics``, ``atomic_dup_after_later``
+and ``atomic_answer_always_lost`` seed 1 pass as well.
 
 .. list-table::
    :header-rows: 1
@@ -727,7 +727,7 @@ Atomics (inferred, not probed).
      - 1, 2, 5, 8
      -
    * - ``rx_room_host_timing``
-     - 1, 5
+     - 1, 2, 5
      -
    * - ``unkind_host_timing``
      - 1
@@ -736,12 +736,24 @@ Atomics (inferred, not probed).
      - 3
      - ``+mem_write_latency=1500``
    * - ``loss_random``
-     - 1 to 4
+     - 1 to 8
+     -
+   * - ``request_loss_replay``
+     - 1, 3, 4
+     -
+   * - ``dup_read_patch_atomic``
+     - 1, 2, 10, 14
+     -
+   * - ``atomic_answer_lost``, ``atomic_ack_lost_nak``
+     - 1, 2
+     -
+   * - ``atomic_answer_always_lost``
+     - 1, 2, 3, 5
      -
    * - ``read_duplicates``, ``read_dup_order``, ``read_cut_by_error``,
        ``read_cut_by_reset``, ``read_depths``, ``read_sweep``,
        ``perf_read_64k``, ``atomics``, ``atomic_dup_after_later``,
-       ``read_replay_room_drop``
+       ``atomic_replay_room_drop``, ``read_replay_room_drop``
      - 1
      -
 
