@@ -131,9 +131,11 @@ planned test and every case that is still open.
      - A duplicated FetchAdd arrives right behind the original. Its ring read
        overtakes the original's ring write on AXI.
      - High (double execution)
-     - Duplicates are handled only after every pool entry of the QP is
-       freed. Ring reads follow ring writes.
-     - ``atomic_dup_after_later``
+     - The ring read of a duplicate Atomic is issued only once the QP's last
+       new Read or Atomic allocated before it has been freed, which needs
+       that entry's ring write response. Ring reads follow ring writes.
+     - ``atomic_dup_after_later``, ``nr_rdat`` unit cases (ring, duplicate
+       Atomics beside another QP) with the ring-order monitor
    * - DR-14
      - Eight QPs of one set loop on RNR NAKs and pin every way. A doorbell and
        a command for a ninth QP block the queues ahead of the driver's
