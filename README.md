@@ -233,7 +233,7 @@ Known failing tests, by name and seed:
 
 - `perf_write_4k` seed 1 and `perf_small_writes` seed 1 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
-- `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing. The engine drops answers of its Reads for space (the answers item above), and engine b answers the copies of a Read thousands of cycles after they arrive. Seed 2 with the peer's Sends unpaced (plusargs in the suite) ends the same way because engine b answers too late: duplicate Atomics hold the `nr_rdat` execution stage, and with it the receive requests of every QP, while they wait for the QP's new Reads and Atomics to leave the pool and for room in the two-entry replay queue (`nr_rdat` datasheet, section 3.10).
+- `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing. The engine drops answers of its Reads for space (the answers item above), and engine b answers the copies of a Read thousands of cycles after they arrive. Seed 2 with the peer's Sends unpaced (plusargs in the suite) ends the same way because engine b answers too late: its host read channel is busy in 96 % of the cycles with the gather of its own Sends, their resends and its Read responses, and a duplicate Read that cuts a Read the fetch stage has already passed runs again from the back of the pool (`nr_rdat` datasheet).
 - `rnr_record_starvation` seed 2 fails only the restart PSN check: a timeout restart waits 20,800 cycles behind the restart path of 1,024 QPs in RNR backoff, and the ACK timer that `nr_rtx` armed at the decision runs out before the resend leaves and takes a second retry (the timer item under Weaknesses).
 
 Targets missed, with the best figure:
@@ -245,7 +245,7 @@ Design items not built, or built another way:
 
 - Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx`. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
 - A duplicate Read inside a Read that `nr_rdat` has fetched restarts that Read in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or another cut is already set, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
-- A duplicate Read that restarts no Read is answered at once, in a pool entry of its own behind the QP's entries, and a duplicate Atomic waits only until no new Read or Atomic of its QP is in the pool. The architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that wait would give, and the ring read of a duplicate Atomic still follows the QP's ring write responses (rule 8).
+- A duplicate Read that restarts no Read is answered at once, in a pool entry of its own behind the QP's entries. A duplicate Atomic takes a pool entry at once, and its ring read waits in a 32-entry replay table until the QP's last earlier new Read or Atomic has been freed, that is until its ring write has its response (rule 8), where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that wait would give. This change of the architecture has not been through the design review that the requirements ask for, and the protocol model (rule 4 of the protocol models document) still has the wait.
 - Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests overlap.
 - Grant-order emission (review case DR-30) is built in the scheduler, where a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them. No test checks a retransmission that overtakes a held grant on the wire.
 - The RNR park (review case DR-28) reaches the scheduler on the grant-return path (`park_only` returns of `nr_req`), not on the ordered wake path of `nr_rtx`.
@@ -283,7 +283,7 @@ Weaknesses found by reading, by probes or by the models:
 - A QP already on an SL list when it is parked for an RNR backoff is granted once more, and `nr_req` returns that grant at once without sending. A restart wake of a QP already on an SL list does not move it to the restart list.
 - `nr_tmr` needs 4,097 cycles after reset to clear its entry words, during which its request port is not ready. A run of re-arms to one slot goes at one every four cycles. Each bucket holds two lists walked in turn, so the walk keeps one entry a cycle only while the two lanes are balanced, and relinks can cost up to one extra cycle per entry. A request that moves a deadline later during a backlog can make its entry walked once more.
 - A QP cancelled in `nr_rdat` by a move to Error or Reset reads from host memory up to 8 packets that were already translated, and drops their data. A QP that has already answered with a fatal NAK keeps its Read and Atomic work on a move to SQ Error or Error, so that the requests ahead of the NAK complete, even a 2 GB Read.
-- A duplicate Atomic holds the one execution stage of `nr_rdat` for its ring read, about 500 cycles, and also while older new Reads or Atomics of its QP are in the pool, so duplicates of one QP can stop the receive path of the others (`rsp_op`) for that time. An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range.
+- The response lane of `nr_rdat` waits at a duplicate Atomic whose value has not arrived, which holds the later responses of every QP; ring reads go one at a time; a replay whose QP was cancelled still waits for its ring read; and more than 32 waiting replays hold the execution stage, and with it the receive path of every QP (`rsp_op`). An obligation of a restarted slot that waits for its cancelled entries holds every QP too. A duplicate Read restarts a Read that the fetch stage has taken only when the pool entry found was allocated for the fetch stage, but nothing asserts that the fetch stage returns only to an order position whose entry is still held in the pool, and the path that rewrites a Read not yet fetched relies on the fetch stage and the response lane staying in step. A queued Read restarted in place writes its ring entry from the duplicate's PSN, and a fetched Read restarted in its own entry writes its whole range. The replay table adds 16 `fakeregfile_128x64` and two further macros, not timed.
 - A copy of the design with separate rings for answers in `nr_pkt` stopped `unkind_host_timing` seed 3 (`+mem_write_latency=1500`) on the `nr_rdat` assertion `patch_unsent` (a rewrite of a pool entry already sent) at about cycle 199,155, on a tree older than this one. That drop pattern brings out a fault of `nr_rdat` whose cause was not found, and whether it remains in this tree is not known.
 - If a QP stopped by a responder placement error were evicted and filled again before its move to Error, the fill would clear the stop latches of `nr_rsp`, and the move would write a second CQE for the WR of the cut Send (reasoned, not tested, and whether the eviction can happen was not established).
 - In `nr_rsp` a responder QP stays in the Loading state of a migration if the read of the alternate path fails, and skips the source path check until a MODIFY with PATH_MIG_STATE or a move to Reset.
