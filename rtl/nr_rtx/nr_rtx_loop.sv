@@ -276,9 +276,8 @@ module nr_rtx_loop
       // A NAK that is also progress arms the timer again with its whole
       // timeout, and the restart arms it when it is idle.
       END_RESTART: begin
-        if ((progress || lp.refill) && ns.list_valid && !s.rnr_wait && psn_ge(
-                s.sent_psn, ns.una
-            )) begin
+        if (progress && counted == EXC_RETRY && ns.list_valid && !s.rnr_wait &&
+            psn_ge(s.sent_psn, ns.una)) begin
           arm_ack();
         end
         if (s.list_valid) begin

@@ -1129,11 +1129,13 @@ module nr_rtx_tb;
     post(slot, WQE_WRITE, 1, 1'b0, REC_OK, rec);
     send_armed(slot);
 
-    // NAK at the second message acknowledges the first
+    // NAK at the second message acknowledges the first, which is progress
+    // and arms the ACK timer again
     nak(slot, posted[1].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle();
     expect_completions(1);
     expect_restart(slot, posted[0].first);
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     nak(slot, posted[0].first, AETH_TYPE_NAK, NAK_PSN_SEQ_ERROR);
     settle();
     check(seen_restart.size() == 0, "repeated NAK restarted the QP");
