@@ -443,9 +443,14 @@ timer is armed as follows.
   message), and the next sent report arms it.
 * The first hold of a response that is progress behind a placing Read
   (section 2.2) arms it again.
-* A restart arms it when it is not armed, and a sequence-error NAK or
-  read-response gap whose acknowledge pass is progress arms it again as any
-  such pass does, although the pass ends in a restart.
+* A sequence-error NAK or read-response gap whose acknowledge pass is
+  progress and ends in a restart arms it again as any such pass does.
+  Otherwise a restart does not arm it. After a timeout restart the timer
+  stays idle until a packet of the resend (a PSN before the recovery PSN) is
+  reported sent, so a resend that waits longer than the timeout in the
+  owed-restart table, the restart queue or behind host reads takes no second
+  retry before it leaves, and a first send of the QP reported meanwhile does
+  not arm it.
 
 It is cancelled by the first drop pass of an RNR rewind, by a halt and by a
 move to SQE or Error. A Read whose responses take longer than the timeout
@@ -456,8 +461,8 @@ A record allocated but not yet sent neither arms nor holds the timer, so it
 never stops the timer of a Read or Atomic ahead of it. Two assertions check
 the rule: the oldest unacknowledged PSN never passes the oldest Read or
 Atomic still owed responses, and every acknowledge pass ends with the timer
-armed while a sent PSN is unacknowledged, outside an RNR wait, a halt, a
-flush and an exhausted count.
+armed while a sent PSN is unacknowledged, outside an RNR wait, a pending
+restart, a halt, a flush and an exhausted count.
 
 Timer requests pass a staging register and an eight-entry queue. An arm whose
 timer has only arms with the same code waiting in the queue is merged into
@@ -780,7 +785,8 @@ Read gap            Gap in the middle of a five-packet Read response,
                     set, placement addresses and RX buffer releases.
 Retry exhaustion    Error after exactly the programmed count (3 and 4),
                     migration with fresh counters, second exhaustion, flush
-                    with ``WC_RETRY_EXC_ERR`` first.
+                    with ``WC_RETRY_EXC_ERR`` first. Every timeout restart
+                    arms no timer, and the sent report of its resend does.
 RNR forever         Twelve RNR NAKs with ``rnr_retry`` 7, each releasing
                     every record (pool full again) with a rewind to the
                     NAKed WR, RNR arm and ACK cancel, ACK timeout dropped
@@ -892,14 +898,16 @@ Walk answers        The translation model takes no request while an answer
                     the translation queue holds, and the Read completes.
 Restart held        With ``restart_ready`` held low, five ACK timeouts
                     restart into the queue, the sixth is owed and the
-                    seventh waits for it. A record request is still
-                    answered, and after the release seven restarts, wakes
-                    and timer arms follow and the WRs complete.
-Restart owed        With ``restart_ready`` held low, six ACK timeouts fill
-                    the queue and owe one restart. An ACK is still taken
-                    and completes the Write, its release drops the owed
-                    restart, and after the release exactly the five queued
-                    restarts follow.
+                    seventh waits for it. A late sent report of the first
+                    packet arms the idle timer before each timeout after
+                    the first. A record request is still answered, and
+                    after the release seven restarts and wakes follow and
+                    the WRs complete.
+Restart owed        With ``restart_ready`` held low and the timer armed as
+                    above, six ACK timeouts fill the queue and owe one
+                    restart. An ACK is still taken and completes the
+                    Write, its release drops the owed restart, and after
+                    the release exactly the five queued restarts follow.
 Fatal NAK placing   An invalid-request NAK for the second of two Reads
                     while the first still writes its responses, and the
                     move to Error before those writes end: the first Read
@@ -1120,6 +1128,9 @@ responses wait for that room. With the table every WR completes.
   not from the later answers. In ``read_replay_room_drop`` (seed 1) the held
   ACK reached the tracker at cycle 7,612 and the last answer behind it at
   8,626, and the restart that followed was timed from the earlier of the two.
+* After a sequence-error or implicit NAK restart the timer keeps running
+  from the progress that armed it, so a resend that waits longer than the
+  rest of that timeout can still take a second retry before it leaves.
 * Restart-pending of a Read at the head lasts until the Read retires,
   because the oldest unacknowledged PSN does not move inside a Read. A loss
   later in a long Read is therefore recovered by the ACK timer only.

@@ -510,11 +510,16 @@ module nr_rtx_decide
           end
           // The first packet of a go-back-N resend starts the timer again,
           // because the resend can wait a host read longer than the timeout.
-          // A report of a packet already acknowledged arms nothing.
+          // While a restart is pending an idle timer waits for a packet of
+          // the resend, so a first send reported meanwhile cannot start it
+          // and run it out before the resend leaves. A report of a packet
+          // already acknowledged arms nothing.
           if (s.valid && s.list_valid && !s.rnr_wait && !s.exc_wait && !s.halted &&
               !s.flushing && psn_ge(
                   sent_head.psn, s.una
-              ) && (!s.ack_armed || (s.restart_pending && sent_head.psn == s.restart_psn))) begin
+              ) && ((!s.ack_armed && (!s.restart_pending || !psn_ge(
+                  sent_head.psn, s.recovery_psn
+              ))) || (s.restart_pending && sent_head.psn == s.restart_psn))) begin
             arm_ack();
           end
         end

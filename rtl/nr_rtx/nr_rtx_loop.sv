@@ -274,7 +274,9 @@ module nr_rtx_loop
 
     case (action)
       // A NAK that is also progress arms the timer again with its whole
-      // timeout, and the restart arms it when it is idle.
+      // timeout. Otherwise the restart leaves the timer as it is: one that
+      // fired stays idle until a packet of the resend is reported sent, so a
+      // resend that waits longer than the timeout takes no second retry.
       END_RESTART: begin
         if (progress && counted == EXC_RETRY && ns.list_valid && !s.rnr_wait &&
             psn_ge(s.sent_psn, ns.una)) begin
@@ -300,9 +302,6 @@ module nr_rtx_loop
             ns.rd_fresh = 1'b0;
           end else if (s.rd_valid) begin
             ns.rd_fresh = 1'b1;
-          end
-          if (!s.ack_armed) begin
-            arm_ack();
           end
         end
       end
@@ -531,11 +530,12 @@ module nr_rtx_loop
   logic sent_unacknowledged;
   assign sent_unacknowledged = ns.list_valid && psn_ge(ns.sent_psn, ns.una);
 
+  // A timeout restart leaves the timer idle until its resend is reported
   ack_timer_while_unacknowledged :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid && lp.mode == LOOP_ACK && !loop_continue && !loop_push && sent_unacknowledged &&
       !ns.rnr_wait && !ns.exc_wait && !ns.halted && !ns.flushing && !ns.dropping &&
-      s.timeout != '0 |-> ns.ack_armed)
+      !ns.restart_pending && s.timeout != '0 |-> ns.ack_armed)
   else $error("nr_rtx_loop ACK timer idle with a sent PSN unacknowledged");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -1010,10 +1010,14 @@ module nr_rtx_tb;
     expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
   endtask
 
+  // The timer stays idle until the resend's first packet is reported
   task automatic ack_timeout(nr_slot_t slot, nr_psn_t psn);
     drive_expiry(slot, TMR_ACK);
     settle();
     expect_restart(slot, psn);
+    check(seen_tmr.size() == 0, "ACK timer armed by a timeout restart");
+    drive_sent(slot, psn);
+    settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
   endtask
 
@@ -1153,6 +1157,8 @@ module nr_rtx_tb;
     modify_migrated(slot);
     settle();
     expect_restart(slot, posted[0].first);
+    drive_sent(slot, posted[0].first);
+    settle();
     expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     for (int unsigned attempt = 0; attempt < retry; attempt++) begin
       ack_timeout(slot, posted[0].first);
@@ -2932,7 +2938,9 @@ module nr_rtx_tb;
   endtask
 
   // A two-packet Write sent on a filled slot, then the given number of ACK
-  // timeouts while nr_req takes no restart
+  // timeouts while nr_req takes no restart. A timeout restart leaves the
+  // timer idle, so a late sent report of the first packet arms it before
+  // each later timeout.
   task automatic hold_restarts(nr_slot_t slot, nr_psn_t base, int unsigned timeouts,
                                output nr_psn_t first);
     nr_rec_t rec;
@@ -2943,6 +2951,10 @@ module nr_rtx_tb;
 
     restart_block = 1'b1;
     for (int unsigned attempt = 0; attempt < timeouts; attempt++) begin
+      if (attempt != 0) begin
+        drive_sent(slot, first);
+        settle();
+      end
       drive_expiry(slot, TMR_ACK);
       settle();
     end
@@ -2971,12 +2983,13 @@ module nr_rtx_tb;
                 got.rec == posted[0].rec,
           $sformatf("restart from %0h, expected %0h", got.psn, first));
     end
-    for (int unsigned attempt = 0; attempt < 7; attempt++) begin
-      expect_wake(slot, WAKE_RESTART);
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    end
+    for (int unsigned attempt = 0; attempt < 7; attempt++) expect_wake(slot, WAKE_RESTART);
+    for (int unsigned attempt = 1; attempt < 7; attempt++) expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    // The last restart left the timer idle, so the ACK has nothing to cancel
     ack(slot, posted[1].first);
-    expect_retired(slot, 2);
+    settle();
+    expect_completions(2);
     expect_quiet("restart held");
   endtask
 
@@ -3000,11 +3013,8 @@ module nr_rtx_tb;
       check(got.slot == slot && got.kind == RESTART_GO_BACK && got.psn == first, $sformatf(
             "restart from %0h, expected %0h", got.psn, first));
     end
-    for (int unsigned attempt = 0; attempt < 6; attempt++) begin
-      expect_wake(slot, WAKE_RESTART);
-      expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
-    end
-    expect_timer(slot, TMR_ACK, 1'b1, 5'd0);
+    for (int unsigned attempt = 0; attempt < 6; attempt++) expect_wake(slot, WAKE_RESTART);
+    for (int unsigned attempt = 1; attempt < 6; attempt++) expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
     expect_quiet("restart owed");
   endtask
 
