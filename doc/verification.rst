@@ -66,6 +66,13 @@ A run passes only if it prints exactly one ``RESULT: PASS`` line and exits
 with status 0, and the packet check then passes on its pcap. Any failed
 assertion, either in the design or in the models, fails the run.
 
+Every concurrent assertion checks one implication or one expression.
+Verilator reports a property ``and`` whose two operands fail in the same
+cycle even while its ``disable iff`` condition holds. That matters at the
+first rising edge, because the reset synchronizer of ``nr_top`` can start
+low from random initial state, so the flops behind it see no falling edge
+and keep their initial values until that edge.
+
 2. Driver model
 ===============
 
@@ -1299,13 +1306,13 @@ after 437 and 414 cycles at the median and 821 at most.
 
 The form was run with seeds 1 to 24 on ``top_reduced`` of this tree and of
 the same tree without the answer area of ``nr_pkt`` (nr_pkt datasheet,
-section 4.2). Seeds 4, 7, 20 and 23 stop at the first clock edge on a
-failed ``nr_sq_slice`` assertion, because the random initial state gives a
-slot number outside the 64 slots, and are counted below from runs with
-``+verilator+rand+reset+0``. A's answers dropped are summed over the runs
-of a row, and a run that fails ends early, so the sums of the two trees
-are not a like-for-like comparison. The results are given in the following
-table.
+section 4.2). Seeds 4, 7, 20 and 23 are counted below from runs with
+``+verilator+rand+reset+0``. From random initial state, as the runner
+starts them, the first row gives a pass in seeds 4, 20 and 23 and
+``RETRY_EXC_ERR`` on B in seed 7 (``make reduced``). A's answers dropped
+are summed over the runs of a row, and a run that fails ends early, so the
+sums of the two trees are not a like-for-like comparison. The results are
+given in the following table.
 
 =============  =========  ====  ===================================  ==========  ===========
 Peer's WRs     Answer     Pass  Failures (seeds)                     A answers   Most drops

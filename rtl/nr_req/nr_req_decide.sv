@@ -625,9 +625,13 @@ module nr_req_decide
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
   record_with_pend :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hdr_push |-> pend_push && issue) and (issue |-> hdr_push || pend.kind == PEND_RESUME))
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_push |-> pend_push && issue)
   else $error("nr_req_decide record request without its pending entry");
+
+  pend_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> hdr_push || pend.kind == PEND_RESUME)
+  else $error("nr_req_decide pending entry without its record request");
 
   flush_status :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -452,9 +452,12 @@ module nr_req_lanes
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
   error_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (normal_error |-> errors_ready) and (rtx_error |-> rtx_errors_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) normal_error |-> errors_ready)
   else $error("nr_req_lanes translation error lost");
+
+  rtx_error_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rtx_error |-> rtx_errors_ready)
+  else $error("nr_req_lanes resend translation error lost");
 
   sent_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

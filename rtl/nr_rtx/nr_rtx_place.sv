@@ -714,12 +714,15 @@ module nr_rtx_place
       data_push |-> 32'(xlat_rsp.len) + 32'(piece_cursor) <= 8)
   else $error("nr_rtx_place inline write past eight bytes");
 
-  // The cursor queue is pushed with the tail queue, and a job leaves the
-  // outcome queue only with its tail entry
+  // The cursor queue is pushed with the tail queue
   cursor_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tail_push |-> cursor_push_ready) and (cursor_done |-> outcome_push_ready))
-  else $error("nr_rtx_place write completion queues overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) tail_push |-> cursor_push_ready)
+  else $error("nr_rtx_place cursor queue overflow");
+
+  // A job leaves the outcome queue only with its tail entry
+  outcome_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cursor_done |-> outcome_push_ready)
+  else $error("nr_rtx_place outcome queue overflow");
 
   read_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) wr_read_valid |-> reads_q != '1)

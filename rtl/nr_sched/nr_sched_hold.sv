@@ -181,11 +181,15 @@ module nr_sched_hold
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  phase_writers_apart :
+  update_apart_from_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (update_we && popped_valid |-> update_slot != popped_slot) and
-      (update_we && settled_valid |-> update_slot != settled_slot))
-  else $error("nr_sched_hold two phase writes on one slot");
+      update_we && popped_valid |-> update_slot != popped_slot)
+  else $error("nr_sched_hold update and pop write the phase of one slot");
+
+  update_apart_from_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_we && settled_valid |-> update_slot != settled_slot)
+  else $error("nr_sched_hold update and settle write the phase of one slot");
 
   pop_of_queued :
   assert property (@(posedge clk) disable iff (!rst_n) popped_valid |-> phase_q[slot_index(

@@ -157,10 +157,13 @@ module nr_sched_list
       append_valid |-> 32'(count_q[append_list]) < NumSlots)
   else $error("nr_sched_list list %0d holds more entries than slots", append_list);
 
-  list_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pop_valid |-> 32'(pop_list) < NumLists) and (append_valid |-> 32'(append_list) < NumLists))
-  else $error("nr_sched_list list index out of range");
+  pop_list_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> 32'(pop_list) < NumLists)
+  else $error("nr_sched_list pop list index out of range");
+
+  append_list_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) append_valid |-> 32'(append_list) < NumLists)
+  else $error("nr_sched_list append list index out of range");
   // verilator lint_on SYNCASYNCNET
 `endif
 

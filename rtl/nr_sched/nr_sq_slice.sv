@@ -71,10 +71,13 @@ module nr_sq_slice
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
-  slots_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (read_valid |-> 32'(read_slot) < NumSlots) and (write_valid |-> 32'(slot) < NumSlots))
-  else $error("nr_sq_slice slot outside the slice RAM");
+  read_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> 32'(read_slot) < NumSlots)
+  else $error("nr_sq_slice read slot outside the slice RAM");
+
+  write_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> 32'(slot) < NumSlots)
+  else $error("nr_sq_slice write slot outside the slice RAM");
   // verilator lint_on SYNCASYNCNET
 `endif
 
