@@ -1341,6 +1341,12 @@ and ``+watchdog=4000000``.
 ``top_reduced_asap7`` gave the same result and the same number of frames
 dropped by A as ``top_reduced`` in each of the 24 seeds of the first row.
 
+A later run of the 24 seeds of the first row, on ``top_reduced`` built from
+this tree and started from random initial state, gave 16 passes and
+``RETRY_EXC_ERR`` on B with nothing lost in seeds 1, 7, 10, 11, 14, 16, 21
+and 24. It does not match the row above, and the cause of the difference
+was not analysed.
+
 Without the answer area A's Read at PSN 0x00003e of QP 0x000204 (seed 17,
 PMTU 1024) and at PSN 0x35b4c3 of QP 0x000202 (seed 4, PMTU 2048) had its
 first response dropped for room on the first pass and on every resend, and
