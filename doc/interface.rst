@@ -770,7 +770,11 @@ held until it has left. The retry count
 limits the restarts (timeouts, sequence-error NAKs and read-response gaps) in
 a row without progress, the RNR retry count limits RNR NAKs (7 means no
 limit). Progress is an ACK, NAK or response that acknowledges a PSN not
-acknowledged before. An answer counts as progress in the cycle the requester
+acknowledged before. A sequence-error NAK or read-response gap that is
+progress clears the count and then counts its own restart, so it begins a
+new run of one restart. A restart counts when the requester decides it, so a
+restart decided before an answer is acted on belongs to the run before that
+answer, also when its resend leaves the port after the answer arrived. An answer counts as progress in the cycle the requester
 acts on it, which can be later than its arrival at the port by the time it
 waits in the receive path behind other answers (for example behind a
 response waiting for placement), and an ACK timeout that expires meanwhile is
@@ -792,7 +796,9 @@ armed by the first packet sent while it is idle, armed again with its whole
 timeout by every progress, and cancelled when progress leaves no sent PSN
 unacknowledged, even while WRs still wait to be sent. A go-back restart arms
 it again when the packet at its restart PSN is sent, so a resend that waits
-behind host reads does not use up a retry before it leaves. When that packet
+behind host reads does not use up a retry before it leaves. After an ACK
+timeout the timer stays idle until a packet of the resend is sent, and a new
+packet of the QP sent meanwhile does not arm it. When that packet
 is left out because it was acknowledged meanwhile, the timer runs from that
 acknowledge. A packet counts as sent when the engine hands it to its
 transmit path, where it can still wait for the port. A restart that begins

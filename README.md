@@ -255,7 +255,7 @@ Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
 - `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
-- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). `nr_rtx` arms the timer when it decides a restart if it is idle, and again with its whole timeout when the NAK or response gap that causes the restart is progress, where the interface specification (section 9.4) arms it when the packet at the restart PSN is sent, so a resend that waits in the restart queues longer than the timeout takes a second retry before it leaves. `rnr_record_starvation` seed 2 showed it (a timeout restart waited 20,800 cycles behind the restart path of 1,024 QPs in RNR backoff) and passes with the read pacing only because the timing moved. Leaving the timer idle until the resend's first sent report would let a sent report of a first send of the same QP arm it instead (reasoned), so that is not built. An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
+- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts. No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). A sequence-error NAK or response gap that is progress arms the timer again, and after an ACK timeout the timer stays idle until a packet of the resend (a PSN before the recovery PSN) is reported sent, so a resend that waits in the restart queues takes no second retry before it leaves and a first send reported meanwhile cannot arm it. This relies on every timeout restart giving a sent report of a resend packet or an acknowledge that passes the recovery PSN (reasoned, not tested). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, because section 9.4 of the interface specification counts it as progress when it arrives. Answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
@@ -308,6 +308,7 @@ Sign-off:
 
 Verification:
 
+- Verilator 5.052 reports a concurrent assertion whose property joins two implications with `and` as failed when both sides fail in the same cycle, even while its `disable iff` holds. Such assertions are written as two assertions of one implication each, so that the random register values of the reduced configuration's slot fields before the first reset edge no longer fire them.
 - The unit testbenches were written by the units' designers. The reference model and top-level tests were written from the specification alone. The running PD check can only require that an access lies in some area the driver registered, because the AXI port does not name the QP.
 - `nr_mpt` is checked in its unit testbench against an independent page-table model in each client's answer order, and `nr_dma` with nine read clients against an interleaving slave. Neither drives writes, atomics, error responses or reset in `nr_dma`.
 - Several directed tests fix run-time values that the requirements ask to randomize (listed in the top-level verification document). The perf tests use IPv4 only.
