@@ -166,7 +166,7 @@ Known issues, never here.
 | Verilator `-Wall` and slang, shipped build and ASAP7 macro build | No warning | `make lint` |
 | Yosys structural check of every module (reduced configuration) | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit testbenches `nr_ctx`, `nr_rtx`, `nr_tmr`, `nr_rsp`, `nr_rdat`, `nr_rdat_reduced`, `nr_rdat_order`, `nr_dma`, `nr_mpt`, `nr_common`, `nr_common_asap7`, seeds 1 to 3 | Pass | `make test` |
-| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation`, `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1, 2 and 5), `rx_room_lost_answers` (seeds 1, 2, 5, 7, 8, 10, 11, 12, 13, 14, 16, 20, 22, 26 and 30), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7` and `tx_gapless_lanes@asap7`, all seed 1 unless named | Pass | `make test` |
+| Top-level tests with random initial state, the running invariant checks and the packet check: `ack_behind_read_place`, `ack_past_dropped_read`, `ack_past_room_drop`, `ack_timer_long_read`, `ack_timer_read_cut`, `atomic_ack_lost_nak` (seeds 1 and 2), `atomic_answer_always_lost` (seeds 1, 2, 3 and 5), `atomic_answer_lost` (seeds 1 and 2), `atomic_dup_after_later`, `atomic_host_error`, `atomic_replay_room_drop`, `atomics`, `backpressure` (seeds 1 and 2), `cache_churn`, `command_limits`, `cq_arm_msix`, `cq_overrun`, `cqe_write_error`, `credit_wait_flush` (seeds 1 and 6), `ctx_fetch_error`, `ctx_writeback_error`, `dereg_during_read_place` (seeds 1 and 2), `dereg_during_walk`, `dereg_in_flight`, `dereg_queued_writes`, `dereg_reuse_va`, `destroy_reuse`, `dr01_doorbell_during_grant`, `dr02_credit_wake_race`, `dr18_pinned_set`, `dr23_rnr_duplicate_nak`, `dr23_rnr_sequence_nak`, `dr24_read_posted`, `dr24_read_reservation`, `dr25_write_error_after_ack`, `dr27_paced_message`, `dr28_rnr_park`, `drr_sl_shares`, `dup_read_patch_atomic` (seeds 1, 2, 10 and 14), `error_after_refused_record` (seeds 1 and 2), `evict_timer_read`, `fatal_nak_order`, `fence_after_atomics` (seed 2), `fence_after_read`, `fence_flush_error`, `fence_read_restart` (seeds 1 and 2), `fence_rnr_rewind` (seeds 1 and 2), `flush_done_fetched`, `flush_done_order`, `gather_read_error`, `held_flush_debt`, `held_flush_fence`, `held_flush_paced`, `held_flush_read_limit`, `held_flush_records`, `held_flush_rnr`, `held_flush_sqd`, `held_flush_window`, `imm_wire_order`, `key_checks`, `lkey_error`, `loss_random` (seeds 1 to 8), `mig_request` (seeds 1 and 2), `modify_checks`, `modify_near_internal_error`, `paced_sl_mix`, `packet_filters` (seeds 1 and 2), `page_table_error`, `path_migration`, `perf_nak_restart`, `perf_nak_window` (seeds 7, 9, 13, 14 and 16, and the eight-read case on seeds 1 to 5), `perf_read_64k`, `perf_resend_burst`, `place_write_error`, `post_after_reset`, `psn_wrap_mid_message`, `qp_transitions`, `read_basic`, `read_cut_by_error`, `read_cut_by_reset`, `read_cut_timeout` (seeds 1 and 2), `read_depths`, `read_dup_order`, `read_duplicates`, `read_nak_mid_response`, `read_replay_room_drop`, `read_response_error`, `read_rsp_lost_nak` (seeds 1 and 2), `read_sweep`, `recv_flush_cut_send`, `recv_sges`, `recv_too_small`, `remote_access_error`, `request_loss_replay` (seeds 1, 3 and 4), `resend_gather_error`, `reset_first_cycle`, `reset_idle`, `reset_mid_traffic`, `reset_reuse_qp`, `retry_exhausted`, `rnr_exhausted_in_flight`, `rnr_flush_in_flight`, `rnr_infinite_modify_error`, `rnr_psn_wrap`, `rnr_record_starvation` (seeds 1 and 2), `rnr_retry`, `rsp_write_error`, `rx_room_host_timing` (seeds 1, 2 and 5), `rx_room_lost_answers` (seeds 1, 2, 5, 7, 8, 10, 11, 12, 13, 14, 16, 20, 22, 26 and 30), `send_basic`, `send_imm`, `send_write_sweep` (seeds 1 and 2), `signaling_mixed`, `sqd_drain`, `static_rate_pacing`, `tx_gapless_lanes`, `unkind_host_timing`, `window_hold_flush`, `window_wait_flush`, `wqe_read_error`, `write_basic`, `write_imm`, `write_unaligned_pages`, `xlat_thrash`, and on the ASAP7 macro build (`top_asap7`) `send_basic@asap7`, `backpressure@asap7`, `tx_gapless_lanes@asap7` and `perf_nak_window@asap7` (seeds 7 and 9, the eight-read case on seed 1), all seed 1 unless named | Pass | `make test` |
 | Sequence-error NAK to first retransmitted packet, PMTU 4096, one-packet 4 KB Writes with 16 records acknowledged by the NAK and no gather read in flight at the NAK, from the NAK's last beat on `s_axis_rx` to the first beat on `m_axis_tx` (target 200 cycles plus one 480-cycle host read) | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart` |
 | The same NAK figure on the ASAP7 macro build | 633 cycles, seeds 1 to 4 | `make test TEST=perf_nak_restart@asap7` |
 | The same NAK figure with gather reads of the same message in flight: one 160 KB Write at PMTU 4096, one packet lost, the NAK held 0 to 63 cycles by the seed (target as above) | 617 to 650 cycles over seeds 1 to 16; 617 for seeds 7 and 9 on the ASAP7 macro build | `make test TEST=perf_nak_window SEED=n` |
@@ -180,9 +180,9 @@ Known issues, never here.
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL and tests of commit 3f4e662, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
 | Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
-| Two-engine simulation speed, `write_basic` (47,200 cycles to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 6,100 cycles a CPU second (7.7 s of CPU time) | `make test TEST=write_basic` |
-| Suite of this tree, eight tests at once, in the CI run below | 203 passed, 0 failed, 17 known failures (`perf_write_4k`, `perf_small_writes`, `perf_nak_window` seeds 7 and 9, seed 9 on the macro build and the eight-read case on seeds 1 to 5 and seed 1 on the macro build, `fence_after_atomics` seed 1, `rx_room_read_resend` seeds 1, 2, 3 and 5, `rnr_record_starvation` seed 2) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of this tree (before its last text edits) with an empty HOME, on eight cores shared with other builds and runs (load average 7 to 16) | Passed in 36.4 minutes, with 126.4 minutes of user and 9.9 of system CPU time; mutant rows 28 of 30 killed, M26 (known) and M27 (waived) survive | `.ci/run` |
+| Two-engine simulation speed, `write_basic` (47,200 cycles to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 6,300 cycles a CPU second (7.5 s of CPU time) | `make test TEST=write_basic` |
+| Suite of this tree, eight tests at once, in the CI run below | 217 passed, 0 failed, 7 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `rx_room_read_resend` seeds 1, 2, 3 and 5) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of this tree (before its last text edits) with an empty HOME, on eight cores with nothing else running | Passed in 22.8 minutes, with 136.6 minutes of user and 11.9 of system CPU time; mutant rows 28 of 30 killed, M26 (known) and M27 (waived) survive | `.ci/run` |
 | Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. Estimated at about 106 minutes, over the 60 allowed, from parts measured on this host that add up to about 12,700 CPU seconds: a `top` build from an empty cache about 930, `top_asap7` about 930, the unit builds 791, lint and elab 114, the top-level suite runs about 4,080 (from the eight-core run), the unit runs about 168, the packet checks about 420, formal 604 and the mutant rows 4,812 (top-level verification document, section 4.4) | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
