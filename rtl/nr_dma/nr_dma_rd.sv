@@ -177,10 +177,7 @@ module nr_dma_rd
 
   always_comb begin
     backlog_drained = (backlog_q == '0) ? '0 : backlog_q - 1'b1;
-    backlog_added   = '0;
-    for (int unsigned client = 0; client < NUM_DMA_RD; client++) begin
-      if (job_take[client]) backlog_added = CountWidth'(job[client].host_beats);
-    end
+    backlog_added   = alloc_valid ? CountWidth'(alloc_host_beats) : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
