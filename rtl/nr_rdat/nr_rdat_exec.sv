@@ -223,10 +223,7 @@ module nr_rdat_exec
   logic                                 head_ok;
   logic                                 head_cut;
   logic                                 within_taken;
-  logic                                 taken_ok;
-  logic                                 taken_cut;
   logic                                 cut_set;
-  logic                [PoolIndexW-1:0] cut_entry;
   logic                                 cut_valid_q;
   logic                [PoolIndexW-1:0] cut_index_q;
   nr_psn_t                              cut_psn_q;
@@ -271,6 +268,12 @@ module nr_rdat_exec
   logic                [  PoolIndexW:0] fetch_since_atomic;
   nr_slot_t                             lane_stop_slot;
   nr_qpn_t                              lane_stop_qpn;
+  nr_psn_t                              lane_offset;
+  logic                                 lane_sent_valid;
+  nr_psn_t                              lane_sent_psn;
+  logic                                 head_keep;
+  logic                                 taken_keep;
+  logic                                 keep;
 
   // ---------------------------------------------------------------------------
   // Entry pool
@@ -366,7 +369,7 @@ module nr_rdat_exec
       job_in.counted  = 1'b0;
     end
     // Nothing more is sent for a stopped QP, nor for a duplicate that
-    // restarted a queued Read in place
+    // restarted a Read or left it to send its own responses
     if (cur_drop_q || cur_merged_q) begin
       job_in.kind    = JOB_DROP;
       job_in.counted = 1'b0;
@@ -545,10 +548,10 @@ module nr_rdat_exec
       (find_offset_q < job.num_rsp);
 
   // A Read that the fetch stage has taken, found by the restart index, is
-  // still in progress while its pool index lies between the lane's entry and
-  // the next allocation and that entry was allocated for the fetch stage.
-  // An entry reused by a packet without a fetch keeps stale key words and
-  // can lie inside the range, so both are checked.
+  // still in progress while its pool index lies past the lane's entry and
+  // before the next allocation and that entry was allocated for the fetch
+  // stage. An entry reused by a packet without a fetch keeps stale key words
+  // and can lie inside the range, so both are checked.
   always_comb begin
     nr_psn_t               offset;
     nr_psn_t               span;
@@ -589,7 +592,7 @@ module nr_rdat_exec
     patch_fetch.counted    = probe_counted;
     patch_fetch.indexed    = probe_indexed;
     patch_fetch.position   = probe_position;
-    if (restart && head_cut) begin
+    if (restart) begin
       patch_fetch.index      = job_index;
       patch_fetch.ring_index = job.ring_index;
       patch_fetch.counted    = job.counted;
@@ -604,31 +607,47 @@ module nr_rdat_exec
     patch_job.position     = probe_position;
   end
 
-  // A restart cuts the Read it falls inside, so that Read sends no packet
+  // A duplicate inside a Read that has handed no response at or after the
+  // duplicate's PSN to the lane leaves that Read as it is and sends nothing,
+  // because the Read still sends those responses once. Only the Read at the
+  // head of the pool can have handed any on. A cut at or before the
+  // duplicate's PSN on the same Read stops it short of them, so there the
+  // duplicate runs in its own entry.
+  always_comb begin
+    nr_psn_t cut_order;
+    logic    cut_reached;
+    cut_order   = cur_q.psn - cut_psn_q;
+    cut_reached = cut_valid_q && !cut_order[PSN_W-1];
+    head_keep   = (state_q == E_PATCH) && !patch_ok && within_read &&
+        lane_offset <= find_offset_q && !(cut_reached && cut_index_q == job_index);
+    taken_keep  = !patch_ok && !within_read && within_taken &&
+        !(cut_reached && cut_index_q == probe_index);
+  end
+
+  assign keep = head_keep || taken_keep;
+
+  // A duplicate inside the Read at the head of the pool that has handed on
+  // a response at or after its PSN cuts that Read, so it sends no packet
   // from the duplicate's PSN on. One Read is cut at a time. An earlier cut
   // of the same Read that lies before the new one is kept, and a duplicate
   // inside another Read while a cut is set runs in its own entry.
   always_comb begin
     nr_psn_t cut_order;
     cut_order = cur_q.psn - cut_psn_q;
-    head_ok   = (state_q == E_PATCH) && !patch_ok && within_read &&
+    head_ok   = (state_q == E_PATCH) && !patch_ok && !head_keep && within_read &&
         (!cut_valid_q || cut_index_q == job_index);
-    taken_ok  = !patch_ok && !within_read && within_taken &&
-        (!cut_valid_q || cut_index_q == probe_index);
     head_cut  = head_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
-    taken_cut = taken_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
   end
 
   // A cut set on the entry the lane pops in the same cycle would outlive it
-  assign cut_entry  = head_cut ? job_index : probe_index;
-  assign cut_set    = (head_cut || taken_cut) && !(job_pop && job_index == cut_entry);
+  assign cut_set = head_cut && !job_pop;
 
   // The cut Read restarts in its own entry when the fetch stage can return
   // to it: it has been taken no further back than the pool reaches, and no
   // Atomic lies among the entries taken from its order position on, because
   // an Atomic must never be executed twice. Otherwise the duplicate runs in a
   // pool entry of its own.
-  assign restart_position = head_cut ? job.position : probe_position;
+  assign restart_position = job.position;
   assign restart_distance = fetch_taken - restart_position;
   assign restart = cut_set && !cut_valid_q && !rewind_busy &&
       restart_distance <= (PoolIndexW + 1)'(PoolEntries) &&
@@ -644,7 +663,7 @@ module nr_rdat_exec
       restart_position_q <= '0;
     end else if (cut_set) begin
       cut_valid_q        <= 1'b1;
-      cut_index_q        <= cut_entry;
+      cut_index_q        <= job_index;
       cut_psn_q          <= cur_q.psn;
       cut_rewind_q       <= restart;
       cut_epoch_q        <= !fetch_epoch;
@@ -694,7 +713,7 @@ module nr_rdat_exec
           // A duplicate Read that restarts no Read runs at once behind the
           // QP's entries. Waiting for them to be freed would change nothing
           // on the wire but would hold every QP behind it.
-          cur_merged_q <= patch_ok || restart;
+          cur_merged_q <= patch_ok || restart || keep;
           state_q      <= E_PUSH;
         end
         E_PUSH: begin
@@ -752,6 +771,9 @@ module nr_rdat_exec
       .cut_epoch          (cut_epoch_q),
       .cut_index          (cut_index_q),
       .cut_psn            (cut_psn_q),
+      .next_offset        (lane_offset),
+      .sent_valid         (lane_sent_valid),
+      .sent_psn           (lane_sent_psn),
       .rewind_valid       (restart),
       .rewind_position    (restart_position),
       .rewind_busy        (rewind_busy),
@@ -835,9 +857,56 @@ module nr_rdat_exec
     end
   end
 
+  // Newest read response sent from each pool entry, taken from the lane's
+  // sends rather than from its record offset
+  logic    [PoolEntries-1:0] sent_any_q;
+  nr_psn_t                   sent_last_q[PoolEntries];
+  logic    [ PoolIndexW-1:0] keep_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_any_q <= '0;
+    end else begin
+      if (lane_sent_valid) begin
+        sent_any_q[job_index] <= 1'b1;
+      end
+      if (job_push) begin
+        sent_any_q[alloc_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_sent_valid && (!sent_any_q[job_index] ||
+                            psn_diff(lane_sent_psn, sent_last_q[job_index]) > 0)) begin
+      sent_last_q[job_index] <= lane_sent_psn;
+    end
+  end
+
+  assign keep_index = head_keep ? job_index : probe_index;
+
   // Lint reports the reset sampled by these assertions as a synchronous use
   // of an asynchronous reset. The waiver covers the assertions only.
   // verilator lint_off SYNCASYNCNET
+  keep_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep |-> !sent_any_q[keep_index] || psn_diff(sent_last_q[keep_index], cur_q.psn) < 0)
+  else $error("nr_rdat_exec Read left uncut after a response at or past the duplicate was sent");
+
+  keep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) keep |-> !patch && !cut_set && !restart)
+  else $error("nr_rdat_exec duplicate both left its Read uncut and restarted it");
+
+  keep_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_keep |-> job.kind == JOB_READ && job.slot == cur_q.slot && job.end_psn == cur_end_q)
+  else $error("nr_rdat_exec left uncut a job other than the duplicate's Read");
+
+  taken_keep_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_keep |-> probe_fetched && probe_slot == cur_q.slot && probe_end == cur_end_q)
+  else $error("nr_rdat_exec left uncut a taken entry other than the duplicate's Read");
+
   atomic_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       queued_valid && queued.atomic |-> !atomic_asked_q[queued.index])
@@ -861,13 +930,8 @@ module nr_rdat_exec
   else $error("nr_rdat_exec fetch entry pushed without room");
 
   patch_or_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) !(patch && (head_cut || taken_cut)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(patch && head_cut))
   else $error("nr_rdat_exec duplicate both restarted in place and cut");
-
-  taken_cut_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      taken_cut |-> probe_slot == cur_q.slot && probe_end == cur_end_q && !probe_pending)
-  else $error("nr_rdat_exec cut a taken entry other than the duplicate's Read");
   // verilator lint_on SYNCASYNCNET
 `endif
 

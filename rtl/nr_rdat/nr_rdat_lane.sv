@@ -33,6 +33,12 @@ module nr_rdat_lane
     input  logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
     input  nr_psn_t                                cut_psn,
 
+    // Offset from the current entry's PSN of its next record, and each read
+    // response sent
+    output nr_psn_t next_offset,
+    output logic    sent_valid,
+    output nr_psn_t sent_psn,
+
     input logic [Cfg.num_slots-1:0] ack_held,
     input logic [Cfg.num_slots-1:0] failed,
     input logic                     tail_load_valid,
@@ -148,6 +154,8 @@ module nr_rdat_lane
   logic                      stale;
   logic                      fresh;
   logic                      resumed_q;
+  nr_psn_t                   next_offset_q;
+  nr_psn_t                   packet_offset;
 
   // A Read restarted in its own entry is fetched again from the cut. Its
   // records from before the restart (stale) are sent up to the cut and
@@ -161,6 +169,7 @@ module nr_rdat_lane
   assign fetched = job_read || job_atomic;
   assign packet_psn = fresh ? cut_psn : started_q ? next_psn_q : job.psn;
   assign packets_left = fresh ? job.end_psn - cut_psn : started_q ? packets_left_q : job.num_rsp;
+  assign packet_offset = fresh ? cut_psn - job.psn : started_q ? next_offset_q : '0;
   assign cut_delta = packet_psn - cut_psn;
   assign cut_hit = job_read && cut_valid && job_index == cut_index && !cut_delta[PSN_W-1] &&
       (!cut_rewind || stale);
@@ -254,6 +263,7 @@ module nr_rdat_lane
       failed_q       <= 1'b0;
       resumed_q      <= 1'b0;
       next_psn_q     <= '0;
+      next_offset_q  <= '0;
       packets_left_q <= '0;
     end else begin
       if (tx_rsp_desc_ready) begin
@@ -264,14 +274,16 @@ module nr_rdat_lane
       end
       if (step && fetched) begin
         if (job_end) begin
-          started_q <= 1'b0;
-          failed_q  <= 1'b0;
-          resumed_q <= 1'b0;
+          started_q     <= 1'b0;
+          failed_q      <= 1'b0;
+          resumed_q     <= 1'b0;
+          next_offset_q <= '0;
         end else begin
           started_q      <= 1'b1;
           failed_q       <= failed_q || nak;
           resumed_q      <= resumed_q || fresh;
           next_psn_q     <= packet_psn + 1'b1;
+          next_offset_q  <= packet_offset + 1'b1;
           packets_left_q <= packets_left - 1'b1;
         end
       end
@@ -337,6 +349,10 @@ module nr_rdat_lane
       end
     end
   end
+
+  assign next_offset       = next_offset_q;
+  assign sent_valid        = send_read;
+  assign sent_psn          = packet_psn;
 
   assign tx_rsp_desc_valid = desc_valid_q;
   assign tx_rsp_desc       = desc_q;

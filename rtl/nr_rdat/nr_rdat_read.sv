@@ -38,6 +38,9 @@ module nr_rdat_read
     input  logic                                   cut_epoch,
     input  logic    [$clog2(Cfg.rdat_entries)-1:0] cut_index,
     input  nr_psn_t                                cut_psn,
+    output nr_psn_t                                next_offset,
+    output logic                                   sent_valid,
+    output nr_psn_t                                sent_psn,
 
     // Return of the fetch stage to a restarted Read
     input  logic                              rewind_valid,
@@ -237,6 +240,9 @@ module nr_rdat_read
       .cut_epoch        (cut_epoch),
       .cut_index        (cut_index),
       .cut_psn          (cut_psn),
+      .next_offset      (next_offset),
+      .sent_valid       (sent_valid),
+      .sent_psn         (sent_psn),
       .ack_held         (ack_held),
       .failed           (failed),
       .tail_load_valid  (tail_load_valid),

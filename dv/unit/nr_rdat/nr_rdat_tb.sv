@@ -243,6 +243,7 @@ module nr_rdat_tb;
   int unsigned     xlat_miss_rate = 5;
   int              xlat_pick;
   longint unsigned xlat_last_va;
+  int unsigned     xlat_seen_va       [longint unsigned];
 
   always @(posedge clk) begin
     if (rst_n && xlat_req_valid && xlat_req_ready) begin
@@ -252,6 +253,7 @@ module nr_rdat_tb;
       va   = xlat_req.va;
       left = xlat_req.len;
       xlat_last_va = va;
+      xlat_seen_va[va] = xlat_seen_va.exists(va) ? xlat_seen_va[va] + 1 : 1;
       due  = cycle + (chance(xlat_miss_rate) ? 300 + $urandom % 200 : $urandom % 6);
       if (xlat_req.access != 4'(1 << ACC_REMOTE_READ) &&
           xlat_req.access != 4'(1 << ACC_REMOTE_ATOMIC))
@@ -595,6 +597,16 @@ module nr_rdat_tb;
   int unsigned returns;
   int unsigned replay_full;
 
+  // Duplicates that left their Read uncut, and those among them taken while
+  // another Read was cut
+  int unsigned keeps;
+  int unsigned keeps_beside_cut;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_exec.keep) keeps++;
+    if (rst_n && u_dut.u_exec.keep && u_dut.u_exec.cut_valid_q) keeps_beside_cut++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_dut.u_exec.restart) returns++;
     if (rst_n && !u_dut.u_exec.replay_ready) replay_full++;
@@ -813,10 +825,10 @@ module nr_rdat_tb;
   // Case 1: duplicate Read inside a Read in progress
   // ---------------------------------------------------------------------------
 
-  // A 40-packet Read whose PSNs wrap is cut by a duplicate for its last 32
-  // packets. The Read must stop short of the duplicate's PSN (apart from a
-  // packet already offered), the duplicate must run from its own PSN and
-  // address at once, and a later ACK must follow it.
+  // A 40-packet Read whose PSNs wrap has sent its first ten packets when a
+  // duplicate for its last 32 arrives, so the Read is cut. It must stop
+  // (apart from packets already offered), the duplicate must run from its own
+  // PSN and address as a new response, and a later ACK must follow it.
   task automatic case_restart();
     localparam int unsigned Slot = 10;
     localparam nr_qpn_t Qpn = 24'h000101;
@@ -834,7 +846,7 @@ module nr_rdat_tb;
     rsp_lane_rate = 15;
     index         = ring_seq[Slot][3:0];
     send_op(read_op(Slot, Qpn, first, va, Count * MtuBytes, 16, 0));
-    wait_packets(Slot, 3, 0);
+    wait_packets(Slot, Skip + 2, 0);
     sent = got[Slot].size();
     send_op(read_op(Slot, Qpn, first + Skip, va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16, 1
             ));
@@ -842,10 +854,13 @@ module nr_rdat_tb;
     rsp_lane_rate = 80;
     wait_quiet("restart");
 
-    // Cut Read, then the restart, then the ACK
+    // Cut Read, then the restart as a new response, then the ACK
     kept = 0;
-    while (kept < got[Slot].size() && got[Slot][kept].desc.psn != first + Skip) kept++;
-    if (kept < sent || kept > Skip) fail($sformatf("restart: %0d packets before the cut", kept));
+    while (kept < got[Slot].size() && !(got[Slot][kept].desc.psn == first + Skip &&
+                                        got[Slot][kept].desc.opcode == OP_READ_RSP_FIRST))
+      kept++;
+    if (kept < sent || kept > Count)
+      fail($sformatf("restart: %0d packets before the cut", kept));
     if (got[Slot].size() != kept + (Count - Skip) + 1) begin
       fail($sformatf(
            "restart: %0d packets, expected %0d", got[Slot].size(), kept + (Count - Skip) + 1));
@@ -883,14 +898,16 @@ module nr_rdat_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Case 9: duplicate Read inside a fetched Read behind the lane's entry
+  // Case 9: duplicate Read inside a taken Read behind the lane's entry
   // ---------------------------------------------------------------------------
 
   // Two Reads of one QP wait with the response lane stopped until the fetch
   // stage has asked for the last packet of the second one. A duplicate for
-  // the second Read's last five packets must cut it there, run at once from
-  // its own PSN and address, and be followed by a later ACK. Nothing of the
-  // second Read from the duplicate's PSN on may be sent.
+  // the second Read's last five packets finds nothing of them handed on, so
+  // it sends nothing and the second Read sends all its packets once, as one
+  // response with the data read for it. The duplicate names another address
+  // to show where the data came from, and it is never translated. A later
+  // ACK follows.
   task automatic case_restart_taken();
     localparam int unsigned Slot = 11;
     localparam nr_qpn_t Qpn = 24'h000102;
@@ -899,55 +916,60 @@ module nr_rdat_tb;
     localparam int unsigned Skip = 3;
     localparam longint unsigned FirstVa = 64'h1800_0000;
     localparam longint unsigned Va = 64'h1800_4f00;
+    localparam longint unsigned DupVa = 64'h1877_4f00;
     nr_psn_t         first;
     nr_psn_t         second;
     longint unsigned start;
     int unsigned     writes_before;
+    int unsigned     returns_before;
     int unsigned     expected;
     logic      [3:0] index;
     slice_fill(Slot);
-    first         = 24'hfffffc;
-    second        = first + PSN_W'(FirstCount);
-    writes_before = ring_write_count;
-    rsp_lane_rate = 0;
+    first          = 24'hfffffc;
+    second         = first + PSN_W'(FirstCount);
+    writes_before  = ring_write_count;
+    returns_before = returns;
+    rsp_lane_rate  = 0;
     send_op(read_op(Slot, Qpn, first, FirstVa, FirstCount * MtuBytes, 16, 0));
     index = ring_seq[Slot][3:0];
     send_op(read_op(Slot, Qpn, second, Va, Count * MtuBytes, 16, 0));
     start = cycle;
     while (xlat_last_va != Va + (Count - 1) * MtuBytes && cycle - start < Timeout) @(posedge clk);
-    if (got[Slot].size() != 0) fail("restart taken: lane not stopped");
-    send_op(read_op(Slot, Qpn, second + Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16,
-                    1));
+    if (got[Slot].size() != 0) fail("taken duplicate: lane not stopped");
+    send_op(read_op(Slot, Qpn, second + Skip, DupVa + Skip * MtuBytes, (Count - Skip) * MtuBytes,
+                    16, 1));
     send_op(ack_op(Slot, second + Count));
     rsp_lane_rate = 80;
-    wait_quiet("restart taken");
+    wait_quiet("taken duplicate");
 
-    // First Read, second Read up to the cut, the restart, then the ACK
-    expected = FirstCount + Skip + (Count - Skip) + 1;
+    // First Read, second Read whole, then the ACK
+    expected = FirstCount + Count + 1;
     if (got[Slot].size() != expected) begin
-      fail($sformatf("restart taken: %0d packets, expected %0d", got[Slot].size(), expected));
+      fail($sformatf("taken duplicate: %0d packets, expected %0d", got[Slot].size(), expected));
     end else begin
       for (int k = 0; k < FirstCount; k++)
-      check_read_packet("restart taken first", got[Slot][k], first, k, FirstCount, FirstVa,
+      check_read_packet("taken duplicate first", got[Slot][k], first, k, FirstCount, FirstVa,
                         FirstCount * MtuBytes);
-      for (int k = 0; k < Skip; k++)
-      check_read_packet("restart taken cut", got[Slot][FirstCount+k], second, k, Count, Va,
+      for (int k = 0; k < Count; k++)
+      check_read_packet("taken duplicate second", got[Slot][FirstCount+k], second, k, Count, Va,
                         Count * MtuBytes);
-      for (int k = 0; k < Count - Skip; k++)
-      check_read_packet("restart taken duplicate", got[Slot][FirstCount+Skip+k], second + Skip, k,
-                        Count - Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes);
-      check_plain("restart taken ACK", got[Slot][expected-1], OP_ACK, second + Count, SyndromeAck);
+      check_plain("taken duplicate ACK", got[Slot][expected-1], OP_ACK, second + Count,
+                  SyndromeAck);
     end
+    if (xlat_seen_va.exists(DupVa + Skip * MtuBytes))
+      fail("taken duplicate: the duplicate was translated");
+    if (returns != returns_before)
+      fail($sformatf("taken duplicate: %0d returns of the fetch stage", returns - returns_before));
 
-    // Both Reads write their entries, the cut one with its whole range
+    // Both Reads write their entries with their whole ranges
     if (ring_write_count != writes_before + 2)
-      fail($sformatf("restart taken: %0d ring writes", ring_write_count - writes_before));
+      fail($sformatf("taken duplicate: %0d ring writes", ring_write_count - writes_before));
     begin
       nr_ring_entry_t e;
       e = ring_entry(Qpn, index);
       if (!e.valid || e.atomic != '0 || e.first_psn != second ||
           e.last_psn != second + PSN_W'(Count - 1))
-        fail("restart taken: ring entry of the cut Read");
+        fail("taken duplicate: ring entry of the second Read");
     end
     got[Slot].delete();
   endtask
@@ -1538,7 +1560,7 @@ module nr_rdat_tb;
   // ---------------------------------------------------------------------------
 
   // Two Reads of one QP are fetched while the response lane is slow. After
-  // three responses of the first, a duplicate restarts it ten packets in.
+  // twelve responses of the first, a duplicate restarts it ten packets in.
   // Every response of the restarted Read must leave before the first
   // response of the second Read, which follows in full.
   task automatic case_restart_order();
@@ -1560,7 +1582,7 @@ module nr_rdat_tb;
     rsp_lane_rate = 10;
     send_op(read_op(Slot, Qpn, first, Va, Count * MtuBytes, 16, 0));
     send_op(read_op(Slot, Qpn, second, SecondVa, SecondCount * MtuBytes, 16, 0));
-    wait_packets(Slot, 3, 0);
+    wait_packets(Slot, Skip + 2, 0);
     send_op(read_op(Slot, Qpn, first + Skip, Va + Skip * MtuBytes, (Count - Skip) * MtuBytes, 16,
                     1));
     send_op(ack_op(Slot, second + SecondCount));
@@ -1718,13 +1740,20 @@ module nr_rdat_tb;
   // A queued Read is restarted in place by a duplicate while the fetch stage
   // is held on an earlier long Read, and a FetchAdd or a Read of another QP
   // takes the next order position. Once the fetch stage has taken both and
-  // the patched Read is at the head of the pool, a second duplicate cuts it.
-  // Behind a FetchAdd the fetch stage must not return, and the FetchAdd
-  // executes once. Behind a Read it returns to the patched Read and not to
-  // the other QP's Read. The wire is the same either way: the patched Read up
-  // to the second duplicate's PSN, the rest from the second duplicate's PSN
-  // and address as a new response, then a later ACK.
-  task automatic case_patched_cut(bit atomic);
+  // the patched Read is at the head of the pool, a second duplicate arrives,
+  // naming another address.
+  //
+  // Without handed set, no response of the patched Read has been handed on,
+  // so the second duplicate sends nothing, the patched Read sends all its
+  // packets once with the data read for it, and the fetch stage does not
+  // return. With handed set, the lane has handed on a response at or past the
+  // second duplicate's PSN, so the duplicate cuts the patched Read. Behind a
+  // FetchAdd the fetch stage must not return, and behind a Read it returns to
+  // the patched Read and not to the other QP's Read. The wire is the same
+  // either way: the patched Read up to the cut, the rest from the second
+  // duplicate's PSN and address as a new response. A later ACK follows, and
+  // the FetchAdd executes once.
+  task automatic case_patched_cut(bit atomic, bit handed);
     localparam int unsigned Slot = 18;
     localparam int unsigned Other = 24;
     localparam nr_qpn_t Qpn = 24'h00010c;
@@ -1732,7 +1761,8 @@ module nr_rdat_tb;
     localparam longint unsigned LongVa = 64'h2100_0000;
     localparam longint unsigned Va = 64'h2110_0000;
     localparam longint unsigned OtherVa = 64'h2120_0000;
-    localparam longint unsigned Word = 64'h3100_0010;
+    localparam longint unsigned DupVa = 64'h2177_0000;
+    localparam longint unsigned Words = 64'h3100_0010;
     localparam logic [63:0] Add = 64'd9;
     localparam int unsigned LongMtu = 1024;
     localparam int unsigned LongCount = 64;
@@ -1741,6 +1771,7 @@ module nr_rdat_tb;
     localparam int unsigned Patch = 2;
     localparam int unsigned Cut = 5;
     string                  what;
+    longint unsigned        word;
     nr_psn_t                first;
     nr_psn_t                second;
     nr_psn_t                other_psn;
@@ -1750,13 +1781,16 @@ module nr_rdat_tb;
     int unsigned            returns_before;
     int unsigned            expected;
     int unsigned            at;
-    what = atomic ? "patched cut FetchAdd" : "patched cut Read";
+    int unsigned            sent;
+    int unsigned            kept;
+    what = {"patched ", handed ? "cut " : "kept ", atomic ? "FetchAdd" : "Read"};
+    word = Words + (handed ? 64'h100 : 64'h0);
     slice_fill(Slot);
     slice_fill(Other);
-    first         = atomic ? 24'h3ebc00 : 24'h5ea000;
+    first         = (atomic ? 24'h3ebc00 : 24'h5ea000) + (handed ? 24'h400 : 24'h0);
     second        = first + PSN_W'(LongCount);
-    other_psn     = atomic ? 24'h441d91 : 24'h441e00;
-    original      = host_word(Word);
+    other_psn     = (atomic ? 24'h441d91 : 24'h441e00) + (handed ? 24'h400 : 24'h0);
+    original      = host_word(word);
     writes_before = ring_write_count;
 
     // The long Read holds the fetch stage while the lane is stopped
@@ -1765,7 +1799,7 @@ module nr_rdat_tb;
     send_op(read_op(Slot, Qpn, second, Va, Count * MtuBytes, 16, 0));
     send_op(read_op(Slot, Qpn, second + PSN_W'(Patch), Va + Patch * MtuBytes,
                     (Count - Patch) * MtuBytes, 16, 1));
-    if (atomic) send_op(atomic_op(Other, OtherQpn, other_psn, Word, Add, 0));
+    if (atomic) send_op(atomic_op(Other, OtherQpn, other_psn, word, Add, 0));
     else send_op(read_op(Other, OtherQpn, other_psn, OtherVa, OtherCount * MtuBytes, 16, 0));
     if (got[Slot].size() != 0 || got[Other].size() != 0)
       fail($sformatf("%s: lane not stopped", what));
@@ -1778,7 +1812,7 @@ module nr_rdat_tb;
     rsp_lane_rate = 0;
     start = cycle;
     if (atomic) begin
-      while (!atomic_count.exists(Word) && cycle - start < Timeout) @(posedge clk);
+      while (!atomic_count.exists(word) && cycle - start < Timeout) @(posedge clk);
     end else begin
       while (xlat_last_va != OtherVa + (OtherCount - 1) * MtuBytes && cycle - start < Timeout)
         @(posedge clk);
@@ -1788,39 +1822,57 @@ module nr_rdat_tb;
     if (got[Slot].size() > LongCount + 1) fail($sformatf("%s: lane not stopped", what));
     returns_before = returns;
 
-    send_op(read_op(Slot, Qpn, second + PSN_W'(Cut), Va + Cut * MtuBytes, (Count - Cut) * MtuBytes,
-                    16, 1));
+    // The lane hands on the patched Read's response at the second
+    // duplicate's PSN and stops again
+    if (handed) begin
+      rsp_lane_rate = 80;
+      wait_packets(Slot, LongCount + (Cut - Patch) + 1, 0);
+      rsp_lane_rate = 0;
+    end
+    sent = got[Slot].size();
+
+    send_op(read_op(Slot, Qpn, second + PSN_W'(Cut), DupVa + Cut * MtuBytes,
+                    (Count - Cut) * MtuBytes, 16, 1));
     send_op(ack_op(Slot, second + PSN_W'(Count)));
     rsp_lane_rate = 80;
     wait_quiet(what);
-    if (returns - returns_before != (atomic ? 0 : 1))
+    if (returns - returns_before != ((handed && !atomic) ? 1 : 0))
       fail($sformatf("%s: %0d returns of the fetch stage", what, returns - returns_before));
 
     // Long Read, patched Read up to the cut, the rest from the second
-    // duplicate, then the ACK
-    expected = LongCount + (Cut - Patch) + (Count - Cut) + 1;
+    // duplicate as a new response, then the ACK. Kept, the patched Read runs
+    // to its end and nothing follows from the second duplicate.
+    kept = handed ? LongCount : LongCount + (Count - Patch);
+    while (handed && kept < got[Slot].size() &&
+           !(got[Slot][kept].desc.psn == second + PSN_W'(Cut) &&
+             got[Slot][kept].desc.opcode == OP_READ_RSP_FIRST))
+      kept++;
+    if (handed && (kept < sent || kept <= LongCount + (Cut - Patch) || kept >= LongCount + (Count - Patch)))
+      fail($sformatf("%s: %0d packets of the patched Read before the cut", what, kept - LongCount));
+    expected = kept + (handed ? Count - Cut : 0) + 1;
     if (got[Slot].size() != expected) begin
       fail($sformatf("%s: %0d packets, expected %0d", what, got[Slot].size(), expected));
     end else begin
       for (int k = 0; k < LongCount; k++)
       check_read_packet({what, " long"}, got[Slot][k], first, k, LongCount, LongVa,
                         LongCount * LongMtu, LongMtu);
-      at = LongCount;
-      for (int k = 0; k < Cut - Patch; k++)
-      check_read_packet({what, " patched"}, got[Slot][at+k], second + PSN_W'(Patch), k,
+      for (int k = 0; k < kept - LongCount; k++)
+      check_read_packet({what, " patched"}, got[Slot][LongCount+k], second + PSN_W'(Patch), k,
                         Count - Patch, Va + Patch * MtuBytes, (Count - Patch) * MtuBytes);
-      at += Cut - Patch;
-      for (int k = 0; k < Count - Cut; k++)
+      at = kept;
+      for (int k = 0; handed && k < Count - Cut; k++)
       check_read_packet({what, " duplicate"}, got[Slot][at+k], second + PSN_W'(Cut), k,
-                        Count - Cut, Va + Cut * MtuBytes, (Count - Cut) * MtuBytes);
+                        Count - Cut, DupVa + Cut * MtuBytes, (Count - Cut) * MtuBytes);
       check_plain({what, " ACK"}, got[Slot][expected-1], OP_ACK, second + PSN_W'(Count),
                   SyndromeAck);
     end
+    if (!handed && xlat_seen_va.exists(DupVa + Cut * MtuBytes))
+      fail($sformatf("%s: the second duplicate was translated", what));
 
     // The other QP is answered once, a FetchAdd with the original value
     if (atomic) begin
-      if (host_word(Word) != original + Add || atomic_count[Word] != 1)
-        fail($sformatf("%s: executed %0d times", what, atomic_count[Word]));
+      if (host_word(word) != original + Add || atomic_count[word] != 1)
+        fail($sformatf("%s: executed %0d times", what, atomic_count[word]));
       if (got[Other].size() != 1) begin
         fail($sformatf("%s: %0d answers to the FetchAdd", what, got[Other].size()));
       end else begin
@@ -1838,6 +1890,125 @@ module nr_rdat_tb;
       fail($sformatf("%s: %0d ring writes", what, ring_write_count - writes_before));
     got[Slot].delete();
     got[Other].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case 20: duplicate inside a taken Read while another Read is cut
+  // ---------------------------------------------------------------------------
+
+  // Reads of two QPs are taken by the fetch stage with the lane stopped. The
+  // lane then hands on the first Read's response at the PSN of a duplicate
+  // of it, which cuts that Read, and the fetch stage returns to it and takes
+  // both Reads again. The lane is stopped at the first response fetched
+  // again, so the cut stays set. A duplicate inside the second Read then
+  // finds nothing of it handed on. It must send nothing, the second Read
+  // must send every packet once with the data read for it, and its
+  // duplicate, which names another address, is never translated.
+  task automatic case_cut_beside();
+    localparam int unsigned CutSlot = 25;
+    localparam int unsigned Slot = 27;
+    localparam nr_qpn_t CutQpn = 24'h000150;
+    localparam nr_qpn_t Qpn = 24'h000152;
+    localparam longint unsigned CutVa = 64'h2400_0000;
+    localparam longint unsigned CutDupVa = 64'h2433_0000;
+    localparam longint unsigned Va = 64'h2500_0000;
+    localparam longint unsigned DupVa = 64'h2544_0000;
+    localparam int unsigned CutCount = 12;
+    localparam int unsigned CutSkip = 4;
+    localparam int unsigned Count = 6;
+    localparam int unsigned Skip = 2;
+    string           what;
+    nr_psn_t         cut_first;
+    nr_psn_t         first;
+    longint unsigned start;
+    longint unsigned last_va;
+    int unsigned     writes_before;
+    int unsigned     returns_before;
+    int unsigned     keeps_before;
+    int unsigned     sent;
+    int unsigned     kept;
+    int unsigned     expected;
+    what = "taken duplicate beside a cut";
+    slice_fill(CutSlot);
+    slice_fill(Slot);
+    cut_first      = 24'h150ff8;
+    first          = 24'hfffffe;
+    last_va        = Va + (Count - 1) * MtuBytes;
+    writes_before  = ring_write_count;
+    returns_before = returns;
+    keeps_before   = keeps_beside_cut;
+
+    rsp_lane_rate = 0;
+    send_op(read_op(CutSlot, CutQpn, cut_first, CutVa, CutCount * MtuBytes, 16, 0));
+    send_op(read_op(Slot, Qpn, first, Va, Count * MtuBytes, 16, 0));
+    start = cycle;
+    while (!xlat_seen_va.exists(last_va) && cycle - start < Timeout) @(posedge clk);
+
+    // The first Read hands on its response at the duplicate's PSN, and the
+    // cut returns the fetch stage to it
+    rsp_lane_rate = 80;
+    wait_packets(CutSlot, CutSkip + 1, 0);
+    rsp_lane_rate = 0;
+    sent = got[CutSlot].size();
+    send_op(read_op(CutSlot, CutQpn, cut_first + PSN_W'(CutSkip), CutDupVa + CutSkip * MtuBytes,
+                    (CutCount - CutSkip) * MtuBytes, 16, 1));
+    start = cycle;
+    while (xlat_seen_va[last_va] < 2 && cycle - start < Timeout) @(posedge clk);
+    if (cycle - start >= Timeout) fail($sformatf("%s: second Read not fetched again", what));
+    if (!u_dut.u_exec.cut_valid_q) fail($sformatf("%s: cut not set", what));
+
+    send_op(read_op(Slot, Qpn, first + PSN_W'(Skip), DupVa + Skip * MtuBytes,
+                    (Count - Skip) * MtuBytes, 16, 1));
+    send_op(ack_op(CutSlot, cut_first + PSN_W'(CutCount)));
+    send_op(ack_op(Slot, first + PSN_W'(Count)));
+    repeat (20) @(posedge clk);
+    if (keeps_beside_cut != keeps_before + 1)
+      fail($sformatf("%s: %0d duplicates left their Read uncut beside a cut", what,
+                     keeps_beside_cut - keeps_before));
+    rsp_lane_rate = 80;
+    wait_quiet(what);
+    if (returns != returns_before + 1)
+      fail($sformatf("%s: %0d returns of the fetch stage", what, returns - returns_before));
+
+    // Cut Read up to the cut, the rest from its duplicate as a new response,
+    // then the ACK
+    kept = 0;
+    while (kept < got[CutSlot].size() &&
+           !(got[CutSlot][kept].desc.psn == cut_first + PSN_W'(CutSkip) &&
+             got[CutSlot][kept].desc.opcode == OP_READ_RSP_FIRST))
+      kept++;
+    if (kept < sent || kept <= CutSkip || kept >= CutCount)
+      fail($sformatf("%s: %0d packets before the cut", what, kept));
+    expected = kept + (CutCount - CutSkip) + 1;
+    if (got[CutSlot].size() != expected) begin
+      fail($sformatf("%s: %0d packets of the cut QP, expected %0d", what, got[CutSlot].size(),
+                     expected));
+    end else begin
+      for (int k = 0; k < kept; k++)
+      check_read_packet({what, " cut"}, got[CutSlot][k], cut_first, k, CutCount, CutVa,
+                        CutCount * MtuBytes);
+      for (int k = 0; k < CutCount - CutSkip; k++)
+      check_read_packet({what, " cut duplicate"}, got[CutSlot][kept+k],
+                        cut_first + PSN_W'(CutSkip), k, CutCount - CutSkip,
+                        CutDupVa + CutSkip * MtuBytes, (CutCount - CutSkip) * MtuBytes);
+      check_plain({what, " cut ACK"}, got[CutSlot][expected-1], OP_ACK,
+                  cut_first + PSN_W'(CutCount), SyndromeAck);
+    end
+
+    // The taken Read once and whole, then its ACK
+    if (got[Slot].size() != Count + 1) begin
+      fail($sformatf("%s: %0d packets, expected %0d", what, got[Slot].size(), Count + 1));
+    end else begin
+      for (int k = 0; k < Count; k++)
+      check_read_packet(what, got[Slot][k], first, k, Count, Va, Count * MtuBytes);
+      check_plain({what, " ACK"}, got[Slot][Count], OP_ACK, first + PSN_W'(Count), SyndromeAck);
+    end
+    if (xlat_seen_va.exists(DupVa + Skip * MtuBytes))
+      fail($sformatf("%s: the duplicate was translated", what));
+    if (ring_write_count != writes_before + 2)
+      fail($sformatf("%s: %0d ring writes", what, ring_write_count - writes_before));
+    got[CutSlot].delete();
+    got[Slot].delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1991,6 +2162,8 @@ module nr_rdat_tb;
     rsp_op           = '0;
     ring_write_count = 0;
     returns          = 0;
+    keeps            = 0;
+    keeps_beside_cut = 0;
     replay_full      = 0;
     ring_reads       = 0;
     got_total        = 0;
@@ -2021,8 +2194,11 @@ module nr_rdat_tb;
     case_atomic_beside();
     case_cancel_replay();
     case_stale_restart();
-    case_patched_cut(1);
-    case_patched_cut(0);
+    case_patched_cut(1, 0);
+    case_patched_cut(0, 0);
+    case_patched_cut(1, 1);
+    case_patched_cut(0, 1);
+    case_cut_beside();
 `endif
 
     if (got_total == 0) fail("no responses at all");
