@@ -582,10 +582,12 @@ Test                               What it checks
                                    requests for room. The link loses nothing, so every WR must
                                    complete with ``SUCCESS`` and a ``RETRY_EXC_ERR`` on either
                                    engine fails the run. The run prints ``COUNTERS[14]`` and
-                                   ``COUNTERS[15]`` of both engines, how many copies of A's Read
-                                   requests B took at its receive port and how long it took to
-                                   send the first response to each, and with ``+drop_probe`` the
-                                   answers dropped per QPN and the PSN dropped most often. It
+                                   ``COUNTERS[15]`` of both engines, how many of A's Read
+                                   requests B took at its receive port, how many of them were
+                                   copies inside an earlier one, and how long B took to send its
+                                   first response at or after each copy's PSN, and with
+                                   ``+drop_probe`` the answers dropped per QPN and the PSN
+                                   dropped most often. It
                                    fails if the probe's counts differ from the counters. The
                                    values above are the defaults of plusargs (``room_pairs``,
                                    ``room_sends``, ``room_requests``, ``room_send_bytes``,

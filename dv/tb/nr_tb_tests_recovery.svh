@@ -852,52 +852,59 @@
     end
   endtask
 
-  // Copies of A's Read requests taken at B's receive port, the cycles from
-  // each to B's first response at that PSN on its transmit port, and how
-  // many got their last response from B after they arrived
+  // Copies of A's Read requests taken at B's receive port, and the cycles
+  // from each to B's first response at or after its PSN on B's transmit
+  // port. A copy is a Read request whose PSN lies inside one taken earlier
+  // for the same QP. The latest 64 requests of each QP are kept.
   class read_answer_watch extends nr_tb_port_observer;
-    int unsigned     peer   [int unsigned];
-    int unsigned     mtu    [int unsigned];
-    longint unsigned asked  [longint unsigned];
-    longint unsigned ends   [longint unsigned];
-    longint unsigned delays [$];
-    int unsigned     copies;
-    int unsigned     full;
+    typedef struct {
+      int unsigned     psn;
+      int unsigned     count;
+      longint unsigned cycle;
+    } read_span_t;
 
-    local function longint unsigned key(int unsigned qpn, int unsigned psn);
-      return {8'd0, qpn[23:0], 8'd0, psn[23:0]};
-    endfunction
+    int unsigned     peer    [int unsigned];
+    int unsigned     mtu     [int unsigned];
+    read_span_t      asked   [int unsigned][$];
+    read_span_t      waiting [int unsigned][$];
+    longint unsigned delays  [$];
+    int unsigned     requests;
+    int unsigned     copies;
 
     virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
                                      nr_tb_frame_info info);
-      longint unsigned k;
       if (engine != 1) return;
       if (!transmit && info.opcode == 8'h0c && peer.exists(info.dest_qpn)) begin
         int unsigned requester;
-        int unsigned count;
-        copies++;
-        requester = peer[info.dest_qpn];
-        k = key(requester, info.psn);
-        if (!asked.exists(k)) asked[k] = info.last_cycle;
-
-        // Last response of this copy
-        count = (info.dma_length + mtu[requester] - 1) / mtu[requester];
-        if (count == 0) count = 1;
-        k = key(requester, (info.psn + count - 1) & 32'h00ff_ffff);
-        if (!ends.exists(k)) ends[k] = info.last_cycle;
-      end else if (transmit) begin
-        k = key(info.dest_qpn, info.psn);
-
-        // A response that began before the copy arrived answers an earlier one
-        if ((info.opcode == 8'h0f || info.opcode == 8'h10) && ends.exists(k) &&
-            info.first_cycle >= ends[k]) begin
-          full++;
-          ends.delete(k);
+        read_span_t  span;
+        bit          copy;
+        requests++;
+        requester  = peer[info.dest_qpn];
+        span.psn   = info.psn;
+        span.count = (info.dma_length + mtu[requester] - 1) / mtu[requester];
+        span.cycle = info.last_cycle;
+        if (span.count == 0) span.count = 1;
+        copy = 1'b0;
+        foreach (asked[requester][i]) begin
+          if (((span.psn - asked[requester][i].psn) & 32'h00ff_ffff) < asked[requester][i].count)
+            copy = 1'b1;
         end
-        if (info.opcode != 8'h0d && info.opcode != 8'h10) return;
-        if (!asked.exists(k) || info.first_cycle < asked[k]) return;
-        delays.push_back(info.first_cycle - asked[k]);
-        asked.delete(k);
+        asked[requester].push_back(span);
+        if (asked[requester].size() > 64) void'(asked[requester].pop_front());
+        if (copy) begin
+          copies++;
+          waiting[requester].push_back(span);
+        end
+      end else if (transmit && info.opcode >= 8'h0d && info.opcode <= 8'h10 &&
+                   waiting.exists(info.dest_qpn)) begin
+        for (int i = waiting[info.dest_qpn].size() - 1; i >= 0; i--) begin
+          read_span_t span;
+          span = waiting[info.dest_qpn][i];
+          if (((info.psn - span.psn) & 32'h00ff_ffff) >= span.count) continue;
+          if (info.first_cycle < span.cycle) continue;
+          delays.push_back(info.first_cycle - span.cycle);
+          waiting[info.dest_qpn].delete(i);
+        end
       end
     endfunction
 
@@ -905,10 +912,12 @@
       longint unsigned sorted[$];
       sorted = delays;
       sorted.sort();
-      if (sorted.size() == 0) return $sformatf("B took %0d copies of A's Read requests and answered none", copies);
+      if (sorted.size() == 0)
+        return $sformatf("B took %0d Read requests of A, %0d of them copies, and answered no copy",
+                         requests, copies);
       return $sformatf(
-          "B took %0d copies of A's Read requests and sent a first response to %0d, after %0d cycles at the median and %0d at most, and a last response to %0d",
-          copies, sorted.size(), sorted[sorted.size()/2], sorted[sorted.size()-1], full);
+          "B took %0d Read requests of A, %0d of them copies, and sent a response at or after the PSN of %0d copies, after %0d cycles at the median and %0d at most",
+          requests, copies, sorted.size(), sorted[sorted.size()/2], sorted[sorted.size()-1]);
     endfunction
   endclass
 
