@@ -223,20 +223,40 @@ index replaces the earlier one there, so a duplicate of the earlier Read is
 then handled as below.
 
 A duplicate Read whose PSN lies inside a Read that the fetch stage has
-already taken, of the same QP and ending at the same PSN, restarts that Read
-in the Read's pool entry while its last response has not been handed to the
-lane. The Read at the head of the pool is compared with the duplicate
-directly. Any other such Read is the candidate of the restart index, and it
-counts only while its pool index lies between the lane's entry and the next
-allocation and the pool entry there was allocated for the fetch stage. The
-pool keeps one flag per entry for this. The key words of an entry reused by
-an ACK, NAK, replay or dropped obligation are those of the Read it held
-before, and such an entry can lie inside the range while it waits for the
-lane. Without the flag, a duplicate inside a Read that has already left
-would restart the reused entry. The fetch stage would then return to the old
-Read's order position and fetch again the Reads filed after it, whose pool
-entries have been reused as well, and their records would go out with later
-Reads of any QP as the wrong payload. The Read is cut at the duplicate's PSN, its
+already taken, of the same QP and ending at the same PSN, is handled by what
+the lane has handed on of that Read. The Read at the head of the pool is
+compared with the duplicate directly. Any other such Read is the candidate
+of the restart index, and it counts only while its pool index lies past the
+lane's entry and before the next allocation and the pool entry there was
+allocated for the fetch stage. The pool keeps one flag per entry for this.
+The key words of an entry reused by an ACK, NAK, replay or dropped
+obligation are those of the Read it held before, and such an entry can lie
+inside the range while it waits for the lane. Without the flag, a duplicate
+inside a Read that has already left would be taken for a duplicate of the
+reused entry.
+
+When no response of the Read at or after the duplicate's PSN has been handed
+to the lane, the duplicate takes a pool entry that sends nothing and the
+Read is left uncut. The Read's responses from the duplicate's PSN on then
+leave once, in their place in pool order, with the data already read. Its
+responses before that PSN that have not left yet still leave, and the
+requester discards them because they lie before its expected PSN (the
+``nr_rtx`` datasheet, section 2.2). The response at the duplicate's PSN can
+be a middle or last response, which the Interface Specification, section
+9.4, allows. This holds whether or not the fetch stage could return to the
+Read, and also while another Read is cut. The lane keeps the offset, from
+the head entry's PSN, of the next record it takes, and the head Read has
+handed on a response at or after the duplicate's PSN when that offset lies
+past the duplicate's. A Read behind the head has handed on nothing, so the
+candidate of the restart index is always left uncut. The exception is a
+head Read already cut at or before the duplicate's PSN, which stops short
+of it, so the duplicate then runs in its own entry as the last case below
+describes. Because nothing is read again, the head Read is left uncut by
+the same rule when the fetch stage has not taken it yet and the restart
+index has lost its word.
+
+When the head Read has handed on a response at or after the duplicate's
+PSN, the Read is cut at the duplicate's PSN, its
 intake entry is rewritten from the duplicate's PSN and RETH, and the fetch
 stage returns to its order position and takes it and every later entry
 again. The fetch stage changes its epoch at the return, and every record
@@ -263,13 +283,18 @@ Two assertions guard the return. ``rewrite_position`` in ``nr_rdat_intake``
 checks that every rewrite of an intake entry, in place or for a return,
 carries the order position at which that entry was queued. ``atomic_once``
 in ``nr_rdat_exec`` checks that the fetch stage never takes again an Atomic
-whose translation has been requested.
+whose translation has been requested. Two more guard a Read left uncut.
+``keep_unsent`` in ``nr_rdat_exec`` checks, against the read responses that
+the lane has sent from each pool entry, that such a Read has sent none at or
+after the duplicate's PSN, and ``keep_alone`` checks that the duplicate
+neither cuts nor restarts a Read as well.
 
 One Read is cut at a time, and the cut is cleared when the lane finishes
 that Read. A later duplicate inside the same Read keeps the earlier cut when
 that cut lies before its own PSN, and runs in its own entry. A duplicate
-inside another Read while a cut is set is handled as the last case below,
-and a Read under a cut is not restarted in place.
+inside another Read while a cut is set leaves that Read uncut, because the
+cut Read is the head of the pool, and a Read under a cut is not restarted in
+place.
 
 Any other duplicate Read runs at once from its own PSN and RETH in a pool
 entry of its own, behind every entry of the QP allocated before it. The lane
@@ -423,20 +448,48 @@ idle and busy figures are percentages of the window's cycles.
 ==========================================  ====================
 Figure                                      Engine B
 ==========================================  ====================
-``rsp_op`` blocked                          0.19
-``rx_req`` blocked                          0.28
+``rsp_op`` blocked                          0.13
+``rx_req`` blocked                          0.71
 ``rx_request`` blocked                      0.00
-``tx_rsp_desc`` idle                        84.31
-``dma_rd_req`` of this unit blocked         97.56
-``m_axi_r`` busy                            96.43
-Host read beats (gather, restart, Reads)    3,567, 3,544, 3,605
+``tx_rsp_desc`` idle                        84.90
+``dma_rd_req`` of this unit blocked         83.74
+``m_axi_r`` busy                            97.07
+Host read beats (gather, restart, Reads)    3,518, 3,488, 3,605
 ==========================================  ====================
 
 The receive path of engine b is no longer held. The host read data channel
 is shared about equally by the gather of the engine's own Sends, their
 resends and the Read responses, so a Read response advances at about a
-third of 64 bytes a cycle and the lane is mostly idle. The test still ends
-a QP of engine a in RETRY_EXC_ERR (section 7).
+third of 64 bytes a cycle and the lane is mostly idle.
+
+The port watch of the test measures, for each copy of a Read request of
+engine a (a request whose PSN lies inside one taken earlier for the same
+QP), the cycles from its arrival at engine b's receive port to engine b's
+first response at or after its PSN. The table below gives its figures in
+the same run without ``+soak_flow_cycle``, for the design that cut a taken
+Read for such a copy and for the present one (section 3.7). The runs end at
+different cycles, and copies not answered by then are not counted.
+
+==========================================  ==============  ==============
+Figure                                      Cut             Left uncut
+==========================================  ==============  ==============
+Run ends (cycle)                            151,580         165,480
+Read requests taken by engine b             165             236
+Copies among them                           122             181
+Copies answered                             84              139
+Cycles to the first response, median        2,810           3,010
+Cycles to the first response, maximum       8,351           14,293
+==========================================  ==============  ==============
+
+The test still ends a QP of engine a in RETRY_EXC_ERR (QP 0x000209, at
+about cycle 165,480). Engine a drops for space both responses of a 2-packet Read of that QP,
+which engine b sends at cycles 153,082 and 153,175. Every copy of the Read
+request then finds the Read already sent, so it runs as a new Read in a
+pool entry of its own behind every entry allocated before it (section 3.7).
+From the first copy at cycle 153,824 to the failure, engine b sends 85 read
+responses of earlier entries and 197 packets of its own Sends, but no
+response for the copy, because responses leave in pool order over all QPs
+at the rate of the shared host read data channel (section 7).
 
 4. Storage and rates
 ====================
@@ -581,22 +634,32 @@ write response.
        failed Read are dropped, and a Read of a third QP beside them is
        unaffected.
    * - Restart
-     - A 40-packet Read whose PSNs wrap, slowed on the response lane, is
-       restarted by a duplicate for its last 32 packets. The Read stops
-       before the duplicate's PSN, then sends those 32 packets from the
-       duplicate's address, a later ACK follows, and one ring entry with the
-       whole range is written. A duplicate of the whole Read after it
-       finished runs again in full.
-   * - Restart behind the head
+     - A 40-packet Read whose PSNs wrap, slowed on the response lane, has
+       sent ten packets when a duplicate for its last 32 packets arrives.
+       The Read stops after the packets already offered, then sends those 32
+       packets from the duplicate's address as a new response, a later ACK
+       follows, and one ring entry with the whole range is written. A
+       duplicate of the whole Read after it finished runs again in full.
+   * - Taken duplicate
      - Two Reads of one QP wait with the lane stopped until the fetch stage
        has asked for the second one's last packet. A duplicate for the
-       second Read's last five packets restarts it, the second Read sends
-       its first three packets and then those five from the duplicate's
-       address, a later ACK follows, and both Reads write their ring
+       second Read's last five packets, naming another address, sends
+       nothing and is never translated. The second Read sends its eight
+       packets once as one response with its own data, the fetch stage does
+       not return, a later ACK follows, and both Reads write their ring
        entries with their whole ranges.
+   * - Taken duplicate beside a cut
+     - Reads of two QPs are taken with the lane stopped. The first Read
+       hands on its response at the PSN of a duplicate of it, which cuts it,
+       and the fetch stage returns and takes both Reads again. With the lane
+       stopped at the first Read's response fetched again, so that the cut
+       stays set, a duplicate inside the second Read sends nothing and is
+       never translated, and the second Read sends every packet once with
+       its own data. The first Read sends its packets up to the cut and the
+       rest from its duplicate's address as a new response.
    * - Restart order
      - Two Reads of one QP (32 and 8 packets) are fetched with the lane
-       slowed. After three responses of the first, a duplicate restarts it
+       slowed. After twelve responses of the first, a duplicate restarts it
        ten packets in. Every response of the restarted Read leaves before
        the first response of the second Read, which follows in full.
    * - Limit
@@ -662,21 +725,27 @@ write response.
        last three packets arrives. The second Read and the ACKs are
        answered, and the duplicate then runs in full from its own PSN and
        address.
-   * - Patched cut
+   * - Patched Read
      - With the lane stopped behind a 64-packet Read at PMTU 1024, a queued
        8-packet Read of the same QP is restarted in place by a duplicate two
        packets in, and a FetchAdd of another QP is queued next. Once the
        long Read has left, the lane is stopped again until the FetchAdd has
-       been issued, and a duplicate five packets into the first Read's range
-       cuts the patched Read at the head of the pool. The fetch stage does
-       not return, and the FetchAdd executes once and is answered with the
-       original value. The case runs again with a two-packet Read of the
-       other QP in place of the FetchAdd, where the fetch stage returns once
-       and the other Read is answered once in full. In both runs the
-       patched Read sends three packets from the first duplicate's PSN and
-       address, the rest follows as a new response from the second
-       duplicate's PSN and address, a later ACK follows, and three ring
-       entries are written.
+       been issued, and a second duplicate, five packets into the first
+       Read's range and naming another address, arrives with the patched
+       Read at the head of the pool. The case runs with a two-packet Read of
+       the other QP in place of the FetchAdd as well, and each of the two
+       runs once with nothing of the patched Read handed on and once with
+       the lane first handing on its response at the second duplicate's PSN.
+       With nothing handed on, the second duplicate sends nothing and is
+       never translated, the patched Read sends its six packets from the
+       first duplicate's PSN and address, and the fetch stage does not
+       return. With the response handed on, the patched Read sends its
+       packets up to the cut and the rest follows as a new response from the
+       second duplicate's PSN and address. The fetch stage then returns once
+       behind the other QP's Read and not behind the FetchAdd. In every run
+       the FetchAdd executes once and is answered with the original value,
+       the other Read is answered once in full, a later ACK follows, and
+       three ring entries are written.
 
 Seeds 1 to 3 pass on all three configurations, with random initial
 register values (``make test``). The testbench models no payload writes of
@@ -688,10 +757,15 @@ mutant rows of the unit, two faults were applied to copies of
 barrier wait removed, ``lookup_after_barrier``, the ring-order monitor in
 the duplicate Atomics case and the saved-value check of the ring case fail.
 With a value offered before it has arrived, the saved-value checks of the
-ring case and of the duplicate Atomics case fail. No other fault has been
-applied to a copy of the present design. Random traffic over many QPs is
+ring case and of the duplicate Atomics case fail. With the fetched flags of
+section 3.7 left out of the candidate check, the stale restart case fails at
+seeds 1 to 3 with the duplicate's three responses missing (255 responses
+where 258 are expected), because the duplicate then leaves the ACK's entry
+uncut and sends nothing itself, and ``taken_keep_target`` fails as well.
+That fault was not run at the reduced size. No other fault has been applied
+to a copy of the present design. Random traffic over many QPs is
 not part of this testbench. The restart of a queued Read in place is run only in the
-patched cut case, where the same Read is cut later. It also reaches this
+patched Read case. It also reaches this
 unit in the top-level tests with Read resends (``read_duplicates``,
 ``read_sweep``, ``perf_read_64k``), where no probe has confirmed which
 duplicates took it, and no top-level test is known to cut a patched Read at
@@ -703,19 +777,38 @@ have been freed (the other QP's Reads were translated 3,088 cycles after the
 first duplicate in ``nr_rdat`` seed 1, and 3,098 in ``nr_rdat_reduced`` seed
 1). The case of a duplicate beside
 another QP fails when duplicates wait as section 3.11 describes (the other QP answered about 3,100 cycles after the
-duplicate, seeds 1 and 2). The stale restart case fails without the fetched
-flags of section 3.7 at seeds 1 to 3, with the duplicate's three responses
-missing (255 responses where 258 are expected, 15 where 18 are expected at
-the reduced size), because the duplicate then restarts the ACK's entry and
-sends nothing itself.
+duplicate, seeds 1 and 2). The taken duplicate case, the patched Read case
+with nothing handed on and the case of a taken duplicate beside a cut fail
+at seed 1 on the design that cut such a Read, which sent the taken Read's
+packets from the duplicate's PSN again as a new response from the
+duplicate's address.
 
-The top-level runs below reach the duplicate handling of this unit and
-pass on the present design (``make test TEST=name SEED=n``, with the suite
-plusargs of each line and the extra plusargs given). ``perf_read_64k``
-reports 93.86 % of bus capacity. ``rx_room_read_resend`` seed 2 fails as
-section 7 describes. On the ASAP7 macro build (``make top_asap7``), where
-the replay RAMs map onto macros, ``atomics``, ``atomic_dup_after_later``
-and ``atomic_answer_always_lost`` seed 1 pass as well.
+The top-level runs of the first table below reach the duplicate handling
+of this unit and pass on the present design (``make test TEST=name
+SEED=n``, with the suite plusargs of each line). ``perf_read_64k`` reports
+93.86 % of bus capacity. ``rx_room_read_resend`` seeds 1 and 2 fail, seed 2
+as section 3.11 describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+   * - ``loss_random``
+     - 1, 2, 3, 4, 8
+   * - ``read_duplicates``, ``read_dup_order``, ``dup_read_patch_atomic``,
+       ``atomic_dup_after_later``, ``read_cut_timeout``,
+       ``read_cut_by_error``, ``read_nak_mid_response``,
+       ``read_rsp_lost_nak``, ``fence_read_restart``,
+       ``read_replay_room_drop``, ``atomic_replay_room_drop``,
+       ``perf_read_64k``, ``read_basic``
+     - 1
+
+The runs of the second table passed before a duplicate inside a taken Read
+was left uncut (section 3.7), and they have not been run since. Neither has
+the ASAP7 macro build (``make top_asap7``), where the replay RAMs map onto
+macros and ``atomics``, ``atomic_dup_after_later`` and
+``atomic_answer_always_lost`` seed 1 passed before.
 
 .. list-table::
    :header-rows: 1
@@ -736,13 +829,13 @@ and ``atomic_answer_always_lost`` seed 1 pass as well.
      - 3
      - ``+mem_write_latency=1500``
    * - ``loss_random``
-     - 1 to 8
+     - 5, 6, 7
      -
    * - ``request_loss_replay``
      - 1, 3, 4
      -
    * - ``dup_read_patch_atomic``
-     - 1, 2, 10, 14
+     - 2, 10, 14
      -
    * - ``atomic_answer_lost``, ``atomic_ack_lost_nak``
      - 1, 2
@@ -750,10 +843,7 @@ and ``atomic_answer_always_lost`` seed 1 pass as well.
    * - ``atomic_answer_always_lost``
      - 1, 2, 3, 5
      -
-   * - ``read_duplicates``, ``read_dup_order``, ``read_cut_by_error``,
-       ``read_cut_by_reset``, ``read_depths``, ``read_sweep``,
-       ``perf_read_64k``, ``atomics``, ``atomic_dup_after_later``,
-       ``atomic_replay_room_drop``, ``read_replay_room_drop``
+   * - ``read_cut_by_reset``, ``read_depths``, ``read_sweep``, ``atomics``
      - 1
      -
 
@@ -761,26 +851,15 @@ and ``atomic_answer_always_lost`` seed 1 pass as well.
 ============
 
 * A duplicate Read whose Read lost its restart index word to a later Read,
-  or that falls inside a taken Read while another Read is cut, is not
-  restarted. It runs again in its own entry behind the QP's entries, so
-  that Read's responses from the duplicate's PSN on are sent twice.
+  and is not at the head of the pool, is not restarted. It runs again in its
+  own entry behind the QP's entries, so that Read's responses from the
+  duplicate's PSN on are sent twice.
 * A duplicate that cuts a Read the fetch stage cannot return to (an Atomic
-  taken after that Read, or a restart of it already under way) runs in its
-  own pool entry after every entry allocated before it, so the responses of
-  later entries of the same QP leave before it. The Read is cut even when
-  it has not yet handed on any response at or after the duplicate's PSN,
-  where sending nothing for the duplicate would keep the order and the data
-  already read. The new entry then waits behind every entry in the pool,
-  and its host reads start again. The Atomic that prevents the return can
-  belong to any QP. In ``rx_room_read_resend`` seed 2 (plusargs of section
-  3.11) a 6-packet Read of QP 0x001203 was allocated in engine b at cycle
-  151,110. Two copies restarted it in place while it was queued. A copy at
-  cycle 159,486 found it taken by the fetch stage with an Atomic taken after
-  it, so the Read was cut at its first PSN with nothing sent, and the copy
-  ran in a new entry. A copy at cycle 166,610 did the same to that entry.
-  No response of the Read had left when QP 0x000203 of engine a ended in
-  RETRY_EXC_ERR at about cycle 172,900 (found with a temporary probe of the
-  execution stage).
+  of any QP taken after that Read, or a restart of it already under way)
+  runs in its own pool entry after every entry allocated before it, so the
+  responses of later entries of the same QP leave before it, and its host
+  reads start again. This happens only when the lane has already handed on
+  a response of that Read at or after the duplicate's PSN.
 * Responses leave in pool order over all QPs, so a Read whose translation
   misses holds up the responses of later Reads of other QPs, although their
   translations and host reads go ahead.
