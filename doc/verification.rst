@@ -309,6 +309,15 @@ Test                               What it checks
                                    4 more times within 1,500 cycles while A's other QPs send
                                    atomics, Reads and Writes. Each host's count of AXI atomics
                                    must equal the atomics its peer posted
+``read_dup_held``                  Four pairs send Reads of 1 to 8 responses and two send atomics
+                                   toward B, whose host reads take 1,500 to 2,500 cycles, with two
+                                   Reads or atomics outstanding per QP. The Read QPs time out after
+                                   2,048 cycles and the link copies A's frames, so copies of many
+                                   Reads reach B before it answers them. Nothing is lost, so every
+                                   WR must complete with SUCCESS and B's host must execute each
+                                   atomic once. The suite runs it with the copy check of section
+                                   4.1, and it fails if A sent no Read request again or the link
+                                   copied none
 ``dr24_read_reservation``          PMTU 4096, eight QPs each Read 64 KB from 0x40 past a 4 KB
                                    boundary (DR-24)
 ``ctx_fetch_error``                Context image read error after eviction: the command fails, a
@@ -952,6 +961,24 @@ moment the access or frame is seen, and not only at the end.
   under it. A test can also hold a host memory model's write address channel
   closed. The cycle of every write response to a CQ ring is kept per CQ, so
   a test can time an event against the write responses of its CQEs.
+
+With ``+read_copy_check``, copies of Read requests are also checked at the
+ports of engine B. A copy is a Read request that ends at the last PSN of a
+Read that B has already received. Take a copy that arrives while no response
+of its Read at or after its PSN has left B, and whose first such response
+leaves more than 36 cycles after it arrived. Each response PSN from the
+copy's own on must then leave B once. The watch ends when a later copy of
+the Read arrives after such a response has left, or is answered within 36
+cycles of its arrival, because that copy may ask for them again. The
+36 cycles are twice the largest time from a read response's first offer on
+the response lane to its first beat at the port (18 cycles in
+``read_dup_held`` seeds 1 to 6), so a response handed on before the copy
+arrived is not counted against it. The probe ``nr_tb_lanes``, bound into
+``nr_top``, records those offers. A run that measures a longer time fails,
+and so does a run in which no copy met the condition or a read response at
+the port matched no offer of the lane. The check prints the time from each
+copy's arrival to B's first response at or after its PSN (median and
+maximum).
 
 4.2 Flow probe
 --------------

@@ -965,8 +965,287 @@ package nr_tb_chk_pkg;
     endfunction
   endclass
 
-  nr_tb_retry_check     retry_check;
-  nr_tb_immediate_check immediate_check;
+  // ---------------------------------------------------------------------------
+  // Copies of Read requests at the responder
+  // ---------------------------------------------------------------------------
+
+  // Cycles after a copy's arrival within which a response at or after its
+  // PSN may have been handed to the response lane before the copy arrived.
+  // The datasheet of nr_pkt gives only the idle case (15 cycles), so this is
+  // twice the largest time from a read response's first offer on engine
+  // b's response lane to its first beat at the port, 18 cycles, measured
+  // in read_dup_held seeds 1 to 6. A run whose own largest time exceeds it
+  // fails.
+  localparam longint unsigned CopyQuiet = 2 * 18;
+
+  // One copy of a Read request. Guarded when no response of the Read at or
+  // after its PSN had left the port when it arrived.
+  class read_copy;
+    int unsigned     qpn;
+    int unsigned     psn;
+    longint unsigned arrival;
+    bit              guarded;
+    bit              closed;
+    bit              answered;
+    longint unsigned answer_cycle;
+    bit              sent    [int unsigned];
+  endclass
+
+  // One Read of a responder QP, known by its last PSN. top is the furthest
+  // response sent, counted from first, or -1.
+  class read_copy_read;
+    int unsigned     first;
+    int unsigned     last;
+    int              top;
+    longint unsigned arrival;
+    read_copy        copies[$];
+  endclass
+
+  class read_copy_qp;
+    read_copy_read by_last[int unsigned];
+    read_copy_read reads  [$];
+  endclass
+
+  // At the ports of the responder engine, every copy that arrives with no
+  // response at or after its PSN sent, and whose first such response
+  // leaves more than CopyQuiet cycles later, must be followed by each
+  // response PSN at or after its own once. A later copy that arrives after
+  // such a response has left, or is answered within CopyQuiet cycles, may
+  // ask for those PSNs again, so it ends the watch of every earlier copy of
+  // its Read.
+  class nr_tb_read_copy_check extends nr_tb_port_observer;
+    nr_tb_env          env;
+    int                engine;
+    int unsigned       reads;
+    int unsigned       copies;
+    int unsigned       guarded;
+    int unsigned       decided;
+    int unsigned       twice;
+    string             first_twice;
+    int unsigned       unmatched;
+    bit                printed;
+    longint unsigned   lane_worst;
+    longint unsigned   lane_count;
+    longint            answers [$];
+    longint            delays  [$];
+    longint            guarded_delays[$];
+    local read_copy_qp table_of[int unsigned];
+    local int unsigned owner   [int unsigned];
+
+    function new(nr_tb_env env, int engine);
+      this.env = env;
+      this.engine = engine;
+      lane_probe_on = 1'b1;
+    endfunction
+
+    local function int unsigned span(int unsigned from, int unsigned to);
+      return (to - from) & 32'h00ff_ffff;
+    endfunction
+
+    local function void request(nr_tb_frame_info info);
+      nr_tb_qp qp;
+      read_copy_read read;
+      read_copy copy;
+      int unsigned mtu;
+      int unsigned last;
+      qp = env.drivers[engine].qps.exists(int'(info.dest_qpn)) ?
+          env.drivers[engine].qps[int'(info.dest_qpn)] : null;
+      if (qp == null) return;
+      owner[32'(qp.dest_qpn)] = info.dest_qpn;
+      mtu = qp.mtu_bytes();
+      last = info.dma_length == 0 ? info.psn :
+          (info.psn + (info.dma_length + mtu - 1) / mtu - 1) & 32'h00ff_ffff;
+
+      if (!table_of.exists(info.dest_qpn)) table_of[info.dest_qpn] = new;
+
+      // A new Read
+      if (!table_of[info.dest_qpn].by_last.exists(last)) begin
+        read = new;
+        read.first = info.psn;
+        read.last = last;
+        read.top = -1;
+        read.arrival = info.last_cycle;
+        table_of[info.dest_qpn].by_last[last] = read;
+        table_of[info.dest_qpn].reads.push_back(read);
+        reads++;
+        return;
+      end
+
+      // A copy
+      read = table_of[info.dest_qpn].by_last[last];
+      if (psn_before(info.psn, read.first)) begin
+        if (read.top >= 0) read.top += int'(span(info.psn, read.first));
+        read.first = info.psn;
+      end
+      copy = new;
+      copy.qpn = info.dest_qpn;
+      copy.psn = info.psn;
+      copy.arrival = info.last_cycle;
+      copy.guarded = read.top < int'(span(read.first, info.psn));
+      copies++;
+      if (!copy.guarded) begin
+        foreach (read.copies[i]) read.copies[i].closed = 1'b1;
+      end else begin
+        guarded++;
+      end
+      read.copies.push_back(copy);
+    endfunction
+
+    local function void lane_time(nr_tb_frame_info info);
+      nr_tb_lane_event offer;
+      while (lane_offers[engine].size() != 0) begin
+        offer = lane_offers[engine].pop_front();
+        if (offer.psn == info.psn && offer.opcode == info.opcode) begin
+          lane_count++;
+          if (info.first_cycle - offer.cycle > lane_worst) begin
+            lane_worst = info.first_cycle - offer.cycle;
+          end
+          return;
+        end
+        unmatched++;
+      end
+      unmatched++;
+    endfunction
+
+    local function void response(nr_tb_frame_info info);
+      int unsigned qpn;
+      read_copy_read read;
+      read_copy copy;
+      lane_time(info);
+      if (!owner.exists(info.dest_qpn)) return;
+      qpn = owner[info.dest_qpn];
+      read = null;
+      for (int i = table_of[qpn].reads.size() - 1; i >= 0 && read == null; i--) begin
+        if (span(table_of[qpn].reads[i].first, info.psn) <=
+            span(table_of[qpn].reads[i].first, table_of[qpn].reads[i].last)) begin
+          read = table_of[qpn].reads[i];
+        end
+      end
+      if (read == null) return;
+      if (read.top < 0) answers.push_back(longint'(info.first_cycle) - longint'(read.arrival));
+      if (int'(span(read.first, info.psn)) > read.top) read.top = int'(span(read.first, info.psn));
+      foreach (read.copies[i]) begin
+        copy = read.copies[i];
+        if (span(read.first, info.psn) < span(read.first, copy.psn)) continue;
+        if (!copy.answered) begin
+          copy.answered = 1'b1;
+          copy.answer_cycle = info.first_cycle;
+          delays.push_back(longint'(info.first_cycle) - longint'(copy.arrival));
+          if (copy.guarded) begin
+            guarded_delays.push_back(longint'(info.first_cycle) - longint'(copy.arrival));
+            if (info.first_cycle > copy.arrival + CopyQuiet) decided++;
+          end
+
+          // This response may have been handed on before the copy arrived,
+          // and then the copy may ask for its PSNs again
+          if (info.first_cycle <= copy.arrival + CopyQuiet) begin
+            for (int j = 0; j < i; j++) read.copies[j].closed = 1'b1;
+          end
+        end
+        if (copy.sent.exists(info.psn) && copy.guarded && !copy.closed &&
+            copy.answer_cycle > copy.arrival + CopyQuiet) begin
+          twice++;
+          if (first_twice == "") begin
+            first_twice = $sformatf(
+                "QP %06h: copy of a Read at PSN %06h arrived at cycle %0d with no response at or after it sent, first such response at cycle %0d, response PSN %06h sent again at cycle %0d%s",
+                copy.qpn, copy.psn, copy.arrival, copy.answer_cycle, info.psn,
+                info.first_cycle, intake_text(copy));
+            $display("[check] %s", first_twice);
+          end
+        end
+        copy.sent[info.psn] = 1'b1;
+      end
+    endfunction
+
+    // When the copy entered the response unit, for the failure report
+    local function string intake_text(read_copy copy);
+      foreach (dup_intakes[engine][i]) begin
+        if (dup_intakes[engine][i].psn == copy.psn &&
+            dup_intakes[engine][i].cycle >= copy.arrival) begin
+          return $sformatf(" (copy taken by the response unit at cycle %0d)",
+                           dup_intakes[engine][i].cycle);
+        end
+      end
+      return " (copy not seen entering the response unit)";
+    endfunction
+
+    virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
+                                     nr_tb_frame_info info);
+      if (engine != this.engine) return;
+      if (!transmit && info.opcode == 8'h0c) request(info);
+      if (transmit && info.opcode >= 8'h0d && info.opcode <= 8'h10) response(info);
+    endfunction
+
+    // Sorted with an offset, because a response can start before the copy
+    // that it follows has arrived
+    local function string median_max(longint values[$]);
+      longint unsigned sorted[$];
+      if (values.size() == 0) return "none";
+      foreach (values[i]) sorted.push_back(64'(values[i] + 64'sh1_0000_0000));
+      sorted.sort();
+      return $sformatf("median %0d, maximum %0d",
+                       longint'(sorted[sorted.size()/2]) - 64'sh1_0000_0000,
+                       longint'(sorted[sorted.size()-1]) - 64'sh1_0000_0000);
+    endfunction
+
+    function void print_summary();
+      if (printed) return;
+      printed = 1'b1;
+      $display("[check] %s", summary());
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "%0d Reads at engine %s, first request to first response %s cycles. %0d copies (%0d unanswered), %0d with no response at or after their PSN sent, %0d of them first answered more than %0d cycles after arrival, %0d response PSNs sent twice after such a copy. Copy to first response at or after its PSN: %s cycles; for the copies with nothing sent: %s cycles. Lane offer to port: %0d read responses, at most %0d cycles, %0d unmatched",
+          reads, env.drivers[engine].name(), median_max(answers), copies, copies - delays.size(),
+          guarded, decided, CopyQuiet, twice, median_max(delays), median_max(guarded_delays),
+          lane_count, lane_worst, unmatched);
+    endfunction
+  endclass
+
+  class nr_tb_read_copy_result extends nr_tb_final_check;
+    nr_tb_read_copy_check check;
+
+    function new(nr_tb_read_copy_check check);
+      this.check = check;
+    endfunction
+
+    virtual function string run();
+      check.print_summary();
+      if (check.twice != 0) begin
+        return {"response sent twice after a copy of its Read: ", check.first_twice};
+      end
+      if (check.unmatched != 0) begin
+        return $sformatf("%0d read responses at the port and lane offers did not match",
+                         check.unmatched);
+      end
+      if (check.lane_worst > CopyQuiet) begin
+        return $sformatf(
+            "a read response took %0d cycles from the lane to the port, above the %0d of the copy check",
+            check.lane_worst, CopyQuiet);
+      end
+      if (check.decided == 0) return "no copy of a Read met the condition of the copy check";
+      return "";
+    endfunction
+  endclass
+
+  class nr_tb_read_copy_report extends nr_tb_fail_report;
+    nr_tb_read_copy_check check;
+
+    function new(nr_tb_read_copy_check check);
+      this.check = check;
+    endfunction
+
+    virtual function void report();
+      check.print_summary();
+    endfunction
+  endclass
+
+  nr_tb_retry_check      retry_check;
+  nr_tb_immediate_check  immediate_check;
+  nr_tb_read_copy_check  read_copy_check;
+  nr_tb_read_copy_result read_copy_result;
+  nr_tb_read_copy_report read_copy_report;
 
   function automatic void start_checks(nr_tb_env env);
     nr_tb_cqe_link cqe_link;
@@ -974,6 +1253,7 @@ package nr_tb_chk_pkg;
     nr_tb_check_summary summary;
     if (retry_check != null) begin
       retry_check.env = env;
+      if (read_copy_check != null) read_copy_check.env = env;
       return;
     end
     retry_check = new(env);
@@ -986,6 +1266,14 @@ package nr_tb_chk_pkg;
     answer_observers.push_back(answer_link);
     summary = new(retry_check, immediate_check);
     add_final_check(summary);
+    if ($test$plusargs("read_copy_check")) begin
+      read_copy_check = new(env, 1);
+      add_port_observer(read_copy_check);
+      read_copy_result = new(read_copy_check);
+      add_final_check(read_copy_result);
+      read_copy_report = new(read_copy_check);
+      fail_reports.push_back(read_copy_report);
+    end
   endfunction
 
   // Arms the bytes [va, va + length) of a buffer in the host check of its

@@ -370,6 +370,19 @@ package nr_tb_pkg;
     foreach (port_observers[i]) port_observers[i].port_frame(engine, transmit, frame, info);
   endfunction
 
+  // Read responses as each engine's response lane first offers them to the
+  // packet builder, and duplicate Reads as they enter the response unit.
+  // Kept only while lane_probe_on is set.
+  class nr_tb_lane_event;
+    int unsigned     opcode;
+    int unsigned     psn;
+    longint unsigned cycle;
+  endclass
+
+  bit              lane_probe_on;
+  nr_tb_lane_event lane_offers[2][$];
+  nr_tb_lane_event dup_intakes[2][$];
+
   // The answers that an engine passes from its context lookup to its
   // requester, after every drop inside the engine
   virtual class nr_tb_answer_observer;

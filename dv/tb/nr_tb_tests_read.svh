@@ -219,6 +219,108 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // read_dup_held
+  // ---------------------------------------------------------------------------
+
+  // Four QPs of A send Reads of 1 to 8 responses while two more send
+  // Atomics, all toward B, whose host reads take 1,500 to 2,500 cycles
+  // (+held_read_latency, +held_read_jitter). Every QP keeps two Reads or
+  // Atomics outstanding (+held_depth), which puts B's first response to a
+  // Read 7,000 to 9,000 cycles after its request when nothing is copied.
+  // The Read QPs time out after 2,048 cycles (+held_ack_cycles), below that
+  // answer time and above an eighth of it, and the link
+  // copies A's frames (+link_dup_per_mille, toward B only), so copies of
+  // many Reads reach B before it has answered them. Nothing is lost, so
+  // every WR must complete with SUCCESS and every Atomic must be executed
+  // once by B's host.
+  task automatic test_read_dup_held();
+    nr_tb_qp readers[$];
+    nr_tb_qp atomics[$];
+    nr_tb_qp peers[$];
+    nr_tb_qp a;
+    nr_tb_qp b;
+    nr_tb_port_log sent_a;
+    nr_tb_port_log seen_b;
+    int timeout;
+    int depth;
+    int rounds;
+    int responses;
+    int unsigned mtu;
+    bit first_sent[longint unsigned];
+    int unsigned requests_sent;
+    int unsigned requests_seen;
+    int unsigned resends;
+    longint unsigned posted;
+    longint unsigned executed;
+    start_env();
+    env.create_cqs(3, 4);
+    sent_a = new(0);
+    seen_b = new(1);
+    add_port_observer(sent_a);
+    add_port_observer(seen_b);
+    engines[1].mem_set_latency(int'(plusarg_int("held_read_latency", 1500)),
+                               int'(plusarg_int("mem_write_latency", 100)));
+    nr_tb_top.u_node_b.u_mem.set_jitter(int'(plusarg_int("held_read_jitter", 1000)), 0);
+    link.dup_per_mille[B_TO_A] = 0;
+    timeout = ack_timeout_code(plusarg_int("held_ack_cycles", 2048));
+    depth = int'(plusarg_int("held_depth", 2));
+
+    // Read QPs with the short timeout, Atomic QPs with the default one
+    for (int i = 0; i < 4; i++) begin
+      make_pair(a, b, int'(env.rng.range(1, 3)), env.rng.chance(500), 4, 1'b1, pick_psn(), 7, 7,
+                timeout, depth, 16);
+      readers.push_back(a);
+      peers.push_back(b);
+    end
+    for (int i = 0; i < 2; i++) begin
+      make_pair(a, b, int'(env.rng.range(1, 3)), env.rng.chance(500), 1, 1'b1, pick_psn(), 7, 7,
+                14, depth, 16);
+      atomics.push_back(a);
+      peers.push_back(b);
+    end
+
+    posted = 0;
+    executed = nr_tb_top.u_node_b.u_mem.atomic_count;
+    rounds = int'(plusarg_int("held_rounds", 10));
+    for (int r = 0; r < rounds; r++) begin
+      foreach (readers[i]) begin
+        mtu = readers[i].mtu_bytes();
+        responses = int'(env.rng.range(1, 8));
+        message(readers[i], peers[i], WqeRead, (responses - 1) * mtu + env.rng.range(1, mtu),
+                int'(env.rng.range(1, 4)), 1'b1, 0, 1'b1, 1'b0);
+      end
+      foreach (atomics[i]) begin
+        message(atomics[i], peers[readers.size() + i], env.rng.chance(500) ? WqeFetchAdd :
+                WqeCmpSwap, 8, 1, 1'b1, 0, 1'b1, 1'b0);
+        posted++;
+      end
+    end
+    foreach (readers[i]) env.drivers[0].ring_sq(readers[i]);
+    foreach (atomics[i]) env.drivers[0].ring_sq(atomics[i]);
+    env.finish("duplicate Reads held behind host reads and Atomics");
+
+    // Copies made by A's restarts and by the link
+    resends = 0;
+    requests_sent = 0;
+    foreach (sent_a.sent[i]) begin
+      if (sent_a.sent[i].opcode != OpReadRequest) continue;
+      requests_sent++;
+      if (first_sent.exists({32'(sent_a.sent[i].dest_qpn), 32'(sent_a.sent[i].psn)})) resends++;
+      else first_sent[{32'(sent_a.sent[i].dest_qpn), 32'(sent_a.sent[i].psn)}] = 1'b1;
+    end
+    requests_seen = 0;
+    foreach (seen_b.received[i]) if (seen_b.received[i].opcode == OpReadRequest) requests_seen++;
+    executed = nr_tb_top.u_node_b.u_mem.atomic_count - executed;
+    $display("[test] A sent %0d Read requests, %0d of them again after a restart, B received %0d, host of B executed %0d of %0d Atomics, %s",
+             requests_sent, resends, requests_seen, executed, posted, link.summary());
+    if (executed != posted) begin
+      fail($sformatf("host of B executed %0d of %0d Atomics", executed, posted));
+    end
+    if (resends == 0) fail("A sent no Read request again, so its timeouts made no copy");
+    if (requests_seen <= requests_sent) fail("the link made no copy of a Read request");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // dr24_read_reservation
   // ---------------------------------------------------------------------------
 

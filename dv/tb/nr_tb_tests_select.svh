@@ -10,6 +10,7 @@
       "read_sweep":                 fork test_read_sweep(); join
       "read_depths":                fork test_read_depths(); join
       "read_duplicates":            fork test_read_duplicates(); join
+      "read_dup_held":              fork test_read_dup_held(); join
       "dr24_read_reservation":      fork test_dr24_read_reservation(); join
       "ctx_fetch_error":            fork test_ctx_fetch_error(); join
       "ctx_writeback_error":        fork test_ctx_writeback_error(); join

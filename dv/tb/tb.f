@@ -11,6 +11,7 @@ dv/tb/nr_tb_node.sv
 dv/tb/nr_tb_flow.sv
 dv/tb/nr_tb_rows.sv
 dv/tb/nr_tb_drops.sv
+dv/tb/nr_tb_lanes.sv
 dv/tb/nr_tb_answers.sv
 dv/tb/nr_tb_driver.sv
 dv/tb/nr_tb_check.sv
