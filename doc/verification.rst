@@ -966,19 +966,19 @@ With ``+read_copy_check``, copies of Read requests are also checked at the
 ports of engine B. A copy is a Read request that ends at the last PSN of a
 Read that B has already received. Take a copy that arrives while no response
 of its Read at or after its PSN has left B, and whose first such response
-leaves more than 36 cycles after it arrived. Each response PSN from the
-copy's own on must then leave B once. The watch ends when a later copy of
-the Read arrives after such a response has left, or is answered within 36
-cycles of its arrival, because that copy may ask for them again. The
-36 cycles are twice the largest time from a read response's first offer on
-the response lane to its first beat at the port (18 cycles in
-``read_dup_held`` seeds 1 to 6), so a response handed on before the copy
-arrived is not counted against it. The probe ``nr_tb_lanes``, bound into
-``nr_top``, records those offers. A run that measures a longer time fails,
-and so does a run in which no copy met the condition or a read response at
-the port matched no offer of the lane. The check prints the time from each
-copy's arrival to B's first response at or after its PSN (median and
-maximum).
+leaves more than 36 cycles after the copy entered the response unit
+(``rsp_op``). Each response PSN from the copy's own on must then leave B once.
+The watch ends when a later copy of the Read arrives after such a response
+has left, or is answered within those 36 cycles, because that copy may ask
+for them again. The 36 cycles are twice the largest time from a read
+response's first offer on the response lane to its first beat at the port
+(18 cycles in ``read_dup_held`` seeds 1 to 6), so a response handed on
+before the copy got there is not counted against it. The probe
+``nr_tb_lanes``, bound into ``nr_top``, records the lane offers and the
+copies' entries. A run that measures a longer lane time fails, and so does
+a run in which no copy met the condition or a read response at the port
+matched no offer of the lane. The check prints the time from each copy's
+arrival to B's first response at or after its PSN (median and maximum).
 
 4.2 Flow probe
 --------------

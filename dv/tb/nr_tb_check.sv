@@ -969,13 +969,14 @@ package nr_tb_chk_pkg;
   // Copies of Read requests at the responder
   // ---------------------------------------------------------------------------
 
-  // Cycles after a copy's arrival within which a response at or after its
-  // PSN may have been handed to the response lane before the copy arrived.
-  // The datasheet of nr_pkt gives only the idle case (15 cycles), so this is
-  // twice the largest time from a read response's first offer on engine
-  // b's response lane to its first beat at the port, 18 cycles, measured
-  // in read_dup_held seeds 1 to 6. A run whose own largest time exceeds it
-  // fails.
+  // Cycles after a copy enters the response unit within which a response at
+  // or after its PSN may have been handed to the response lane before the
+  // copy got there. The datasheet of nr_pkt gives only the idle case (15
+  // cycles), so this is twice the largest time from a read response's first
+  // offer on the response lane to its first beat at the port, 18 cycles in
+  // read_dup_held seeds 1 to 6. A run that measures more fails. The copy's
+  // own time from the port to the response unit is measured per copy and
+  // added, because it grows when the response unit holds its input.
   localparam longint unsigned CopyQuiet = 2 * 18;
 
   // One copy of a Read request. Guarded when no response of the Read at or
@@ -988,6 +989,7 @@ package nr_tb_chk_pkg;
     bit              closed;
     bit              answered;
     longint unsigned answer_cycle;
+    longint unsigned intake;
     bit              sent    [int unsigned];
   endclass
 
@@ -1007,12 +1009,12 @@ package nr_tb_chk_pkg;
   endclass
 
   // At the ports of the responder engine, every copy that arrives with no
-  // response at or after its PSN sent, and whose first such response
-  // leaves more than CopyQuiet cycles later, must be followed by each
-  // response PSN at or after its own once. A later copy that arrives after
-  // such a response has left, or is answered within CopyQuiet cycles, may
-  // ask for those PSNs again, so it ends the watch of every earlier copy of
-  // its Read.
+  // response at or after its PSN sent, and whose first such response leaves
+  // more than CopyQuiet cycles after the copy entered the response unit,
+  // must be followed by each response PSN at or after its own once. A later
+  // copy that arrives after such a response has left, or is answered within
+  // CopyQuiet cycles, may ask for those PSNs again, so it ends the watch of
+  // every earlier copy of its Read.
   class nr_tb_read_copy_check extends nr_tb_port_observer;
     nr_tb_env          env;
     int                engine;
@@ -1026,6 +1028,9 @@ package nr_tb_chk_pkg;
     bit                printed;
     longint unsigned   lane_worst;
     longint unsigned   lane_count;
+    longint unsigned   intake_worst;
+    int unsigned       intake_missing;
+    local bit          intake_used[int];
     longint            answers [$];
     longint            delays  [$];
     longint            guarded_delays[$];
@@ -1130,20 +1135,21 @@ package nr_tb_chk_pkg;
         if (!copy.answered) begin
           copy.answered = 1'b1;
           copy.answer_cycle = info.first_cycle;
+          copy.intake = intake_of(copy);
           delays.push_back(longint'(info.first_cycle) - longint'(copy.arrival));
           if (copy.guarded) begin
             guarded_delays.push_back(longint'(info.first_cycle) - longint'(copy.arrival));
-            if (info.first_cycle > copy.arrival + CopyQuiet) decided++;
+            if (info.first_cycle > copy.intake + CopyQuiet) decided++;
           end
 
-          // This response may have been handed on before the copy arrived,
-          // and then the copy may ask for its PSNs again
-          if (info.first_cycle <= copy.arrival + CopyQuiet) begin
+          // This response may have been handed on before the copy got to
+          // the response unit, and then the copy may ask for its PSNs again
+          if (info.first_cycle <= copy.intake + CopyQuiet) begin
             for (int j = 0; j < i; j++) read.copies[j].closed = 1'b1;
           end
         end
         if (copy.sent.exists(info.psn) && copy.guarded && !copy.closed &&
-            copy.answer_cycle > copy.arrival + CopyQuiet) begin
+            copy.answer_cycle > copy.intake + CopyQuiet) begin
           twice++;
           if (first_twice == "") begin
             first_twice = $sformatf(
@@ -1157,16 +1163,25 @@ package nr_tb_chk_pkg;
       end
     endfunction
 
-    // When the copy entered the response unit, for the failure report
-    local function string intake_text(read_copy copy);
+    // The first entry into the response unit at the copy's PSN since it
+    // arrived, else its arrival
+    local function longint unsigned intake_of(read_copy copy);
       foreach (dup_intakes[engine][i]) begin
-        if (dup_intakes[engine][i].psn == copy.psn &&
-            dup_intakes[engine][i].cycle >= copy.arrival) begin
-          return $sformatf(" (copy taken by the response unit at cycle %0d)",
-                           dup_intakes[engine][i].cycle);
+        if (intake_used.exists(i) || dup_intakes[engine][i].psn != copy.psn ||
+            dup_intakes[engine][i].cycle < copy.arrival)
+          continue;
+        intake_used[i] = 1'b1;
+        if (dup_intakes[engine][i].cycle - copy.arrival > intake_worst) begin
+          intake_worst = dup_intakes[engine][i].cycle - copy.arrival;
         end
+        return dup_intakes[engine][i].cycle;
       end
-      return " (copy not seen entering the response unit)";
+      intake_missing++;
+      return copy.arrival;
+    endfunction
+
+    local function string intake_text(read_copy copy);
+      return $sformatf(" (copy taken by the response unit at cycle %0d)", copy.intake);
     endfunction
 
     virtual function void port_frame(int engine, bit transmit, nr_tb_frame frame,
@@ -1196,10 +1211,10 @@ package nr_tb_chk_pkg;
 
     function string summary();
       return $sformatf(
-          "%0d Reads at engine %s, first request to first response %s cycles. %0d copies (%0d unanswered), %0d with no response at or after their PSN sent, %0d of them first answered more than %0d cycles after arrival, %0d response PSNs sent twice after such a copy. Copy to first response at or after its PSN: %s cycles; for the copies with nothing sent: %s cycles. Lane offer to port: %0d read responses, at most %0d cycles, %0d unmatched",
+          "%0d Reads at engine %s, first request to first response %s cycles. %0d copies (%0d unanswered), %0d with no response at or after their PSN sent, %0d of them first answered more than %0d cycles after entering the response unit, %0d response PSNs sent twice after such a copy. Copy to first response at or after its PSN: %s cycles; for the copies with nothing sent: %s cycles. Lane offer to port: %0d read responses, at most %0d cycles, %0d unmatched. Copy at the port to the response unit: at most %0d cycles, %0d copies not seen there",
           reads, env.drivers[engine].name(), median_max(answers), copies, copies - delays.size(),
           guarded, decided, CopyQuiet, twice, median_max(delays), median_max(guarded_delays),
-          lane_count, lane_worst, unmatched);
+          lane_count, lane_worst, unmatched, intake_worst, intake_missing);
     endfunction
   endclass
 
