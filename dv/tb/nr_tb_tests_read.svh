@@ -225,8 +225,9 @@
   // Four QPs of A send Reads of 1 to 8 responses while two more send
   // Atomics, all toward B, whose host reads take 1,500 to 2,500 cycles
   // (+held_read_latency, +held_read_jitter). Every QP keeps two Reads or
-  // Atomics outstanding (+held_depth), which puts B's first response to a
-  // Read 7,000 to 9,000 cycles after its request when nothing is copied.
+  // Atomics outstanding (+held_depth). With nothing copied, B's first
+  // response to a Read then left 7,340 cycles after its request at the
+  // median and 9,176 at most (seed 2, ACK timeout of 262,144 cycles).
   // The Read QPs time out after 2,048 cycles (+held_ack_cycles), below that
   // answer time and above an eighth of it, and the link
   // copies A's frames (+link_dup_per_mille, toward B only), so copies of
