@@ -121,9 +121,10 @@ soak: top
 	NR_SUITE=$(BUILD)/soak.txt NR_UNITS=0 NR_TEST_TIMEOUT=$(SOAK_TIMEOUT) \
 	  NR_TEST_CPU_LIMIT=$(SOAK_TIMEOUT) dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
-# The room case of rx_room_read_resend at the layout configuration, outside
-# CI. make reduced TEST=name@reduced SEED=n runs one line.
-reduced: top_reduced
+# The room case of rx_room_read_resend at the layout configuration with the
+# generic RAMs and with the macro models, outside CI. make reduced
+# TEST=name@reduced SEED=n runs one line.
+reduced: top_reduced top_reduced_asap7
 	NR_SUITE=dv/tests/cases/reduced.txt NR_UNITS=0 dv/scripts/nr_run_suite.sh $(BUILD) "$(TEST)" "$(SEED)"
 
 # -----------------------------------------------------------------------------
