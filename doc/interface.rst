@@ -785,7 +785,7 @@ that only repeats an acknowledged PSN is not progress. An ACK or
 sequence-error NAK past a Read or Atomic still owed responses is progress
 when it acknowledges a PSN not acknowledged before, also while a restart is
 pending and its PSN lies before the recovery PSN, where it restarts nothing.
-A read response at the next expected PSN of a Read in progress acknowledges that PSN. The responses to a Read reissued from a PSN
+A read response at the next expected PSN of a Read in progress acknowledges that PSN. A read response before the expected PSN is discarded without effect. The responses to a Read reissued from a PSN
 inside it may start with a First or Only response, as an IBA responder sends
 them, or continue with Middle and Last. When a limit is reached the QP migrates to
 its alternate path if its migration state is Armed, and enters Error
@@ -977,14 +977,13 @@ Doorbell during an RNR backoff                   Kept; the new WQEs are sent aft
 Completion of a Read while the grant that        The wake is kept; the QP is scheduled again
 reported the Read limit is returning
 Duplicate request while the original is still    Duplicate Send/Write: acknowledged, not executed.
-executing                                        Duplicate Read inside the Read in progress: that
-                                                 Read restarts from the duplicate's PSN. Duplicate
-                                                 Read inside a queued Read whose host reads have
-                                                 not started: that Read is sent once, from the
-                                                 duplicate's PSN and RETH, and the duplicate
-                                                 sends nothing more. Inside a queued Read whose
-                                                 host reads have started: the Read is sent in
-                                                 full and the duplicate after it. Any other
+executing                                        Duplicate Read inside a Read in progress or
+                                                 queued that has handed no response at or after
+                                                 the duplicate's PSN to the packet builder: that
+                                                 Read sends those responses once, in place, and
+                                                 the duplicate sends nothing more. Inside a Read
+                                                 that has handed one on: that Read restarts from
+                                                 the duplicate's PSN and RETH. Any other
                                                  duplicate Read: answered behind the QP's
                                                  queued responses, without waiting for them
                                                  to leave. Duplicate

@@ -1294,8 +1294,8 @@ in CI. The layout configuration has 64 keys, 64 context slots, 16 CQs and an
 for every buffer needs ``+buffer_pool_kb``. Of the suite, only
 ``send_basic`` has been run on it.
 
-``make reduced`` runs the list ``dv/tests/cases/reduced.txt`` on
-``top_reduced``. Its lines are ``rx_room_read_resend`` in the form below, in
+``make reduced`` builds both and runs the list
+``dv/tests/cases/reduced.txt``. Its lines are ``rx_room_read_resend`` in the form below, in
 which the Sends of B fill the RX buffer of A on a perfect link while A's
 Reads are answered. The plusargs of the form are given in the following
 table.
@@ -1386,6 +1386,20 @@ that reached A on eight passes and drew no answer while A dropped frames
 for room (seed 3, PSN 0x000048 of QP 0x001200, over about 26,000 cycles).
 Nothing gives a request of the peer room in the RX buffer within its retry
 count, so the retry count of B runs out.
+
+The latest run, on the tree before the duplicate Read change of ``nr_rdat``
+(nr_rdat datasheet, section 3.7) and not repeated since, took seeds 1 to 24
+of the first row and seeds 1 to 12 and 24 of the mixed form on
+``top_reduced``, and seeds 1 to 9 of the first row on ``top_reduced_asap7``,
+all from random initial state. The first row passed in 18 seeds and ended a
+QP of B in ``RETRY_EXC_ERR`` after seven restarts in seeds 1, 7, 11, 15, 16
+and 17, the mixed form passed in all 13, and the macro build gave the same
+result and the same drops as ``top_reduced`` in its nine seeds (failures in
+seeds 1 and 7). A dropped 251 answers over the first row and 109 over the
+mixed form, at most three times at one PSN, and no QP of A failed. In seed
+16, A dropped the first packet of a Send of B (PSN 0xb15e4e toward QP
+0x000204) for space on the first pass and on all seven resends, between
+cycles 36,339 and 58,792.
 
 5. Cover points
 ===============
