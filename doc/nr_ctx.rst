@@ -57,6 +57,8 @@ Port                       Dir  Use
                                 ACK, atomic acknowledge) from ``nr_pkt``
 ``rx_req``, ``rx_rsp``     out  Descriptor with its slot, to ``nr_rsp`` and ``nr_rtx``
 ``rxb_free``               out  RX buffer span of a dropped packet
+``answers_dropped``        out  Free-running 16-bit count of dropped answers, for
+                                the ACK expiry hold in ``nr_rtx``
 ``db_lookup``              in   SQ doorbell (QPN, producer index)
 ``db_lookup_rsp``          out  Status, slot, QPN and producer index
 ``rq_db``                  in   RQ doorbell (QPN, producer index)
@@ -144,6 +146,10 @@ n      Event
 6      SQ doorbell deferred
 7      Command answered ``LOOKUP_BUSY``
 =====  ======================================================================
+
+Every answer (opcodes 0x0D to 0x12) dropped with counter 0, 1, 2 or 3 also
+advances ``answers_dropped`` at the decision stage. An answer that was
+parked counts once, at the replay that drops it.
 
 3 Structure and pipeline
 ========================
@@ -578,6 +584,9 @@ Doorbells                                 One answer per lookup, in order per QP
 Counters                                  Invalid drops, total drops, fetches, writebacks,
                                           deferred doorbells and BUSY answers match the bench
                                           (counted from the last reset)
+Dropped answers                           ``answers_dropped`` equals the answers among the
+                                          freed descriptors at the end (counted from the last
+                                          reset)
 Reset                                     No transfer while in reset, doorbell taken in the
                                           first cycle after it
 Host errors                               A QUERY whose image read fails (error on the second

@@ -261,6 +261,12 @@ Shipped (64 KB shared)      512 + 128 = 640            64 + 192 = 256
 Reduced (8 KB shared)       64 + 16 = 80               64 + 80 = 144
 ==========================  =========================  =========================
 
+Every answer written into the answer queue also advances
+``answers_stored``, a free-running 16-bit count registered in ``nr_pkt``.
+``nr_rtx`` holds an ACK expiry until as many answers have left the path
+behind this queue, and ``nr_top`` adds one register on the way, so the count
+reaches ``nr_rtx`` two cycles after the write.
+
 A share is counted when a descriptor is written and when ``nr_ctx`` takes
 one that belongs to it. The assertions ``payload_never_refused`` and
 ``area_never_refused`` check that a request with payload, and an answer in

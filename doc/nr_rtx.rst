@@ -29,7 +29,8 @@ Module               Contents
 ``nr_rtx_decide``    Stage 2 for slice, expiry, response, sent, allocation and
                      placement operations
 ``nr_rtx_loop``      Stage 2 for loop passes: pops, flush and end actions
-``nr_rtx_timer``     Timer request queue, merged re-arms, stale expiry filter
+``nr_rtx_timer``     Timer request queue, merged re-arms, stale expiry filter,
+                     ACK expiry hold
 ``nr_rtx_slots``     Record flags, slot holds and the record waiter queue
 ``nr_rtx_records``   Record pool, store, deferred release and placement
 ``nr_rtx_defer``     Record release held back behind retransmission reads
@@ -482,6 +483,58 @@ the request queue when the expiry arrived, was accepted by ``nr_tmr`` while
 the expiry was offered, or was pushed while the expiry waited in the expiry
 queue. A stale expiry is dropped without any other effect.
 
+An ACK expiry is acted on only after every answer that ``nr_pkt`` stored
+before it has left the answer path, that is, has been popped at stage 2 or
+dropped by ``nr_ctx``. An answer that waited inside the engine while the timer
+ran therefore counts as progress ahead of the timeout. Three free-running
+16-bit counts carry this. ``nr_pkt`` counts the answers it pushes into its
+answer queue (``answers_stored``), ``nr_ctx`` the answers it drops
+(``answers_dropped``), and ``nr_rtx`` the responses it pops at stage 2
+(``answers_acted``). ``nr_top`` registers the first two once on their way to
+``nr_rtx``, which adds the last two in a register of its own to give the
+answers that left the path.
+
+An arriving ACK expiry is placed in a 16-entry hold queue with the stored
+count as its mark. The head is released once the count of answers that left
+has reached its mark, compared modulo 2^16, or once it is stale. The path
+holds at most 332 answers in the shipped build (256 in the ``nr_pkt`` answer
+queue, 74 in ``nr_ctx`` and 2 in the response queue), far fewer than 2^15, so
+the compare cannot alias. Marks grow in arrival order, so only the head is compared, from
+the cycle after it became the head. A request pushed for the timer of a held
+expiry marks it stale, as in the expiry queue, so an answer that makes
+progress and re-arms the timer turns the expiry it overtook into a stale one.
+RNR expiries pass through a two-entry queue of their own and are never held.
+They are offered ahead of released ACK expiries, and a head once offered stays
+until stage 2 takes it.
+
+While the hold queue is full, no expiry is taken from ``nr_tmr``. ``nr_tmr``
+keeps its expiries in its own eight-entry FIFO and stops walking its wheel
+when that FIFO is full, so every timer of the engine, RNR timers included,
+fires late until the head is released. It still accepts arms and cancels,
+which are all that the answers ahead of a held expiry need from it.
+
+The counts lag the events as the following table gives. An answer stored in
+the cycle an ACK expiry reaches ``nr_rtx``, or in the cycle before, can miss
+its mark and be acted on after the expiry. A late count of left answers only
+delays a release.
+
+=================================== ===========================================
+Event                               Cycles until the hold sees it
+=================================== ===========================================
+Answer pushed into the answer queue 2 (``nr_pkt`` and ``nr_top`` registers)
+Response popped at stage 2          2, and the head is released one cycle later
+Answer dropped by ``nr_ctx``        3, and the head is released one cycle later
+=================================== ===========================================
+
+A held expiry waits at most as long as the engine needs to take the answers
+that were waiting when it arrived. The counts treat the path as one queue.
+Answers parked in ``nr_ctx`` for a context fetch can be overtaken by later
+answers of other QPs, so the count can reach a mark while a parked answer
+stored before the expiry still waits. That expiry is then acted on ahead of
+the parked answer. The assertion ``answers_in_path_bounded`` in ``nr_top``
+checks that the stored count minus both exit counts never exceeds those
+places, which also catches an exit counted twice or a count below zero.
+
 A MODIFY to SQE or Error cancels both timers, drops later expiries, restarts
 and responses, and completes every record with ``WC_WR_FLUSH_ERR`` in order,
 after any placement still in flight for the slot. The flush pass that leaves
@@ -662,6 +715,9 @@ Owed restarts    2,048 x 34 bits  1r1w RAM 1 write (stage 2), 1 read (send)
 Owed line        2,048 x 11 bits  1r1w RAM 1 push, 1 pop
 Owed flags       2 x 2,048 bits   flops    owed and in line, 1 write each
 Timer requests   8 x 18 bits      flops    compared with each arriving expiry
+ACK expiry hold  16 x 30 bits     flops    slot compared with each timer
+                                           request, mark of the head compared
+                                           with the answers that left
 Record flags     5 x 1,024 bits   flops    response done, translation error,
                                            write error, SGEs not yet stored,
                                            retired
@@ -850,6 +906,14 @@ Stale expiry        An ACK expiry arriving while requests for its timer
                     ACK pushed while the first arm waits is merged into it,
                     so one request reaches ``nr_tmr``. A later expiry
                     restarts.
+Expiry hold         An ACK expiry with one answer counted as stored ahead of
+                    it does nothing until that answer is driven. An ACK
+                    that makes progress re-arms the timer and the expiry is
+                    dropped without a timeout count. A duplicate ACK makes
+                    none, and the expiry then restarts the QP and counts one
+                    timeout. An expiry with nothing stored ahead restarts
+                    at once. Every case ends with as many responses popped
+                    as the bench counted as stored.
 Record reuse        Records popped before the restart walk reads them are
                     not given to another QP (``REC_NO_RECORD`` with 61 of
                     64 records taken), the walk reads them unchanged, and

@@ -139,9 +139,13 @@ package nr_pkg;
   localparam int unsigned VEC_W = 11;
   localparam int unsigned TMR_CODE_W = 5;
   localparam int unsigned STAT_W = 32;
+  // Free-running answer counts only need to exceed the answers the path
+  // from nr_pkt to the tracker can hold
+  localparam int unsigned ANSWER_COUNT_W = 16;
 
   typedef logic [SLOT_W-1:0] nr_slot_t;
   typedef logic [PSN_W-1:0] nr_psn_t;
+  typedef logic [ANSWER_COUNT_W-1:0] nr_answer_count_t;
   typedef logic [QPN_W-1:0] nr_qpn_t;
   typedef logic [LQPN_W-1:0] nr_lqpn_t;
   typedef logic [ADDR_W-1:0] nr_addr_t;

@@ -197,6 +197,13 @@ module nr_top
   logic                                 rxb_rd_data_ready;
   nr_beat_t                             rxb_rd_data;
 
+  // Answer counts for the ACK expiry hold
+  nr_answer_count_t                     answers_stored;
+  nr_answer_count_t                     answers_stored_q;
+  nr_answer_count_t                     answers_dropped;
+  nr_answer_count_t                     answers_dropped_q;
+  nr_answer_count_t                     answers_acted;
+
   // Slice bus and pins
   logic                                              slice_req_valid;
   nr_slice_req_t                                     slice_req;
@@ -437,6 +444,7 @@ module nr_top
       .rx_rsp_valid       (rx_rsp_valid),
       .rx_rsp_ready       (rx_rsp_ready),
       .rx_rsp             (rx_rsp),
+      .answers_dropped    (answers_dropped),
       .rxb_free_valid     (rxb_free_valid[RXB_FREE_CTX]),
       .rxb_free_ready     (rxb_free_ready[RXB_FREE_CTX]),
       .rxb_free           (rxb_free[RXB_FREE_CTX]),
@@ -616,6 +624,22 @@ module nr_top
   );
 
   // ---------------------------------------------------------------------------
+  // Answer counts
+  // ---------------------------------------------------------------------------
+
+  // Registered once on their way to nr_rtx, which holds ACK expiries
+  // against them and so only sees them late
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      answers_stored_q  <= '0;
+      answers_dropped_q <= '0;
+    end else begin
+      answers_stored_q  <= answers_stored;
+      answers_dropped_q <= answers_dropped;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tracker and timers
   // ---------------------------------------------------------------------------
 
@@ -667,6 +691,9 @@ module nr_top
       .tmr_expiry_valid    (tmr_expiry_valid),
       .tmr_expiry_ready    (tmr_expiry_ready),
       .tmr_expiry          (tmr_expiry),
+      .answers_stored      (answers_stored_q),
+      .answers_dropped     (answers_dropped_q),
+      .answers_acted       (answers_acted),
       .place_xlat_req_valid(xlat_req_valid[XLAT_RPLACE]),
       .place_xlat_req_ready(xlat_req_ready[XLAT_RPLACE]),
       .place_xlat_req      (xlat_req[XLAT_RPLACE]),
@@ -1042,6 +1069,7 @@ module nr_top
       .rx_answer_valid  (rx_answer_valid),
       .rx_answer_ready  (rx_answer_ready),
       .rx_answer        (rx_answer),
+      .answers_stored   (answers_stored),
       .rxb_free_valid   (rxb_free_valid),
       .rxb_free_ready   (rxb_free_ready),
       .rxb_free         (rxb_free),
@@ -1053,5 +1081,35 @@ module nr_top
       .rxb_rd_data      (rxb_rd_data),
       .counters         (pkt_counters)
   );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Answers between nr_pkt and the tracker decision: the nr_pkt answer
+  // queue, the nr_ctx answer lane, lookup stages, park queue and response
+  // queue, and the nr_rtx response queue
+  localparam int unsigned RowBytes = 2 * DATA_W / 8;
+  localparam int unsigned AnswerQueueDepth = 2 * (Cfg.rx_answer_bytes / RowBytes) +
+      Cfg.rxbuf_bytes / RowBytes / 4;
+  localparam int unsigned AnswerPathDepth = AnswerQueueDepth + 4 + 2 + Cfg.park_depth + 4 + 2;
+
+  nr_answer_count_t answers_in_path;
+
+  // Every count is taken from its unit's own register, one cycle after the
+  // event, so their difference is exact. A miscount below zero wraps high.
+  assign answers_in_path = answers_stored - answers_dropped - answers_acted;
+
+  // Lint reports the reset sampled by these assertions as a synchronous use
+  // of an asynchronous reset. The waiver covers the assertions only.
+  // verilator lint_off SYNCASYNCNET
+  answers_in_path_bounded :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      32'(answers_in_path) <= AnswerPathDepth)
+  else $error("nr_top %0d answers counted in the answer path, which holds %0d",
+              answers_in_path, AnswerPathDepth);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -38,6 +38,9 @@ module nr_ctx
     input  logic          rx_rsp_ready,
     output rx_slot_desc_t rx_rsp,
 
+    // Answers dropped here, free running, for the ACK timeout hold in nr_rtx
+    output nr_answer_count_t answers_dropped,
+
     // Dropped packets release their RX buffer space
     output logic         rxb_free_valid,
     input  logic         rxb_free_ready,
@@ -198,6 +201,7 @@ module nr_ctx
   logic                             allocate_defer;
   logic                             allocate_parks;
   logic                             opcode_response;
+  logic                             answer_dropped;
   logic                             do_park_rx;
   rx_slot_desc_t                    park_payload;
   logic                             do_park_db;
@@ -507,6 +511,7 @@ module nr_ctx
       .allocate_defer     (allocate_defer),
       .allocate_parks     (allocate_parks),
       .opcode_response    (opcode_response),
+      .answer_dropped     (answer_dropped),
       .do_park_rx         (do_park_rx),
       .park_payload       (park_payload),
       .do_park_db         (do_park_db),
@@ -767,6 +772,18 @@ module nr_ctx
       .dma_wr_done_valid(dma_wr_done_valid),
       .dma_wr_done      (dma_wr_done)
   );
+
+  // ---------------------------------------------------------------------------
+  // Dropped answers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answers_dropped <= '0;
+    end else if (answer_dropped) begin
+      answers_dropped <= answers_dropped + 1'b1;
+    end
+  end
 
   // Only the context base is used here
   assign unused_csr = ^{

@@ -78,6 +78,7 @@ module nr_ctx_decision
     output logic                                    allocate_defer,
     output logic                                    allocate_parks,
     output logic                                    opcode_response,
+    output logic                                    answer_dropped,
     output logic                                    do_park_rx,
     output payload_t                                park_payload,
     output logic                                    do_park_db,
@@ -315,6 +316,7 @@ module nr_ctx_decision
 
   assign park_room = (32'(park_used) + 32'(rq_reserved) < ParkDepth);
   assign opcode_response = (s2_payload.kind == RX_PKT) && ctx_is_response(s2_payload.desc.opcode);
+  assign answer_dropped = s2_fire && do_drop && opcode_response;
 
   // ---------------------------------------------------------------------------
   // Decision: outcome

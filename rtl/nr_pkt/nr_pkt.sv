@@ -81,6 +81,9 @@ module nr_pkt
     input  logic     rx_answer_ready,
     output rx_desc_t rx_answer,
 
+    // Answers stored, free running, for the ACK timeout hold in nr_rtx
+    output nr_answer_count_t answers_stored,
+
     // RX buffer release and placement reads
     input  logic         [NUM_RXB_FREE-1:0] rxb_free_valid,
     output logic         [NUM_RXB_FREE-1:0] rxb_free_ready,
@@ -429,6 +432,7 @@ module nr_pkt
       .rx_answer_valid (rx_answer_valid),
       .rx_answer_ready (rx_answer_ready),
       .rx_answer       (rx_answer),
+      .answers_stored  (answers_stored),
       .count_good      (count_good),
       .count_drop      (count_drop),
       .drop_reason     (drop_reason)

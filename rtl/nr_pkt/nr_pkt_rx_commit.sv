@@ -42,6 +42,9 @@ module nr_pkt_rx_commit
     input  logic     rx_answer_ready,
     output rx_desc_t rx_answer,
 
+    // Answers pushed into the answer queue, free running
+    output nr_answer_count_t answers_stored,
+
     // One pulse per frame: good, or dropped with the first failing check
     output logic       count_good,
     output logic       count_drop,
@@ -246,6 +249,18 @@ module nr_pkt_rx_commit
       .count     ()
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // ---------------------------------------------------------------------------
+  // Stored answers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answers_stored <= '0;
+    end else if (good && answer) begin
+      answers_stored <= answers_stored + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shares

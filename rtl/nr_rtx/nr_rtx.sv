@@ -80,6 +80,11 @@ module nr_rtx
     output logic        tmr_expiry_ready,
     input  tmr_expiry_t tmr_expiry,
 
+    // Answer counts for the ACK expiry hold, registered in nr_top
+    input  nr_answer_count_t answers_stored,
+    input  nr_answer_count_t answers_dropped,
+    output nr_answer_count_t answers_acted,
+
     // Read-response placement
     output logic            place_xlat_req_valid,
     input  logic            place_xlat_req_ready,
@@ -124,6 +129,7 @@ module nr_rtx
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned WaitDepth = 64;
   localparam int unsigned WalkDepth = 16;
+  localparam int unsigned ExpiryHoldDepth = 16;
 
   typedef logic [RecW-1:0] rec_t;
 
@@ -338,10 +344,31 @@ module nr_rtx
       .wake_room          (wake_room)
   );
 
+  // ---------------------------------------------------------------------------
+  // Answers that left the answer path
+  // ---------------------------------------------------------------------------
+
+  // Every response popped here was acted on at the decision stage. Answers
+  // nr_ctx dropped left the path there.
+  nr_answer_count_t answers_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answers_acted  <= '0;
+      answers_left_q <= '0;
+    end else begin
+      if (rx_head_valid && src_pop[SRC_RX]) begin
+        answers_acted <= answers_acted + 1'b1;
+      end
+      answers_left_q <= answers_acted + answers_dropped;
+    end
+  end
+
   nr_rtx_timer #(
       .tmr_req_t   (tmr_req_t),
       .tmr_expiry_t(tmr_expiry_t),
-      .Depth       (OutDepth)
+      .Depth       (OutDepth),
+      .HoldDepth   (ExpiryHoldDepth)
   ) u_timer (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -357,7 +384,9 @@ module nr_rtx
       .expiry_valid    (expiry_head_valid),
       .expiry_pop      (src_pop[SRC_EXPIRY]),
       .expiry          (expiry_head),
-      .expiry_stale    (expiry_stale)
+      .expiry_stale    (expiry_stale),
+      .answers_stored  (answers_stored),
+      .answers_left    (answers_left_q)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,6 +1,6 @@
 // =============================================================================
 // nr_rtx_timer.sv
-// Timer request queue and stale expiry filter
+// Timer request queue, stale expiry filter and ACK expiry hold
 // =============================================================================
 
 module nr_rtx_timer
@@ -8,7 +8,8 @@ module nr_rtx_timer
 #(
     parameter type         tmr_req_t    = nr_tmr_req_t,
     parameter type         tmr_expiry_t = nr_tmr_expiry_t,
-    parameter int unsigned Depth        = 8
+    parameter int unsigned Depth        = 8,
+    parameter int unsigned HoldDepth    = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,18 @@ module nr_rtx_timer
     output logic        expiry_valid,
     input  logic        expiry_pop,
     output tmr_expiry_t expiry,
-    output logic        expiry_stale
+    output logic        expiry_stale,
+
+    // Answers stored by nr_pkt and answers that left the answer path
+    input nr_answer_count_t answers_stored,
+    input nr_answer_count_t answers_left
 );
 
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned PointerW = $clog2(Depth);
   localparam int unsigned ExpiryDepth = 2;
+  localparam int unsigned HoldPointerW = $clog2(HoldDepth);
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
 
   // Only the slot and kind of a request name its timer.
   // verilator lint_off UNUSEDSIGNAL
@@ -166,7 +173,7 @@ module nr_rtx_timer
   end
 
   // ---------------------------------------------------------------------------
-  // Expiry queue
+  // RNR expiry queue
   // ---------------------------------------------------------------------------
 
   // Entry 0 is the head. A request pushed while an expiry of the same timer
@@ -176,16 +183,19 @@ module nr_rtx_timer
   logic        [ExpiryDepth-1:0] exp_stale_q;
   logic        [ExpiryDepth-1:0] exp_marked;
   logic                          ready_q;
+  logic                          rnr_fire;
   logic                          head_pop;
   logic        [            1:0] occupancy_next;
+  logic                          pick_hold;
+  logic                          hold_due_q;
+  logic                          hold_pop;
+  logic        [ HoldCountW-1:0] hold_count_next;
 
-  assign head_pop = exp_valid_q[0] && expiry_pop;
+  assign rnr_fire = expiry_fire && tmr_expiry.kind == TMR_RNR;
+  assign head_pop = exp_valid_q[0] && expiry_pop && !pick_hold;
   assign tmr_expiry_ready = ready_q;
-  assign expiry_valid = exp_valid_q[0];
-  assign expiry = exp_q[0];
-  assign expiry_stale = exp_stale_q[0];
 
-  assign occupancy_next = 2'(exp_valid_q[0]) + 2'(exp_valid_q[1]) - 2'(head_pop) + 2'(expiry_fire);
+  assign occupancy_next = 2'(exp_valid_q[0]) + 2'(exp_valid_q[1]) - 2'(head_pop) + 2'(rnr_fire);
 
   always_comb begin
     for (int unsigned index = 0; index < ExpiryDepth; index++) begin
@@ -206,7 +216,7 @@ module nr_rtx_timer
         exp_stale_q[0] <= exp_marked[1];
         exp_valid_q[1] <= 1'b0;
         exp_stale_q[1] <= 1'b0;
-        if (expiry_fire) begin
+        if (rnr_fire) begin
           if (exp_valid_q[1]) begin
             exp_q[1]       <= tmr_expiry;
             exp_valid_q[1] <= 1'b1;
@@ -219,17 +229,109 @@ module nr_rtx_timer
         end
       end else begin
         exp_stale_q <= exp_marked;
-        if (expiry_fire && !exp_valid_q[0]) begin
+        if (rnr_fire && !exp_valid_q[0]) begin
           exp_q[0]       <= tmr_expiry;
           exp_valid_q[0] <= 1'b1;
           exp_stale_q[0] <= arrival_stale;
-        end else if (expiry_fire) begin
+        end else if (rnr_fire) begin
           exp_q[1]       <= tmr_expiry;
           exp_valid_q[1] <= 1'b1;
           exp_stale_q[1] <= arrival_stale;
         end
       end
-      ready_q <= occupancy_next < 2'(ExpiryDepth);
+      ready_q <= occupancy_next < 2'(ExpiryDepth) && 32'(hold_count_next) < HoldDepth;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACK expiry hold
+  // ---------------------------------------------------------------------------
+
+  // An ACK expiry takes the count of stored answers as its mark and waits
+  // until as many answers have left the answer path. The answers waiting
+  // when it arrived are then acted on ahead of it and count as progress.
+  // Marks grow in arrival order, so only the head is compared. A stale
+  // expiry needs no wait. A full hold stops taking expiries from nr_tmr,
+  // which still takes arms and cancels meanwhile.
+  tmr_expiry_t      [   HoldDepth-1:0] hold_q;
+  nr_answer_count_t [   HoldDepth-1:0] hold_mark_q;
+  logic             [   HoldDepth-1:0] hold_live_q;
+  logic             [   HoldDepth-1:0] hold_stale_q;
+  logic             [HoldPointerW-1:0] hold_head_q;
+  logic             [HoldPointerW-1:0] hold_tail_q;
+  logic             [  HoldCountW-1:0] hold_count_q;
+  logic                                hold_push;
+  nr_answer_count_t                    hold_ahead;
+
+  assign hold_push       = expiry_fire && tmr_expiry.kind == TMR_ACK;
+  assign hold_pop        = hold_due_q && expiry_pop && pick_hold;
+  assign hold_count_next = hold_count_q + HoldCountW'(hold_push) - HoldCountW'(hold_pop);
+
+  // Serial compare, the path holds far fewer answers than half the range
+  assign hold_ahead      = answers_left - hold_mark_q[hold_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_live_q  <= '0;
+      hold_stale_q <= '0;
+      hold_head_q  <= '0;
+      hold_tail_q  <= '0;
+      hold_count_q <= '0;
+      hold_due_q   <= 1'b0;
+    end else begin
+      for (int unsigned index = 0; index < HoldDepth; index++) begin
+        if (hold_live_q[index] && push_valid && same_timer(push_data, hold_q[index])) begin
+          hold_stale_q[index] <= 1'b1;
+        end
+      end
+      if (hold_push) begin
+        hold_live_q[hold_tail_q] <= 1'b1;
+        hold_stale_q[hold_tail_q] <= arrival_stale;
+        hold_tail_q <= (32'(hold_tail_q) == HoldDepth - 1) ? '0 : hold_tail_q + 1'b1;
+      end
+      if (hold_pop) begin
+        hold_live_q[hold_head_q] <= 1'b0;
+        hold_head_q <= (32'(hold_head_q) == HoldDepth - 1) ? '0 : hold_head_q + 1'b1;
+      end
+      hold_count_q <= hold_count_next;
+
+      // The next head is compared one cycle after a pop
+      hold_due_q <= !hold_pop && hold_live_q[hold_head_q] &&
+          (hold_stale_q[hold_head_q] || !hold_ahead[ANSWER_COUNT_W-1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_push) begin
+      hold_q[hold_tail_q]      <= tmr_expiry;
+      hold_mark_q[hold_tail_q] <= answers_stored;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expiry head
+  // ---------------------------------------------------------------------------
+
+  // The tracker keeps an issued expiry at the head until it commits, so the
+  // queue chosen for an offered head is kept until that head is popped.
+  // RNR expiries go first.
+  logic pick_lock_q;
+  logic pick_hold_q;
+
+  assign pick_hold    = pick_lock_q ? pick_hold_q : !exp_valid_q[0];
+  assign expiry_valid = pick_hold ? hold_due_q : exp_valid_q[0];
+  assign expiry       = pick_hold ? hold_q[hold_head_q] : exp_q[0];
+  assign expiry_stale = pick_hold ? hold_stale_q[hold_head_q] : exp_stale_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_lock_q <= 1'b0;
+      pick_hold_q <= 1'b0;
+    end else if (expiry_valid && expiry_pop) begin
+      pick_lock_q <= 1'b0;
+    end else if (expiry_valid) begin
+      pick_lock_q <= 1'b1;
+      pick_hold_q <= pick_hold;
     end
   end
 
@@ -252,8 +354,34 @@ module nr_rtx_timer
   else $error("nr_rtx_timer request changed under stall");
 
   expiry_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) expiry_fire |-> !exp_valid_q[1] || head_pop)
+  assert property (@(posedge clk) disable iff (!rst_n) rnr_fire |-> !exp_valid_q[1] || head_pop)
   else $error("nr_rtx_timer expiry queue overflow");
+
+  hold_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_push |-> 32'(hold_count_q) < HoldDepth || hold_pop)
+  else $error("nr_rtx_timer ACK expiry hold overflow");
+
+  hold_live_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      hold_live_q
+  ) == int'(hold_count_q))
+  else $error("nr_rtx_timer ACK expiry hold entries disagree with the count");
+
+  hold_due_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_due_q && !hold_pop |=> hold_due_q)
+  else $error("nr_rtx_timer ACK expiry released and then held again");
+
+  head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expiry_valid && !expiry_pop |=> expiry_valid && $stable(
+      expiry
+  ))
+  else $error("nr_rtx_timer expiry head changed before its pop");
+
+  ack_expiries_held :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_valid_q[0] |-> exp_q[0].kind == TMR_RNR)
+  else $error("nr_rtx_timer ACK expiry in the RNR queue");
 
   expiry_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) exp_valid_q[1] |-> exp_valid_q[0])

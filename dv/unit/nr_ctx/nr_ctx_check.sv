@@ -86,6 +86,7 @@ module nr_ctx_check
   logic                                              rx_rsp_ready;
   nr_rx_slot_desc_t                                  rx_rsp;
   logic                                              rxb_free_valid;
+  nr_answer_count_t                                  answers_dropped;
   logic                                              rxb_free_ready;
   nr_rxb_span_t                                      rxb_free;
   logic                                              db_lookup_valid;
@@ -148,6 +149,7 @@ module nr_ctx_check
       .rx_rsp_valid       (rx_rsp_valid),
       .rx_rsp_ready       (rx_rsp_ready),
       .rx_rsp             (rx_rsp),
+      .answers_dropped    (answers_dropped),
       .rxb_free_valid     (rxb_free_valid),
       .rxb_free_ready     (rxb_free_ready),
       .rxb_free           (rxb_free),
@@ -236,6 +238,8 @@ module nr_ctx_check
   int unsigned             rx_resolved;
   int unsigned             rx_invalid_sent;
   int unsigned             rx_dropped;
+  bit                      rx_answer             [int];
+  int unsigned             answers_dropped_seen;
 
   // Doorbells in issue order
   doorbell_t               sq_pending            [          $];
@@ -665,6 +669,9 @@ module nr_ctx_check
         fail("drop released the wrong length");
       end
       rx_dropped++;
+      if (rx_answer.exists(int'(rxb_free.addr)) && rx_answer[int'(rxb_free.addr)]) begin
+        answers_dropped_seen++;
+      end
     end
 
     // Doorbell lookup answers
@@ -1108,6 +1115,7 @@ module nr_ctx_check
     rx_qpn[id]         = qpn;
     rx_seq[id]         = next_seq;
     rx_invalid[id]     = bad;
+    rx_answer[id]      = opcode_is_answer(opcode);
     rx_outstanding[id] = 1;
     next_seq++;
     rx_valid <= 1'b1;
@@ -1830,6 +1838,7 @@ module nr_ctx_check
     want_cmd        = 1'b0;
     rx_invalid_sent = 0;
     rx_dropped      = 0;
+    answers_dropped_seen = 0;
     host_reads      = 0;
     writebacks      = 0;
     db_deferred     = 0;
@@ -1918,6 +1927,10 @@ module nr_ctx_check
     end
     if (drops != rx_dropped) begin
       fail($sformatf("drop counters add to %0d, %0d drops seen", drops, rx_dropped));
+    end
+    if (answers_dropped != ANSWER_COUNT_W'(answers_dropped_seen)) begin
+      fail($sformatf("dropped answer count %0d, %0d answer drops seen", answers_dropped,
+                     answers_dropped_seen));
     end
     if (counters[4] != host_reads) begin
       fail($sformatf("miss counter %0d, %0d context reads seen", counters[4], host_reads));

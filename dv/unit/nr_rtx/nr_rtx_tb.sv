@@ -72,6 +72,8 @@ module nr_rtx_tb;
   logic                                              tmr_expiry_valid;
   logic                                              tmr_expiry_ready;
   nr_tmr_expiry_t                                    tmr_expiry;
+  nr_answer_count_t                                  answers_stored;
+  nr_answer_count_t                                  answers_acted;
   logic                                              place_xlat_req_valid;
   nr_xlat_req_t                                      place_xlat_req;
   logic                                              place_xlat_rsp_ready;
@@ -147,6 +149,9 @@ module nr_rtx_tb;
       .tmr_expiry_valid    (tmr_expiry_valid),
       .tmr_expiry_ready    (tmr_expiry_ready),
       .tmr_expiry          (tmr_expiry),
+      .answers_stored      (answers_stored),
+      .answers_dropped     ('0),
+      .answers_acted       (answers_acted),
       .place_xlat_req_valid(place_xlat_req_valid),
       .place_xlat_req_ready(xlat_req_ready),
       .place_xlat_req      (place_xlat_req),
@@ -433,8 +438,17 @@ module nr_rtx_tb;
     rec_rd_ready_seen    <= rec_rd_valid && rec_rd_ready;
   end
 
+  // The bench stands in for nr_pkt and nr_ctx. Each answer counts as stored
+  // when it is driven, unless a case stored it ahead.
+  int unsigned answers_early;
+
   task automatic drive_rx(nr_rx_slot_desc_t desc);
     @(negedge clk);
+    if (answers_early != 0) begin
+      answers_early--;
+    end else begin
+      answers_stored++;
+    end
     rx_rsp_valid = 1'b1;
     rx_rsp       = desc;
     do @(negedge clk); while (!rx_ready_seen);
@@ -962,6 +976,8 @@ module nr_rtx_tb;
     check(seen_cq.size() == 0, $sformatf("%s: %0d extra CQEs", name, seen_cq.size()));
     check(seen_wake.size() == 0, $sformatf("%s: %0d extra wakes", name, seen_wake.size()));
     check(seen_restart.size() == 0, $sformatf("%s: %0d extra restarts", name, seen_restart.size()));
+    check(answers_acted == answers_stored && answers_early == 0, $sformatf(
+          "%s: %0d answers acted on, %0d stored", name, answers_acted, answers_stored));
     check(seen_uevent.size() == 0, $sformatf("%s: extra unit events", name));
     check(flush_done_seen == flush_done_owed, $sformatf(
           "%s: %0d flush done events for %0d moves to Error", name, flush_done_seen, flush_done_owed
@@ -2134,6 +2150,55 @@ module nr_rtx_tb;
     expect_quiet("stale expiry");
   endtask
 
+  // An ACK expiry waits for the answers stored before it. One that makes
+  // progress supersedes it, and one that makes none lets it restart the QP.
+  task automatic case_expiry_hold(nr_slot_t slot);
+    nr_rec_t            rec;
+    nr_psn_t            first;
+    logic    [STAT_W-1:0] timeouts_before;
+    fill(slot, 24'h00d000, 3, 3, 4);
+    post(slot, WQE_WRITE, 3, 1'b1, REC_OK, rec);
+    first = posted[0].first;
+    send_armed(slot);
+    timeouts_before = counters[4];
+
+    // Progress stored ahead of the expiry
+    answers_early++;
+    answers_stored++;
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    check(seen_restart.size() == 0 && seen_wake.size() == 0,
+          "ACK expiry acted ahead of an answer stored before it");
+    ack(slot, first);
+    settle();
+    expect_rearms(slot);
+    check(seen_restart.size() == 0, "ACK expiry restarted the QP after progress ahead of it");
+    check(counters[4] == timeouts_before, "held ACK expiry counted as a timeout");
+
+    // A duplicate stored ahead is no progress
+    answers_early++;
+    answers_stored++;
+    drive_expiry(slot, TMR_ACK);
+    settle();
+    check(seen_restart.size() == 0, "ACK expiry acted ahead of a duplicate stored before it");
+    ack(slot, first);
+    settle();
+    expect_restart(slot, first + 1);
+    check(counters[4] == timeouts_before + 1, "ACK expiry behind a duplicate not counted");
+    check(seen_tmr.size() == 0, "ACK timer armed by a timeout restart");
+    drive_sent(slot, first + 1);
+    drive_sent(slot, first + 2);
+    settle();
+    expect_timer(slot, TMR_ACK, 1'b0, 5'd14);
+
+    // With nothing stored ahead the expiry acts at once
+    ack_timeout(slot, first + 1);
+    drive_sent(slot, first + 2);
+    ack(slot, first + 2);
+    expect_retired(slot, 1);
+    expect_quiet("expiry hold");
+  endtask
+
   // Three WRs of one slot sent and restarted from the first by a NAK, with
   // the restart walk held
   task automatic held_walk_of_three(nr_slot_t slot, nr_psn_t sq_psn);
@@ -3031,6 +3096,8 @@ module nr_rtx_tb;
 
     @(negedge clk);
     rst_n           = 1'b0;
+    answers_stored  = '0;
+    answers_early   = 0;
     request         = '0;
     request.op      = SLICE_FILL;
     request.slot    = slot;
@@ -3275,7 +3342,9 @@ module nr_rtx_tb;
     nr_sge_t late_write[$];
     nr_sge_t late_read [$];
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n          = 1'b0;
+    answers_stored = '0;
+    answers_early  = 0;
     repeat (3) @(negedge clk);
     seen_tmr.delete();
     rst_n = 1'b1;
@@ -3465,6 +3534,8 @@ module nr_rtx_tb;
     packet_bytes     = 1024;
     mtu_code         = MTU_1024;
     rst_n            = 1'b0;
+    answers_stored   = '0;
+    answers_early    = 0;
     slice_req_valid  = 1'b0;
     slice_req        = '0;
     rx_rsp_valid     = 1'b0;
@@ -3527,6 +3598,7 @@ module nr_rtx_tb;
       case_rnr_placing(nr_slot_t'(46 + pass));
       case_classify(nr_slot_t'(24 + pass));
       case_stale_expiry(nr_slot_t'(26 + pass));
+      case_expiry_hold(nr_slot_t'(26 + pass));
       case_record_reuse(nr_slot_t'(32 + pass), nr_slot_t'(34 + pass));
       case_restart_retired(nr_slot_t'(32 + pass));
       case_two_reads(nr_slot_t'(36 + pass));
