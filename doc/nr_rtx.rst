@@ -499,8 +499,8 @@ count as its mark. The head is released once the count of answers that left
 has reached its mark, compared modulo 2^16, or once it is stale. The path
 holds at most 332 answers in the shipped build (256 in the ``nr_pkt`` answer
 queue, 74 in ``nr_ctx`` and 2 in the response queue), far fewer than 2^15, so
-the compare cannot alias. Marks grow in arrival order, so only the head is compared, from
-the cycle after it became the head. A request pushed for the timer of a held
+the compare cannot alias. Marks grow in arrival order, so only the head is
+compared, from the cycle after it became the head. A request pushed for the timer of a held
 expiry marks it stale, as in the expiry queue, so an answer that makes
 progress and re-arms the timer turns the expiry it overtook into a stale one.
 RNR expiries pass through a two-entry queue of their own and are never held.
@@ -511,7 +511,9 @@ While the hold queue is full, no expiry is taken from ``nr_tmr``. ``nr_tmr``
 keeps its expiries in its own eight-entry FIFO and stops walking its wheel
 when that FIFO is full, so every timer of the engine, RNR timers included,
 fires late until the head is released. It still accepts arms and cancels,
-which are all that the answers ahead of a held expiry need from it.
+which are all that the answers ahead of a held expiry need from it. This was
+reasoned from the issue logic of ``nr_tmr``, and no test fills the hold
+queue.
 
 The counts lag the events as the following table gives. An answer stored in
 the cycle an ACK expiry reaches ``nr_rtx``, or in the cycle before, can miss
