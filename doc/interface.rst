@@ -610,7 +610,10 @@ tick late while the timers that fall due in one tick can be drained within
 that tick (about one timer per cycle). When many timers fall due together,
 it fires at most one tick plus 2 (4 *A* + 14) cycles late, where *A* is the
 number of timers armed in both wheels (at most 4,096), provided each tick is
-at least 28 cycles and the expiries are taken as they are offered.
+at least 28 cycles and the expiries are taken as they are offered. An ACK timeout can be acted on later than it fires, as section 9.4 gives.
+Up to 16 fired ACK timeouts wait in the requester. While 16 wait, no expiry
+is taken, and every timer, RNR timers included, fires late until the oldest
+is acted on, so the bound above holds only while fewer than 16 wait.
 
 7.3 Scheduling and pacing
 -------------------------
@@ -774,11 +777,7 @@ acknowledged before. A sequence-error NAK or read-response gap that is
 progress clears the count and then counts its own restart, so it begins a
 new run of one restart. A restart counts when the requester decides it, so a
 restart decided before an answer is acted on belongs to the run before that
-answer, also when its resend leaves the port after the answer arrived. An answer counts as progress in the cycle the requester
-acts on it, which can be later than its arrival at the port by the time it
-waits in the receive path behind other answers (for example behind a
-response waiting for placement), and an ACK timeout that expires meanwhile is
-acted on. An acknowledgement of PSNs behind a Read or Atomic that
+answer, also when its resend leaves the port after the answer arrived. An answer counts as progress in the cycle the requester acts on it, which can be later than its arrival at the port by the time it waits in the receive path behind other answers (for example behind a response waiting for placement). An ACK timeout is acted on only after every answer that the receive path stored before the timeout fell due has been acted on or discarded, so such an answer counts as progress ahead of the timeout, and the timeout is acted on later by at most the time the engine needs to take the answers waiting at that moment. An answer stored in the two cycles before the expiry reaches the requester may be taken after it, and an answer parked for a context fetch can be overtaken by later answers, so a timeout can then be acted on ahead of it. RNR timers are not held. An acknowledgement of PSNs behind a Read or Atomic that
 is still writing its data counts as progress when it arrives, and the WRs it
 covers complete, in posting order, once that Read or Atomic retires. An ACK
 that only repeats an acknowledged PSN is not progress. An ACK or

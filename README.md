@@ -224,8 +224,8 @@ its cause.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission, and each such restart takes a retry. Answers have an 8 KB answer area of the RX buffer and a descriptor queue of their own, which the peer's requests never take, and reach `nr_ctx` on a port of their own (`nr_pkt` datasheet, section 8). An answer is still dropped when the engine's own answers waiting for placement fill the area and the shared rows have no room at their head, or, without payload, when the answer share of its queue is full. Nothing keeps room for the copy of a dropped answer, so under slow placement the same answer can be dropped on every resend: in `rx_room_read_resend` (twelve pairs, host writes of engine a after 8,000 cycles) every answer at the restart PSN that reached engine a was dropped on every pass in seeds 1 and 5 (known failures below). At the reduced configuration the room case (`rx_room_read_resend@reduced`, seeds 1 to 24 of the peer's-Sends form and 1 to 12 and 24 of the mixed form on the generic build, seeds 1 to 9 of the peer's-Sends form on the macro build, run before the duplicate Read change of `nr_rdat` and not since) dropped no answer of engine a more than three times at one PSN and ended no QP of engine a, and its failures are requests of the peer (next item). The shared rows are taken in order from a head pointer, so a row held by a slow consumer stops the shared head while other rows are free: in `rx_room_host_timing` engine b dropped 305 frames for space with at most 315 of 512 shared rows in use.
-- A request of the peer that `nr_pkt` drops for space can be dropped again on every resend, and the peer's QP then ends in RETRY_EXC_ERR on a link that lost nothing. In the room case of `make reduced` (reduced configuration) with the peer's Sends only, seeds 1, 7, 11, 15, 16 and 17 of 1 to 24 end a QP of engine b this way on the generic build, and seeds 1 and 7 of 1 to 9 on the macro build, with the same drops at the same cycles where both were run: engine a drops one Send of B for space on the first pass and on all seven resends (`make reduced`, lines of seeds 17 and 1 listed as known). Nothing gives a request of the peer room in the shared rows within its retry count, and why the shared rows have no room for that one frame on every pass was not analysed.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission, and each such restart takes a retry. Answers have an 8 KB answer area of the RX buffer and a descriptor queue of their own, which the peer's requests never take, and reach `nr_ctx` on a port of their own (`nr_pkt` datasheet, section 8). An answer is still dropped when the engine's own answers waiting for placement fill the area and the shared rows have no room at their head, or, without payload, when the answer share of its queue is full. Nothing keeps room for the copy of a dropped answer, so under slow placement the same answer can be dropped on several resends: in `rx_room_read_resend` (twelve pairs, host writes of engine a after 8,000 cycles) seed 5 engine a dropped one Read response of QP 0x000201 four times at one PSN, and with the peer's Sends unpaced (seed 2) a QP of engine a still ends in RETRY_EXC_ERR with its answers dropped on pass after pass (known failures below). At the reduced configuration the room case (`rx_room_read_resend@reduced`, seeds 1 to 24 of the peer's-Sends form and 1 to 12 and 24 of the mixed form on the generic build, seeds 1 to 9 of the peer's-Sends form on the macro build, run before the duplicate Read change of `nr_rdat` and not since) dropped no answer of engine a more than three times at one PSN and ended no QP of engine a, and its failures are requests of the peer (next item). The shared rows are taken in order from a head pointer, so a row held by a slow consumer stops the shared head while other rows are free: in `rx_room_host_timing` engine b dropped 305 frames for space with at most 315 of 512 shared rows in use.
+- A request of the peer that `nr_pkt` drops for space can be dropped again on every resend, and the peer's QP then ends in RETRY_EXC_ERR on a link that lost nothing. In the room case of `make reduced` (reduced configuration) with the peer's Sends only, seeds 1, 7, 11, 15, 16 and 17 of 1 to 24 end a QP of engine b this way on the generic build, and seeds 1 and 7 of 1 to 9 on the macro build, with the same drops at the same cycles where both were run: engine a drops one Send of B for space on the first pass and on all seven resends (`make reduced`, lines of seeds 17 and 1 listed as known). The same ends a QP of engine b in `rx_room_read_resend` seeds 1, 3 and 5 at the shipped configuration (known failures below), where engine a's host writes answer after 8,000 cycles and its shared rows stay full of Send payload waiting for placement. Nothing gives a request of the peer room in the shared rows within its retry count, and why the shared rows have no room for that one frame on every pass was not analysed.
 - Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until the Read retires. Responses taken between a restart's decision and its walk reading the Read's record would have the same effect (not seen in a run). Moving a reissued Read request to its slot's read progress as it leaves the lane would mend both, and is not built. The responder answers every such request as a duplicate, so no data is lost or written twice. The interface specification (section 9.4) lets a Read whose answers were taken but not yet written be sent, and the testbench's restart check accepts a restart that waited from its cause's PSN, so no test fails on this fault: the pcap of `rx_room_lost_answers` seed 13 shows its 20-response Read at PSN 0x8dfe99 sent twice whole.
 - A hang has been reported after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. It has not been reproduced. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and so do `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop`, in which the engine drops a Read's responses for room while ACKs cover that Read.
 - A QP of `request_loss_replay` seeds 4, 8, 10 and 12 ended in RETRY_EXC_ERR after its peer had acknowledged every PSN, on a tree older than this one. The QP sent nothing for 50,000 cycles while its oldest unacknowledged PSN stayed put, and the ACKs did not retire its records. The cause was not analysed. Seed 4 runs in the suite and passes on this tree, and seeds 8, 10 and 12 are not in the suite.
@@ -234,7 +234,7 @@ Known failing tests, by name and seed:
 
 - `perf_write_4k` seed 1 and `perf_small_writes` seed 1 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
-- `rx_room_read_resend` seeds 1, 3 and 5, and seed 2 with the peer's Sends unpaced (plusargs in the suite), end a QP of engine a in RETRY_EXC_ERR on a link that lost nothing. Traced restart by restart, three mechanisms end them. In seeds 1 and 5 every answer at the restart PSN that reaches engine a is dropped for space (the answers item above). In seed 3 the answers of the last restart in time are stored but the tracker never acts on them before the QP fails, 13,000 cycles later: the head of the `nr_rtx` response queue issues a Read response only with a free placement place, the 16 places wait for host writes answered after 8,000 cycles, so the answer path passes one answer every 306 cycles, and every answer behind, ACKs of other QPs too, waits in order in `nr_rtx`, `nr_ctx` and the answer queue of `nr_pkt`, while the ACK timer of the QP expires again and again (the interface specification, section 9.4, counts an answer when the tracker acts on it). In seed 2 engine b sends nothing at the restart PSN for the last 11,600 cycles: the Read's responses were sent and dropped by engine a, so each copy runs as a new Read behind every entry of b's response pool, which drains at the rate of a host read channel busy in 97 % of the cycles. Seeds 6 to 12 (not in the suite) fail as well, not traced on this tree. A mend of the second mechanism would let the tracker act on an answer without waiting for a placement place, or hold an ACK timeout until the answers stored before it have been acted on. None is built.
+- `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine b, the peer, in RETRY_EXC_ERR on a link that lost nothing, because engine a drops that QP's Sends for space on every resend (the item on the peer's requests above). No QP of engine a ends in these seeds, because an ACK timeout waits for the answers stored before it. Seed 2 with the peer's Sends unpaced (plusargs in the suite) still ends a QP of engine a: its answers are dropped for space on pass after pass, and in an earlier trace of this line engine b answered copies of a Read late, because a copy of a Read already sent runs behind every entry of b's response pool, which drains at the rate of a host read channel busy in 97 % of the cycles.
 - `read_dup_held` seeds 1 and 4 (engine b's host reads after 1,500 to 2,500 cycles, copies of Read requests made by the link and by engine a's timeouts) complete every WR with SUCCESS and fail the Read copy check: engine b sends some Read responses twice although every copy of that Read reached it before any response at or after the copy's PSN (seed 1: QP 0x001201, Read at PSN 0x938612, copies at cycles 27,427 to 31,652, the whole Read sent again from 35,892). The path the copies take in `nr_rdat` was not found.
 
 Targets missed, with the best figure:
@@ -257,7 +257,7 @@ Weaknesses found by reading, by probes or by the models:
 
 - A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
 - `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
-- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), which causes needless ACK-timer restarts and ends QPs whose answers all arrived (`rx_room_read_resend` seed 3, known failures). No test bounds that delay. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). A sequence-error NAK or response gap that is progress arms the timer again, and after an ACK timeout the timer stays idle until a packet of the resend (a PSN before the recovery PSN) is reported sent, so a resend that waits in the restart queues takes no second retry before it leaves and a first send reported meanwhile cannot arm it. This relies on every timeout restart giving a sent report of a resend packet or an acknowledge that passes the recovery PSN (reasoned, not tested). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
+- The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), because the head of the `nr_rtx` response queue issues a Read response only with a free placement place, the 16 places wait for host writes, and every answer behind, ACKs of other QPs too, waits in order. An ACK timeout therefore waits until every answer stored before it has been acted on or discarded (interface specification, sections 7.2 and 9.4), so such an answer counts as progress ahead of it. The counts that carry this treat the answer path as one queue, so an answer parked in `nr_ctx` for a context fetch can be overtaken and its QP's timeout acted on ahead of it. While 16 ACK timeouts wait, every timer of the engine fires late (reasoned, no test fills that queue). No test bounds the delay itself. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). A sequence-error NAK or response gap that is progress arms the timer again, and after an ACK timeout the timer stays idle until a packet of the resend (a PSN before the recovery PSN) is reported sent, so a resend that waits in the restart queues takes no second retry before it leaves and a first send reported meanwhile cannot arm it. This relies on every timeout restart giving a sent report of a resend packet or an acknowledge that passes the recovery PSN (reasoned, not tested). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
 - An ACK or sequence-error NAK of a newer PSN reloads the retry count even where the pops stop at a Read or Atomic that has not had its answers, also while a restart is pending and the ACK lies before the recovery PSN, where it restarts nothing. The interface specification, section 9.4, states this rule. With every atomic acknowledge lost, such ACKs that arrive just after the first implicit NAK let the QP restart the atomic once more than its retry count in all, and never more than the retry count after the last progress (`atomic_answer_always_lost` seed 3).
 - Restart-pending lasts until the whole remaining Read has arrived, in the RTL and in the retry model. An answer at or past the recovery PSN acts at once, but a second loss inside the resent part of a long Read is recovered only by the ACK timer. A packet at the recovery PSN can leave before `nr_req` takes the restart, and an ACK of it then restarts a Read whose resent answers are still on the way, at the cost of one retry (reasoned, not seen). A narrower rule would need the model's counterexample of its protocol document (section 4.1) ruled out first.
 - `nr_rtx` holds an ACK, RNR NAK, sequence-error NAK or response gap that acts past a head Read still writing its last response until that Read retires. The first hold of an ACK or sequence-error NAK that acknowledges a new PSN arms the ACK timer again and reloads the retry counts, because section 9.4 of the interface specification counts it as progress when it arrives. Answers queued behind the held one are taken only once it issues, so the timer can run out up to that queueing time earlier than that rule allows. What the held ACK and the read responses taken meanwhile acknowledged is kept in the slice, and the pass that follows the Read's last placement pops those records. While one is held, responses of every other QP wait behind it for at most one placement's write response.
