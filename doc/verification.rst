@@ -1388,7 +1388,8 @@ Nothing gives a request of the peer room in the RX buffer within its retry
 count, so the retry count of B runs out.
 
 The latest run, on the tree before the duplicate Read change of ``nr_rdat``
-(nr_rdat datasheet, section 3.7) and not repeated since, took seeds 1 to 24
+(nr_rdat datasheet, section 3.7) and the ACK timeout hold of ``nr_rtx``
+(nr_rtx datasheet, section 2.6), and not repeated since, took seeds 1 to 24
 of the first row and seeds 1 to 12 and 24 of the mixed form on
 ``top_reduced``, and seeds 1 to 9 of the first row on ``top_reduced_asap7``,
 all from random initial state. The first row passed in 18 seeds and ended a

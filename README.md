@@ -224,7 +224,7 @@ its cause.
 
 Hangs, lost requests and wrong outcomes, with what is known of each cause:
 
-- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission, and each such restart takes a retry. Answers have an 8 KB answer area of the RX buffer and a descriptor queue of their own, which the peer's requests never take, and reach `nr_ctx` on a port of their own (`nr_pkt` datasheet, section 8). An answer is still dropped when the engine's own answers waiting for placement fill the area and the shared rows have no room at their head, or, without payload, when the answer share of its queue is full. Nothing keeps room for the copy of a dropped answer, so under slow placement the same answer can be dropped on several resends: in `rx_room_read_resend` (twelve pairs, host writes of engine a after 8,000 cycles) seed 5 engine a dropped one Read response of QP 0x000201 four times at one PSN, and with the peer's Sends unpaced (seed 2) a QP of engine a still ends in RETRY_EXC_ERR with its answers dropped on pass after pass (known failures below). At the reduced configuration the room case (`rx_room_read_resend@reduced`, seeds 1 to 24 of the peer's-Sends form and 1 to 12 and 24 of the mixed form on the generic build, seeds 1 to 9 of the peer's-Sends form on the macro build, run before the duplicate Read change of `nr_rdat` and not since) dropped no answer of engine a more than three times at one PSN and ended no QP of engine a, and its failures are requests of the peer (next item). The shared rows are taken in order from a head pointer, so a row held by a slow consumer stops the shared head while other rows are free: in `rx_room_host_timing` engine b dropped 305 frames for space with at most 315 of 512 shared rows in use.
+- Answers to the engine's own requests that `nr_pkt` drops for RX buffer room (COUNTERS[14]) or descriptor room (COUNTERS[15]) are recovered only by retransmission, and each such restart takes a retry. Answers have an 8 KB answer area of the RX buffer and a descriptor queue of their own, which the peer's requests never take, and reach `nr_ctx` on a port of their own (`nr_pkt` datasheet, section 8). An answer is still dropped when the engine's own answers waiting for placement fill the area and the shared rows have no room at their head, or, without payload, when the answer share of its queue is full. Nothing keeps room for the copy of a dropped answer, so under slow placement the same answer can be dropped on several resends: in `rx_room_read_resend` (twelve pairs, host writes of engine a after 8,000 cycles) seed 5 engine a dropped one Read response of QP 0x000201 four times at one PSN, and with the peer's Sends unpaced (seed 2) a QP of engine a still ends in RETRY_EXC_ERR with its answers dropped on pass after pass (known failures below). At the reduced configuration the room case (`rx_room_read_resend@reduced`, seeds 1 to 24 of the peer's-Sends form and 1 to 12 and 24 of the mixed form on the generic build, seeds 1 to 9 of the peer's-Sends form on the macro build, run before the duplicate Read change of `nr_rdat` and the ACK timeout hold of `nr_rtx`, and not since) dropped no answer of engine a more than three times at one PSN and ended no QP of engine a, and its failures are requests of the peer (next item). The shared rows are taken in order from a head pointer, so a row held by a slow consumer stops the shared head while other rows are free: in `rx_room_host_timing` engine b dropped 305 frames for space with at most 315 of 512 shared rows in use.
 - A request of the peer that `nr_pkt` drops for space can be dropped again on every resend, and the peer's QP then ends in RETRY_EXC_ERR on a link that lost nothing. In the room case of `make reduced` (reduced configuration) with the peer's Sends only, seeds 1, 7, 11, 15, 16 and 17 of 1 to 24 end a QP of engine b this way on the generic build, and seeds 1 and 7 of 1 to 9 on the macro build, with the same drops at the same cycles where both were run: engine a drops one Send of B for space on the first pass and on all seven resends (`make reduced`, lines of seeds 17 and 1 listed as known). The same ends a QP of engine b in `rx_room_read_resend` seeds 1, 3 and 5 at the shipped configuration (known failures below), where engine a's host writes answer after 8,000 cycles and its shared rows stay full of Send payload waiting for placement. Nothing gives a request of the peer room in the shared rows within its retry count, and why the shared rows have no room for that one frame on every pass was not analysed.
 - Resends of PSNs already acknowledged. A go-back restart can wait in the owed-restart table, in the restart queue or behind an earlier walk while acknowledges retire the records it names. The walk of `nr_req` skips a record that retired after the restart was decided (`nr_rtx` keeps a retired flag per record until the record is taken again), and the retransmission lane drops every resend packet whose PSN lies before its slot's oldest unacknowledged PSN, which `nr_rtx` reports to a table in `nr_req` on every slice write (interface specification, section 9.4). The testbench fails a request at a PSN of a WR whose CQE was written more than 1,024 cycles before, and none is seen in the suite. A Read request already in the retransmission lane is sent whole when responses of that Read are taken while it waits there, because the oldest unacknowledged PSN stays at a Read's first PSN until the Read retires. Responses taken between a restart's decision and its walk reading the Read's record would have the same effect (not seen in a run). Moving a reissued Read request to its slot's read progress as it leaves the lane would mend both, and is not built. The responder answers every such request as a duplicate, so no data is lost or written twice. The interface specification (section 9.4) lets a Read whose answers were taken but not yet written be sent, and the testbench's restart check accepts a restart that waited from its cause's PSN, so no test fails on this fault: the pcap of `rx_room_lost_answers` seed 13 shows its 20-response Read at PSN 0x8dfe99 sent twice whole.
 - A hang has been reported after an ACK covered a Read whose responses the engine had dropped for receive buffer room while a restart of that Read was pending. It has not been reproduced. In `nr_rtx` the oldest unacknowledged PSN cannot pass a Read or Atomic still owed responses, the ACK timer stays armed while a sent PSN is unacknowledged (both asserted), and an ACK at or past the recovery PSN restarts the Read at once. The `nr_rtx` unit cases of the reported sequence pass, and so do `ack_past_room_drop`, `atomic_replay_room_drop` and `read_replay_room_drop`, in which the engine drops a Read's responses for room while ACKs cover that Read.
