@@ -664,14 +664,13 @@
     endfunction
   endclass
 
-  localparam int unsigned RoomFillBytes = 65536;
   localparam int unsigned RoomReadBytes = 8192;
 
-  // At PMTU 4096 one QP of A sends a 64 KB Read, a Read of 2 responses, an
-  // atomic and the later WRs with one doorbell, while the write responses
-  // of A's host are held. The first Read's responses take every row of A's
-  // RX buffer, so A drops the second Read's responses for room each time B
-  // sends them, while the atomic acknowledge and the ACKs, which take no
+  // At PMTU 4096 one QP of A sends a 144 KB Read (+room_fill_bytes), a Read
+  // of 2 responses, an atomic and the later WRs with one doorbell, while the
+  // write responses of A's host are held. The first Read's responses take
+  // every placement job of A and every row of its RX buffer and answer area,
+  // so A drops the second Read's responses for room each time B sends them, while the atomic acknowledge and the ACKs, which take no
   // row, are taken and cover the second Read. The hold ends after hold
   // cycles, fewer than the retry count's worth of ACK timeouts, so every WR
   // must then complete with SUCCESS. A lost request of A is the first copy
@@ -689,20 +688,22 @@
     int unsigned read_psn;
     int unsigned psn;
     int answered;
+    int unsigned fill_bytes;
+    fill_bytes = int'(plusarg_int("room_fill_bytes", 147456));
     start_env();
     env.create_cqs(3, 4);
     log = new(0);
     add_port_observer(log);
     make_pair(qa, qb, 5, env.rng.chance(500), 1, 1'b1, pick_psn(), 7, 7, 14, 8, 16);
-    read_psn = (qa.sq_psn + packets_of(RoomFillBytes, 4096)) & 32'h00ff_ffff;
+    read_psn = (qa.sq_psn + packets_of(fill_bytes, 4096)) & 32'h00ff_ffff;
     psn = read_psn + packets_of(RoomReadBytes, 4096) + 1;
     if (share_loss_per_mille != 0) begin
       loss = new(A_TO_B, 1'b1, share_loss_per_mille);
       link.add_filter(loss);
     end
 
-    buffer(1, RoomFillBytes, AccRemoteRead, source, qb.pd, 1'b1);
-    message(qa, qb, WqeRead, RoomFillBytes, 1, 1'b1, 0, 1'b1, 1'b0, null, source);
+    buffer(1, fill_bytes, AccRemoteRead, source, qb.pd, 1'b1);
+    message(qa, qb, WqeRead, fill_bytes, 1, 1'b1, 0, 1'b1, 1'b0, null, source);
     message(qa, qb, WqeRead, RoomReadBytes, 1, 1'b1, 0, 1'b1, 1'b0);
     message(qa, qb, atomic, 8, 1, 1'b1, 0, 1'b1, 1'b0);
     foreach (later[i]) begin

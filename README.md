@@ -235,7 +235,7 @@ Known failing tests, by name and seed:
 - `perf_write_4k` seed 1 and `perf_small_writes` seed 1 complete with every CQE correct and fail only their figures (targets missed, below). The pages of `perf_write_4k` are compared as well.
 - `fence_after_atomics` seed 1 fails only its fence wake bound, after every CQE and the wire order of every fenced WR have been checked. The final memory compare does not run after the failure. Under link loss, a fenced Read with five SGEs leaves 2,209 cycles after the last response of the fenced Read ahead of it, against a bound of 2,004 cycles (one WQE read and one read of its further SGEs, interface specification, section 5.1). The 205 cycles over the bound come from a second read of the fenced WQE in `nr_req`. A read of a later multi-SGE WQE, left in flight by the grant that the fence refused, holds the SGE park when the woken grant's WQE arrives, so that grant ends with its whole quantum and the WQE is read again under a new grant. Seed 2 passes.
 - `rx_room_read_resend` seeds 1, 3 and 5 end a QP of engine b, the peer, in RETRY_EXC_ERR on a link that lost nothing, because engine a drops that QP's Sends for space on every resend (the item on the peer's requests above). No QP of engine a ends in these seeds, because an ACK timeout waits for the answers stored before it. Seed 2 with the peer's Sends unpaced (plusargs in the suite) still ends a QP of engine a: its answers are dropped for space on pass after pass, and in an earlier trace of this line engine b answered copies of a Read late, because a copy of a Read already sent runs behind every entry of b's response pool, which drains at the rate of a host read channel busy in 97 % of the cycles.
-- `read_dup_held` seeds 1 and 4 (engine b's host reads after 1,500 to 2,500 cycles, copies of Read requests made by the link and by engine a's timeouts) complete every WR with SUCCESS and fail the Read copy check: engine b sends some Read responses twice although every copy of that Read reached it before any response at or after the copy's PSN (seed 1: QP 0x001201, Read at PSN 0x938612, copies at cycles 27,427 to 31,652, the whole Read sent again from 35,892). The path the copies take in `nr_rdat` was not found.
+- `read_dup_held` seeds 1 and 4 (engine b's host reads after 1,500 to 2,500 cycles, copies of Read requests made by the link and by engine a's timeouts) complete every WR with SUCCESS and fail the Read copy check: engine b sends some Read responses twice although every copy of that Read reached it before any response at or after the copy's PSN (seed 1: QP 0x001201, Read at PSN 0x938612, copies at cycles 27,427 to 31,652, the whole Read sent again from 35,892). A probe of the execution stage shows each such copy running in a pool entry of its own because its Read lost its restart index word (next list): the index folds slot bit j onto end PSN bit j into 256 words, so live Reads of different QPs share a word (the testbench's slots are multiples of 8), every copy of either misses and files the word again, and both entries send. A two-way index would mend it (not built).
 
 Targets missed, with the best figure:
 
@@ -245,7 +245,7 @@ Targets missed, with the best figure:
 Design items not built, or built another way:
 
 - Per-packet pacing (review case DR-27) resumes a paced message at its next grant by reading its WQE again, not from its record in `nr_rtx`. A paced QP therefore sends at most about one packet per host-read round trip (reasoned), and `dr27_paced_message` measures about 1.06 bytes a cycle against limits of 4.571 and 6.400. A go-back-N restart inside a paced message resends the rest of the message at port rate (5.604 bytes a cycle against 2.000 in a run of `static_rate_pacing` with 5 % link drop, not a suite line). Each paced packet is charged one extra 64-byte block for its headers, which is 14 bytes short over IPv6 (reasoned about 4 % over the rate at PMTU 256).
-- A duplicate Read inside a Read that `nr_rdat` has fetched, of which nothing at or after the duplicate's PSN has been handed to the response lane, sends nothing, and the Read sends those responses once. A duplicate inside the head Read that has handed one on cuts it and restarts it in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or the head Read is already cut at or before the duplicate's PSN, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. A duplicate whose Read lost its restart index word to a later Read and is not at the head also runs in its own entry, so the Read's responses from the duplicate's PSN are sent twice. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
+- A duplicate Read inside a Read that `nr_rdat` has fetched, of which nothing at or after the duplicate's PSN has been handed to the response lane, sends nothing, and the Read sends those responses once. A duplicate inside the head Read that has handed one on cuts it and restarts it in its own pool entry. When an Atomic was fetched after that Read, or the Read lies further back than the pool reaches, or the head Read is already cut at or before the duplicate's PSN, the duplicate runs in a pool entry of its own, and later Reads of the same QP can leave before it. A duplicate whose Read lost its restart index word to a later Read and is not at the head also runs in its own entry, so the Read's responses from the duplicate's PSN are sent twice. The index has one word for each of 256 folds of slot and end PSN, so Reads of different QPs in flight together can take each other's word on every copy (`read_dup_held`). A duplicate whose Read becomes the head of the pool between the lookup and the decision also runs in its own entry. Responses leave in pool order over all QPs, so the cancelled entries of a QP moved to Error or Reset leave the pool only behind the entries of other QPs allocated before them.
 - A duplicate Read that restarts no Read is answered at once, in a pool entry of its own behind the QP's entries. A duplicate Atomic takes a pool entry at once, and its ring read waits in a 32-entry replay table until the QP's last earlier new Read or Atomic has been freed, that is until its ring write has its response (rule 8), where the architecture (section 4.3) has a duplicate wait until every pool entry of the QP is freed. Responses leave in pool order, so the wire order is the one that wait would give. This change of the architecture has not been through the design review that the requirements ask for, and the protocol model (rule 4 of the protocol models document) still has the wait.
 - Translation answers are matched by tag for the Read responder and per slot for placement. The gather, restart and read-response placement clients take answers in request order, because `nr_req_gather` and `nr_rtx_place` pack or place bytes in that order, so a miss holds their later answers of every QP for one walk time. The walks of several requests overlap.
 - Grant-order emission (review case DR-30) is built in the scheduler, where a QP with a restart pending is granted from its own list ahead of the SL lists. `nr_req` emits whole messages in the order it accepts them. No test checks a retransmission that overtakes a held grant on the wire.
@@ -255,6 +255,7 @@ Design items not built, or built another way:
 
 Weaknesses found by reading, by probes or by the models:
 
+- A restart from a PSN before the oldest unacknowledged PSN was seen at the shipped configuration in a form of `rx_room_read_resend` with six pairs and Reads at PMTU 1024 (a test form not in this tree): in seed 4 engine a QP 0x000205 restarted from PSN 0xc9aaa7 at cycle 85,596 while the answers the tracker had acted on left 0xc9aab9 as the oldest unacknowledged PSN, before any answer of the run was dropped, and the restart PSN check failed. It was run on the tree before the duplicate Read change of `nr_rdat` and the ACK timeout hold, not since. The cause was not analysed.
 - A go-back-N resend of a four-packet Write in `path_migration` seed 1 left as two packets and then two more about 500 cycles later, on a tree in which the resend did not yet re-arm the ACK timer. The cause in `nr_req` was not found, and whether the split still happens on this tree was not checked.
 - `nr_rtx` claims restart room only for an RNR NAK, whose rewind must reach `nr_req` before the RNR timer can wake the QP. Other go-back restarts are owed per QP when the queue is full, a later one of the same QP replaces it, and a record release of the QP drops it, so the rest of a partly acknowledged restart is recovered by the ACK timer. A restart in the queue but not yet taken lets an ACK timeout count a retry. A loop waits for room in the wake queue to `nr_sched`, and whether `nr_sched` can stop taking wakes while `nr_req` refuses its grants was not checked. A record request that must retry holds the one-entry request queue for every slot until its own list empties. The owed table adds two RAMs of 2,048 entries (34 and 11 bits), whose macro mapping and timing were not checked.
 - The engine can hold answers between its receive port and `nr_rtx` for longer than the ACK timeout under slow host writes (9,800 to 16,000 cycles in the `rx_room` tests against 8,192), because the head of the `nr_rtx` response queue issues a Read response only with a free placement place, the 16 places wait for host writes, and every answer behind, ACKs of other QPs too, waits in order. An ACK timeout therefore waits until every answer stored before it has been acted on or discarded (interface specification, sections 7.2 and 9.4), so such an answer counts as progress ahead of it. The counts that carry this treat the answer path as one queue, so an answer parked in `nr_ctx` for a context fetch can be overtaken and its QP's timeout acted on ahead of it. While 16 ACK timeouts wait, every timer of the engine fires late (reasoned, no test fills that queue). No test bounds the delay itself. When the retransmission lane leaves out the packet at a restart's own PSN because it was acknowledged meanwhile, the resend arms no timer and the timer runs from that acknowledge (interface specification, section 9.4), so the rest of the resend gets less than a whole timeout (5,794 cycles of 8,192 in `rx_room_lost_answers` seed 8). A sequence-error NAK or response gap that is progress arms the timer again, and after an ACK timeout the timer stays idle until a packet of the resend (a PSN before the recovery PSN) is reported sent, so a resend that waits in the restart queues takes no second retry before it leaves and a first send reported meanwhile cannot arm it. This relies on every timeout restart giving a sent report of a resend packet or an acknowledge that passes the recovery PSN (reasoned, not tested). An answer counts as progress when the tracker acts on it, so an answer waiting in the tracker's input queue when the timer runs out does not stop that restart (it then reloads the retry count).
