@@ -179,10 +179,10 @@ Known issues, never here.
 | Proofs of FIFO, skid buffer, arbiter (unbounded), `nr_cq` (13 cycles), `nr_tmr` (28 cycles), `nr_mpt` (14 cycles, with `dereg_after_drain` and `no_translation_after_dereg`), cover traces of each, and the Verilator runs of the harnesses | Every task passes (27 of 27), exit status 0, 281 s on a host with a load average of 17 to 25 | `make formal` |
 | rumur retry-protocol and responder-pipeline models, each variant with its planted rule change | No error and every cover hit: `nr_retry` 6,433,410 states in 37 s, `nr_rsp_pipe` 3,007,728 states in 80 s, `retry_fatal` 394,515 states. Each of the ten rule variants fails with its expected error. 2 min 48 s in all, with two checker threads on a host with a load average of 17 to 25 | `make model` |
 | Line and branch coverage of the unit testbenches (seeds 1 to 3) and 135 top-level runs of `dv/tests/cases/coverage.txt`, RTL and tests of commit 3f4e662, with the exclusions of `dv/tests/cases/coverage_waivers.txt` (each with its reason) | 96.8 % of line points (1,637 of 1,691) and 97.3 % of branch points (3,232 of 3,322); 92.7 % and 96.7 % with only the checker code and the ASAP7 models left out; 111 of 117 cover bins; every run passed | `make coverage` |
-| Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 6 by a testbench cycle watchdog and 10 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
+| Every row of the mutant table (30 live rows, one build per row), in the CI run below | 28 rows killed (12 by a design assertion, 3 by a testbench cycle watchdog and 13 by the tests' own checks), M26 survives (listed as known) and M27 survives (waived), no CI row left alive | `make mutants` (run by `.ci/run`) |
 | Two-engine simulation speed, `write_basic` (47,200 cycles to the end of the run), design code at -O1, in the suite of the CI run below with eight tests at once | About 6,300 cycles a CPU second (7.5 s of CPU time) | `make test TEST=write_basic` |
-| Suite of this tree, eight tests at once, in the CI run below | 217 passed, 0 failed, 7 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `rx_room_read_resend` seeds 1, 2, 3 and 5) | `make test` |
-| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of this tree (before its last text edits) with an empty HOME, on eight cores with nothing else running | Passed in 22.8 minutes, with 136.6 minutes of user and 11.9 of system CPU time; mutant rows 28 of 30 killed, M26 (known) and M27 (waived) survive | `.ci/run` |
+| Suite of this tree, eight tests at once, in the CI run below | 217 passed, 0 failed, 9 known failures (`perf_write_4k`, `perf_small_writes`, `fence_after_atomics` seed 1, `rx_room_read_resend` seeds 1, 2, 3 and 5, `read_dup_held` seeds 1 and 4) | `make test` |
+| Whole CI run (`lint`, `elab`, both top builds and the unit builds, every test, then `formal` beside every mutant row) on a clean clone of the code of this tree (before its last text edits) with an empty HOME, on eight cores with nothing else running | Passed in 32.9 minutes, with 193.4 minutes of user and 16.1 of system CPU time; mutant rows 28 of 30 killed, M26 (known) and M27 (waived) survive | `.ci/run` |
 | Whole CI run on two cores (`taskset -c 0,1 .ci/run`) | Not measured. Estimated at about 106 minutes, over the 60 allowed, from parts measured on this host that add up to about 12,700 CPU seconds: a `top` build from an empty cache about 930, `top_asap7` about 930, the unit builds 791, lint and elab 114, the top-level suite runs about 4,080 (from the eight-core run), the unit runs about 168, the packet checks about 420, formal 604 and the mutant rows 4,812 (top-level verification document, section 4.4) | `.ci/run` |
 
 Synthesis at the shipped configuration (ASAP7 slow corner, 2,500 ps clock,
