@@ -613,16 +613,15 @@ module nr_rdat_exec
   // head of the pool can have handed any on. A cut at or before the
   // duplicate's PSN on the same Read stops it short of them, so there the
   // duplicate runs in its own entry.
-  always_comb begin
-    nr_psn_t cut_order;
-    logic    cut_reached;
-    cut_order   = cur_q.psn - cut_psn_q;
-    cut_reached = cut_valid_q && !cut_order[PSN_W-1];
-    head_keep   = (state_q == E_PATCH) && !patch_ok && within_read &&
-        lane_offset <= find_offset_q && !(cut_reached && cut_index_q == job_index);
-    taken_keep  = !patch_ok && !within_read && within_taken &&
-        !(cut_reached && cut_index_q == probe_index);
-  end
+  nr_psn_t cut_order;
+  logic    cut_reached;
+
+  assign cut_order   = cur_q.psn - cut_psn_q;
+  assign cut_reached = cut_valid_q && !cut_order[PSN_W-1];
+  assign head_keep   = (state_q == E_PATCH) && !patch_ok && within_read &&
+      lane_offset <= find_offset_q && !(cut_reached && cut_index_q == job_index);
+  assign taken_keep  = !patch_ok && !within_read && within_taken &&
+      !(cut_reached && cut_index_q == probe_index);
 
   assign keep = head_keep || taken_keep;
 
@@ -631,13 +630,9 @@ module nr_rdat_exec
   // from the duplicate's PSN on. One Read is cut at a time. An earlier cut
   // of the same Read that lies before the new one is kept, and a duplicate
   // inside another Read while a cut is set runs in its own entry.
-  always_comb begin
-    nr_psn_t cut_order;
-    cut_order = cur_q.psn - cut_psn_q;
-    head_ok   = (state_q == E_PATCH) && !patch_ok && !head_keep && within_read &&
-        (!cut_valid_q || cut_index_q == job_index);
-    head_cut  = head_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
-  end
+  assign head_ok  = (state_q == E_PATCH) && !patch_ok && !head_keep && within_read &&
+      (!cut_valid_q || cut_index_q == job_index);
+  assign head_cut = head_ok && (!cut_valid_q || (cut_order[PSN_W-1] && !cut_rewind_q));
 
   // A cut set on the entry the lane pops in the same cycle would outlive it
   assign cut_set = head_cut && !job_pop;
